@@ -1,0 +1,699 @@
+Barometer-PTR interface specification
+=====================================
+
+Barometer-PTR is a pre-trade risk gate placed between a trading engine and an
+order-entry TCP engine. Order messages enter on one AXI4-Stream port, are
+checked against instrument, account and position state, and leave on another
+AXI4-Stream port either unchanged, with rejected quote entries neutralized, or
+not at all. A reject notice goes back to the trading engine for every message
+with a rejection. Execution reports from the exchange side update positions and
+exposure. The host configures the gate over AXI4-Lite and reads an audit ring
+that the gate writes over an AXI4 master.
+
+This document specifies what is seen at the ports and registers. It is written
+so that the block can be verified without reading the RTL. Where the RTL and
+this document disagree, this document decides which one is fixed.
+
+Builds
+------
+
+One parameter set is chosen at build time.
+
+================================ ========= =========
+parameter                        small     large
+================================ ========= =========
+stream width (``DataWidth``)     128 bits  512 bits
+check lanes (``LaneCount``)      1         4
+sessions                         2         8
+accounts                         64        1,024
+instruments                      4,096     16,384
+quote slots (4-way)              8,192     65,536
+open orders (4-way)              2,048     16,384
+egress buffer                    16 KiB    16 KiB
+egress buffer beats              1,024     256
+================================ ========= =========
+
+Clock, reset and initialization
+-------------------------------
+
+The block has one clock, ``clk_i``, with a target of 320 MHz, and one reset
+domain. ``rst_ni`` is active low. Its assertion takes effect asynchronously and
+its release is synchronized, so the internal reset ends at the second rising
+edge of ``clk_i`` after ``rst_ni`` rises. Since there is only one domain, a
+reset always resets the whole block.
+
+While the internal reset is asserted every output valid (``egr_tvalid_o``,
+``ntc_tvalid_o``, ``aud_awvalid_o``, ``aud_wvalid_o``, ``csr_bvalid_o``,
+``csr_rvalid_o``) is low and every ready (``ing_tready_o``, ``rpt_tready_o``,
+``csr_awready_o``, ``csr_wready_o``, ``csr_arready_o``) is low. Reset returns
+every register to the reset value in the register map, clears every session's
+sequence state, every kill and every counter, and empties the update queue.
+
+After the internal reset ends, an init engine clears every table row
+(instruments, accounts, quote slots, open orders and buckets). ``STATUS.init_done``
+rises when it has finished, at most 20,000 cycles after the internal reset ends
+in the large build and 5,000 in the small build. Until then ``ing_tready_o``
+and ``rpt_tready_o`` stay low. The register file answers from the first edge
+after the internal reset ends, so an AXI4-Lite request presented in the first
+cycle after ``rst_ni`` rises is held by the master, as AXI requires, and is
+accepted when the ready rises. A commit accepted during init is queued and is
+applied only after init completes, so the init engine never clears a row that
+an update has written.
+
+Ports
+-----
+
+All ports are synchronous to ``clk_i`` except ``rst_ni`` and ``kill_i``.
+
+===================== ====== ================= ===============================================
+port                  dir    width             meaning
+===================== ====== ================= ===============================================
+clk_i                 in     1                 clock
+rst_ni                in     1                 asynchronous reset, active low
+ing_tvalid_i          in     1                 order ingress, AXI4-Stream slave
+ing_tready_o          out    1
+ing_tdata_i           in     DataWidth
+ing_tkeep_i           in     DataWidth/8
+ing_tlast_i           in     1
+egr_tvalid_o          out    1                 order egress, AXI4-Stream master
+egr_tready_i          in     1
+egr_tdata_o           out    DataWidth
+egr_tkeep_o           out    DataWidth/8
+egr_tlast_o           out    1
+egr_tuser_o           out    1                 abort flag, only with ``egr_tlast_o``
+rpt_tvalid_i          in     1                 execution reports, AXI4-Stream slave
+rpt_tready_o          out    1
+rpt_tdata_i           in     128
+rpt_tkeep_i           in     16
+rpt_tlast_i           in     1
+ntc_tvalid_o          out    1                 reject notices, AXI4-Stream master
+ntc_tready_i          in     1
+ntc_tdata_o           out    DataWidth
+ntc_tkeep_o           out    DataWidth/8
+ntc_tlast_o           out    1
+csr_aw*, csr_w*,      both   12-bit address,   configuration, AXI4-Lite slave, 32-bit data
+csr_b*, csr_ar*,             32-bit data
+csr_r*
+aud_aw*, aud_w*,      both   64-bit address,   audit records, AXI4 write master, 128-bit data
+aud_b*                       128-bit data
+tod_ns_i              in     64                time of day in nanoseconds
+kill_i                in     1                 kill pin, asynchronous, active high
+===================== ====== ================= ===============================================
+
+The AXI4-Lite port uses ``awaddr``, ``awprot``, ``wdata``, ``wstrb``,
+``bresp``, ``araddr``, ``arprot``, ``rdata`` and ``rresp``. Protection bits are
+ignored and every write must have all four strobes set. The audit master uses
+``awaddr``, ``awlen``, ``awsize``, ``awburst``, ``awcache``, ``awprot``,
+``wdata``, ``wstrb``, ``wlast`` and ``bresp``, and has no read channels.
+
+Messages
+--------
+
+Messages are little-endian and start on a beat boundary. A beat is cut into
+16-byte lanes, lane 0 holding bytes 0 to 15. Position 0 of a message is its
+header and position ``j + 1`` is its entry ``j``. Position ``p`` travels in beat
+``p / LaneCount``, lane ``p mod LaneCount``. So in the large build the first
+beat carries the header and entries 0 to 2, and a 256-entry mass quote takes 65
+beats. In the small build every position has a beat of its own.
+
+Every beat but the last has ``tkeep`` all ones. The last beat has ``tkeep`` set
+for the lanes it uses, from lane 0 up, and clear above them. ``tlast`` is set on
+the beat that carries the last position.
+
+Header, 16 bytes:
+
+====== ===== ============ ===================================================
+offset bytes field        meaning
+====== ===== ============ ===================================================
+0      1     type         1 new order, 2 cancel, 3 replace, 4 mass quote,
+                          5 mass cancel
+1      1     session      0 to sessions − 1
+2      2     count        entry count
+4      4     sequence     per-session sequence number
+8      2     account      0 to accounts − 1
+10     2     flags        bit 15 marks a message injected by the gate,
+                          the rest are passed through
+12     4     client id    client order id (orders), free otherwise
+====== ===== ============ ===================================================
+
+Quote entry, 16 bytes:
+
+====== ===== ============ ===================================================
+offset bytes field        meaning
+====== ===== ============ ===================================================
+0      4     instrument   instrument id
+4      4     bid price    signed, in minimum increments
+8      4     ask price    signed, in minimum increments
+12     2     bid qty      unsigned, 0 when the side is absent
+14     2     ask qty      unsigned, 0 when the side is absent
+====== ===== ============ ===================================================
+
+Order entry, 16 bytes, carried by new order and replace:
+
+====== ===== ============ ===================================================
+offset bytes field        meaning
+====== ===== ============ ===================================================
+0      4     instrument   instrument id
+4      4     price        signed, in minimum increments
+8      2     quantity     unsigned
+10     1     side         0 buy, 1 sell
+11     1     flags        passed through
+12     4     reserved     passed through
+====== ===== ============ ===================================================
+
+The entry count must be 1 for new order and replace, 0 for cancel and mass
+cancel, and 1 to 256 for mass quote. A cancel names the order to cancel by the
+header's client id. A replace changes the price and quantity of the open order
+with the header's client id. A mass cancel asks the exchange to cancel every
+quote of the header's account in its session.
+
+A side of a quote is present when its quantity is not zero. An order is treated
+as a quote with one present side, buy as bid and sell as ask.
+
+Message checks
+--------------
+
+Message-level checks are made on the header. The first failing check, in the
+order of this table, gives the message its reason.
+
+====== ============ ============================================================
+code   name         condition
+====== ============ ============================================================
+0x01   TYPE         type is not 1 to 5
+0x02   LENGTH       count not allowed for the type, or a framing error
+0x03   SESSION      session not below the session count, or not enabled
+0x04   SEQUENCE     sequence gap or duplicate
+0x05   ACCOUNT      account not below the account count, or not configured
+0x06   KILL         message in the scope of an active kill
+0x07   THROTTLE     not enough tokens in a session or account bucket
+0x08   FENCE        account fenced after a dropped reject-mode message
+0x09   DUPLICATE    new order whose client id is already open
+0x0a   UNKNOWN_ID   cancel or replace whose client id is not open
+0x0b   ENTRY        reject-message mode, an entry was rejected
+====== ============ ============================================================
+
+A framing error is a ``tlast`` on a beat other than the one that carries the
+last position (short), no ``tlast`` on that beat (long), or a ``tkeep`` that
+breaks the rule above. After a framing error, or a type or count error, the
+framer discards beats up to and including the next ``tlast``.
+
+Each session keeps an expected sequence number, which is unknown after reset
+and after a write of ``SEQ_RESYNC``. Every message with a valid type whose
+session is enabled updates it, whatever else happens to the message:
+
+* When the expected number is unknown, the message passes the check and the
+  expected number becomes its sequence plus one.
+* When the sequence equals the expected number, it passes and the expected
+  number goes up by one.
+* When the sequence is ahead (its difference from the expected number, taken
+  as a signed 32-bit value, is positive), the message is rejected with
+  SEQUENCE and the expected number becomes its sequence plus one. So a gap
+  costs one message and the gate then follows the sender.
+* When the sequence is behind, the message is rejected with SEQUENCE and the
+  expected number does not change.
+
+Entry checks
+------------
+
+Each quote entry and order entry is checked by a lane. The first failing check,
+in the order of this table, gives the entry its reason. Checks on a side apply
+only to a present side.
+
+====== ============ ============================================================
+code   name         condition
+====== ============ ============================================================
+0x10   INSTRUMENT   instrument not below the instrument count, or not configured
+0x11   RESTRICTED   instrument restricted
+0x12   CROSSED      both sides present and bid price above ask price
+0x13   LOCKED       both sides present, bid price equal to ask price and
+                    ``CONTROL.reject_locked`` set
+0x14   QUANTITY     a side's quantity above the instrument's maximum quantity
+0x15   COLLAR       a side's \|price − reference\| above the band
+0x16   TICK         a side's price not aligned to its tick
+0x17   NOTIONAL     a side's notional above the instrument's maximum notional
+0x18   CAPACITY     the entry needs a quote slot and the slot's set is full
+0x19   LONG         worst-case long above the account's long limit
+0x1a   SHORT        worst-case short above the account's short limit
+0x1b   GROSS        account exposure would exceed the gross limit
+====== ============ ============================================================
+
+The collar is inclusive: a price exactly ``band`` away from the reference
+passes. The difference is taken without overflow.
+
+Tick sizes are powers of two. The instrument's tick class selects one of four
+classes, each with a threshold and two shifts. A price whose magnitude is below
+the threshold must be a multiple of ``2^low_shift``, and a price whose
+magnitude is at or above it a multiple of ``2^high_shift``. For example, class
+0 with threshold 300, low shift 0 and high shift 1 allows any price below 300
+and only even prices from 300 up.
+
+Exposure
+--------
+
+A side's notional is ``|price| × quantity × multiplier`` as an unsigned 64-bit
+value, and an entry's notional is the sum over its present sides. The multiplier
+is the instrument's when the entry is judged.
+
+A quote slot is keyed by account and instrument. It holds the live quote (both
+prices, both quantities, the multiplier used, its notional and its version),
+the position (signed, long positive), and the quantities and notional of the
+account's open single orders on that instrument. Slot exposure is the quote
+notional plus the open-order notional. Account exposure is the sum of its slot
+exposures, and headroom is the gross limit minus account exposure.
+
+Entries are judged one by one in message order. For a quote entry, let ``old``
+be the slot's quote notional at that point and ``new`` the entry's notional.
+
+* Worst-case long is position plus open buy quantity plus the new bid
+  quantity. It is checked when the bid is present.
+* Worst-case short is minus the position plus open sell quantity plus the new
+  ask quantity. It is checked when the ask is present.
+* The gross check passes when ``headroom − (new − old) ≥ 0``.
+
+An accepted entry replaces the slot's quote with the entry, sets the quote
+notional to ``new`` and lowers headroom by ``new − old``. In neutralize mode a
+rejected entry replaces the slot's quote with the entry's prices and zero
+quantities, because that is what the exchange receives, and raises headroom by
+``old``. An entry rejected with INSTRUMENT or CAPACITY, or whose key has no slot
+yet, changes no slot. Every quote written to a slot takes the version
+``{sequence[23:0], entry index[7:0]}`` of the message that wrote it, which the
+exchange can derive from the same message.
+
+A new order is judged like one quote entry on its slot, except that the slot's
+live quote stays and the order adds to the open quantities. Worst-case long for
+a buy order is position plus open buys plus the live bid quantity plus the
+order quantity, and the gross check uses ``new`` with ``old`` zero. A replace
+takes the open order's quantity and notional as ``old``.
+
+Limits change exposure only through headroom. When an account's gross limit is
+changed, headroom moves by the difference between the new and old limits, so
+headroom may become negative, and then only entries that leave it at or above
+zero pass.
+
+Verdicts and egress
+-------------------
+
+The account's mode, neutralize or reject-message, is read with the header.
+
+A message rejected at message level is dropped whole in either mode, and so is
+a single order (new order, replace) whose entry is rejected. Nothing of it
+appears on egress and it changes no state. A message dropped this way leaves
+its egress slots empty, so later messages keep their latency.
+
+**Neutralize mode.** The entries of a mass quote are judged one by one. A
+rejected entry leaves with its bid and ask quantities (bytes 12 to 15 of the
+entry) set to zero, and every other byte unchanged. The message keeps its
+length, and each beat accepted at edge ``t`` is due on egress at edge
+``t + L``.
+
+**Reject-message mode.** The message is held in the egress buffer. Each entry
+is judged as if every earlier entry of the message had been accepted. When
+every entry passes, the whole message is due at edge ``t_last + M``, where
+``t_last`` is the edge at which its last beat was accepted. When any entry is
+rejected, the message is dropped whole with reason ENTRY and all its effects
+are taken back (see Restore).
+
+**Egress order.** Egress keeps ingress order. Every egress beat is transferred
+at the first edge at or after its due edge at which ``egr_tready_i`` is high and
+every earlier egress beat has been transferred. ``egr_tvalid_o`` is never
+asserted for a beat before its due edge.
+
+**Late rejection in neutralize mode.** A message-level rejection that becomes
+known while the message is in flight (a framing error on a later beat, the
+order entry of a single order in the small build, or a kill abort) is decided
+at the select edge ``t_b + 5`` of the beat ``b`` that reveals it, accepted at
+edge ``t_b``. When ``t_b − t_first ≤ L − 6`` the message is dropped whole. Else
+its first beat has already been committed to egress, and the revealing beat
+leaves with ``egr_tlast_o`` and ``egr_tuser_o`` set (the abort flag) and its
+other bytes as received. Any later beats up to the ingress ``tlast`` are
+discarded. The TCP engine discards an aborted message. When the last beat that
+reached egress has already been transferred (a kill abort while ingress was
+paused), the gate sends one extra beat with ``tkeep`` all zero, ``tlast`` and
+the abort flag.
+
+Reject-message mode never aborts, because a held message is not released until
+its last beat has been judged.
+
+Restore
+-------
+
+A reject-mode message that is dropped for an entry rejection, and a neutralize
+message that is aborted, may already have written quote slots and headroom.
+The gate takes these writes back, restoring each slot's quote fields (prices,
+quantities, version, multiplier and notional) as they were before the message,
+and adding the message's own applied deltas back to headroom. Positions and
+credits that execution reports made meanwhile stay.
+
+Conservative fill rule. While such a message is undecided, a fill for the
+quote it replaced finds a newer version and moves only the position. After the
+restore the old quote is back with its full live quantity, which overstates
+exposure until the slot is next quoted, cancelled or filled. The reference
+model applies the same rule.
+
+Fence. When a message of account ``A`` is dropped at select edge ``d`` of its
+last beat, every later message of ``A`` whose first beat is accepted after that
+message's first beat and at or before edge ``d + F`` is rejected with FENCE,
+where ``F = 16 + ceil(count / LaneCount)`` cycles and ``count`` is the dropped
+message's entry count. A fenced message is dropped whole and makes no slot or
+headroom change at all. Since the fence is known before a fenced message's first
+select stage, nothing of it ever needs undoing.
+
+Reject notices
+--------------
+
+Every message with a rejection (a message-level reason, a rejected entry, or an
+abort) produces one notice. A notice is a sequence of 16-byte words packed into
+beats like a message, ``tkeep`` marking the words used in the last beat.
+
+Word 0:
+
+====== ===== ============ ===================================================
+offset bytes field        meaning
+====== ===== ============ ===================================================
+0      1     type         the message's type byte
+1      1     session      the message's session byte
+2      2     count        the message's entry count
+4      4     sequence     the message's sequence
+8      2     account      the message's account
+10     1     reason       message reason, 0 when only entries were rejected
+                          in neutralize mode
+11     1     flags        bit 0 neutralized entries, bit 1 dropped whole,
+                          bit 2 aborted
+12     4     client id    the message's client id
+====== ===== ============ ===================================================
+
+Words 1 and 2 are the rejected-entry bitmap, bit ``j`` (bit ``j mod 8`` of byte
+``j / 8``) set when entry ``j`` was rejected. Words 3 and on hold one reason
+byte per entry, entry ``j`` at byte ``j``, 0 for an accepted or unjudged entry,
+for ``ceil(count / 16)`` words. A message rejected at message level before its
+entries were judged has an all-zero bitmap and reasons. In reject-message mode
+the reasons are those found when each entry was judged as if the earlier ones
+had passed, and the bitmap marks every entry with a reason.
+
+The first beat of a notice is due at edge ``t_last + 7``, where ``t_last`` is
+the edge at which the message's last beat (its ``tlast`` beat, or the beat that
+ended it early) was accepted. Notices leave in message order, each beat at the
+first edge at or after its due edge at which ``ntc_tready_i`` is high and every
+earlier notice beat has left.
+
+Latency
+-------
+
+``L`` is 12 cycles and ``M`` is 6 cycles in both builds.
+
+====== ==================================== =========================================================
+figure definition                           exact when
+====== ==================================== =========================================================
+L      first beat accepted at edge ``t``    neutralize mode, ``egr_tready_i`` high, and every earlier
+       leaves at edge ``t + 12``            egress beat has left by then
+M      last beat accepted at edge ``t``,    reject-message mode, ``egr_tready_i`` high, and the
+       first beat leaves at edge ``t + 6``  previous message has already left
+====== ==================================== =========================================================
+
+L is the same for every type, size and hazard. A short held message behind a
+long one, and mixed modes on one egress, wait in order, because egress keeps
+ingress order and held messages are released whole.
+
+At most one message starts per beat. At 320 MHz the message rates are:
+
+============================== ================ ================ =================
+message                        small, beats     large, beats     large, payload
+============================== ================ ================ =================
+cancel, mass cancel            1                1                41 Gb/s
+new order, replace             2                1                82 Gb/s
+mass quote of n entries        n + 1            ceil((n+1)/4)    164 Gb/s at n = 3
+============================== ================ ================ =================
+
+Ingress ready
+-------------
+
+``ing_tready_o`` is low in a cycle exactly when one of these holds at the edge
+that starts it:
+
+* the internal reset is asserted or init has not finished;
+* the beats held in the egress path, counted from the edge at which they were
+  accepted until they are transferred or discarded, number at least
+  ``EgressDepth − 32`` (224 large, 992 small);
+* the notices not yet fully transferred, counted from edge ``t_last + 6``,
+  number at least 8;
+* the kill unit is injecting mass cancels, which happens only between
+  messages;
+* a quote-slot write queue or the undo log cannot take the writes that the
+  pipeline may still issue, or a restore is still running when its fence ends.
+
+A dropped beat is discarded at its due edge. With ``egr_tready_i`` and
+``ntc_tready_i`` high and no kill, ``ing_tready_o`` stays high at full ingress
+load, including every entry on one slot.
+
+Execution reports
+-----------------
+
+A report is 32 bytes in two 128-bit beats, ``tkeep`` all ones and ``tlast`` on
+the second.
+
+====== ===== ============ ===================================================
+offset bytes field        meaning
+====== ===== ============ ===================================================
+0      1     type         1 ack, 2 fill, 3 cancel, 4 exchange reject
+1      1     session      session of the quote or order
+2      2     account      account
+4      4     instrument   instrument id
+8      1     side         0 bid or buy, 1 ask or sell
+9      1     kind         0 quote, 1 single order
+10     2     quantity     filled quantity (fill), else ignored
+12     4     price        execution price, informational
+16     4     reference    quote version (kind 0) or client id (kind 1)
+20     12    reserved     ignored
+====== ===== ============ ===================================================
+
+The gate accepts one report every two cycles, so ``rpt_tready_o`` is high after
+init. A report whose ``tlast`` is not on its second beat is discarded and
+counted.
+
+* A quote fill always moves the position (bid fill up, ask fill down). When its
+  version is the slot's live version it also lowers that side's live quantity
+  (not below zero) and returns ``|quoted price| × quantity × stored multiplier``
+  to headroom.
+* A quote cancel or exchange reject for the live version zeroes that side and
+  returns its notional. For another version it does nothing.
+* An order fill moves the position and lowers the open quantity and notional.
+  An order cancel or exchange reject removes the rest of the order.
+* An ack changes nothing except that it marks the version acknowledged.
+* A report for a slot or order that does not exist is counted and changes
+  nothing.
+
+A slot is freed when its live quantities, open quantities and position are all
+zero and its live version has been acknowledged, cancelled or rejected.
+
+A report whose last beat is accepted at edge ``r`` is applied after every entry
+whose beat was accepted at or before ``r`` and before every entry accepted
+after ``r``.
+
+Kill
+----
+
+Kill comes from a host write of ``KILL``, from the pin, or from the watchdog.
+Its scope is all sessions, one session or one account. A message is in scope of
+an active kill if the all-scope kill, its session's kill or its account's kill
+is set.
+
+The pin is synchronized by two flops. While the synchronized pin is high the
+all-scope kill is set. The watchdog sets the all-scope kill when
+``WATCHDOG_PERIOD`` clock cycles pass without a write to ``HEARTBEAT``. It
+counts cycles, not time of day, so a time step cannot fire it. A period of 0
+turns it off. An unkill clears the kill of its scope. An all-scope unkill while
+the synchronized pin is high has no effect.
+
+Let ``k`` be the edge at which a kill is set (the ``KILL`` write's W
+handshake, the second synchronizer flop, or the watchdog expiry).
+
+* Every message in scope whose first beat is accepted at or after ``k + 4`` is
+  rejected with KILL and dropped whole.
+* A message open at the ingress at edge ``k`` (first beat accepted, last not
+  yet) that is in scope and has not received its last beat by edge ``k + 8`` is
+  aborted as for a framing error. Its remaining beats are discarded.
+* After that, for each affected session (the enabled sessions for the
+  all-scope and for an account kill, the one session for a session kill), the
+  gate injects one mass cancel into the pipeline, with ``ing_tready_o`` low for
+  its beats. Its header has type 5, the session, count 0, sequence 0,
+  account ``0xffff`` (or the account for an account kill), flags ``0x8000`` and
+  client id 0. It is never rejected and follows every earlier message on
+  egress.
+* With ``egr_tready_i`` high every mass cancel leaves by edge
+  ``k + 8 + SessionCount + L + 4``.
+
+Throttle
+--------
+
+Each session and each account has a message bucket and an entry bucket. Levels
+are kept in micro-tokens (one token is 1,000,000), so the refill needs no
+divide. A bucket's rate ``R`` is in tokens per millisecond, which is ``R``
+micro-tokens per nanosecond.
+
+At each message's first beat, with start-of-frame time ``t``, the message's four
+buckets are refilled: ``elapsed`` is ``t − last`` when ``t > last`` and 0
+otherwise, capped at 1,000,000. The level becomes
+``min(level + elapsed × R, R × 1,000,000)``, so it never holds more than one
+millisecond's worth, and ``last`` becomes ``max(last, t)``. A time step
+backwards therefore refills nothing. The message passes when both message
+buckets hold at least one token and both entry buckets at least ``count``
+tokens. It then takes those tokens from all four. Otherwise it is rejected with
+THROTTLE and takes nothing. Messages rejected by an earlier check take nothing.
+A bucket not enabled always passes and is not changed. Configuring a bucket
+fills it to one millisecond's worth, and its first refill after that only sets
+``last``.
+
+Updates
+-------
+
+Table updates are staged in ``STAGE_INDEX`` and ``STAGE_DATA0`` to
+``STAGE_DATA7`` and queued by a write to ``COMMIT``. The queue holds 8 updates.
+A commit that finds it full, or names kind 0, gets SLVERR and queues nothing.
+
+Updates are applied between messages so that every message sees one table. At
+each edge ``e`` at which no message is open at the ingress (the previous
+message's last beat has been accepted, or none has started), after init, the
+oldest queued update whose commit was accepted at or before edge ``e − 2`` is
+applied. It applies to the message whose first beat is accepted at ``e``, if
+any, and to every later message. At most one update is applied per such edge.
+
+========== =========== ==================================================================
+kind       index       data
+========== =========== ==================================================================
+1 instr    instrument  0 reference price (signed), 1 band, 2 [15:0] multiplier and
+                       [31:16] maximum quantity, 3 and 4 maximum notional (low, high),
+                       5 [1:0] tick class, [8] restricted, [16] configured
+2 account  account     0 and 1 gross limit (low, high), 2 long limit, 3 short limit,
+                       4 [0] mode (0 neutralize, 1 reject-message), [16] configured
+3 throttle bit 15 0    0 message rate, 1 entry rate, 2 [0] enabled
+           session,
+           1 account;
+           [14:0] id
+========== =========== ==================================================================
+
+``CONTROL``, ``SESSION_ENABLE`` and the tick class registers are not queued.
+They apply to messages whose first beat is accepted at least 2 edges after the
+write. For a message already open the order is free.
+
+Audit
+-----
+
+One record goes to a host ring in memory per message, including dropped and
+injected ones. A record is 32 bytes, followed by 16 bytes for each further 128
+entries of accept bitmap.
+
+====== ===== ============ ===================================================
+offset bytes field        meaning
+====== ===== ============ ===================================================
+0      8     time         ``tod_ns_i`` at the edge the first beat was accepted
+8      1     type
+9      1     session
+10     2     count
+12     4     sequence
+16     2     account
+18     1     reason       message reason
+19     1     flags        as in the notice
+20     4     client id
+24     2     reason set   bit ``c − 0x10`` set when some entry had reason ``c``
+26     6     bitmap       accept bitmap, entries 0 to 47
+32     16    bitmap       entries 48 to 175, when count > 48
+48     16    bitmap       entries 176 to 255, when count > 176
+====== ===== ============ ===================================================
+
+The ring starts at ``AUDIT_BASE`` and is ``AUDIT_SIZE`` bytes long, a power of
+two of at least 256. The gate owns ``AUDIT_HEAD`` and the host owns
+``AUDIT_TAIL``, both byte offsets. The ring is empty when they are equal, and a
+record is written only when it leaves at least 16 bytes free. Each record is
+written as INCR bursts of 16-byte beats, split at the ring end, and the head
+moves past it once its last response is OKAY. A record that does not fit, or
+that finds the internal record FIFO full, is dropped and counted in
+``AUDIT_DROPS``. Audit never stalls the order path. The master sustains one
+32-byte record every two cycles.
+
+Register map
+------------
+
+Addresses are byte offsets. Reads of write-only registers return 0. An address
+not listed returns SLVERR.
+
+======= ================== ====== ============ ==================================================
+offset  name               access reset        fields
+======= ================== ====== ============ ==================================================
+0x000   ID                 RO     0x50545231   "PTR1"
+0x004   BUILD              RO     per build    [7:0] lanes, [15:8] sessions, [31:16] stream bits
+0x008   SIZE0              RO     per build    [15:0] accounts, [31:16] instruments
+0x00c   SIZE1              RO     per build    quote slots
+0x010   STATUS             RO     0            [0] init done, [1] a kill active, [2] synchronized
+                                               pin, [11:8] update queue level, [12] queue full
+0x014   CONTROL            RW     0            [0] reject_locked
+0x018   SESSION_ENABLE     RW     0            one bit per session
+0x01c   SEQ_RESYNC         WO     0            one bit per session, 1 makes its expected
+                                               sequence unknown
+0x020   KILL               WO     0            [0] 1 kill, 0 unkill, [2:1] scope (0 all,
+                                               1 session, 2 account), [15:8] session,
+                                               [31:16] account
+0x024   KILL_STATE         RO     0            [0] all-scope, [1] by pin, [2] by watchdog,
+                                               [15:8] killed sessions
+0x028   WATCHDOG_PERIOD    RW     0            cycles, 0 off
+0x02c   HEARTBEAT          WO     0            any write restarts the watchdog
+0x030   KILL_QUERY         RW     0            [15:0] account
+0x034   KILL_QUERY_RESULT  RO     0            [0] that account is killed
+0x040   TICK_THRESHOLD0    RW     0            class 0 threshold, classes 1 to 3 at
+                                               0x048, 0x050, 0x058
+0x044   TICK_SHIFT0        RW     0            [4:0] low shift, [12:8] high shift, classes 1
+                                               to 3 at 0x04c, 0x054, 0x05c
+0x080   STAGE_INDEX        RW     0            [15:0] table index
+0x084   STAGE_DATA0..7     RW     0            staged words at 0x084 to 0x0a0
+0x0a4   COMMIT             WO     0            [1:0] kind, SLVERR when the queue is full
+0x0a8   UPDATES_APPLIED    RO     0            updates applied, wraps
+0x100   AUDIT_CONTROL      RW     0            [0] enable
+0x104   AUDIT_BASE_LOW     RW     0            ring base, 16-byte aligned
+0x108   AUDIT_BASE_HIGH    RW     0
+0x10c   AUDIT_SIZE         RW     0            ring bytes
+0x110   AUDIT_HEAD         RO     0            byte offset
+0x114   AUDIT_TAIL         RW     0            byte offset
+0x118   AUDIT_DROPS        RO     0            records dropped
+0x200   MSG_IN             RO     0            messages whose last beat was accepted
+0x204   MSG_PASSED         RO     0            messages sent whole, without abort
+0x208   MSG_DROPPED        RO     0            messages dropped whole
+0x20c   MSG_ABORTED        RO     0            messages ended with the abort flag
+0x210   ENTRY_IN           RO     0            entries judged
+0x214   ENTRY_REJECTED     RO     0            entries rejected
+0x218   NOTICES            RO     0            notices sent
+0x21c   REPORTS_IN         RO     0            reports accepted
+0x220   REPORTS_UNKNOWN    RO     0            reports for no slot or order, or malformed
+0x224   FRAMING_ERRORS     RO     0            framing errors
+0x228   STALL_CYCLES       RO     0            cycles with ``ing_tvalid_i`` high and
+                                               ``ing_tready_o`` low
+======= ================== ====== ============ ==================================================
+
+The counters are 32 bits and wrap. The AXI4-Lite read and write channels are
+independent, with one transaction of each outstanding. The write address and
+data are taken in the same cycle. A read accepted in the same cycle as a write
+to the same register returns the value before the write.
+
+Requests that meet
+------------------
+
+================================== ===============================================================
+meeting                            outcome
+================================== ===============================================================
+two lanes of one beat on one slot  judged in lane order, the later lane sees the earlier's outcome
+entries of consecutive beats on    judged in message order, exactly as if serial
+one slot
+a report and an entry on one slot  the report is ordered by the rule in Execution reports
+two reports on one slot            applied in arrival order
+an update and a message            by the marker rule in Updates
+a commit and a full queue          SLVERR, nothing queued
+a kill and a message in flight     by the rules in Kill
+kill pin and all-scope unkill      the pin wins
+heartbeat and watchdog expiry in   the heartbeat wins and no kill is set
+one cycle
+read and write of one register in  the read returns the value before the write
+one cycle
+direct register write during a     order free for that message's entries
+message
+audit record and a full ring       the record is dropped and counted
+or FIFO
+notice backlog                     ingress ready drops, by the rule in Ingress ready
+================================== ===============================================================

@@ -1,0 +1,17 @@
+// Small build parameters
+package ptr_cfg_pkg;
+
+  localparam string BuildName = "small";
+
+  localparam int unsigned DataWidth = 128;
+  localparam int unsigned LaneCount = 1;
+  localparam int unsigned SessionCount = 2;
+  localparam int unsigned AccountCount = 64;
+  localparam int unsigned InstrumentCount = 4096;
+  localparam int unsigned SlotCount = 8192;
+  localparam int unsigned SlotBankCount = 4;
+  localparam int unsigned OrderCount = 2048;
+  localparam int unsigned OrderBankCount = 4;
+  localparam int unsigned InstrumentCopyCount = 1;
+
+endpackage

@@ -1,0 +1,16 @@
+rtl/cfg/small/ptr_cfg_pkg.sv
+rtl/ptr_pkg.sv
+rtl/lib/ptr_rst_sync.sv
+rtl/lib/ptr_sync.sv
+rtl/lib/ptr_fifo.sv
+rtl/lib/ptr_pipe.sv
+rtl/lib/ptr_mul.sv
+rtl/lib/ptr_ram_1p.sv
+rtl/lib/ptr_ram_1r1w.sv
+rtl/ptr_ing.sv
+rtl/ptr_ref.sv
+rtl/ptr_lane.sv
+rtl/ptr_acct.sv
+rtl/ptr_dec.sv
+rtl/ptr_csr.sv
+rtl/ptr_top.sv

@@ -12,6 +12,7 @@ module ptr_acct
   input  lane_result_t [LaneCount-1:0] lane_acct_result_s4_i,
 
   output verdict_t                     acct_dec_verdict_s6_o,
+  output logic                         acct_ing_update_ready_o,
   output logic                         acct_init_done_o
 );
 

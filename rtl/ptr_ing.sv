@@ -21,6 +21,8 @@ module ptr_ing
   input  logic                         csr_ing_update_valid_i,
   input  update_t                      csr_ing_update_i,
   output logic                         ing_csr_update_pop_o,
+  input  logic                         ref_ing_update_ready_i,
+  input  logic                         acct_ing_update_ready_i,
 
   input  logic                         kill_ing_inject_valid_i,
   input  logic [7:0]                   kill_ing_inject_session_i,

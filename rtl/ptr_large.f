@@ -6,7 +6,7 @@ rtl/lib/ptr_fifo.sv
 rtl/lib/ptr_pipe.sv
 rtl/lib/ptr_mul.sv
 rtl/lib/ptr_ram_1p.sv
-rtl/lib/ptr_ram_1r1w.sv
+rtl/lib/ptr_ram_nr1w.sv
 rtl/ptr_ing.sv
 rtl/ptr_ref.sv
 rtl/ptr_lane.sv

@@ -223,6 +223,7 @@ package ptr_pkg;
     logic first;
     logic last;
     logic inject;
+    logic discard;
     logic frame_error;
     reason_e msg_reason;
     logic [BeatIndexWidth-1:0] index;

@@ -10,6 +10,7 @@ module ptr_ref
   input  update_t                      ing_ref_update_s1_i,
 
   output instr_rec_t [LaneCount-1:0]   ref_lane_instr_s2_o,
+  output logic                         ref_ing_update_ready_o,
   output logic                         ref_init_done_o
 );
 

@@ -551,10 +551,10 @@ Table updates are staged in ``STAGE_INDEX`` and ``STAGE_DATA0`` to
 A commit that finds it full, or names kind 0, gets SLVERR and queues nothing.
 
 Updates are applied between messages so that every message sees one table. At
-each edge ``e`` at which no message is open at the ingress (the previous
-message's last beat has been accepted, or none has started), after init, the
-oldest queued update whose commit was accepted at or before edge ``e − 2`` is
-applied. It applies to the message whose first beat is accepted at ``e``, if
+each edge ``e`` at which ``ing_tready_o`` is high and no message is open at the
+ingress (the previous message's last beat has been accepted, or none has
+started), the oldest queued update whose commit was accepted at or before edge
+``e − 2`` is applied. It applies to the message whose first beat is accepted at ``e``, if
 any, and to every later message. At most one update is applied per such edge.
 
 ========== =========== ==================================================================

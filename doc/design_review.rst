@@ -1,0 +1,186 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it.
+They worked concrete cases through it and reported only faults they could
+show. A second review of the plan later added the cases marked R2. The table
+keeps each failing case, its severity, what was done about it, and the test or
+run that covers it. A cover entry in italics names a test that is planned but
+does not exist yet, or that exists and is listed as a known failure in the
+README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix or reason for none
+     - covered by
+   * - 1
+     - Two back-to-back beats quote the same slots in neutralize mode. A
+       rejected entry also changes its slot, so headroom with the previous
+       beat left out is not among the sixteen outcome sums.
+     - serious
+     - A slot's value after a beat depends only on that beat's last lane on
+       it. Beat n sums against a zero base and computes a correction for each
+       decision vector of beat n-1, folded in carry-save form.
+     - *shared_slots_headroom_edge*, acct_loop unit test, headroom proof
+   * - 2
+     - A fill for the live version lands between a re-quote's slot read and
+       its write, so the re-quote's delta uses the notional before the fill
+       and headroom drifts.
+     - serious
+     - A report is ordered after every order-path write whose entry has read
+       the slot, so that fill finds the newer version and moves only the
+       position.
+     - *fill_at_every_offset*
+   * - 3
+     - Report credits are lost when written to a table copy while the
+       account's message is in flight, or erased by a checkpoint restore.
+     - serious
+     - Headroom has one live copy that takes credits. A restore adds back the
+       message's own applied deltas.
+     - *credits_during_messages*
+   * - 4
+     - Messages start on beat boundaries, so back-to-back cancels in the large
+       build carry 41 Gb/s and single orders 82 Gb/s.
+     - serious
+     - Not changed. At most one message starts per beat, because two accounts
+       in one beat would need two headroom loops per cycle. The rate per
+       message type is stated in the specification and the README.
+     - latency_full_load
+   * - 5
+     - Back-to-back 3-entry quotes keep every instrument read port busy, so a
+       single-port copy never takes an update and commits are refused.
+     - serious
+     - Each instrument copy takes updates through a write port of its own,
+       built from banks with a pending write and read bypass.
+     - updates_back_to_back_quotes
+   * - 6
+     - The report path borrowed an idle lane replica, which a hot instrument
+       never leaves idle.
+     - serious
+     - The report path has its own copy of the slot fields it reads.
+     - *mq_hot_instrument with fills*
+   * - 7
+     - 64-byte audit records take four beats on the 128-bit master, so short
+       messages at full rate lose three records in four.
+     - minor
+     - 32-byte records plus 16 bytes per further 128 entries. Drops are
+       counted.
+     - *audit_sustained*
+   * - 8
+     - A one-beat reject-mode message behind a 65-beat one cannot leave six
+       cycles after its last beat.
+     - minor
+     - L and M are exact when the egress is free, and the specification
+       states the condition.
+     - reject_queue_behind_long
+   * - 9
+     - An undo that rewrites whole rows erases positions moved by fills, and a
+       report that straddles an undo write puts the doomed quote back.
+     - serious
+     - Undo writes carry quote fields only and are ordered against reports
+       like order-path writes. The conservative fill rule is specified.
+     - *fill_during_doom*
+   * - 10
+     - A 512-entry undo ring is overwritten by other accounts while a
+       256-entry doomed message replays into one bank.
+     - serious
+     - The ring holds at least 1,024 entries and ingress ready drops when it
+       cannot take the writes in flight.
+     - *restore_concentrated_bank*
+   * - 11
+     - A commit in the first cycles after reset is applied during init and
+       then cleared by the init engine.
+     - serious
+     - The update queue holds every commit until init completes.
+     - commit_after_reset
+   * - 12
+     - Kill arrives while the trading engine pauses in mid-message, so the
+       mass cancels wait for the message to end.
+     - serious
+     - The message in flight gets a fixed number of cycles, then it is
+       aborted and its remaining beats are discarded.
+     - *kill_mid_message*
+   * - 13
+     - The throttle capped the refill, not the level, so an idle account
+       banks tokens and bursts past its rate.
+     - minor
+     - The level is capped at one millisecond's worth.
+     - *throttle_idle_burst*
+   * - 14
+     - A watchdog on the time input fires on a forward time step.
+     - minor
+     - The watchdog counts clock cycles.
+     - *watchdog_time_step*
+   * - 15
+     - Lane copies from two-port register files need about 640 macros in the
+       small build, which is placed and routed whole.
+     - serious
+     - Every slot copy is built from single-port macros and drains its own
+       queue when not read.
+     - *make pnr BUILD=small*
+   * - 16
+     - Alternating-account one-beat messages plus credits need 1.5 headroom
+       reads and writes per cycle.
+     - minor
+     - Headroom is kept in flops.
+     - *alternating_accounts_credits*
+   * - 17
+     - A report credit added to the loop as a separate 64-bit add makes the
+       loop about 3.4 ns.
+     - minor
+     - Credits and corrections enter in carry-save form.
+     - *make synth BUILD=large*
+   * - R2-1
+     - The correction for the previous beat is added to headroom before the
+       entry that earns it is judged. With a gross limit of 100, S accepted at
+       100 in beat n-1, and beat n quoting T at 80 (lane 0) and S at 100
+       (lane 1), lane 0 is accepted and lane 1 rejected, the wrong way round.
+     - serious
+     - Each lane gets its own corrected headroom, holding only corrections for
+       slots replaced by that lane or an earlier one, compared with sums that
+       stop at that lane.
+     - *shared_slots_headroom_edge*, acct_loop unit test
+   * - R2-2
+     - Long and short limits are checked before earlier orders on the same
+       slot are decided. Two buy orders of 60 in consecutive cycles against a
+       long limit of 100 both pass.
+     - serious
+     - The quantity checks are computed at resolve for every outcome of the
+       undecided beats n-1 and n-2 on the slot and chosen with their actual
+       decisions.
+     - *long_limit_back_to_back_orders*
+   * - R2-3
+     - Undoing a message fenced behind a doomed one restores a quote the
+       exchange never saw, or waits for beats that ingress no longer accepts.
+     - serious
+     - A fenced message makes no slot, undo-log or headroom change. The fence
+       is known before its first select stage.
+     - *reject_doom_first_last*
+   * - R2-4
+     - A small-build order whose entry beat arrives long after its header is
+       due on egress before its verdict exists.
+     - serious
+     - The header leaves at L. A rejection decided more than L − 6 cycles
+       after the first beat ends the message with the abort flag and changes
+       no state.
+     - order_entry_late
+   * - R2-5
+     - A fill after a multiplier change returns a notional computed with the
+       new multiplier, leaving headroom too high.
+     - serious
+     - The slot and the open-order record keep the multiplier used at
+       acceptance, in the undo fields too, and every credit uses it.
+     - *multiplier_change_fill*
+   * - R2-6
+     - Slots have no release rule. Never releasing fills sets for good, and
+       releasing at zero quantity loses a late fill's position.
+     - serious
+     - A slot is released only when empty, flat and with its last version
+       acknowledged. Versions come from sequence and entry index, which both
+       sides see.
+     - *slot_release*

@@ -1,0 +1,148 @@
+Microarchitecture
+=================
+
+Every order message goes through one check pipeline that never waits. A beat
+accepted at the ingress moves one stage per cycle, collects the table data and
+check results it needs, and is written into the egress buffer with its verdict.
+The buffer then sends it exactly ``L`` cycles after it arrived (neutralize
+mode), or holds the whole message until its last beat is judged and sends it
+``M`` cycles after that (reject-message mode). Nothing upstream of the buffer
+ever stalls, so latency does not depend on what the tables contain.
+
+Units
+-----
+
+=========== ====================================================================
+unit        job
+=========== ====================================================================
+ptr_ing     Framer. Checks type, length, session and sequence at the header,
+            finds framing errors, stamps the start-of-frame time, cuts beats
+            into lanes, attaches update markers, injects kill mass cancels.
+ptr_ref     Instrument table, one read per lane per cycle.
+ptr_lane    Static entry checks and the two-stage notional multiply, one per
+            lane.
+ptr_slot    Quote-slot hash table, forwarding, write queues and undo log.
+ptr_acct    Account records, the headroom loop and the select stage.
+ptr_dec     Verdicts, egress buffer, in-place rewrite, drops and notices.
+ptr_csr     AXI4-Lite register file, staging registers and the update queue.
+ptr_kill    Kill state by scope, watchdog and mass-cancel requests.
+ptr_thr     Session and account token buckets.
+ptr_ord     Open single-order table.
+ptr_xrp     Execution-report path.
+ptr_aud     Audit records, host ring writer and statistics counters.
+=========== ====================================================================
+
+The library in ``rtl/lib`` holds the RAM wrappers, the synchronizers, the FIFO,
+the pipeline delay and the multiplier. Checker modules with the concurrent
+assertions sit in ``rtl/chk`` and are bound to the units.
+
+Check pipeline
+--------------
+
+Edge 0 is the ingress handshake of a beat, and cycle ``n`` runs from edge
+``n − 1`` to edge ``n``. A signal named with ``_sN`` belongs to the beat in
+cycle ``N``.
+
+===== ========= ==================================================================
+cycle stage     work
+===== ========= ==================================================================
+1     ingest    Ingress register and message context. RAM addresses for the
+                instrument, slot and account. First multiply stage
+                (``|price| × quantity``).
+2     lookup    RAM data. Second multiply stage (times the contract multiplier)
+                gives each side's notional. Slot tag match and way choice.
+3     resolve   Static checks and their reason. Forwarded slot values. Each
+                lane's delta for both outcomes and the corrections for the
+                previous beat's decision vectors.
+4     sum       Outcome sums of the beat with same-slot chaining.
+5     select    Headroom loop, entry verdicts, slot writes issued, message
+                verdict, registered at edge 5.
+6     out       Verdict and beat reach the decision unit. A held message that
+                passed can leave at edge ``t_last + 6``.
+===== ========= ==================================================================
+
+The beat travels as one packed struct (``beat_t``) that holds the message
+context, per-lane entry flags and the raw data. The top level delays it with a
+plain register chain, and each unit adds what it computes in its own stage.
+
+M is 6 with no spare cycle. The decision unit therefore drives the egress
+from the cycle-6 registers, or from a first beat read ahead from the buffer,
+and never adds a register between the select stage and the egress port.
+
+L is 12. That leaves room behind the select stage for every message-level
+verdict, including a small-build single order whose entry arrives in the beat
+after its header. A rejection revealed more than ``L − 6`` cycles after the
+first beat can no longer drop the message, so the beat that reveals it is sent
+as the last with the abort flag.
+
+Tables and memories
+-------------------
+
+ASAP7 has single-port SRAM macros and small register files, and no dual-port
+SRAM. The RAM wrappers present the ports the logic needs and build them from
+copies and banks. Arrays of 4,096 bits or fewer stay in flops.
+
+============ ================================ ===================================================
+table        needs per cycle                  organization
+============ ================================ ===================================================
+instrument   one read per lane, updates       Two dual-port copies in the large build, one copy
+                                              in the small build. Each read port is its own copy,
+                                              split into banks, and each bank holds one pending
+                                              write that drains when its bank is not read. Reads
+                                              of a pending row see the new data.
+account      one read per message             Records in RAM, headroom in flops.
+slot         one read and write per lane,     Banked by set index, one copy of the lane fields
+             one report read-modify-write     per lane and one for reports, each draining its
+                                              own write queue.
+egress       one write and one read           16 KiB of single-port banks.
+============ ================================ ===================================================
+
+We keep every copy in single-port macros because the kit's two-port register
+files are too small: lane copies built from them would need several hundred
+macros in the small build alone.
+
+Updates
+-------
+
+A host update is staged in the register file and queued by a commit. The framer
+pops the oldest eligible update at an edge between messages and sends it down
+the pipeline as a marker, aligned with the first beat accepted at that edge.
+Each table unit applies the marker when it reaches the unit's own stage, and
+compares its address with every later read until the write has landed in every
+copy, so the message behind the marker and every later one see the new row,
+and none before it does.
+
+Quote slots and the headroom loop
+---------------------------------
+
+Headroom is the gross limit minus account exposure, a signed 64-bit value per
+account, kept in flops. An entry's accept delta is its notional minus the
+slot's quote notional at that point in message order. Its reject delta in
+neutralize mode is minus the slot's notional, because a rejected entry leaves
+a zero-quantity quote behind.
+
+The sum stage builds the outcome sums of the beat with same-slot chaining, so a
+later lane on the same slot is measured against the earlier lane's result under
+each outcome. The select stage walks the lanes in order. A lane is accepted
+when it passed its static checks and its own corrected headroom covers the sum
+that stops at that lane. The corrected headroom of a lane holds only the
+corrections for slots replaced by that lane or an earlier one, so a correction
+earned by a later lane can never make an earlier entry fit. Corrections and
+report credits enter in carry-save form, which keeps one carry-propagate
+subtract in the loop.
+
+The long and short checks depend on the decisions of the two beats before, so
+the resolve stage computes them for every outcome of those beats on the slot,
+and the select stage picks the result with the actual decisions.
+
+Restore
+-------
+
+In reject-message mode a message writes its slots as it goes, as if every
+entry had passed, and logs each slot's previous quote fields. When an entry is
+rejected the message is doomed. Its records are replayed newest first, writing
+quote fields only, so positions moved by fills meanwhile stay. Headroom gets
+back the message's own deltas rather than a checkpoint, so credits that
+arrived meanwhile stay too. Later messages of the same account that start
+within the fence are rejected before their first select stage and change
+nothing.

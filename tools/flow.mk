@@ -1,0 +1,32 @@
+# Commands of the simulator and of synthesis, included by the Makefile
+
+# Simulator. The runner fills in {lists} {top} {seed} {options} {plusargs}.
+SIM_RUN := poppy sim --timescale 1ns/1ps {lists} --top {top} --seed {seed} {options} {plusargs}
+SIM_CHECK := poppy sim --lint-only --timescale 1ns/1ps {lists} --top {top}
+
+# Top-level tests start ptr_top from a random two-state state
+SIM_TOP_OPTIONS := --two-state=random:{seed} --two-state-module ptr_top
+
+# Synthesis lint with the chip rules. The SRAM models are trusted black
+# boxes, so the macros are not built as flops.
+MACRO_MODELS := $(shell sed -e 's/\#.*//' rtl/ptr_macros.f)
+ELAB_MACROS := $(foreach model,$(MACRO_MODELS),--ours $(model) --blackbox $(basename $(notdir $(model))))
+ELAB_RULES := --rules chip --no-latches
+
+# $(call elab_command,build,log)
+elab_command = gatesyn lint $(ELAB_RULES) --top ptr_top $(ELAB_MACROS) -f rtl/ptr_$(1).f > $(2) 2>&1
+
+# $(call elab_lib_command,top,parameters,log) for one library module
+elab_lib_command = gatesyn lint $(ELAB_RULES) --top $(1) \
+  $$(for p in $(2); do printf -- ' -G %s' "$$p"; done) $(ELAB_MACROS) -f lint/lib.f > $(3) 2>&1
+
+# Presence and versions of the simulator and of synthesis
+check-tools:
+	@for tool in poppy gatesyn; do \
+	  command -v $$tool > /dev/null 2>&1 || \
+	    { echo "ERROR: $$tool is not on PATH, and CI does not install it" >&2; exit 1; }; \
+	done
+	@poppy --version
+	@gatesyn --version
+
+.PHONY: check-tools

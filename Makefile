@@ -1,0 +1,126 @@
+# Barometer-PTR build flow. The commands of the simulator and of synthesis
+# are kept in tools/flow.mk.
+
+BUILD ?= small
+SEED ?= 1
+TEST ?=
+JOBS ?= $(shell nproc)
+TEST_TIMEOUT ?= 900
+MUTANT_TIMEOUT ?= 900
+UNITS ?=
+COUNT ?= 10
+MUTANT_TEST ?=
+
+PYTHON ?= python3
+VERILATOR ?= verilator
+SLANG ?= slang
+
+BUILDS := small large
+
+ifeq ($(filter $(BUILD),$(BUILDS)),)
+  $(error BUILD must be small or large, not "$(BUILD)")
+endif
+
+# Lint and elab cover both builds unless BUILD is given on the command line
+ifeq ($(origin BUILD),command line)
+  SELECTED_BUILDS := $(BUILD)
+else
+  SELECTED_BUILDS := $(BUILDS)
+endif
+
+include tools/flow.mk
+
+design_lists = -f rtl/ptr_$(1).f -f rtl/ptr_macros.f -f rtl/ptr_chk.f
+LIB_LISTS := -f rtl/ptr_macros.f -f lint/lib.f -f lint/lib_chk.f
+MUTANT_TABLE := dv/mutants/mutants.tsv
+MUTANT_RANDOM := dv/mutants/random_source.bin
+
+.DEFAULT_GOAL := help
+.PHONY: help lint lint-small lint-large lint-lib test elab elab-small elab-large elab-lib
+.PHONY: coverage formal mutants mutants-draw synth pnr clean
+
+help:
+	@echo "make lint | test | elab | mutants | mutants-draw UNITS=\"...\" COUNT=n"
+	@echo "  BUILD=small|large (default small), SEED=n (default 1), TEST=name"
+	@echo "  lint and elab run both builds unless BUILD is given"
+
+# Lint, Verilator and slang, on each build and on the library alone
+lint:
+	@status=0; \
+	for part in $(SELECTED_BUILDS) lib; do $(MAKE) --no-print-directory lint-$$part || status=1; done; \
+	exit $$status
+
+lint-small lint-large: lint-%:
+	@mkdir -p build/$*/lint
+	@status=0; \
+	$(VERILATOR) --lint-only -Wall lint/verilator.vlt --top-module ptr_top \
+	  $(call design_lists,$*) > build/$*/lint/verilator.log 2>&1 || status=1; \
+	if [ $$status -ne 0 ]; then cat build/$*/lint/verilator.log; fi; \
+	$(SLANG) -Werror --top ptr_top $(call design_lists,$*) \
+	  > build/$*/lint/slang.log 2>&1 || { cat build/$*/lint/slang.log; status=1; }; \
+	if [ $$status -ne 0 ]; then echo "lint $*: FAILED (logs in build/$*/lint)"; exit 1; fi; \
+	echo "lint $*: clean"
+
+lint-lib:
+	@mkdir -p build/lib/lint
+	@status=0; \
+	while read -r top params; do \
+	  case "$$top" in ''|\#*) continue ;; esac; \
+	  log=build/lib/lint/$$top$$(echo "$$params" | tr -d ' =').log; \
+	  vparams=$$(for p in $$params; do printf -- ' -G%s' "$$p"; done); \
+	  $(VERILATOR) --lint-only -Wall lint/verilator.vlt $(LIB_LISTS) --top-module $$top \
+	    $$vparams > $$log 2>&1 || { cat $$log; status=1; }; \
+	  $(SLANG) -Werror $(LIB_LISTS) --top $$top $$(for p in $$params; do printf -- ' -G %s' "$$p"; done) \
+	    >> $$log 2>&1 || { cat $$log; status=1; }; \
+	done < lint/lib_tops.list; \
+	if [ $$status -ne 0 ]; then echo "lint library: FAILED (logs in build/lib/lint)"; exit 1; fi; \
+	echo "lint library: clean"
+
+# Unit and top-level tests of one build
+test:
+	@mkdir -p build/$(BUILD)/tests
+	@$(PYTHON) dv/run_tests.py --build $(BUILD) --seed $(SEED) --jobs $(JOBS) \
+	  --timeout $(TEST_TIMEOUT) $(if $(TEST),--test $(TEST)) \
+	  --sim '$(SIM_RUN)' --top-options '$(SIM_TOP_OPTIONS)' --out build/$(BUILD)/tests
+
+# Synthesis lint with the chip rules, on each build and on the library alone
+elab:
+	@status=0; \
+	for part in $(SELECTED_BUILDS) lib; do $(MAKE) --no-print-directory elab-$$part || status=1; done; \
+	exit $$status
+
+elab-small elab-large: elab-%:
+	@mkdir -p build/$*
+	@$(call elab_command,$*,build/$*/elab.log) || \
+	  { cat build/$*/elab.log; echo "elab $*: FAILED (log in build/$*/elab.log)"; exit 1; }
+	@echo "elab $*: clean"
+
+elab-lib:
+	@mkdir -p build/lib/elab
+	@status=0; \
+	while read -r top params; do \
+	  case "$$top" in ''|\#*) continue ;; esac; \
+	  log=build/lib/elab/$$top$$(echo "$$params" | tr -d ' =').log; \
+	  $(call elab_lib_command,$$top,$$params,$$log) || { cat $$log; status=1; }; \
+	done < lint/lib_tops.list; \
+	if [ $$status -ne 0 ]; then echo "elab library: FAILED (logs in build/lib/elab)"; exit 1; fi; \
+	echo "elab library: clean"
+
+# Mutation runs of the enabled rows of the mutant table
+mutants:
+	@mkdir -p build/mutants
+	@$(PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE) --build $(BUILD) --seed $(SEED) \
+	  --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) --out build/mutants \
+	  --sim '$(SIM_RUN)' --check '$(SIM_CHECK)' --top-options '$(SIM_TOP_OPTIONS)'
+
+mutants-draw:
+	@if [ -z "$(UNITS)" ]; then echo "mutants-draw: name the units, UNITS=\"ptr_ing ptr_lane\""; exit 1; fi
+	@$(PYTHON) dv/mutants/draw.py --units "$(UNITS)" --count $(COUNT) --table $(MUTANT_TABLE) \
+	  --random-source $(MUTANT_RANDOM) $(if $(MUTANT_TEST),--test $(MUTANT_TEST))
+
+coverage formal synth pnr:
+	@echo "$@: not built yet"
+	@exit 1
+
+clean:
+	rm -rf build

@@ -1,0 +1,149 @@
+#!/usr/bin/env python3
+"""Run the enabled rows of the mutant table, each on its own copy of rtl/."""
+
+import argparse
+import concurrent.futures
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "enabled"]
+ENABLED = {"yes", "y", "1", "true", "on"}
+RUNNER = Path("dv/run_tests.py")
+
+
+def read_table(path):
+    lines = path.read_text().splitlines()
+    if not lines or lines[0].split("\t") != COLUMNS:
+        raise SystemExit(f"ERROR: {path} does not start with the header " + " ".join(COLUMNS))
+    rows = []
+    for number, line in enumerate(lines[1:], start=2):
+        if not line.strip():
+            continue
+        fields = line.split("\t")
+        if len(fields) != len(COLUMNS):
+            raise SystemExit(f"ERROR: {path}:{number}: expected {len(COLUMNS)} columns")
+        rows.append(dict(zip(COLUMNS, fields)))
+    return rows
+
+
+def run_test(args, root, test, out_dir):
+    """Status of one test in one tree: pass, fail, error or timeout."""
+    out_dir.mkdir(parents=True, exist_ok=True)
+    results = out_dir / "results.tsv"
+    command = [
+        sys.executable, str(RUNNER.resolve()), "--build", args.build, "--seed", str(args.seed),
+        "--test", test, "--jobs", "1", "--timeout", str(args.timeout), "--sim", args.sim,
+        "--check", args.check, "--top-options", args.top_options, "--root", str(root),
+        "--out", str(out_dir), "--results", str(results),
+    ]
+    with open(out_dir / "runner.log", "w") as log:
+        subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL)
+    if not results.exists():
+        return "error", "the test runner wrote no result"
+    for line in results.read_text().splitlines():
+        fields = line.split("\t")
+        if fields[0] == test:
+            return fields[1], fields[2] if len(fields) > 2 else ""
+    return "error", f"no test named {test}"
+
+
+def run_mutant(args, row, baseline):
+    base_status = baseline.get(row["test"], ("error", ""))
+    if base_status[0] != "pass":
+        return "not run", f"test {row['test']} fails without the mutant"
+
+    tree = Path(args.out).resolve() / row["id"]
+    if tree.exists():
+        shutil.rmtree(tree)
+    tree.mkdir(parents=True)
+    shutil.copytree("rtl", tree / "rtl", symlinks=True)
+    (tree / "dv").symlink_to(Path("dv").resolve())
+
+    target = tree / row["file"]
+    if not target.exists():
+        return "stale", f"{row['file']} does not exist"
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return "stale", f"line {row['line']} no longer holds the old text"
+    line = lines[index]
+    indent = line[:len(line) - len(line.lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+
+    status, detail = run_test(args, tree, row["test"], tree / "tests")
+    outcome = {
+        "fail": "killed",
+        "pass": "survived",
+        "error": "build error",
+        "timeout": "time-out",
+    }.get(status, "build error")
+    return outcome, detail
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--table", required=True)
+    parser.add_argument("--build", required=True, choices=["small", "large"])
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--jobs", type=int, default=1)
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--sim", required=True)
+    parser.add_argument("--check", required=True)
+    parser.add_argument("--top-options", default="")
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+
+    table = Path(args.table)
+    if not table.exists():
+        print(f"ERROR: {table} is missing; draw rows with make mutants-draw")
+        return 1
+    rows = [row for row in read_table(table) if row["enabled"].strip().lower() in ENABLED]
+    if not rows:
+        print(f"ERROR: {table} has no enabled rows; draw rows with make mutants-draw")
+        return 1
+
+    out = Path(args.out).resolve()
+    out.mkdir(parents=True, exist_ok=True)
+
+    # Every test must pass on the design as it is, or its kills mean nothing
+    tests = sorted({row["test"] for row in rows})
+    baseline = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        jobs = {test: pool.submit(run_test, args, Path(".").resolve(), test,
+                                  out / "baseline" / test) for test in tests}
+        for test, job in jobs.items():
+            baseline[test] = job.result()
+            print(f"baseline {test}: {baseline[test][0]}", flush=True)
+
+    outcomes = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        jobs = {pool.submit(run_mutant, args, row, baseline): row for row in rows}
+        for job in concurrent.futures.as_completed(jobs):
+            row = jobs[job]
+            outcome, detail = job.result()
+            outcomes[row["id"]] = (outcome, detail)
+            text = f" ({detail})" if detail and outcome != "killed" else ""
+            print(f"{row['id']} {row['file']}:{row['line']} {row['test']}: {outcome}{text}",
+                  flush=True)
+
+    with open(out / "results.tsv", "w") as results:
+        results.write("id\tunit\tfile\tline\tkind\ttest\toutcome\tdetail\n")
+        for row in rows:
+            outcome, detail = outcomes[row["id"]]
+            results.write("\t".join([row["id"], row["unit"], row["file"], row["line"],
+                                     row["kind"], row["test"], outcome, detail]) + "\n")
+
+    counts = {}
+    for outcome, _ in outcomes.values():
+        counts[outcome] = counts.get(outcome, 0) + 1
+    order = ["killed", "survived", "build error", "time-out", "stale", "not run"]
+    print(", ".join(f"{counts.get(name, 0)} {name}" for name in order))
+    print(f"results in {out / 'results.tsv'}")
+    return 0 if counts.get("killed", 0) == len(rows) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,19 +1,305 @@
 // Account records and the select stage
+//
+// Account records sit in a single-port RAM that the header beat reads in cycle 1. An
+// account update that arrives together with a header cannot write in that cycle, so
+// it waits as one pending write that drains in the next cycle without a header, and
+// every read in the meantime compares its address with it. The select stage joins the
+// account with the framer's message reason and the lane reasons, and registers the
+// verdict at edge 5.
 module ptr_acct
   import ptr_pkg::*;
   import ptr_cfg_pkg::*;
 (
-  input  logic                         clk_i,
-  input  logic                         rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  beat_t                        ing_acct_beat_s1_i,
-  input  update_t                      ing_acct_update_s1_i,
-  input  beat_t                        top_acct_beat_s4_i,
-  input  lane_result_t [LaneCount-1:0] lane_acct_result_s4_i,
+    input beat_t                        ing_acct_beat_s1_i,
+    input update_t                      ing_acct_update_s1_i,
+    input beat_t                        top_acct_beat_s4_i,
+    input lane_result_t [LaneCount-1:0] lane_acct_result_s4_i,
 
-  output verdict_t                     acct_dec_verdict_s6_o,
-  output logic                         acct_ing_update_ready_o,
-  output logic                         acct_init_done_o
+    output verdict_t acct_dec_verdict_s6_o,
+    output logic     acct_ing_update_ready_o,
+    output logic     acct_init_done_o
 );
+
+  localparam int unsigned RecordWidth = $bits(acct_rec_t);
+  localparam int unsigned AddrWidth = $clog2(AccountCount);
+  localparam logic [AddrWidth-1:0] LastAddr = AddrWidth'(AccountCount - 1);
+
+  typedef struct packed {
+    logic [AddrWidth-1:0] addr;
+    acct_rec_t record;
+  } acct_write_t;
+
+  typedef struct packed {
+    logic configured;
+    acct_mode_e mode;
+  } acct_info_t;
+
+  // Init engine
+  logic                 init_busy_q;
+  logic [AddrWidth-1:0] init_addr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_busy_q <= 1'b1;
+      init_addr_q <= '0;
+    end else if (init_busy_q) begin
+      init_busy_q <= init_addr_q != LastAddr;
+      init_addr_q <= init_addr_q + 1'b1;
+    end
+  end
+
+  assign acct_init_done_o = !init_busy_q;
+
+  // Header read and update, cycle 1
+  // Only the flags and the account of the beat are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  beat_t                       beat_s1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  update_t                     update_s1;
+  logic                        header_read_s1;
+  logic                        account_range_error_s1;
+  logic        [AddrWidth-1:0] account_addr_s1;
+  logic                        update_valid_s1;
+  acct_write_t                 update_write_s1;
+
+  assign beat_s1 = ing_acct_beat_s1_i;
+  assign update_s1 = ing_acct_update_s1_i;
+
+  assign header_read_s1 = beat_s1.valid && beat_s1.first;
+  assign account_range_error_s1 = 32'(beat_s1.msg.header.account) >= AccountCount;
+  assign account_addr_s1 = beat_s1.msg.header.account[AddrWidth-1:0];
+
+  // Writes to an index past the table are dropped
+  assign update_valid_s1 = (update_s1.kind == UpdAccount) && (32'(update_s1.index) < AccountCount);
+  assign update_write_s1.addr = update_s1.index[AddrWidth-1:0];
+  assign update_write_s1.record = decode_acct(update_s1);
+
+  // Pending write
+  logic        pending_valid_q;
+  acct_write_t pending_q;
+  logic        pending_drain;
+  logic        pending_load;
+
+  assign pending_drain = pending_valid_q && !header_read_s1;
+  assign pending_load  = update_valid_s1 && header_read_s1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_valid_q <= 1'b0;
+    end else if (pending_load || pending_drain) begin
+      pending_valid_q <= pending_load;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pending_load) begin
+      pending_q <= update_write_s1;
+    end
+  end
+
+  // A second update may only arrive once the first has a free cycle behind it
+  assign acct_ing_update_ready_o = !init_busy_q && !pending_valid_q && !pending_load;
+
+  // RAM port, init first, then the header read, then a write
+  logic                   ram_request;
+  logic                   ram_write;
+  logic [  AddrWidth-1:0] ram_addr;
+  logic [RecordWidth-1:0] ram_wdata;
+  logic [RecordWidth-1:0] ram_rdata;
+
+  always_comb begin
+    ram_request = 1'b0;
+    ram_write   = 1'b0;
+    ram_addr    = account_addr_s1;
+    ram_wdata   = '0;
+    if (init_busy_q) begin
+      ram_request = 1'b1;
+      ram_write   = 1'b1;
+      ram_addr    = init_addr_q;
+    end else if (header_read_s1) begin
+      ram_request = 1'b1;
+    end else if (pending_valid_q) begin
+      ram_request = 1'b1;
+      ram_write   = 1'b1;
+      ram_addr    = pending_q.addr;
+      ram_wdata   = pending_q.record;
+    end else if (update_valid_s1) begin
+      ram_request = 1'b1;
+      ram_write   = 1'b1;
+      ram_addr    = update_write_s1.addr;
+      ram_wdata   = update_write_s1.record;
+    end
+  end
+
+  ptr_ram_1p #(
+      .Depth(AccountCount),
+      .Width(RecordWidth)
+  ) u_records (
+      .clk_i  (clk_i),
+      .req_i  (ram_request),
+      .we_i   (ram_write),
+      .addr_i (ram_addr),
+      .wdata_i(ram_wdata),
+      .rdata_o(ram_rdata)
+  );
+
+  // Ingest registers
+  logic                 valid_s2;
+  logic                 first_s2;
+  logic                 account_range_error_s2;
+  logic [AddrWidth-1:0] account_addr_s2;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_s2 <= 1'b0;
+    end else begin
+      valid_s2 <= beat_s1.valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat_s1.valid) begin
+      first_s2               <= beat_s1.first;
+      account_range_error_s2 <= account_range_error_s1;
+      account_addr_s2        <= account_addr_s1;
+    end
+  end
+
+  // Lookup, cycle 2
+  // The limits will feed the headroom loop, for now only mode and valid are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  acct_rec_t  record_s2;
+  /* verilator lint_on UNUSEDSIGNAL */
+  acct_info_t info_s2;
+  acct_info_t message_info_q;
+
+  always_comb begin
+    record_s2 = acct_rec_t'(ram_rdata);
+    if (pending_valid_q && (pending_q.addr == account_addr_s2)) begin
+      record_s2 = pending_q.record;
+    end
+  end
+
+  always_comb begin
+    if (first_s2) begin
+      info_s2.configured = record_s2.valid && !account_range_error_s2;
+      info_s2.mode       = record_s2.mode;
+    end else begin
+      info_s2 = message_info_q;
+    end
+  end
+
+  // Later beats of the message reuse the header's account
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      message_info_q <= '0;
+    end else if (valid_s2 && first_s2) begin
+      message_info_q <= info_s2;
+    end
+  end
+
+  // Account info down to the sum stage
+  logic       valid_s3;
+  acct_info_t info_s3;
+  acct_info_t info_s4;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_s3 <= 1'b0;
+    end else begin
+      valid_s3 <= valid_s2;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_s2) begin
+      info_s3 <= info_s2;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_s3) begin
+      info_s4 <= info_s3;
+    end
+  end
+
+  // Sum stage, cycle 4. The quote-slot sums will join here, for now the inputs of
+  // the select stage are only registered.
+  typedef struct packed {
+    logic inject;
+    reason_e msg_reason;
+    acct_info_t account;
+    logic [LaneCount-1:0] entry_valid;
+    reason_e [LaneCount-1:0] lane_reason;
+  } select_in_t;
+
+  // Only the flags and reasons of the beat are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  beat_t      beat_s4;
+  /* verilator lint_on UNUSEDSIGNAL */
+  select_in_t select_in_s4;
+  logic       select_valid_s5;
+  select_in_t select_in_s5;
+
+  assign beat_s4 = top_acct_beat_s4_i;
+
+  always_comb begin
+    select_in_s4.inject      = beat_s4.inject;
+    select_in_s4.msg_reason  = beat_s4.msg_reason;
+    select_in_s4.account     = info_s4;
+    select_in_s4.entry_valid = beat_s4.entry_valid;
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      select_in_s4.lane_reason[lane] = lane_acct_result_s4_i[lane].reason;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      select_valid_s5 <= 1'b0;
+    end else begin
+      select_valid_s5 <= beat_s4.valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat_s4.valid) begin
+      select_in_s5 <= select_in_s4;
+    end
+  end
+
+  // Select stage, cycle 5
+  verdict_t verdict_s5;
+
+  always_comb begin
+    verdict_s5.valid = select_valid_s5;
+    verdict_s5.mode  = select_in_s5.account.configured ? select_in_s5.account.mode : ModeNeutralize;
+
+    // Injected mass cancels carry no account and are never rejected
+    if (select_in_s5.msg_reason != RsnNone) begin
+      verdict_s5.msg_reason = select_in_s5.msg_reason;
+    end else if (!select_in_s5.account.configured && !select_in_s5.inject) begin
+      verdict_s5.msg_reason = RsnAccount;
+    end else begin
+      verdict_s5.msg_reason = RsnNone;
+    end
+
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      logic judged;
+      judged = select_in_s5.entry_valid[lane] && (verdict_s5.msg_reason == RsnNone);
+      verdict_s5.entry_reject[lane] = judged && (select_in_s5.lane_reason[lane] != RsnNone);
+      verdict_s5.entry_reason[lane] = judged ? select_in_s5.lane_reason[lane] : RsnNone;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acct_dec_verdict_s6_o <= '0;
+    end else if (verdict_s5.valid || acct_dec_verdict_s6_o.valid) begin
+      acct_dec_verdict_s6_o <= verdict_s5;
+    end
+  end
 
 endmodule

@@ -1,40 +1,642 @@
 // Register file, staging registers and the update queue
+//
+// An AXI4-Lite slave with one write and one read in flight. A write takes AW and W in
+// one cycle and answers on B from the next, a read answers on R from the cycle after
+// AR with the value the register held before that edge. A COMMIT write pushes the
+// staging registers into an eight-entry queue whose head goes to the framer once it is
+// UpdateDelay edges old and init has finished.
 module ptr_csr
   import ptr_pkg::*;
   import ptr_cfg_pkg::*;
 (
-  input  logic                         clk_i,
-  input  logic                         rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  logic                         csr_awvalid_i,
-  output logic                         csr_awready_o,
-  input  logic [CsrAddrWidth-1:0]      csr_awaddr_i,
-  input  logic                         csr_wvalid_i,
-  output logic                         csr_wready_o,
-  input  logic [CsrDataWidth-1:0]      csr_wdata_i,
-  input  logic [CsrDataWidth/8-1:0]    csr_wstrb_i,
-  output logic                         csr_bvalid_o,
-  input  logic                         csr_bready_i,
-  output logic [1:0]                   csr_bresp_o,
-  input  logic                         csr_arvalid_i,
-  output logic                         csr_arready_o,
-  input  logic [CsrAddrWidth-1:0]      csr_araddr_i,
-  output logic                         csr_rvalid_o,
-  input  logic                         csr_rready_i,
-  output logic [CsrDataWidth-1:0]      csr_rdata_o,
-  output logic [1:0]                   csr_rresp_o,
+    input  logic                      csr_awvalid_i,
+    output logic                      csr_awready_o,
+    input  logic [  CsrAddrWidth-1:0] csr_awaddr_i,
+    input  logic                      csr_wvalid_i,
+    output logic                      csr_wready_o,
+    input  logic [  CsrDataWidth-1:0] csr_wdata_i,
+    // Every write must set all four strobes, so they are not looked at
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [CsrDataWidth/8-1:0] csr_wstrb_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                      csr_bvalid_o,
+    input  logic                      csr_bready_i,
+    output logic [               1:0] csr_bresp_o,
+    input  logic                      csr_arvalid_i,
+    output logic                      csr_arready_o,
+    input  logic [  CsrAddrWidth-1:0] csr_araddr_i,
+    output logic                      csr_rvalid_o,
+    input  logic                      csr_rready_i,
+    output logic [  CsrDataWidth-1:0] csr_rdata_o,
+    output logic [               1:0] csr_rresp_o,
 
-  input  logic                         top_csr_init_done_i,
-  input  logic [StatCount-1:0]         top_csr_stat_i,
-  input  logic                         top_csr_kill_pin_i,
+    input logic                 top_csr_init_done_i,
+    input logic [StatCount-1:0] top_csr_stat_i,
+    input logic                 top_csr_kill_pin_i,
 
-  output logic [SessionCount-1:0]      csr_ing_session_enable_o,
-  output logic [SessionCount-1:0]      csr_ing_seq_resync_o,
-  output logic                         csr_ing_update_valid_o,
-  output update_t                      csr_ing_update_o,
-  input  logic                         ing_csr_update_pop_i,
-  output logic                         csr_lane_reject_locked_o,
-  output tick_class_t [TickClassCount-1:0] csr_lane_tick_o
+    output logic        [  SessionCount-1:0] csr_ing_session_enable_o,
+    output logic        [  SessionCount-1:0] csr_ing_seq_resync_o,
+    output logic                             csr_ing_update_valid_o,
+    output update_t                          csr_ing_update_o,
+    input  logic                             ing_csr_update_pop_i,
+    output logic                             csr_lane_reject_locked_o,
+    output tick_class_t [TickClassCount-1:0] csr_lane_tick_o,
+
+    // Kill unit
+    output logic                    csr_kill_command_valid_o,
+    output logic [CsrDataWidth-1:0] csr_kill_command_o,
+    output logic                    csr_kill_heartbeat_o,
+    output logic [CsrDataWidth-1:0] csr_kill_watchdog_period_o,
+    output logic [            15:0] csr_kill_query_account_o,
+    input  logic                    kill_csr_active_i,
+    input  logic [CsrDataWidth-1:0] kill_csr_state_i,
+    input  logic                    kill_csr_query_result_i,
+
+    // Audit writer
+    output logic                      csr_aud_enable_o,
+    output logic [AuditAddrWidth-1:0] csr_aud_base_o,
+    output logic [  CsrDataWidth-1:0] csr_aud_size_o,
+    output logic [  CsrDataWidth-1:0] csr_aud_tail_o,
+    input  logic [  CsrDataWidth-1:0] aud_csr_head_i,
+    input  logic [  CsrDataWidth-1:0] aud_csr_drops_i
 );
+
+  localparam int unsigned StageWordCount = 8;
+  localparam int unsigned QueuePointerWidth = $clog2(UpdateQueueDepth);
+  localparam int unsigned QueueLevelWidth = $clog2(UpdateQueueDepth + 1);
+  localparam int unsigned AgeWidth = (UpdateDelay > 2) ? $clog2(UpdateDelay) : 1;
+  localparam logic [AgeWidth-1:0] AgeMature = AgeWidth'(UpdateDelay - 1);
+  localparam int unsigned WordShift = 2;
+  localparam int unsigned WordWidth = CsrAddrWidth - WordShift;
+  localparam int unsigned TickIndexWidth = $clog2(TickClassCount);
+  localparam int unsigned StageIndexBits = $clog2(StageWordCount);
+
+  // Register fields
+  localparam int unsigned StatusInitDone = 0;
+  localparam int unsigned StatusKillActive = 1;
+  localparam int unsigned StatusKillPin = 2;
+  localparam int unsigned StatusLevelLsb = 8;
+  localparam int unsigned StatusFull = 12;
+  localparam int unsigned ShiftLowLsb = 0;
+  localparam int unsigned ShiftHighLsb = 8;
+  localparam int unsigned StageIndexWidth = 16;
+  localparam int unsigned KillQueryWidth = 16;
+  localparam int unsigned UpdateKindWidth = $bits(update_kind_e);
+
+  localparam logic [CsrDataWidth-1:0] BuildValue = {
+    16'(DataWidth), 8'(SessionCount), 8'(LaneCount)
+  };
+  localparam logic [CsrDataWidth-1:0] Size0Value = {16'(InstrumentCount), 16'(AccountCount)};
+  localparam logic [CsrDataWidth-1:0] Size1Value = CsrDataWidth'(SlotCount);
+
+  // Register groups at consecutive words
+  localparam logic [CsrAddrWidth-1:0] RegTickLast = RegTickBase + 12'((TickClassCount * 2 - 1) * 4);
+  localparam logic [CsrAddrWidth-1:0] RegStageLast = RegStageData + 12'((StageWordCount - 1) * 4);
+  localparam logic [CsrAddrWidth-1:0] RegStatLast = RegStatBase + 12'((StatCount - 1) * 4);
+
+  // Address decode, shared by both channels
+  typedef enum logic [4:0] {
+    SelNone,
+    SelId,
+    SelBuild,
+    SelSize0,
+    SelSize1,
+    SelStatus,
+    SelControl,
+    SelSessionEnable,
+    SelSeqResync,
+    SelKill,
+    SelKillState,
+    SelWatchdogPeriod,
+    SelHeartbeat,
+    SelKillQuery,
+    SelKillQueryResult,
+    SelTickThreshold,
+    SelTickShift,
+    SelStageIndex,
+    SelStageData,
+    SelCommit,
+    SelUpdatesApplied,
+    SelAuditControl,
+    SelAuditBaseLow,
+    SelAuditBaseHigh,
+    SelAuditSize,
+    SelAuditHead,
+    SelAuditTail,
+    SelAuditDrops,
+    SelStat
+  } select_e;
+
+  localparam int unsigned OffsetWidth = $clog2(StatCount);
+
+  typedef struct packed {
+    select_e select;
+    logic [OffsetWidth-1:0] offset;
+  } decode_t;
+
+  // Offset is the word index inside a register group
+  function automatic decode_t decode(input logic [CsrAddrWidth-1:0] addr);
+    decode_t result;
+    logic [WordWidth-1:0] word;
+    logic [OffsetWidth-1:0] tick_distance;
+    logic [OffsetWidth-1:0] stage_distance;
+    logic [OffsetWidth-1:0] stat_distance;
+
+    word = addr[CsrAddrWidth-1:WordShift];
+    tick_distance = OffsetWidth'((word - RegTickBase[CsrAddrWidth-1:WordShift]) >> 1);
+    stage_distance = OffsetWidth'(word - RegStageData[CsrAddrWidth-1:WordShift]);
+    stat_distance = OffsetWidth'(word - RegStatBase[CsrAddrWidth-1:WordShift]);
+    result.offset = '0;
+    unique case (addr)
+      RegId: result.select = SelId;
+      RegBuild: result.select = SelBuild;
+      RegSize0: result.select = SelSize0;
+      RegSize1: result.select = SelSize1;
+      RegStatus: result.select = SelStatus;
+      RegControl: result.select = SelControl;
+      RegSessionEnable: result.select = SelSessionEnable;
+      RegSeqResync: result.select = SelSeqResync;
+      RegKill: result.select = SelKill;
+      RegKillState: result.select = SelKillState;
+      RegWatchdogPeriod: result.select = SelWatchdogPeriod;
+      RegHeartbeat: result.select = SelHeartbeat;
+      RegKillQuery: result.select = SelKillQuery;
+      RegKillQueryResult: result.select = SelKillQueryResult;
+      RegStageIndex: result.select = SelStageIndex;
+      RegCommit: result.select = SelCommit;
+      RegUpdateApplied: result.select = SelUpdatesApplied;
+      RegAuditControl: result.select = SelAuditControl;
+      RegAuditBaseLow: result.select = SelAuditBaseLow;
+      RegAuditBaseHigh: result.select = SelAuditBaseHigh;
+      RegAuditSize: result.select = SelAuditSize;
+      RegAuditHead: result.select = SelAuditHead;
+      RegAuditTail: result.select = SelAuditTail;
+      RegAuditDrops: result.select = SelAuditDrops;
+      default: result.select = SelNone;
+    endcase
+
+    if (addr[WordShift-1:0] == '0) begin
+      if (addr >= RegTickBase && addr <= RegTickLast) begin
+        result.select = addr[WordShift] ? SelTickShift : SelTickThreshold;
+        result.offset = tick_distance;
+      end
+      if (addr >= RegStageData && addr <= RegStageLast) begin
+        result.select = SelStageData;
+        result.offset = stage_distance;
+      end
+      if (addr >= RegStatBase && addr <= RegStatLast) begin
+        result.select = SelStat;
+        result.offset = stat_distance;
+      end
+    end
+    return result;
+  endfunction
+
+  // Write channel
+  decode_t                            write_decoded;
+  logic                               write_ready;
+  logic                               write_fire;
+  logic                               write_error;
+  logic                               commit_fire;
+  logic                               bvalid_q;
+  logic         [                1:0] bresp_q;
+  logic         [QueueLevelWidth-1:0] level_q;
+  logic                               queue_full;
+  update_kind_e                       commit_kind;
+
+  // The synchronized reset gates the readies, so they are low in every reset cycle and
+  // a request waiting from before reset release is taken at the first edge after it.
+  assign write_ready   = rst_ni && csr_awvalid_i && csr_wvalid_i && !bvalid_q;
+  assign csr_awready_o = write_ready;
+  assign csr_wready_o  = write_ready;
+  assign write_fire    = write_ready;
+
+  assign write_decoded = decode(csr_awaddr_i);
+  assign queue_full    = level_q == QueueLevelWidth'(UpdateQueueDepth);
+  assign commit_kind   = update_kind_e'(csr_wdata_i[UpdateKindWidth-1:0]);
+
+  always_comb begin
+    write_error = 1'b0;
+    if (write_decoded.select == SelNone) begin
+      write_error = 1'b1;
+    end else if (write_decoded.select == SelCommit) begin
+      write_error = queue_full || (commit_kind == UpdNone);
+    end
+  end
+
+  assign commit_fire = write_fire && (write_decoded.select == SelCommit) && !write_error;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bvalid_q <= 1'b0;
+      bresp_q  <= AxiRespOkay;
+    end else if (write_fire) begin
+      bvalid_q <= 1'b1;
+      bresp_q  <= write_error ? AxiRespSlverr : AxiRespOkay;
+    end else if (csr_bready_i) begin
+      bvalid_q <= 1'b0;
+    end
+  end
+
+  assign csr_bvalid_o = bvalid_q;
+  assign csr_bresp_o  = bresp_q;
+
+  // Write strobes
+  logic write_control;
+  logic write_session_enable;
+  logic write_seq_resync;
+  logic write_kill;
+  logic write_watchdog_period;
+  logic write_heartbeat;
+  logic write_kill_query;
+  logic write_stage_index;
+  logic write_audit_control;
+  logic write_audit_base_low;
+  logic write_audit_base_high;
+  logic write_audit_size;
+  logic write_audit_tail;
+  logic [TickClassCount-1:0] write_tick_threshold;
+  logic [TickClassCount-1:0] write_tick_shift;
+  logic [StageWordCount-1:0] write_stage_data;
+
+  always_comb begin
+    write_control         = write_fire && (write_decoded.select == SelControl);
+    write_session_enable  = write_fire && (write_decoded.select == SelSessionEnable);
+    write_seq_resync      = write_fire && (write_decoded.select == SelSeqResync);
+    write_kill            = write_fire && (write_decoded.select == SelKill);
+    write_watchdog_period = write_fire && (write_decoded.select == SelWatchdogPeriod);
+    write_heartbeat       = write_fire && (write_decoded.select == SelHeartbeat);
+    write_kill_query      = write_fire && (write_decoded.select == SelKillQuery);
+    write_stage_index     = write_fire && (write_decoded.select == SelStageIndex);
+    write_audit_control   = write_fire && (write_decoded.select == SelAuditControl);
+    write_audit_base_low  = write_fire && (write_decoded.select == SelAuditBaseLow);
+    write_audit_base_high = write_fire && (write_decoded.select == SelAuditBaseHigh);
+    write_audit_size      = write_fire && (write_decoded.select == SelAuditSize);
+    write_audit_tail      = write_fire && (write_decoded.select == SelAuditTail);
+    for (int unsigned index = 0; index < TickClassCount; index++) begin
+      write_tick_threshold[index] = write_fire && (write_decoded.select == SelTickThreshold) &&
+          (write_decoded.offset == OffsetWidth'(index));
+      write_tick_shift[index] = write_fire && (write_decoded.select == SelTickShift) &&
+          (write_decoded.offset == OffsetWidth'(index));
+    end
+    for (int unsigned index = 0; index < StageWordCount; index++) begin
+      write_stage_data[index] = write_fire && (write_decoded.select == SelStageData) &&
+          (write_decoded.offset == OffsetWidth'(index));
+    end
+  end
+
+  // Control and session registers
+  logic                             control_reject_locked_q;
+  logic        [  SessionCount-1:0] session_enable_q;
+  logic        [  SessionCount-1:0] seq_resync_q;
+  tick_class_t [TickClassCount-1:0] tick_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      control_reject_locked_q <= 1'b0;
+    end else if (write_control) begin
+      control_reject_locked_q <= csr_wdata_i[0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      session_enable_q <= '0;
+    end else if (write_session_enable) begin
+      session_enable_q <= csr_wdata_i[SessionCount-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_resync_q <= '0;
+    end else begin
+      seq_resync_q <= write_seq_resync ? csr_wdata_i[SessionCount-1:0] : '0;
+    end
+  end
+
+  for (genvar index = 0; index < TickClassCount; index++) begin : g_tick
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        tick_q[index].threshold <= '0;
+      end else if (write_tick_threshold[index]) begin
+        tick_q[index].threshold <= csr_wdata_i;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        tick_q[index].low_shift  <= '0;
+        tick_q[index].high_shift <= '0;
+      end else if (write_tick_shift[index]) begin
+        tick_q[index].low_shift  <= csr_wdata_i[ShiftLowLsb+:ShiftWidth];
+        tick_q[index].high_shift <= csr_wdata_i[ShiftHighLsb+:ShiftWidth];
+      end
+    end
+  end
+
+  assign csr_ing_session_enable_o = session_enable_q;
+  assign csr_ing_seq_resync_o     = seq_resync_q;
+  assign csr_lane_reject_locked_o = control_reject_locked_q;
+  assign csr_lane_tick_o          = tick_q;
+
+  // Kill and watchdog registers
+  logic                      kill_command_valid_q;
+  logic [  CsrDataWidth-1:0] kill_command_q;
+  logic                      heartbeat_q;
+  logic [  CsrDataWidth-1:0] watchdog_period_q;
+  logic [KillQueryWidth-1:0] kill_query_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kill_command_valid_q <= 1'b0;
+      heartbeat_q          <= 1'b0;
+    end else begin
+      kill_command_valid_q <= write_kill;
+      heartbeat_q          <= write_heartbeat;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kill_command_q <= '0;
+    end else if (write_kill) begin
+      kill_command_q <= csr_wdata_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      watchdog_period_q <= '0;
+    end else if (write_watchdog_period) begin
+      watchdog_period_q <= csr_wdata_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kill_query_q <= '0;
+    end else if (write_kill_query) begin
+      kill_query_q <= csr_wdata_i[KillQueryWidth-1:0];
+    end
+  end
+
+  assign csr_kill_command_valid_o   = kill_command_valid_q;
+  assign csr_kill_command_o         = kill_command_q;
+  assign csr_kill_heartbeat_o       = heartbeat_q;
+  assign csr_kill_watchdog_period_o = watchdog_period_q;
+  assign csr_kill_query_account_o   = kill_query_q;
+
+  // Audit registers
+  logic                    audit_enable_q;
+  logic [CsrDataWidth-1:0] audit_base_low_q;
+  logic [CsrDataWidth-1:0] audit_base_high_q;
+  logic [CsrDataWidth-1:0] audit_size_q;
+  logic [CsrDataWidth-1:0] audit_tail_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      audit_enable_q <= 1'b0;
+    end else if (write_audit_control) begin
+      audit_enable_q <= csr_wdata_i[0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      audit_base_low_q <= '0;
+    end else if (write_audit_base_low) begin
+      audit_base_low_q <= csr_wdata_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      audit_base_high_q <= '0;
+    end else if (write_audit_base_high) begin
+      audit_base_high_q <= csr_wdata_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      audit_size_q <= '0;
+    end else if (write_audit_size) begin
+      audit_size_q <= csr_wdata_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      audit_tail_q <= '0;
+    end else if (write_audit_tail) begin
+      audit_tail_q <= csr_wdata_i;
+    end
+  end
+
+  assign csr_aud_enable_o = audit_enable_q;
+  assign csr_aud_base_o   = {audit_base_high_q, audit_base_low_q};
+  assign csr_aud_size_o   = audit_size_q;
+  assign csr_aud_tail_o   = audit_tail_q;
+
+  // Staging registers
+  logic [StageIndexWidth-1:0]                   stage_index_q;
+  logic [ StageWordCount-1:0][CsrDataWidth-1:0] stage_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_index_q <= '0;
+    end else if (write_stage_index) begin
+      stage_index_q <= csr_wdata_i[StageIndexWidth-1:0];
+    end
+  end
+
+  for (genvar index = 0; index < StageWordCount; index++) begin : g_stage
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        stage_data_q[index] <= '0;
+      end else if (write_stage_data[index]) begin
+        stage_data_q[index] <= csr_wdata_i;
+      end
+    end
+  end
+
+  // Update queue
+  update_t [ UpdateQueueDepth-1:0]               queue_entry_q;
+  logic    [ UpdateQueueDepth-1:0][AgeWidth-1:0] queue_age_q;
+  logic    [QueuePointerWidth-1:0]               head_q;
+  logic    [QueuePointerWidth-1:0]               tail_q;
+  logic                                          queue_pop;
+  update_t                                       commit_entry;
+
+  assign commit_entry.kind = commit_kind;
+  assign commit_entry.index = stage_index_q;
+  assign commit_entry.data = stage_data_q;
+
+  assign queue_pop = ing_csr_update_pop_i && csr_ing_update_valid_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+    end else if (queue_pop) begin
+      head_q <= head_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_q <= '0;
+    end else if (commit_fire) begin
+      tail_q <= tail_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      level_q <= '0;
+    end else if (commit_fire != queue_pop) begin
+      level_q <= commit_fire ? level_q + 1'b1 : level_q - 1'b1;
+    end
+  end
+
+  for (genvar index = 0; index < UpdateQueueDepth; index++) begin : g_queue
+    logic entry_push;
+    assign entry_push = commit_fire && (tail_q == index);
+
+    always_ff @(posedge clk_i) begin
+      if (entry_push) begin
+        queue_entry_q[index] <= commit_entry;
+      end
+    end
+
+    // Age counts edges since the commit and stops once the entry may be presented
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        queue_age_q[index] <= '0;
+      end else if (entry_push) begin
+        queue_age_q[index] <= '0;
+      end else if (queue_age_q[index] != AgeMature) begin
+        queue_age_q[index] <= queue_age_q[index] + 1'b1;
+      end
+    end
+  end
+
+  assign csr_ing_update_valid_o = top_csr_init_done_i && (level_q != '0) &&
+      (queue_age_q[head_q] == AgeMature);
+  // Entries are not reset, so the kind is cleared while nothing is presented
+  always_comb begin
+    csr_ing_update_o = queue_entry_q[head_q];
+    if (!csr_ing_update_valid_o) begin
+      csr_ing_update_o.kind = UpdNone;
+    end
+  end
+
+  // Updates applied and statistics
+  logic [CsrDataWidth-1:0]                   updates_applied_q;
+  logic [   StatCount-1:0][CsrDataWidth-1:0] stat_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      updates_applied_q <= '0;
+    end else if (queue_pop) begin
+      updates_applied_q <= updates_applied_q + 1'b1;
+    end
+  end
+
+  for (genvar index = 0; index < StatCount; index++) begin : g_stat
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        stat_q[index] <= '0;
+      end else if (top_csr_stat_i[index]) begin
+        stat_q[index] <= stat_q[index] + 1'b1;
+      end
+    end
+  end
+
+  // Read channel
+  decode_t                    read_decoded;
+  logic                       read_ready;
+  logic                       read_fire;
+  logic                       read_error;
+  logic    [CsrDataWidth-1:0] read_data;
+  logic    [CsrDataWidth-1:0] status_value;
+  logic                       rvalid_q;
+  logic    [             1:0] rresp_q;
+  logic    [CsrDataWidth-1:0] rdata_q;
+
+  assign read_ready    = rst_ni && !rvalid_q;
+  assign csr_arready_o = read_ready;
+  assign read_fire     = read_ready && csr_arvalid_i;
+  assign read_decoded  = decode(csr_araddr_i);
+
+  always_comb begin
+    status_value                                  = '0;
+    status_value[StatusInitDone]                  = top_csr_init_done_i;
+    status_value[StatusKillActive]                = kill_csr_active_i;
+    status_value[StatusKillPin]                   = top_csr_kill_pin_i;
+    status_value[StatusLevelLsb+:QueueLevelWidth] = level_q;
+    status_value[StatusFull]                      = queue_full;
+  end
+
+  always_comb begin
+    read_data  = '0;
+    read_error = 1'b0;
+    unique case (read_decoded.select)
+      SelId: read_data = IdValue;
+      SelBuild: read_data = BuildValue;
+      SelSize0: read_data = Size0Value;
+      SelSize1: read_data = Size1Value;
+      SelStatus: read_data = status_value;
+      SelControl: read_data[0] = control_reject_locked_q;
+      SelSessionEnable: read_data[SessionCount-1:0] = session_enable_q;
+      SelKillState: read_data = kill_csr_state_i;
+      SelWatchdogPeriod: read_data = watchdog_period_q;
+      SelKillQuery: read_data[KillQueryWidth-1:0] = kill_query_q;
+      SelKillQueryResult: read_data[0] = kill_csr_query_result_i;
+      SelTickThreshold: read_data = tick_q[read_decoded.offset[TickIndexWidth-1:0]].threshold;
+      SelTickShift: begin
+        read_data[ShiftLowLsb+:ShiftWidth]  = tick_q[read_decoded.offset[TickIndexWidth-1:0]].low_shift;
+        read_data[ShiftHighLsb+:ShiftWidth] = tick_q[read_decoded.offset[TickIndexWidth-1:0]].high_shift;
+      end
+      SelStageIndex: read_data[StageIndexWidth-1:0] = stage_index_q;
+      SelStageData: read_data = stage_data_q[read_decoded.offset[StageIndexBits-1:0]];
+      SelUpdatesApplied: read_data = updates_applied_q;
+      SelAuditControl: read_data[0] = audit_enable_q;
+      SelAuditBaseLow: read_data = audit_base_low_q;
+      SelAuditBaseHigh: read_data = audit_base_high_q;
+      SelAuditSize: read_data = audit_size_q;
+      SelAuditHead: read_data = aud_csr_head_i;
+      SelAuditTail: read_data = audit_tail_q;
+      SelAuditDrops: read_data = aud_csr_drops_i;
+      SelStat: read_data = stat_q[read_decoded.offset];
+      SelSeqResync, SelKill, SelHeartbeat, SelCommit: read_data = '0;
+      default: read_error = 1'b1;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rvalid_q <= 1'b0;
+      rresp_q  <= AxiRespOkay;
+    end else if (read_fire) begin
+      rvalid_q <= 1'b1;
+      rresp_q  <= read_error ? AxiRespSlverr : AxiRespOkay;
+    end else if (csr_rready_i) begin
+      rvalid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_fire) begin
+      rdata_q <= read_data;
+    end
+  end
+
+  assign csr_rvalid_o = rvalid_q;
+  assign csr_rresp_o  = rresp_q;
+  assign csr_rdata_o  = rdata_q;
 
 endmodule

@@ -1,0 +1,748 @@
+// Unit testbench for the register file and the update queue
+
+// The scoreboard keeps its model with blocking assignments in order within an edge,
+// stimulus signals start from a declared value, the scoreboard samples the reset,
+// and helper functions take whole records but read only some fields.
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off PROCASSINIT */
+/* verilator lint_off SYNCASYNCNET */
+/* verilator lint_off UNUSEDSIGNAL */
+module ptr_csr_tb;
+  import ptr_pkg::*;
+  import ptr_cfg_pkg::*;
+
+  localparam int unsigned RandomOperations = 4000;
+  localparam int unsigned InitCycles = 40;
+
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b1;
+
+  // Assert the reset with an edge, so a random start state is cleared too
+  initial #0.5 rst_ni = 1'b0;
+
+  always #1 clk_i = !clk_i;
+
+  // Unit ports
+  logic                             awvalid = 1'b0;
+  logic                             awready;
+  logic        [              11:0] awaddr = '0;
+  logic                             wvalid = 1'b0;
+  logic                             wready;
+  logic        [              31:0] wdata = '0;
+  logic                             bvalid;
+  logic                             bready = 1'b0;
+  logic        [               1:0] bresp;
+  logic                             arvalid = 1'b0;
+  logic                             arready;
+  logic        [              11:0] araddr = '0;
+  logic                             rvalid;
+  logic                             rready = 1'b0;
+  logic        [              31:0] rdata;
+  logic        [               1:0] rresp;
+  logic                             init_done = 1'b0;
+  logic        [     StatCount-1:0] stat_pulse = '0;
+  logic                             kill_pin = 1'b0;
+  logic        [  SessionCount-1:0] session_enable;
+  logic        [  SessionCount-1:0] seq_resync;
+  logic                             update_valid;
+  update_t                          update;
+  logic                             update_pop;
+  logic                             pop_wanted = 1'b0;
+  logic                             reject_locked;
+  tick_class_t [TickClassCount-1:0] tick;
+  logic                             kill_command_valid;
+  logic        [              31:0] kill_command;
+  logic                             heartbeat;
+  logic        [              31:0] watchdog_period;
+  logic        [              15:0] kill_query_account;
+  logic                             kill_active = 1'b0;
+  logic        [              31:0] kill_state = '0;
+  logic                             kill_query_result = 1'b0;
+  logic                             audit_enable;
+  logic        [              63:0] audit_base;
+  logic        [              31:0] audit_size;
+  logic        [              31:0] audit_tail;
+  logic        [              31:0] audit_head = '0;
+  logic        [              31:0] audit_drops = '0;
+
+  logic                             pop_random = 1'b0;
+
+  assign update_pop = (pop_wanted || pop_random) && update_valid;
+
+  ptr_csr u_dut (
+      .clk_i                     (clk_i),
+      .rst_ni                    (rst_ni),
+      .csr_awvalid_i             (awvalid),
+      .csr_awready_o             (awready),
+      .csr_awaddr_i              (awaddr),
+      .csr_wvalid_i              (wvalid),
+      .csr_wready_o              (wready),
+      .csr_wdata_i               (wdata),
+      .csr_wstrb_i               (4'hf),
+      .csr_bvalid_o              (bvalid),
+      .csr_bready_i              (bready),
+      .csr_bresp_o               (bresp),
+      .csr_arvalid_i             (arvalid),
+      .csr_arready_o             (arready),
+      .csr_araddr_i              (araddr),
+      .csr_rvalid_o              (rvalid),
+      .csr_rready_i              (rready),
+      .csr_rdata_o               (rdata),
+      .csr_rresp_o               (rresp),
+      .top_csr_init_done_i       (init_done),
+      .top_csr_stat_i            (stat_pulse),
+      .top_csr_kill_pin_i        (kill_pin),
+      .csr_ing_session_enable_o  (session_enable),
+      .csr_ing_seq_resync_o      (seq_resync),
+      .csr_ing_update_valid_o    (update_valid),
+      .csr_ing_update_o          (update),
+      .ing_csr_update_pop_i      (update_pop),
+      .csr_lane_reject_locked_o  (reject_locked),
+      .csr_lane_tick_o           (tick),
+      .csr_kill_command_valid_o  (kill_command_valid),
+      .csr_kill_command_o        (kill_command),
+      .csr_kill_heartbeat_o      (heartbeat),
+      .csr_kill_watchdog_period_o(watchdog_period),
+      .csr_kill_query_account_o  (kill_query_account),
+      .kill_csr_active_i         (kill_active),
+      .kill_csr_state_i          (kill_state),
+      .kill_csr_query_result_i   (kill_query_result),
+      .csr_aud_enable_o          (audit_enable),
+      .csr_aud_base_o            (audit_base),
+      .csr_aud_size_o            (audit_size),
+      .csr_aud_tail_o            (audit_tail),
+      .aud_csr_head_i            (audit_head),
+      .aud_csr_drops_i           (audit_drops)
+  );
+
+  // Register map of the specification
+  typedef enum int unsigned {
+    AccessNone,
+    AccessRead,
+    AccessReadWrite,
+    AccessWrite
+  } access_e;
+
+  localparam logic [11:0] AddrId = 12'h000;
+  localparam logic [11:0] AddrBuild = 12'h004;
+  localparam logic [11:0] AddrSize0 = 12'h008;
+  localparam logic [11:0] AddrSize1 = 12'h00c;
+  localparam logic [11:0] AddrStatus = 12'h010;
+  localparam logic [11:0] AddrControl = 12'h014;
+  localparam logic [11:0] AddrSessionEnable = 12'h018;
+  localparam logic [11:0] AddrSeqResync = 12'h01c;
+  localparam logic [11:0] AddrKill = 12'h020;
+  localparam logic [11:0] AddrKillState = 12'h024;
+  localparam logic [11:0] AddrWatchdogPeriod = 12'h028;
+  localparam logic [11:0] AddrHeartbeat = 12'h02c;
+  localparam logic [11:0] AddrKillQuery = 12'h030;
+  localparam logic [11:0] AddrKillQueryResult = 12'h034;
+  localparam logic [11:0] AddrStageIndex = 12'h080;
+  localparam logic [11:0] AddrCommit = 12'h0a4;
+  localparam logic [11:0] AddrUpdatesApplied = 12'h0a8;
+  localparam logic [11:0] AddrAuditControl = 12'h100;
+  localparam logic [11:0] AddrAuditBaseLow = 12'h104;
+  localparam logic [11:0] AddrAuditBaseHigh = 12'h108;
+  localparam logic [11:0] AddrAuditSize = 12'h10c;
+  localparam logic [11:0] AddrAuditHead = 12'h110;
+  localparam logic [11:0] AddrAuditTail = 12'h114;
+  localparam logic [11:0] AddrAuditDrops = 12'h118;
+
+  function automatic access_e access (input logic [11:0] addr);
+    if (addr inside {AddrId, AddrBuild, AddrSize0, AddrSize1, AddrStatus, AddrKillState,
+                     AddrKillQueryResult, AddrUpdatesApplied, AddrAuditHead,
+                     AddrAuditDrops}) begin
+      return AccessRead;
+    end
+    if (addr inside {AddrSeqResync, AddrKill, AddrHeartbeat, AddrCommit}) return AccessWrite;
+    if (addr inside {AddrControl, AddrSessionEnable, AddrWatchdogPeriod, AddrKillQuery,
+                     AddrStageIndex, AddrAuditControl, AddrAuditBaseLow, AddrAuditBaseHigh,
+                     AddrAuditSize, AddrAuditTail}) begin
+      return AccessReadWrite;
+    end
+    if (addr >= 12'h040 && addr <= 12'h05c && addr[1:0] == 2'b00) return AccessReadWrite;
+    if (addr >= 12'h084 && addr <= 12'h0a0 && addr[1:0] == 2'b00) return AccessReadWrite;
+    if (addr >= 12'h200 && addr <= 12'h228 && addr[1:0] == 2'b00) return AccessRead;
+    return AccessNone;
+  endfunction
+
+  function automatic logic [31:0] field_mask(input logic [11:0] addr);
+    case (addr)
+      AddrControl: return 32'h1;
+      AddrSessionEnable: return (32'h1 << SessionCount) - 1;
+      AddrKillQuery: return 32'hffff;
+      AddrStageIndex: return 32'hffff;
+      AddrAuditControl: return 32'h1;
+      default: begin
+        if (addr >= 12'h040 && addr <= 12'h05c && addr[2]) return 32'h1f1f;
+        return 32'hffff_ffff;
+      end
+    endcase
+  endfunction
+
+  // Model state
+  logic [31:0] model_reg[logic [11:0]];
+  logic [31:0] model_stat[StatCount];
+  logic [31:0] model_applied;
+
+  typedef struct packed {
+    update_t update;
+    int unsigned commit_edge;
+  } queued_t;
+
+  queued_t model_queue[$];
+
+  typedef struct packed {
+    logic [1:0] resp;
+    logic check_data;
+    logic [31:0] data;
+  } response_t;
+
+  response_t expected_b[$];
+  response_t expected_r[$];
+
+  int unsigned now;
+  int unsigned errors;
+  int unsigned reads_checked;
+  int unsigned writes_checked;
+  int unsigned presented_on_time;
+  int unsigned commits_refused;
+  int unsigned pops;
+  logic [SessionCount-1:0] expected_resync;
+  logic expected_kill_valid;
+  logic [31:0] expected_kill_command;
+  logic expected_heartbeat;
+
+  function automatic void fail(input string message);
+    errors++;
+    if (errors <= 30) $error("%s", message);
+  endfunction
+
+  function automatic void model_reset();
+    model_reg.delete();
+    for (int unsigned addr = 0; addr < 4096; addr += 4) begin
+      if (access (12'(addr)) == AccessReadWrite) model_reg[12'(addr)] = '0;
+    end
+    for (int unsigned index = 0; index < StatCount; index++) model_stat[index] = '0;
+    model_applied = '0;
+    model_queue.delete();
+    expected_resync = '0;
+    expected_kill_valid = 1'b0;
+    expected_kill_command = '0;
+    expected_heartbeat = 1'b0;
+  endfunction
+
+  function automatic logic [31:0] model_read(input logic [11:0] addr);
+    logic [31:0] value;
+    value = '0;
+    case (access (
+        addr
+    ))
+      AccessReadWrite: value = model_reg[addr];
+      AccessRead: begin
+        case (addr)
+          AddrId: value = 32'h5054_5231;
+          AddrBuild: value = {16'(DataWidth), 8'(SessionCount), 8'(LaneCount)};
+          AddrSize0: value = {16'(InstrumentCount), 16'(AccountCount)};
+          AddrSize1: value = 32'(SlotCount);
+          AddrStatus: begin
+            value[0] = init_done;
+            value[1] = kill_active;
+            value[2] = kill_pin;
+            value[11:8] = 4'(model_queue.size());
+            value[12] = model_queue.size() == UpdateQueueDepth;
+          end
+          AddrKillState: value = kill_state;
+          AddrKillQueryResult: value = {31'd0, kill_query_result};
+          AddrUpdatesApplied: value = model_applied;
+          AddrAuditHead: value = audit_head;
+          AddrAuditDrops: value = audit_drops;
+          default: value = model_stat[4'((addr-12'h200)>>2)];
+        endcase
+      end
+      default: value = '0;
+    endcase
+    return value;
+  endfunction
+
+  // Scoreboard, sampled at every edge before the unit's registers move
+  always @(posedge clk_i) begin
+    logic expected_valid;
+    if (!rst_ni) begin
+      if (awready || wready || arready || bvalid || rvalid) fail("handshake signal high in reset");
+      model_reset();
+    end else begin
+      // Outputs that follow the registers
+      if (session_enable !== model_reg[AddrSessionEnable][SessionCount-1:0]) begin
+        fail("session enable differs");
+      end
+      if (reject_locked !== model_reg[AddrControl][0]) fail("reject_locked differs");
+      for (int index = 0; index < TickClassCount; index++) begin
+        logic [31:0] shifts;
+        shifts = model_reg[12'h044+12'(8*index)];
+        if (tick[index].threshold !== model_reg[12'h040+12'(8*index)] ||
+            tick[index].low_shift !== shifts[4:0] || tick[index].high_shift !== shifts[12:8]) begin
+          fail($sformatf("tick class %0d differs", index));
+        end
+      end
+      if (watchdog_period !== model_reg[AddrWatchdogPeriod]) fail("watchdog period differs");
+      if (kill_query_account !== model_reg[AddrKillQuery][15:0]) fail("kill query differs");
+      if (audit_enable !== model_reg[AddrAuditControl][0] ||
+          audit_base !== {model_reg[AddrAuditBaseHigh], model_reg[AddrAuditBaseLow]} ||
+          audit_size !== model_reg[AddrAuditSize] || audit_tail !== model_reg[AddrAuditTail]) begin
+        fail("audit outputs differ");
+      end
+      if (awready !== wready) fail("awready and wready differ");
+
+      // Pulses written at the previous edge
+      if (seq_resync !== expected_resync) fail("sequence resync pulse differs");
+      if (kill_command_valid !== expected_kill_valid ||
+          (expected_kill_valid && kill_command !== expected_kill_command)) begin
+        fail("kill command differs");
+      end
+      if (heartbeat !== expected_heartbeat) fail("heartbeat pulse differs");
+      expected_resync = '0;
+      expected_kill_valid = 1'b0;
+      expected_heartbeat = 1'b0;
+
+      // Read handshake sees the registers before this edge
+      if (arvalid && arready) begin
+        response_t response;
+        response.resp = (access (araddr) == AccessNone) ? AxiRespSlverr : AxiRespOkay;
+        response.check_data = access (araddr) != AccessNone;
+        response.data = model_read(araddr);
+        expected_r.push_back(response);
+      end
+
+      // Update presentation, UpdateDelay edges after the commit and after init
+      expected_valid = init_done && (model_queue.size() != 0) &&
+          (model_queue[0].commit_edge + UpdateDelay <= now);
+      if (update_valid !== expected_valid) begin
+        fail($sformatf("update valid %b, expected %b", update_valid, expected_valid));
+      end else if (expected_valid) begin
+        if (update !== model_queue[0].update) fail("presented update differs");
+        if (model_queue[0].commit_edge + UpdateDelay == now) presented_on_time++;
+        if (update_pop) begin
+          void'(model_queue.pop_front());
+          model_applied++;
+          pops++;
+        end
+      end
+
+      // Write handshake
+      if (awvalid && wvalid && awready && wready) begin
+        response_t response;
+        response.check_data = 1'b0;
+        response.data = '0;
+        response.resp = AxiRespOkay;
+        case (access (
+            awaddr
+        ))
+          AccessNone: response.resp = AxiRespSlverr;
+          AccessReadWrite: model_reg[awaddr] = wdata & field_mask(awaddr);
+          AccessWrite: begin
+            case (awaddr)
+              AddrSeqResync: expected_resync = wdata[SessionCount-1:0];
+              AddrKill: begin
+                expected_kill_valid   = 1'b1;
+                expected_kill_command = wdata;
+              end
+              AddrHeartbeat: expected_heartbeat = 1'b1;
+              AddrCommit: begin
+                if (wdata[1:0] == 2'd0 || model_queue.size() == UpdateQueueDepth) begin
+                  response.resp = AxiRespSlverr;
+                  commits_refused++;
+                end else begin
+                  queued_t entry;
+                  entry.update.kind  = update_kind_e'(wdata[1:0]);
+                  entry.update.index = model_reg[AddrStageIndex][15:0];
+                  for (int word = 0; word < 8; word++) begin
+                    entry.update.data[word] = model_reg[12'h084+12'(4*word)];
+                  end
+                  entry.commit_edge = now;
+                  model_queue.push_back(entry);
+                end
+              end
+              default: ;
+            endcase
+          end
+          default: ;
+        endcase
+        expected_b.push_back(response);
+      end
+
+      for (int index = 0; index < StatCount; index++) begin
+        if (stat_pulse[index]) model_stat[index]++;
+      end
+
+      // Responses
+      if (bvalid && bready) begin
+        if (expected_b.size() == 0) begin
+          fail("write response without a request");
+        end else begin
+          response_t response;
+          response = expected_b.pop_front();
+          writes_checked++;
+          if (bresp !== response.resp) begin
+            fail($sformatf("bresp %0d, expected %0d", bresp, response.resp));
+          end
+        end
+      end
+      if (rvalid && rready) begin
+        if (expected_r.size() == 0) begin
+          fail("read response without a request");
+        end else begin
+          response_t response;
+          response = expected_r.pop_front();
+          reads_checked++;
+          if (rresp !== response.resp) begin
+            fail($sformatf("rresp %0d, expected %0d", rresp, response.resp));
+          end else if (response.check_data && rdata !== response.data) begin
+            fail($sformatf("rdata %h, expected %h", rdata, response.data));
+          end
+        end
+      end
+    end
+    now++;
+  end
+
+  // Bus functional tasks
+  int unsigned last_write_edge;
+  int unsigned last_read_edge;
+  logic [1:0] last_bresp;
+  logic [31:0] last_rdata;
+  logic [1:0] last_rresp;
+
+  task automatic axi_write(input logic [11:0] addr, input logic [31:0] data);
+    awvalid <= 1'b1;
+    awaddr  <= addr;
+    wvalid  <= 1'b1;
+    wdata   <= data;
+    do @(posedge clk_i); while (!(awready && wready));
+    last_write_edge = now;
+    awvalid <= 1'b0;
+    wvalid  <= 1'b0;
+    bready  <= 1'b1;
+    do @(posedge clk_i); while (!bvalid);
+    last_bresp = bresp;
+    bready <= 1'b0;
+  endtask
+
+  task automatic axi_read(input logic [11:0] addr);
+    arvalid <= 1'b1;
+    araddr  <= addr;
+    do @(posedge clk_i); while (!arready);
+    last_read_edge = now;
+    arvalid <= 1'b0;
+    rready  <= 1'b1;
+    do @(posedge clk_i); while (!rvalid);
+    last_rdata = rdata;
+    last_rresp = rresp;
+    rready <= 1'b0;
+  endtask
+
+  task automatic expect_status(input logic [31:0] expected, input logic [31:0] mask);
+    axi_read(AddrStatus);
+    if ((last_rdata & mask) !== (expected & mask)) begin
+      fail($sformatf("STATUS %h, expected %h under mask %h", last_rdata, expected, mask));
+    end
+  endtask
+
+  function automatic logic [11:0] random_listed_addr();
+    logic [11:0] addr;
+    do addr = 12'($urandom_range(0, 12'h22c / 4) * 4); while (access (addr) == AccessNone);
+    return addr;
+  endfunction
+
+  function automatic logic [11:0] random_any_addr();
+    case ($urandom_range(
+        0, 3
+    ))
+      0: return 12'($urandom);
+      1: return 12'($urandom_range(0, 12'h230));
+      default: return random_listed_addr();
+    endcase
+  endfunction
+
+  // Inputs that other units drive
+  logic drive_inputs = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (drive_inputs) begin
+      stat_pulse <= StatCount'({$urandom, $urandom});
+      if ($urandom_range(0, 15) == 0) kill_pin <= !kill_pin;
+      if ($urandom_range(0, 15) == 0) kill_active <= !kill_active;
+      if ($urandom_range(0, 7) == 0) kill_state <= $urandom;
+      if ($urandom_range(0, 7) == 0) kill_query_result <= !kill_query_result;
+      if ($urandom_range(0, 7) == 0) audit_head <= $urandom;
+      if ($urandom_range(0, 7) == 0) audit_drops <= $urandom;
+    end else begin
+      stat_pulse <= '0;
+    end
+  end
+
+  logic random_pops = 1'b0;
+
+  always @(posedge clk_i) begin
+    pop_random <= random_pops && ($urandom_range(0, 2) == 0);
+  end
+
+  // Tests
+  task automatic commit_after_reset();
+    int unsigned release_edge;
+    // Request in the first cycle after reset release, held until taken
+    @(posedge clk_i);
+    rst_ni <= 1'b1;
+    release_edge = now;
+    axi_write(AddrCommit, 32'd1);
+    if (last_write_edge != release_edge + 1) begin
+      fail($sformatf(
+           "commit taken %0d edges after reset release, expected 1", last_write_edge - release_edge
+           ));
+    end
+    if (last_bresp !== AxiRespOkay) fail("commit after reset refused");
+    repeat (InitCycles) @(posedge clk_i);
+    if (update_valid) fail("update presented during init");
+    init_done <= 1'b1;
+    @(posedge clk_i);
+    @(posedge clk_i);
+    if (!update_valid) fail("update held after init done");
+    pop_wanted <= 1'b1;
+    @(posedge clk_i);
+    pop_wanted <= 1'b0;
+    @(posedge clk_i);
+  endtask
+
+  task automatic reset_values();
+    for (int unsigned addr = 0; addr < 4096; addr += 4) begin
+      if (access (12'(addr)) != AccessNone) axi_read(12'(addr));
+    end
+  endtask
+
+  task automatic every_register();
+    // Write each register with random data and with all ones, then read all back
+    for (int pass = 0; pass < 3; pass++) begin
+      for (int unsigned addr = 0; addr < 12'h230; addr += 4) begin
+        if (access (12'(addr)) inside {AccessReadWrite, AccessRead}) begin
+          axi_write(12'(addr), (pass == 1) ? 32'hffff_ffff : $urandom);
+          if (last_bresp !== AxiRespOkay) fail($sformatf("write %h refused", addr));
+        end
+      end
+      for (int unsigned addr = 0; addr < 12'h230; addr += 4) begin
+        if (access (12'(addr)) != AccessNone) axi_read(12'(addr));
+      end
+    end
+    // Write-only registers read as zero
+    axi_write(AddrSeqResync, (32'h1 << SessionCount) - 1);
+    axi_write(AddrKill, 32'h0102_0301);
+    axi_write(AddrHeartbeat, 32'h1);
+    foreach (model_reg[addr]) axi_read(addr);
+    axi_read(AddrSeqResync);
+    axi_read(AddrKill);
+    axi_read(AddrHeartbeat);
+    axi_read(AddrCommit);
+  endtask
+
+  task automatic unlisted_addresses();
+    logic [11:0] unlisted[] = '{
+        12'h038,
+        12'h03c,
+        12'h060,
+        12'h07c,
+        12'h0ac,
+        12'h0fc,
+        12'h11c,
+        12'h1fc,
+        12'h22c,
+        12'h230,
+        12'hffc,
+        12'h001,
+        12'h042,
+        12'h087,
+        12'h203,
+        12'h800
+    };
+    foreach (unlisted[index]) begin
+      axi_write(unlisted[index], $urandom);
+      if (last_bresp !== AxiRespSlverr) fail($sformatf("write %h not refused", unlisted[index]));
+      axi_read(unlisted[index]);
+      if (last_rresp !== AxiRespSlverr) fail($sformatf("read %h not refused", unlisted[index]));
+    end
+  endtask
+
+  task automatic read_during_write();
+    for (int round = 0; round < 40; round++) begin
+      logic [11:0] addr;
+      addr = random_listed_addr();
+      fork
+        axi_write(addr, $urandom);
+        axi_read(addr);
+      join
+      if (last_read_edge != last_write_edge) fail("read and write not in one cycle");
+    end
+  endtask
+
+  task automatic queue_full();
+    pop_wanted <= 1'b0;
+    repeat (4) @(posedge clk_i);
+    while (model_queue.size() != 0) begin
+      pop_wanted <= 1'b1;
+      @(posedge clk_i);
+    end
+    pop_wanted <= 1'b0;
+    axi_write(AddrCommit, 32'd0);
+    if (last_bresp !== AxiRespSlverr) fail("kind 0 commit accepted");
+    for (int index = 0; index < UpdateQueueDepth; index++) begin
+      axi_write(AddrStageIndex, $urandom);
+      axi_write(12'h084 + 12'(4 * (index % 8)), $urandom);
+      axi_write(AddrCommit, 32'($urandom_range(1, 3)));
+      if (last_bresp !== AxiRespOkay) fail($sformatf("commit %0d refused", index));
+    end
+    expect_status(32'h0000_1800, 32'h0000_1f00);
+    axi_write(AddrCommit, 32'd2);
+    if (last_bresp !== AxiRespSlverr) fail("commit into a full queue accepted");
+    expect_status(32'h0000_1800, 32'h0000_1f00);
+    pop_wanted <= 1'b1;
+    repeat (3) @(posedge clk_i);
+    pop_wanted <= 1'b0;
+    @(posedge clk_i);
+    expect_status(32'h0000_0500, 32'h0000_1f00);
+    axi_write(AddrCommit, 32'd3);
+    if (last_bresp !== AxiRespOkay) fail("commit refused with room in the queue");
+    axi_read(AddrUpdatesApplied);
+  endtask
+
+  task automatic update_delay();
+    // Commit into an empty queue and watch the exact edge of presentation
+    while (model_queue.size() != 0) begin
+      pop_wanted <= 1'b1;
+      @(posedge clk_i);
+    end
+    pop_wanted <= 1'b0;
+    for (int round = 0; round < 10; round++) begin
+      int unsigned presented_before;
+      presented_before = presented_on_time;
+      axi_write(AddrStageIndex, $urandom);
+      axi_write(AddrCommit, 32'($urandom_range(1, 3)));
+      repeat (3) @(posedge clk_i);
+      if (presented_on_time == presented_before)
+        fail("update not presented UpdateDelay edges after commit");
+      pop_wanted <= 1'b1;
+      @(posedge clk_i);
+      pop_wanted <= 1'b0;
+    end
+  endtask
+
+  task automatic init_gate();
+    // Commits while init is low are held, then drain in order
+    init_done <= 1'b0;
+    for (int index = 0; index < 3; index++) begin
+      axi_write(AddrStageIndex, $urandom);
+      axi_write(AddrCommit, 32'($urandom_range(1, 3)));
+    end
+    pop_wanted <= 1'b1;
+    repeat (10) @(posedge clk_i);
+    if (model_queue.size() != 3) fail("updates popped while init was low");
+    init_done <= 1'b1;
+    repeat (6) @(posedge clk_i);
+    pop_wanted <= 1'b0;
+  endtask
+
+  task automatic random_traffic();
+    random_pops = 1'b1;
+    drive_inputs <= 1'b1;
+    for (int operation = 0; operation < RandomOperations; operation++) begin
+      logic [11:0] addr;
+      case ($urandom_range(
+          0, 9
+      ))
+        0, 1: axi_write(AddrCommit, 32'($urandom_range(0, 3)));
+        2, 3, 4: axi_write(random_any_addr(), $urandom);
+        5: begin
+          addr = random_listed_addr();
+          fork
+            axi_write(addr, $urandom);
+            axi_read(addr);
+          join
+        end
+        default: axi_read(random_any_addr());
+      endcase
+      if ($urandom_range(0, 3) == 0) repeat ($urandom_range(1, 3)) @(posedge clk_i);
+    end
+    drive_inputs <= 1'b0;
+    random_pops = 1'b0;
+    pop_wanted <= 1'b0;
+    repeat (4) @(posedge clk_i);
+    for (int unsigned addr = 32'h200; addr <= 32'h228; addr += 4) axi_read(12'(addr));
+    axi_read(AddrUpdatesApplied);
+    axi_read(AddrStatus);
+  endtask
+
+  task automatic reset_again();
+    // Reset in the middle of traffic with every valid held high
+    awvalid <= 1'b1;
+    wvalid  <= 1'b1;
+    arvalid <= 1'b1;
+    awaddr  <= AddrControl;
+    araddr  <= AddrControl;
+    wdata   <= 32'h1;
+    @(posedge clk_i);
+    rst_ni <= 1'b0;
+    init_done <= 1'b0;
+    awvalid <= 1'b0;
+    wvalid <= 1'b0;
+    arvalid <= 1'b0;
+    repeat (5) @(posedge clk_i);
+    // Requests cut off by the reset never answer
+    expected_b.delete();
+    expected_r.delete();
+  endtask
+
+  initial begin
+
+    // Readies stay low in reset even with every valid high
+    awvalid <= 1'b1;
+    wvalid  <= 1'b1;
+    arvalid <= 1'b1;
+    awaddr  <= AddrControl;
+    araddr  <= AddrControl;
+    repeat (4) @(posedge clk_i);
+    awvalid <= 1'b0;
+    wvalid  <= 1'b0;
+    arvalid <= 1'b0;
+
+    commit_after_reset();
+    reset_values();
+    every_register();
+    unlisted_addresses();
+    read_during_write();
+    queue_full();
+    update_delay();
+    init_gate();
+    random_traffic();
+    reset_again();
+    commit_after_reset();
+    reset_values();
+
+    repeat (4) @(posedge clk_i);
+    if (expected_b.size() != 0 || expected_r.size() != 0) fail("responses missing");
+    if (presented_on_time == 0) fail("no update presented at the UpdateDelay edge");
+    if (commits_refused == 0) fail("no commit refused");
+    $display("csr %s: %0d reads, %0d writes, %0d pops, %0d refused commits", BuildName,
+             reads_checked, writes_checked, pops, commits_refused);
+    if (errors != 0) $error("%0d errors", errors);
+    else $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    #2_000_000;
+    $fatal(1, "time-out");
+  end
+
+endmodule
+
+/* verilator lint_on BLKSEQ */
+/* verilator lint_on PROCASSINIT */
+/* verilator lint_on SYNCASYNCNET */
+/* verilator lint_on UNUSEDSIGNAL */

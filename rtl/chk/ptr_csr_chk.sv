@@ -1,0 +1,109 @@
+// Assertions for the register file and the update queue
+module ptr_csr_chk
+  import ptr_pkg::*;
+(
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input logic                            csr_awvalid_i,
+    input logic                            csr_awready_o,
+    input logic                            csr_wvalid_i,
+    input logic                            csr_wready_o,
+    input logic                            csr_bvalid_o,
+    input logic                            csr_bready_i,
+    input logic         [             1:0] csr_bresp_o,
+    input logic                            csr_arvalid_i,
+    input logic                            csr_arready_o,
+    input logic                            csr_rvalid_o,
+    input logic                            csr_rready_i,
+    input logic         [CsrDataWidth-1:0] csr_rdata_o,
+    input logic         [             1:0] csr_rresp_o,
+    input logic                            top_csr_init_done_i,
+    input logic                            csr_ing_update_valid_o,
+    input update_kind_e                    csr_ing_update_kind,
+    input logic                            ing_csr_update_pop_i,
+    input logic         [             3:0] level_q,
+    input logic                            commit_fire
+);
+
+  // Readies in reset
+  assert property (@(posedge clk_i) !rst_ni |-> !csr_awready_o && !csr_wready_o && !csr_arready_o)
+  else $error("ready high in reset");
+
+  // Write channel
+  assert property (@(posedge clk_i) disable iff (!rst_ni) csr_awready_o == csr_wready_o)
+  else $error("AW and W taken apart");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      csr_awready_o |-> csr_awvalid_i && csr_wvalid_i && !csr_bvalid_o)
+  else $error("write taken with a response pending");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      csr_bvalid_o && !csr_bready_i |=> csr_bvalid_o && $stable(
+      csr_bresp_o
+  ))
+  else $error("write response dropped before its handshake");
+
+  // Read channel
+  assert property (@(posedge clk_i) disable iff (!rst_ni) csr_arready_o |-> !csr_rvalid_o)
+  else $error("read taken with a response pending");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      csr_rvalid_o && !csr_rready_i |=>
+      csr_rvalid_o && $stable(
+      csr_rdata_o
+  ) && $stable(
+      csr_rresp_o
+  ))
+  else $error("read response changed before its handshake");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      csr_arvalid_i && csr_arready_o |=> csr_rvalid_o)
+  else $error("read not answered");
+
+  // Update queue
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(level_q) <= UpdateQueueDepth)
+  else $error("update queue over its depth");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      commit_fire && !ing_csr_update_pop_i |=> level_q == $past(
+      level_q
+  ) + 1)
+  else $error("commit not counted");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      csr_ing_update_valid_o |-> top_csr_init_done_i && csr_ing_update_kind != UpdNone)
+  else $error("update presented before init or without a kind");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ing_csr_update_pop_i |-> csr_ing_update_valid_o)
+  else $error("update popped while none is presented");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      csr_ing_update_valid_o && !ing_csr_update_pop_i |=> csr_ing_update_valid_o)
+  else $error("presented update withdrawn");
+
+endmodule
+
+bind ptr_csr ptr_csr_chk u_csr_chk (
+    .clk_i                 (clk_i),
+    .rst_ni                (rst_ni),
+    .csr_awvalid_i         (csr_awvalid_i),
+    .csr_awready_o         (csr_awready_o),
+    .csr_wvalid_i          (csr_wvalid_i),
+    .csr_wready_o          (csr_wready_o),
+    .csr_bvalid_o          (csr_bvalid_o),
+    .csr_bready_i          (csr_bready_i),
+    .csr_bresp_o           (csr_bresp_o),
+    .csr_arvalid_i         (csr_arvalid_i),
+    .csr_arready_o         (csr_arready_o),
+    .csr_rvalid_o          (csr_rvalid_o),
+    .csr_rready_i          (csr_rready_i),
+    .csr_rdata_o           (csr_rdata_o),
+    .csr_rresp_o           (csr_rresp_o),
+    .top_csr_init_done_i   (top_csr_init_done_i),
+    .csr_ing_update_valid_o(csr_ing_update_valid_o),
+    .csr_ing_update_kind   (csr_ing_update_o.kind),
+    .ing_csr_update_pop_i  (ing_csr_update_pop_i),
+    .level_q               (level_q),
+    .commit_fire           (commit_fire)
+);

@@ -1,29 +1,488 @@
 // Decision, egress buffer and reject notices
+//
+// Every beat arrives in cycle 6 with its verdict, and we decide there whether it is sent, held,
+// dropped or ends its message with the abort flag. Sendable beats go into the egress buffer in
+// ingress order, and the head leaves once due: a neutralize beat six cycles after it was
+// written, a held beat when its message's last verdict passes. A drop always removes the newest
+// message, so it is a cut of the buffer tail.
 module ptr_dec
   import ptr_pkg::*;
   import ptr_cfg_pkg::*;
 (
-  input  logic                         clk_i,
-  input  logic                         rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  beat_t                        top_dec_beat_s6_i,
-  input  verdict_t                     acct_dec_verdict_s6_i,
+    input logic     top_dec_accept_i,
+    input logic     top_dec_valid_s1_i,
+    input beat_t    top_dec_beat_s6_i,
+    input verdict_t acct_dec_verdict_s6_i,
 
-  output logic                         egr_tvalid_o,
-  input  logic                         egr_tready_i,
-  output logic [DataWidth-1:0]         egr_tdata_o,
-  output logic [KeepWidth-1:0]         egr_tkeep_o,
-  output logic                         egr_tlast_o,
-  output logic                         egr_tuser_o,
+    output logic                 egr_tvalid_o,
+    input  logic                 egr_tready_i,
+    output logic [DataWidth-1:0] egr_tdata_o,
+    output logic [KeepWidth-1:0] egr_tkeep_o,
+    output logic                 egr_tlast_o,
+    output logic                 egr_tuser_o,
 
-  output logic                         ntc_tvalid_o,
-  input  logic                         ntc_tready_i,
-  output logic [NoticeWidth-1:0]       ntc_tdata_o,
-  output logic [NoticeWidth/8-1:0]     ntc_tkeep_o,
-  output logic                         ntc_tlast_o,
+    output logic                     ntc_tvalid_o,
+    input  logic                     ntc_tready_i,
+    output logic [  NoticeWidth-1:0] ntc_tdata_o,
+    output logic [NoticeWidth/8-1:0] ntc_tkeep_o,
+    output logic                     ntc_tlast_o,
 
-  output logic                         dec_ing_hold_o,
-  output logic [StatCount-1:0]         dec_csr_stat_o
+    output logic                 dec_ing_hold_o,
+    output logic [StatCount-1:0] dec_csr_stat_o
 );
+
+  localparam int unsigned DueStages = LatencyNeutralize - (StageSelect + 1);
+  localparam int unsigned LateDropAge = LatencyNeutralize - (StageSelect + 1);
+  localparam int unsigned AgeWidth = $clog2(LateDropAge + 2);
+  localparam int unsigned PosWidth = $clog2(EgressDepth) + 1;
+  localparam int unsigned CreditWidth = $clog2(EgressDepth) + 2;
+  localparam int unsigned NoticeCountWidth = $clog2(NoticeDepth + 1);
+  localparam int unsigned LaneCountWidth = $clog2(LaneCount + 1);
+  localparam int unsigned StatPendingWidth = 32;
+  localparam int unsigned RewriteOffset = 96;
+  localparam int unsigned RewriteWidth = 32;
+
+  if (LatencyRelease != StageSelect + 1) begin : g_bad_release
+    $error("ptr_dec releases a held message in cycle 6, so LatencyRelease must be 6");
+  end
+
+  typedef struct packed {
+    logic held;
+    logic user;
+    logic last;
+    logic [KeepWidth-1:0] keep;
+    logic [DataWidth-1:0] data;
+  } egr_entry_t;
+
+  // One written or dropped beat on its way to the due edge
+  typedef struct packed {
+    logic valid;
+    logic push;
+    logic [PosWidth-1:0] pos;
+    logic neutral;
+    logic drop;
+    logic current;
+  } due_entry_t;
+
+  beat_t    beat;
+  verdict_t verdict;
+
+  assign beat = top_dec_beat_s6_i;
+  assign verdict = acct_dec_verdict_s6_i;
+
+  // Message state
+  logic                         open_q;
+  acct_mode_e                   mode_q;
+  logic                         dead_q;
+  reason_e                      msg_reason_q;
+  logic                         entry_rejected_q;
+  logic                         neutralized_q;
+  logic       [   AgeWidth-1:0] age_q;
+  logic       [   PosWidth-1:0] start_pos_q;
+  logic                         held_open_q;
+  logic       [CreditWidth-1:0] held_beats_q;
+
+  // Beat classes
+  logic                         message_beat;
+  acct_mode_e                   mode;
+  logic                         reject_mode;
+  reason_e                      beat_reason;
+  logic                         is_order;
+  logic       [  LaneCount-1:0] lane_reject;
+  logic                         judged;
+  logic                         order_reject;
+  logic                         entry_reject;
+  logic       [   AgeWidth-1:0] age;
+  logic                         late_ok;
+
+  assign message_beat = beat.valid && (beat.first || open_q);
+  assign mode = beat.first ? verdict.mode : mode_q;
+  assign reject_mode = mode == ModeRejectMessage;
+  assign is_order = (beat.msg.header.msg_type == MsgNewOrder)
+      || (beat.msg.header.msg_type == MsgReplace);
+  assign lane_reject = verdict.entry_reject & beat.entry_valid;
+  assign age = beat.first ? '0 : age_q;
+  assign late_ok = age <= AgeWidth'(LateDropAge);
+
+  // Message reason of this beat, the lower code is the earlier check
+  always_comb begin
+    if (beat.msg_reason == RsnNone) begin
+      beat_reason = verdict.msg_reason;
+    end else if (verdict.msg_reason == RsnNone || beat.msg_reason < verdict.msg_reason) begin
+      beat_reason = beat.msg_reason;
+    end else begin
+      beat_reason = verdict.msg_reason;
+    end
+    if (beat.frame_error && beat_reason == RsnNone) begin
+      beat_reason = RsnLength;
+    end
+  end
+
+  assign judged = message_beat && (beat_reason == RsnNone)
+      && (beat.first || msg_reason_q == RsnNone);
+  assign order_reject = judged && is_order && (lane_reject != '0);
+  assign entry_reject = judged && (lane_reject != '0);
+
+  // Decision
+  logic    dead_d;
+  logic    abort_now;
+  logic    cut_now;
+  logic    ends;
+  logic    push_now;
+  logic    release_now;
+  reason_e msg_reason_d;
+
+  always_comb begin
+    dead_d = beat.first ? 1'b0 : dead_q;
+    msg_reason_d = beat.first ? RsnNone : msg_reason_q;
+    abort_now = 1'b0;
+    if (message_beat) begin
+      if (beat_reason != RsnNone && msg_reason_d == RsnNone) begin
+        msg_reason_d = beat_reason;
+      end
+      if (!dead_d) begin
+        if (beat_reason != RsnNone || order_reject) begin
+          if (beat.first || reject_mode || late_ok) begin
+            dead_d = 1'b1;
+          end else begin
+            abort_now = 1'b1;
+          end
+        end else if (reject_mode && entry_reject) begin
+          dead_d = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign ends = message_beat && (beat.last || beat.frame_error || abort_now);
+  assign cut_now = message_beat && !beat.first && !dead_q && dead_d;
+  assign push_now = message_beat && !dead_d && !beat.discard;
+  assign release_now = push_now && ends && reject_mode;
+
+  // Egress entry of this beat, rejected quote entries lose their quantities
+  egr_entry_t beat_entry;
+  logic       rewrite_any;
+
+  always_comb begin
+    beat_entry.held = reject_mode;
+    beat_entry.user = abort_now;
+    beat_entry.last = beat.last || abort_now;
+    beat_entry.keep = beat.keep;
+    beat_entry.data = beat.data;
+    if (!abort_now) begin
+      for (int lane = 0; lane < LaneCount; lane++) begin
+        if (lane_reject[lane]) begin
+          beat_entry.data[lane*LaneWidth+RewriteOffset+:RewriteWidth] = '0;
+        end
+      end
+    end
+  end
+
+  assign rewrite_any = push_now && !abort_now && (lane_reject != '0);
+
+  // Egress buffer
+  egr_entry_t                head_entry;
+  logic                      head_valid;
+  logic       [PosWidth-1:0] head_pos;
+  logic       [PosWidth-1:0] tail_pos;
+  logic                      buf_empty;
+  logic                      buf_push;
+  logic                      buf_pop;
+  logic                      bypass_valid;
+  logic                      head_due;
+  logic                      head_cut;
+  logic                      head_send;
+
+  ptr_dec_buf #(
+      .Width($bits(egr_entry_t)),
+      .Depth(EgressDepth)
+  ) u_egress_buf (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (buf_push),
+      .push_data_i (beat_entry),
+      .cut_i       (cut_now),
+      .cut_pos_i   (start_pos_q),
+      .head_valid_o(head_valid),
+      .head_data_o (head_entry),
+      .head_pos_o  (head_pos),
+      .pop_i       (buf_pop),
+      .tail_pos_o  (tail_pos),
+      .empty_o     (buf_empty)
+  );
+
+  // Due boundary, every neutralize beat below due_pos has reached its due edge
+  due_entry_t [DueStages-1:0] due_q;
+  due_entry_t                 due_in;
+  logic       [ PosWidth-1:0] due_pos_q;
+  logic       [ PosWidth-1:0] due_pos;
+  logic       [ PosWidth-1:0] due_pos_d;
+  logic       [ PosWidth-1:0] head_ahead;
+  logic       [ PosWidth-1:0] due_over_cut;
+  logic                       last_push;
+  logic                       last_discard;
+
+  assign last_push = due_q[DueStages-1].push && !(cut_now && due_q[DueStages-1].current);
+  assign last_discard = due_q[DueStages-1].valid && due_q[DueStages-1].neutral
+      && (due_q[DueStages-1].drop || (cut_now && due_q[DueStages-1].current));
+  assign due_pos = last_push ? due_q[DueStages-1].pos + PosWidth'(1) : due_pos_q;
+  assign due_over_cut = due_pos - start_pos_q;
+  assign due_pos_d = (cut_now && !due_over_cut[PosWidth-1] && due_over_cut != '0)
+      ? start_pos_q : due_pos;
+
+  always_comb begin
+    due_in.valid = beat.valid;
+    due_in.push = buf_push;
+    due_in.pos = tail_pos;
+    due_in.neutral = !(message_beat && reject_mode);
+    due_in.drop = !push_now;
+    due_in.current = message_beat && !ends;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      due_q <= '0;
+      due_pos_q <= '0;
+    end else begin
+      due_pos_q <= due_pos_d;
+      due_q[0]  <= due_in;
+      for (int stage = 1; stage < DueStages; stage++) begin
+        due_q[stage] <= due_q[stage-1];
+        if (beat.valid && beat.first) begin
+          due_q[stage].current <= 1'b0;
+        end else if (cut_now && due_q[stage-1].current) begin
+          due_q[stage].push <= 1'b0;
+          due_q[stage].drop <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Head and bypass. A held head waits for its message's release, and a single-beat held
+  // message released into an empty buffer leaves straight from cycle 6, as M allows no register.
+  assign head_ahead = due_pos - head_pos;
+  assign head_due = head_entry.held
+      ? !(held_open_q && head_pos == start_pos_q && !release_now)
+      : (!head_ahead[PosWidth-1] && head_ahead != '0);
+  assign head_cut = cut_now && head_pos == start_pos_q;
+  assign head_send = head_valid && head_due && !head_cut;
+  assign bypass_valid = release_now && buf_empty;
+
+  assign buf_pop = head_send && egr_tready_i;
+  assign buf_push = push_now && !(bypass_valid && egr_tready_i);
+
+  always_comb begin
+    if (bypass_valid) begin
+      egr_tvalid_o = 1'b1;
+      egr_tdata_o  = beat_entry.data;
+      egr_tkeep_o  = beat_entry.keep;
+      egr_tlast_o  = beat_entry.last;
+      egr_tuser_o  = beat_entry.user;
+    end else begin
+      egr_tvalid_o = head_send;
+      egr_tdata_o  = head_entry.data;
+      egr_tkeep_o  = head_entry.keep;
+      egr_tlast_o  = head_entry.last;
+      egr_tuser_o  = head_entry.user;
+    end
+  end
+
+  // Message state update
+  logic entry_rejected_d;
+  logic neutralized_d;
+
+  assign entry_rejected_d = (beat.first ? 1'b0 : entry_rejected_q) || entry_reject;
+  assign neutralized_d = (beat.first ? 1'b0 : neutralized_q) || rewrite_any;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= 1'b0;
+      mode_q <= ModeNeutralize;
+      dead_q <= 1'b0;
+      msg_reason_q <= RsnNone;
+      entry_rejected_q <= 1'b0;
+      neutralized_q <= 1'b0;
+      age_q <= '0;
+      start_pos_q <= '0;
+      held_open_q <= 1'b0;
+    end else begin
+      if (message_beat) begin
+        open_q <= !ends;
+        mode_q <= mode;
+        dead_q <= dead_d;
+        msg_reason_q <= msg_reason_d;
+        entry_rejected_q <= entry_rejected_d;
+        neutralized_q <= neutralized_d;
+      end
+      if (message_beat && beat.first) begin
+        age_q <= AgeWidth'(1);
+      end else if (age_q <= AgeWidth'(LateDropAge)) begin
+        age_q <= age_q + AgeWidth'(1);
+      end
+      if (message_beat && beat.first) begin
+        start_pos_q <= tail_pos;
+      end
+      if (release_now || cut_now) begin
+        held_open_q <= 1'b0;
+      end else if (push_now && beat.first && reject_mode) begin
+        held_open_q <= 1'b1;
+      end
+    end
+  end
+
+  // Held beats of the open reject-mode message, discarded together at t_last + 6 on a drop
+  logic [CreditWidth-1:0] held_beats_d;
+  logic [CreditWidth-1:0] held_discard;
+
+  assign held_beats_d = (beat.first ? '0 : held_beats_q) + CreditWidth'(1);
+  assign held_discard = (message_beat && reject_mode && ends && dead_d) ? held_beats_d : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_beats_q <= '0;
+    end else if (message_beat && reject_mode) begin
+      held_beats_q <= held_beats_d;
+    end
+  end
+
+  // Egress credit, beats from acceptance until transfer or discard. The count takes beats in
+  // at cycle 1, so credit_d lacks only the beat accepted at this edge.
+  logic [CreditWidth-1:0] credit_q;
+  logic [CreditWidth-1:0] credit_d;
+  logic                   egr_transfer;
+
+  assign egr_transfer = egr_tvalid_o && egr_tready_i;
+  assign credit_d = credit_q + CreditWidth'(top_dec_valid_s1_i) - CreditWidth'(egr_transfer)
+      - CreditWidth'(last_discard) - held_discard;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q <= '0;
+    end else begin
+      credit_q <= credit_d;
+    end
+  end
+
+  // Notices
+  logic                                  notice_now;
+  logic                                  notice_done;
+  notice_header_t                        notice_header;
+  reason_e                               notice_reason;
+  logic           [NoticeCountWidth-1:0] notice_count_q;
+  logic           [NoticeCountWidth-1:0] notice_count_d;
+
+  always_comb begin
+    if (msg_reason_d != RsnNone) begin
+      notice_reason = msg_reason_d;
+    end else if (reject_mode && entry_rejected_d) begin
+      notice_reason = RsnEntry;
+    end else begin
+      notice_reason = RsnNone;
+    end
+  end
+
+  assign notice_now = ends && (notice_reason != RsnNone || entry_rejected_d || dead_d || abort_now);
+
+  always_comb begin
+    notice_header = '0;
+    notice_header.msg_type = beat.msg.header.msg_type;
+    notice_header.session = beat.msg.header.session;
+    notice_header.count = beat.msg.header.count;
+    notice_header.seq_num = beat.msg.header.seq_num;
+    notice_header.account = beat.msg.header.account;
+    notice_header.client_id = beat.msg.header.client_id;
+    notice_header.reason = notice_reason;
+    notice_header.flags[NoticeFlagNeutralized] = !reject_mode && !dead_d && neutralized_d;
+    notice_header.flags[NoticeFlagDropped] = dead_d;
+    notice_header.flags[NoticeFlagAborted] = abort_now;
+  end
+
+  ptr_dec_ntc u_ntc (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .dec_ntc_clear_i (message_beat && beat.first),
+      .dec_ntc_write_i (judged ? lane_reject : '0),
+      .dec_ntc_index_i (beat.entry_index),
+      .dec_ntc_reason_i(verdict.entry_reason),
+      .dec_ntc_push_i  (notice_now),
+      .dec_ntc_header_i(notice_header),
+      .ntc_tvalid_o    (ntc_tvalid_o),
+      .ntc_tready_i    (ntc_tready_i),
+      .ntc_tdata_o     (ntc_tdata_o),
+      .ntc_tkeep_o     (ntc_tkeep_o),
+      .ntc_tlast_o     (ntc_tlast_o),
+      .ntc_dec_done_o  (notice_done)
+  );
+
+  assign notice_count_d = notice_count_q + NoticeCountWidth'(notice_now)
+      - NoticeCountWidth'(notice_done);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      notice_count_q <= '0;
+    end else begin
+      notice_count_q <= notice_count_d;
+    end
+  end
+
+  // Ingress hold, the counts as they stand after this edge, for the framer's ready register
+  logic egress_full;
+  logic notice_full;
+
+  assign egress_full = (credit_d + CreditWidth'(top_dec_accept_i))
+      >= CreditWidth'(EgressCreditLimit);
+  assign notice_full = notice_count_d >= NoticeCountWidth'(NoticeCreditLimit);
+  assign dec_ing_hold_o = egress_full || notice_full;
+
+  // Statistics. Entry counts can reach LaneCount per beat against one pulse per cycle, so
+  // they wait in a pending count and drain one per cycle.
+  logic [LaneCountWidth-1:0] entries_judged;
+  logic [LaneCountWidth-1:0] entries_rejected;
+  logic [StatPendingWidth-1:0] judged_pending_q;
+  logic [StatPendingWidth-1:0] rejected_pending_q;
+  logic judged_pulse;
+  logic rejected_pulse;
+
+  always_comb begin
+    entries_judged   = '0;
+    entries_rejected = '0;
+    for (int lane = 0; lane < LaneCount; lane++) begin
+      entries_judged += LaneCountWidth'(judged && beat.entry_valid[lane]);
+      entries_rejected += LaneCountWidth'(judged && lane_reject[lane]);
+    end
+  end
+
+  assign judged_pulse   = (judged_pending_q != '0) || (entries_judged != '0);
+  assign rejected_pulse = (rejected_pending_q != '0) || (entries_rejected != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      judged_pending_q   <= '0;
+      rejected_pending_q <= '0;
+    end else begin
+      judged_pending_q <= judged_pending_q + StatPendingWidth'(entries_judged)
+          - StatPendingWidth'(judged_pulse);
+      rejected_pending_q <= rejected_pending_q + StatPendingWidth'(entries_rejected)
+          - StatPendingWidth'(rejected_pulse);
+    end
+  end
+
+  always_comb begin
+    dec_csr_stat_o = '0;
+    dec_csr_stat_o[StatMsgIn] = ends;
+    dec_csr_stat_o[StatMsgPassed] = ends && !dead_d && !abort_now;
+    dec_csr_stat_o[StatMsgDropped] = ends && dead_d;
+    dec_csr_stat_o[StatMsgAborted] = abort_now;
+    dec_csr_stat_o[StatEntryIn] = judged_pulse;
+    dec_csr_stat_o[StatEntryReject] = rejected_pulse;
+    dec_csr_stat_o[StatNotices] = notice_done;
+  end
+
+  // The tag, time and beat index serve other units, and the verdict valid mirrors the beat's
+  logic unused_fields;
+  assign unused_fields = ^{verdict.valid, beat.inject, beat.index, beat.msg.tag, beat.msg.sof_time};
 
 endmodule

@@ -14,3 +14,5 @@ rtl/ptr_acct.sv
 rtl/ptr_dec.sv
 rtl/ptr_csr.sv
 rtl/ptr_top.sv
+rtl/ptr_dec_buf.sv
+rtl/ptr_dec_ntc.sv

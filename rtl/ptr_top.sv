@@ -3,82 +3,375 @@ module ptr_top
   import ptr_pkg::*;
   import ptr_cfg_pkg::*;
 (
-  input  logic                          clk_i,
-  input  logic                          rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Order ingress from the trading engine
-  input  logic                          ing_tvalid_i,
-  output logic                          ing_tready_o,
-  input  logic [DataWidth-1:0]          ing_tdata_i,
-  input  logic [KeepWidth-1:0]          ing_tkeep_i,
-  input  logic                          ing_tlast_i,
+    // Order ingress from the trading engine
+    input  logic                 ing_tvalid_i,
+    output logic                 ing_tready_o,
+    input  logic [DataWidth-1:0] ing_tdata_i,
+    input  logic [KeepWidth-1:0] ing_tkeep_i,
+    input  logic                 ing_tlast_i,
 
-  // Order egress to the TCP engine
-  output logic                          egr_tvalid_o,
-  input  logic                          egr_tready_i,
-  output logic [DataWidth-1:0]          egr_tdata_o,
-  output logic [KeepWidth-1:0]          egr_tkeep_o,
-  output logic                          egr_tlast_o,
-  output logic                          egr_tuser_o,
+    // Order egress to the TCP engine
+    output logic                 egr_tvalid_o,
+    input  logic                 egr_tready_i,
+    output logic [DataWidth-1:0] egr_tdata_o,
+    output logic [KeepWidth-1:0] egr_tkeep_o,
+    output logic                 egr_tlast_o,
+    output logic                 egr_tuser_o,
 
-  // Execution reports from the exchange side
-  input  logic                          rpt_tvalid_i,
-  output logic                          rpt_tready_o,
-  input  logic [ReportWidth-1:0]        rpt_tdata_i,
-  input  logic [ReportWidth/8-1:0]      rpt_tkeep_i,
-  input  logic                          rpt_tlast_i,
+    // Execution reports from the exchange side
+    input  logic                     rpt_tvalid_i,
+    output logic                     rpt_tready_o,
+    input  logic [  ReportWidth-1:0] rpt_tdata_i,
+    input  logic [ReportWidth/8-1:0] rpt_tkeep_i,
+    input  logic                     rpt_tlast_i,
 
-  // Reject notices to the trading engine
-  output logic                          ntc_tvalid_o,
-  input  logic                          ntc_tready_i,
-  output logic [NoticeWidth-1:0]        ntc_tdata_o,
-  output logic [NoticeWidth/8-1:0]      ntc_tkeep_o,
-  output logic                          ntc_tlast_o,
+    // Reject notices to the trading engine
+    output logic                     ntc_tvalid_o,
+    input  logic                     ntc_tready_i,
+    output logic [  NoticeWidth-1:0] ntc_tdata_o,
+    output logic [NoticeWidth/8-1:0] ntc_tkeep_o,
+    output logic                     ntc_tlast_o,
 
-  // Configuration, AXI4-Lite
-  input  logic                          csr_awvalid_i,
-  output logic                          csr_awready_o,
-  input  logic [CsrAddrWidth-1:0]       csr_awaddr_i,
-  input  logic [2:0]                    csr_awprot_i,
-  input  logic                          csr_wvalid_i,
-  output logic                          csr_wready_o,
-  input  logic [CsrDataWidth-1:0]       csr_wdata_i,
-  input  logic [CsrDataWidth/8-1:0]     csr_wstrb_i,
-  output logic                          csr_bvalid_o,
-  input  logic                          csr_bready_i,
-  output logic [1:0]                    csr_bresp_o,
-  input  logic                          csr_arvalid_i,
-  output logic                          csr_arready_o,
-  input  logic [CsrAddrWidth-1:0]       csr_araddr_i,
-  input  logic [2:0]                    csr_arprot_i,
-  output logic                          csr_rvalid_o,
-  input  logic                          csr_rready_i,
-  output logic [CsrDataWidth-1:0]       csr_rdata_o,
-  output logic [1:0]                    csr_rresp_o,
+    // Configuration, AXI4-Lite
+    input  logic                      csr_awvalid_i,
+    output logic                      csr_awready_o,
+    input  logic [  CsrAddrWidth-1:0] csr_awaddr_i,
+    input  logic [               2:0] csr_awprot_i,
+    input  logic                      csr_wvalid_i,
+    output logic                      csr_wready_o,
+    input  logic [  CsrDataWidth-1:0] csr_wdata_i,
+    input  logic [CsrDataWidth/8-1:0] csr_wstrb_i,
+    output logic                      csr_bvalid_o,
+    input  logic                      csr_bready_i,
+    output logic [               1:0] csr_bresp_o,
+    input  logic                      csr_arvalid_i,
+    output logic                      csr_arready_o,
+    input  logic [  CsrAddrWidth-1:0] csr_araddr_i,
+    input  logic [               2:0] csr_arprot_i,
+    output logic                      csr_rvalid_o,
+    input  logic                      csr_rready_i,
+    output logic [  CsrDataWidth-1:0] csr_rdata_o,
+    output logic [               1:0] csr_rresp_o,
 
-  // Audit records, AXI4 write master
-  output logic                          aud_awvalid_o,
-  input  logic                          aud_awready_i,
-  output logic [AuditAddrWidth-1:0]     aud_awaddr_o,
-  output logic [7:0]                    aud_awlen_o,
-  output logic [2:0]                    aud_awsize_o,
-  output logic [1:0]                    aud_awburst_o,
-  output logic [3:0]                    aud_awcache_o,
-  output logic [2:0]                    aud_awprot_o,
-  output logic                          aud_wvalid_o,
-  input  logic                          aud_wready_i,
-  output logic [AuditDataWidth-1:0]     aud_wdata_o,
-  output logic [AuditDataWidth/8-1:0]   aud_wstrb_o,
-  output logic                          aud_wlast_o,
-  input  logic                          aud_bvalid_i,
-  output logic                          aud_bready_o,
-  input  logic [1:0]                    aud_bresp_i,
+    // Audit records, AXI4 write master
+    output logic                        aud_awvalid_o,
+    input  logic                        aud_awready_i,
+    output logic [  AuditAddrWidth-1:0] aud_awaddr_o,
+    output logic [                 7:0] aud_awlen_o,
+    output logic [                 2:0] aud_awsize_o,
+    output logic [                 1:0] aud_awburst_o,
+    output logic [                 3:0] aud_awcache_o,
+    output logic [                 2:0] aud_awprot_o,
+    output logic                        aud_wvalid_o,
+    input  logic                        aud_wready_i,
+    output logic [  AuditDataWidth-1:0] aud_wdata_o,
+    output logic [AuditDataWidth/8-1:0] aud_wstrb_o,
+    output logic                        aud_wlast_o,
+    input  logic                        aud_bvalid_i,
+    output logic                        aud_bready_o,
+    input  logic [                 1:0] aud_bresp_i,
 
-  // Time of day in nanoseconds, synchronous to clk_i
-  input  logic [TimeWidth-1:0]          tod_ns_i,
+    // Time of day in nanoseconds, synchronous to clk_i
+    input logic [TimeWidth-1:0] tod_ns_i,
 
-  // Kill pin, asynchronous, active high
-  input  logic                          kill_i
+    // Kill pin, asynchronous, active high
+    input logic kill_i
 );
+
+  // Reset and kill pin
+  logic rst_n;
+  logic kill_sync;
+
+  ptr_rst_sync u_rst_sync (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .rst_sync_no(rst_n)
+  );
+
+  ptr_sync u_kill_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_n),
+      .data_i(kill_i),
+      .data_o(kill_sync)
+  );
+
+  // Unit interconnect
+  beat_t                             ing_beat_s1;
+  beat_t                             top_beat_s4;
+  beat_t                             top_beat_s6;
+  update_t                           ing_update_s1;
+  logic                              ing_csr_update_pop;
+  logic                              ing_kill_inject_ready;
+  logic                              ing_kill_open;
+  logic                              ing_stat_frame_error;
+  logic                              ing_stat_stall;
+  logic                              ref_ing_update_ready;
+  logic                              ref_init_done;
+  instr_rec_t   [     LaneCount-1:0] ref_lane_instr_s2;
+  lane_result_t [     LaneCount-1:0] lane_acct_result_s4;
+  verdict_t                          acct_dec_verdict_s6;
+  logic                              acct_ing_update_ready;
+  logic                              acct_init_done;
+  logic                              dec_ing_hold;
+  logic         [     StatCount-1:0] dec_csr_stat;
+  logic         [  SessionCount-1:0] csr_ing_session_enable;
+  logic         [  SessionCount-1:0] csr_ing_seq_resync;
+  logic                              csr_ing_update_valid;
+  update_t                           csr_ing_update;
+  logic                              csr_lane_reject_locked;
+  tick_class_t  [TickClassCount-1:0] csr_lane_tick;
+  logic                              csr_kill_command_valid;
+  logic         [  CsrDataWidth-1:0] csr_kill_command;
+  logic                              csr_kill_heartbeat;
+  logic         [  CsrDataWidth-1:0] csr_kill_watchdog_period;
+  logic         [              15:0] csr_kill_query_account;
+  logic                              csr_aud_enable;
+  logic         [AuditAddrWidth-1:0] csr_aud_base;
+  logic         [  CsrDataWidth-1:0] csr_aud_size;
+  logic         [  CsrDataWidth-1:0] csr_aud_tail;
+  logic                              top_init_done;
+  logic                              csr_awready;
+  logic                              csr_wready;
+  logic                              csr_bvalid;
+  logic                              csr_arready;
+  logic                              csr_rvalid;
+  logic                              ing_tready;
+  logic                              egr_tvalid;
+  logic                              ntc_tvalid;
+  logic         [     StatCount-1:0] top_csr_stat;
+
+  assign top_init_done = ref_init_done && acct_init_done;
+
+  // Statistics
+  always_comb begin
+    top_csr_stat = dec_csr_stat;
+    top_csr_stat[StatFrameErrors] = ing_stat_frame_error;
+    top_csr_stat[StatStallCycles] = ing_stat_stall;
+  end
+
+  // Register file
+  ptr_csr u_csr (
+      .clk_i                     (clk_i),
+      .rst_ni                    (rst_n),
+      .csr_awvalid_i             (csr_awvalid_i),
+      .csr_awready_o             (csr_awready),
+      .csr_awaddr_i              (csr_awaddr_i),
+      .csr_wvalid_i              (csr_wvalid_i),
+      .csr_wready_o              (csr_wready),
+      .csr_wdata_i               (csr_wdata_i),
+      .csr_wstrb_i               (csr_wstrb_i),
+      .csr_bvalid_o              (csr_bvalid),
+      .csr_bready_i              (csr_bready_i),
+      .csr_bresp_o               (csr_bresp_o),
+      .csr_arvalid_i             (csr_arvalid_i),
+      .csr_arready_o             (csr_arready),
+      .csr_araddr_i              (csr_araddr_i),
+      .csr_rvalid_o              (csr_rvalid),
+      .csr_rready_i              (csr_rready_i),
+      .csr_rdata_o               (csr_rdata_o),
+      .csr_rresp_o               (csr_rresp_o),
+      .top_csr_init_done_i       (top_init_done),
+      .top_csr_stat_i            (top_csr_stat),
+      .top_csr_kill_pin_i        (kill_sync),
+      .csr_ing_session_enable_o  (csr_ing_session_enable),
+      .csr_ing_seq_resync_o      (csr_ing_seq_resync),
+      .csr_ing_update_valid_o    (csr_ing_update_valid),
+      .csr_ing_update_o          (csr_ing_update),
+      .ing_csr_update_pop_i      (ing_csr_update_pop),
+      .csr_lane_reject_locked_o  (csr_lane_reject_locked),
+      .csr_lane_tick_o           (csr_lane_tick),
+      .csr_kill_command_valid_o  (csr_kill_command_valid),
+      .csr_kill_command_o        (csr_kill_command),
+      .csr_kill_heartbeat_o      (csr_kill_heartbeat),
+      .csr_kill_watchdog_period_o(csr_kill_watchdog_period),
+      .csr_kill_query_account_o  (csr_kill_query_account),
+      .kill_csr_active_i         (1'b0),
+      .kill_csr_state_i          ('0),
+      .kill_csr_query_result_i   (1'b0),
+      .csr_aud_enable_o          (csr_aud_enable),
+      .csr_aud_base_o            (csr_aud_base),
+      .csr_aud_size_o            (csr_aud_size),
+      .csr_aud_tail_o            (csr_aud_tail),
+      .aud_csr_head_i            ('0),
+      .aud_csr_drops_i           ('0)
+  );
+
+  // Framer
+  ptr_ing u_ing (
+      .clk_i                    (clk_i),
+      .rst_ni                   (rst_n),
+      .ing_tvalid_i             (ing_tvalid_i),
+      .ing_tready_o             (ing_tready),
+      .ing_tdata_i              (ing_tdata_i),
+      .ing_tkeep_i              (ing_tkeep_i),
+      .ing_tlast_i              (ing_tlast_i),
+      .tod_ns_i                 (tod_ns_i),
+      .top_ing_init_done_i      (top_init_done),
+      .top_ing_hold_i           (dec_ing_hold),
+      .csr_ing_session_enable_i (csr_ing_session_enable),
+      .csr_ing_seq_resync_i     (csr_ing_seq_resync),
+      .csr_ing_update_valid_i   (csr_ing_update_valid),
+      .csr_ing_update_i         (csr_ing_update),
+      .ing_csr_update_pop_o     (ing_csr_update_pop),
+      .ref_ing_update_ready_i   (ref_ing_update_ready),
+      .acct_ing_update_ready_i  (acct_ing_update_ready),
+      .kill_ing_inject_valid_i  (1'b0),
+      .kill_ing_inject_session_i('0),
+      .kill_ing_inject_account_i('0),
+      .ing_kill_inject_ready_o  (ing_kill_inject_ready),
+      .kill_ing_abort_i         (1'b0),
+      .ing_kill_open_o          (ing_kill_open),
+      .ing_beat_s1_o            (ing_beat_s1),
+      .ing_update_s1_o          (ing_update_s1),
+      .ing_stat_frame_error_o   (ing_stat_frame_error),
+      .ing_stat_stall_o         (ing_stat_stall)
+  );
+
+  // Instrument table
+  ptr_ref u_ref (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_n),
+      .ing_ref_beat_s1_i     (ing_beat_s1),
+      .ing_ref_update_s1_i   (ing_update_s1),
+      .ref_lane_instr_s2_o   (ref_lane_instr_s2),
+      .ref_ing_update_ready_o(ref_ing_update_ready),
+      .ref_init_done_o       (ref_init_done)
+  );
+
+  // Check lanes
+  logic ing_beat_is_order_s1;
+
+  assign ing_beat_is_order_s1 = (ing_beat_s1.msg.header.msg_type == MsgNewOrder)
+      || (ing_beat_s1.msg.header.msg_type == MsgReplace);
+
+  for (genvar lane = 0; lane < LaneCount; lane++) begin : g_lane
+    ptr_lane u_lane (
+        .clk_i                   (clk_i),
+        .rst_ni                  (rst_n),
+        .ing_lane_valid_s1_i     (ing_beat_s1.valid && ing_beat_s1.entry_valid[lane]),
+        .ing_lane_is_order_s1_i  (ing_beat_is_order_s1),
+        .ing_lane_entry_s1_i     (ing_beat_s1.data[lane*LaneWidth+:LaneWidth]),
+        .ref_lane_instr_s2_i     (ref_lane_instr_s2[lane]),
+        .csr_lane_reject_locked_i(csr_lane_reject_locked),
+        .csr_lane_tick_i         (csr_lane_tick),
+        .lane_acct_result_s4_o   (lane_acct_result_s4[lane])
+    );
+  end
+
+  // Beat pipeline to the select and decision stages
+  ptr_pipe #(
+      .Width ($bits(beat_t)),
+      .Stages(StageSum - StageIngest)
+  ) u_beat_pipe_s4 (
+      .clk_i (clk_i),
+      .rst_ni(rst_n),
+      .en_i  (1'b1),
+      .data_i(ing_beat_s1),
+      .data_o(top_beat_s4)
+  );
+
+  ptr_pipe #(
+      .Width ($bits(beat_t)),
+      .Stages(StageSelect + 1 - StageSum)
+  ) u_beat_pipe_s6 (
+      .clk_i (clk_i),
+      .rst_ni(rst_n),
+      .en_i  (1'b1),
+      .data_i(top_beat_s4),
+      .data_o(top_beat_s6)
+  );
+
+  // Accounts and select
+  ptr_acct u_acct (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_n),
+      .ing_acct_beat_s1_i     (ing_beat_s1),
+      .ing_acct_update_s1_i   (ing_update_s1),
+      .top_acct_beat_s4_i     (top_beat_s4),
+      .lane_acct_result_s4_i  (lane_acct_result_s4),
+      .acct_dec_verdict_s6_o  (acct_dec_verdict_s6),
+      .acct_ing_update_ready_o(acct_ing_update_ready),
+      .acct_init_done_o       (acct_init_done)
+  );
+
+  // Decision, egress and notices
+  ptr_dec u_dec (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_n),
+      .top_dec_accept_i     (ing_tvalid_i && ing_tready_o),
+      .top_dec_valid_s1_i   (ing_beat_s1.valid),
+      .top_dec_beat_s6_i    (top_beat_s6),
+      .acct_dec_verdict_s6_i(acct_dec_verdict_s6),
+      .egr_tvalid_o         (egr_tvalid),
+      .egr_tready_i         (egr_tready_i),
+      .egr_tdata_o          (egr_tdata_o),
+      .egr_tkeep_o          (egr_tkeep_o),
+      .egr_tlast_o          (egr_tlast_o),
+      .egr_tuser_o          (egr_tuser_o),
+      .ntc_tvalid_o         (ntc_tvalid),
+      .ntc_tready_i         (ntc_tready_i),
+      .ntc_tdata_o          (ntc_tdata_o),
+      .ntc_tkeep_o          (ntc_tkeep_o),
+      .ntc_tlast_o          (ntc_tlast_o),
+      .dec_ing_hold_o       (dec_ing_hold),
+      .dec_csr_stat_o       (dec_csr_stat)
+  );
+
+  // Handshake outputs are gated with the internal reset. A synchronizer that starts low in
+  // simulation never gives the units a reset edge, and the outputs must be low from the first edge.
+  assign ing_tready_o  = rst_n && ing_tready;
+  assign egr_tvalid_o  = rst_n && egr_tvalid;
+  assign ntc_tvalid_o  = rst_n && ntc_tvalid;
+  assign csr_awready_o = rst_n && csr_awready;
+  assign csr_wready_o  = rst_n && csr_wready;
+  assign csr_bvalid_o  = rst_n && csr_bvalid;
+  assign csr_arready_o = rst_n && csr_arready;
+  assign csr_rvalid_o  = rst_n && csr_rvalid;
+
+  // Execution reports and audit have no unit yet, so the report ingress stays closed and the
+  // audit master stays idle
+  assign rpt_tready_o  = 1'b0;
+  assign aud_awvalid_o = 1'b0;
+  assign aud_awaddr_o  = '0;
+  assign aud_awlen_o   = '0;
+  assign aud_awsize_o  = '0;
+  assign aud_awburst_o = '0;
+  assign aud_awcache_o = '0;
+  assign aud_awprot_o  = '0;
+  assign aud_wvalid_o  = 1'b0;
+  assign aud_wdata_o   = '0;
+  assign aud_wstrb_o   = '0;
+  assign aud_wlast_o   = 1'b0;
+  assign aud_bready_o  = 1'b0;
+
+  // Inputs and outputs without a consumer until the report, kill and audit units land
+  logic unused_ports;
+
+  assign unused_ports = ^{
+    rpt_tvalid_i,
+    rpt_tdata_i,
+    rpt_tkeep_i,
+    rpt_tlast_i,
+    aud_awready_i,
+    aud_wready_i,
+    aud_bvalid_i,
+    aud_bresp_i,
+    csr_awprot_i,
+    csr_arprot_i,
+    ing_kill_inject_ready,
+    ing_kill_open,
+    csr_kill_command_valid,
+    csr_kill_command,
+    csr_kill_heartbeat,
+    csr_kill_watchdog_period,
+    csr_kill_query_account,
+    csr_aud_enable,
+    csr_aud_base,
+    csr_aud_size,
+    csr_aud_tail
+  };
 
 endmodule

@@ -1,0 +1,851 @@
+// Unit testbench for the decision unit, checked against a model of the egress rules
+module ptr_dec_tb;
+  import ptr_pkg::*;
+  import ptr_cfg_pkg::*;
+
+  localparam int unsigned MessageCount = 2500;
+  localparam int unsigned PhaseLength = 250;
+  localparam int unsigned MaxCycles = 400000;
+  localparam int unsigned DrainCycles = 3000;
+  localparam int unsigned LateWindow = LatencyNeutralize - 6;
+  localparam int unsigned WordBytes = 16;
+
+  // Corner counters, every one must be hit
+  typedef enum int unsigned {
+    CornerNeutralExact,
+    CornerReleaseExact,
+    CornerReleaseSingle,
+    CornerHeldBehind,
+    CornerLateDropEdge,
+    CornerLateAbortEdge,
+    CornerAbortEmpty,
+    CornerRewrite,
+    CornerDropFirst,
+    CornerRejectDoom,
+    CornerOrderDrop,
+    CornerNoticeExact,
+    CornerNoticeLong,
+    CornerHoldEgress,
+    CornerHoldNotice,
+    CornerFullLoad,
+    CornerBufferRamRead,
+    CornerBufferQueueMove,
+    CornerBufferCutDeep,
+    CornerNoticeRamRead,
+    CornerCount
+  } corner_e;
+
+  // Phases of ready behaviour
+  typedef enum int unsigned {
+    PhaseFullLoad,
+    PhaseRandomReady,
+    PhaseSlowEgress,
+    PhaseSlowNotice,
+    PhaseGaps,
+    PhaseCount
+  } phase_e;
+
+  logic clk;
+  logic rst_n;
+
+  logic accept;
+  logic valid_s1;
+  beat_t beat_s6;
+  verdict_t verdict_s6;
+  logic egr_tvalid;
+  logic egr_tready;
+  logic [DataWidth-1:0] egr_tdata;
+  logic [KeepWidth-1:0] egr_tkeep;
+  logic egr_tlast;
+  logic egr_tuser;
+  logic ntc_tvalid;
+  logic ntc_tready;
+  logic [NoticeWidth-1:0] ntc_tdata;
+  logic [NoticeWidth/8-1:0] ntc_tkeep;
+  logic ntc_tlast;
+  logic hold;
+  logic [StatCount-1:0] stat;
+
+  ptr_dec u_dut (
+      .clk_i                (clk),
+      .rst_ni               (rst_n),
+      .top_dec_accept_i     (accept),
+      .top_dec_valid_s1_i   (valid_s1),
+      .top_dec_beat_s6_i    (beat_s6),
+      .acct_dec_verdict_s6_i(verdict_s6),
+      .egr_tvalid_o         (egr_tvalid),
+      .egr_tready_i         (egr_tready),
+      .egr_tdata_o          (egr_tdata),
+      .egr_tkeep_o          (egr_tkeep),
+      .egr_tlast_o          (egr_tlast),
+      .egr_tuser_o          (egr_tuser),
+      .ntc_tvalid_o         (ntc_tvalid),
+      .ntc_tready_i         (ntc_tready),
+      .ntc_tdata_o          (ntc_tdata),
+      .ntc_tkeep_o          (ntc_tkeep),
+      .ntc_tlast_o          (ntc_tlast),
+      .dec_ing_hold_o       (hold),
+      .dec_csr_stat_o       (stat)
+  );
+
+  initial clk = 1'b0;
+  always #2 clk = !clk;
+
+  // Stimulus, one beat with its verdict and the idle cycles before it
+  typedef struct {
+    beat_t    beat;
+    verdict_t verdict;
+    int       gap;
+  } offer_t;
+
+  offer_t offers[$];
+
+  // Expected egress and notice beats
+  typedef struct {
+    logic [DataWidth-1:0] data;
+    logic [KeepWidth-1:0] keep;
+    logic last;
+    logic user;
+    longint due;
+    int msg;
+    longint accepted;
+    longint first_edge;
+    bit released;
+  } egr_exp_t;
+
+  typedef struct {
+    logic [NoticeWidth-1:0] data;
+    logic [NoticeWidth/8-1:0] keep;
+    logic last;
+    longint due;
+  } ntc_exp_t;
+
+  egr_exp_t egr_queue[$];
+  ntc_exp_t ntc_queue[$];
+
+  int errors;
+  int corners[CornerCount];
+  int sent_by_msg[int];
+  longint discard_at[longint];
+  longint notice_add_at[longint];
+
+  // Expected statistics
+  int exp_msg_in;
+  int exp_msg_passed;
+  int exp_msg_dropped;
+  int exp_msg_aborted;
+  int exp_entry_in;
+  int exp_entry_reject;
+  int exp_notices;
+  int got_stat[StatCount];
+
+  // Model state of the open message
+  bit m_open;
+  bit m_reject;
+  bit m_dead;
+  bit m_any_reject;
+  bit m_neutralized;
+  int m_id;
+  logic [7:0] m_reason;
+  longint m_first_edge;
+  longint m_beat_edges[$];
+  egr_exp_t m_held[$];
+  logic [7:0] m_reasons[MaxEntries];
+  logic [7:0] m_length;
+
+  // Accepted beats by edge, for the delayed drive of cycles 1 and 6
+  offer_t accepted_at[longint];
+
+  function automatic logic [7:0] min_reason(logic [7:0] a, logic [7:0] b);
+    if (a == 0) return b;
+    if (b == 0) return a;
+    return (a < b) ? a : b;
+  endfunction
+
+  function automatic logic [DataWidth-1:0] random_data();
+    logic [DataWidth-1:0] data;
+    for (int word = 0; word < DataWidth / 32; word++) begin
+      data[word*32+:32] = $urandom;
+    end
+    return data;
+  endfunction
+
+  // Notice beats of the finished message, built byte by byte from the format
+  task automatic add_notice(input msg_header_t header, input logic [7:0] reason,
+                            input logic [7:0] flags, input longint due);
+    logic [7:0] bytes[$];
+    int words;
+    int beats;
+    words = 3 + (int'(header.count) + 15) / 16;
+    for (int word = 0; word < words; word++) begin
+      for (int index = 0; index < WordBytes; index++) begin
+        bytes.push_back(8'h00);
+      end
+    end
+    bytes[0] = header.msg_type;
+    bytes[1] = header.session;
+    bytes[2] = header.count[7:0];
+    bytes[3] = header.count[15:8];
+    for (int index = 0; index < 4; index++) begin
+      bytes[4+index]  = header.seq_num[index*8+:8];
+      bytes[12+index] = header.client_id[index*8+:8];
+    end
+    bytes[8]  = header.account[7:0];
+    bytes[9]  = header.account[15:8];
+    bytes[10] = reason;
+    bytes[11] = flags;
+    for (int entry = 0; entry < MaxEntries; entry++) begin
+      if (m_reasons[entry] != 0) begin
+        bytes[WordBytes+entry/8][entry%8] = 1'b1;
+        bytes[3*WordBytes+entry] = m_reasons[entry];
+      end
+    end
+    beats = (words + LaneCount - 1) / LaneCount;
+    for (int beat = 0; beat < beats; beat++) begin
+      ntc_exp_t expect_beat;
+      expect_beat.data = '0;
+      expect_beat.keep = '0;
+      for (int lane = 0; lane < LaneCount; lane++) begin
+        int word;
+        word = beat * LaneCount + lane;
+        if (word < words) begin
+          expect_beat.keep[lane*WordBytes+:WordBytes] = '1;
+          for (int index = 0; index < WordBytes; index++) begin
+            expect_beat.data[(lane*WordBytes+index)*8+:8] = bytes[word*WordBytes+index];
+          end
+        end
+      end
+      expect_beat.last = beat == beats - 1;
+      expect_beat.due  = due;
+      ntc_queue.push_back(expect_beat);
+    end
+    if (words > LaneCount * 2) corners[CornerNoticeLong]++;
+    notice_add_at[due-1]++;
+  endtask
+
+  // Model of one accepted beat, following the Verdicts and egress and Reject notices rules
+  task automatic model_beat(input offer_t offer, input longint edge_now);
+    beat_t beat;
+    verdict_t verdict;
+    logic [7:0] reason;
+    logic [LaneCount-1:0] rejected;
+    bit judged;
+    bit is_order;
+    bit message;
+    bit abort;
+    bit ends;
+    bit newly_dead;
+    beat = offer.beat;
+    verdict = offer.verdict;
+    message = beat.first || m_open;
+    if (!message) begin
+      discard_at[edge_now+LatencyNeutralize]++;
+      return;
+    end
+
+    if (beat.first) begin
+      m_open = 1;
+      m_reject = verdict.mode == ModeRejectMessage;
+      m_dead = 0;
+      m_any_reject = 0;
+      m_neutralized = 0;
+      m_reason = 0;
+      m_first_edge = edge_now;
+      m_beat_edges.delete();
+      m_held.delete();
+      m_id++;
+      for (int entry = 0; entry < MaxEntries; entry++) m_reasons[entry] = 0;
+    end
+
+    reason = min_reason(beat.msg_reason, verdict.msg_reason);
+    if (beat.frame_error && reason == 0) reason = RsnLength;
+    judged   = (reason == 0) && (beat.first || m_reason == 0);
+    rejected = judged ? (verdict.entry_reject & beat.entry_valid) : '0;
+    is_order = beat.msg.header.msg_type == MsgNewOrder || beat.msg.header.msg_type == MsgReplace;
+    if (judged) begin
+      for (int lane = 0; lane < LaneCount; lane++) begin
+        if (beat.entry_valid[lane]) exp_entry_in++;
+        if (rejected[lane]) begin
+          exp_entry_reject++;
+          m_reasons[beat.entry_index[lane]] = verdict.entry_reason[lane];
+          m_any_reject = 1;
+        end
+      end
+    end
+    if (m_reason == 0) m_reason = reason;
+
+    abort = 0;
+    newly_dead = 0;
+    if (!m_dead) begin
+      if (reason != 0 || (is_order && rejected != 0)) begin
+        if (beat.first || m_reject || edge_now - m_first_edge <= LateWindow) begin
+          newly_dead = 1;
+          if (!beat.first && !m_reject && edge_now - m_first_edge == LateWindow) begin
+            corners[CornerLateDropEdge]++;
+          end
+          if (is_order && rejected != 0) corners[CornerOrderDrop]++;
+        end else begin
+          abort = 1;
+          if (edge_now - m_first_edge == LateWindow + 1) corners[CornerLateAbortEdge]++;
+          if (beat.keep == '0) corners[CornerAbortEmpty]++;
+        end
+      end else if (m_reject && rejected != 0) begin
+        newly_dead = 1;
+        corners[CornerRejectDoom]++;
+      end
+    end
+    if (newly_dead && beat.first) corners[CornerDropFirst]++;
+    ends = beat.last || beat.frame_error || abort;
+
+    if (!m_reject) begin
+      if (newly_dead) begin
+        m_dead = 1;
+        while (egr_queue.size() != 0 && egr_queue[$].msg == m_id) begin
+          void'(egr_queue.pop_back());
+        end
+        if (sent_by_msg.exists(m_id)) begin
+          $error("message %0d was dropped after part of it left", m_id);
+          errors++;
+        end
+        foreach (m_beat_edges[index]) discard_at[m_beat_edges[index]+LatencyNeutralize]++;
+        discard_at[edge_now+LatencyNeutralize]++;
+      end else if (m_dead) begin
+        discard_at[edge_now+LatencyNeutralize]++;
+      end else begin
+        egr_exp_t entry;
+        entry.data = beat.data;
+        entry.keep = beat.keep;
+        entry.last = beat.last || abort;
+        entry.user = abort;
+        entry.due = edge_now + LatencyNeutralize;
+        entry.msg = m_id;
+        entry.accepted = edge_now;
+        entry.first_edge = beat.first ? edge_now : -1;
+        entry.released = 0;
+        if (!abort) begin
+          for (int lane = 0; lane < LaneCount; lane++) begin
+            if (rejected[lane]) begin
+              entry.data[lane*128+96+:32] = '0;
+              m_neutralized = 1;
+              corners[CornerRewrite]++;
+            end
+          end
+        end
+        egr_queue.push_back(entry);
+        m_beat_edges.push_back(edge_now);
+      end
+    end else begin
+      egr_exp_t entry;
+      if (newly_dead) m_dead = 1;
+      entry.data = beat.data;
+      entry.keep = beat.keep;
+      entry.last = beat.last;
+      entry.user = 0;
+      entry.msg = m_id;
+      entry.accepted = edge_now;
+      entry.first_edge = beat.first ? edge_now : -1;
+      entry.released = 1;
+      m_held.push_back(entry);
+    end
+
+    if (ends) begin
+      logic [7:0] notice_reason;
+      logic [7:0] flags;
+      m_open = 0;
+      exp_msg_in++;
+      if (m_reject) begin
+        if (m_dead) begin
+          discard_at[edge_now+LatencyRelease] += m_held.size();
+        end else begin
+          foreach (m_held[index]) begin
+            m_held[index].due = edge_now + LatencyRelease;
+            egr_queue.push_back(m_held[index]);
+          end
+        end
+      end
+      if (m_dead) exp_msg_dropped++;
+      else if (abort) exp_msg_aborted++;
+      else exp_msg_passed++;
+
+      notice_reason = m_reason;
+      if (notice_reason == 0 && m_reject && m_any_reject) notice_reason = RsnEntry;
+      flags = '0;
+      flags[NoticeFlagNeutralized] = !m_reject && !m_dead && m_neutralized;
+      flags[NoticeFlagDropped] = m_dead;
+      flags[NoticeFlagAborted] = abort;
+      if (notice_reason != 0 || m_any_reject || m_dead || abort) begin
+        exp_notices++;
+        add_notice(beat.msg.header, notice_reason, flags, edge_now + LatencyRelease + 1);
+      end
+    end
+  endtask
+
+  // Message generator
+  int next_seq;
+  int phase;
+
+  function automatic offer_t blank_offer(input msg_header_t header, input acct_mode_e mode);
+    offer_t offer;
+    offer.beat = '0;
+    offer.verdict = '0;
+    offer.beat.valid = 1'b1;
+    offer.beat.msg.header = header;
+    offer.verdict.valid = 1'b1;
+    offer.verdict.mode = mode;
+    offer.gap = 0;
+    return offer;
+  endfunction
+
+  // Kinds of message ending
+  typedef enum int unsigned {
+    EndNormal,
+    EndFrameError,
+    EndAbortBeat
+  } end_e;
+
+  task automatic gen_message(input int reject_percent, input int late_gap);
+    gen_message_of(reject_percent, late_gap, 0);
+  endtask
+
+  task automatic gen_message_of(input int reject_percent, input int late_gap, input bit late);
+    msg_header_t header;
+    acct_mode_e mode;
+    logic [7:0] first_reason;
+    int kind;
+    int beats;
+    int error_beat;
+    int tail_beats;
+    end_e ending;
+    int reject_odds;
+
+    header = '0;
+    kind   = $urandom_range(0, 99);
+    if (kind < 15) header.msg_type = MsgNewOrder;
+    else if (kind < 22) header.msg_type = MsgReplace;
+    else if (kind < 30) header.msg_type = MsgCancel;
+    else if (kind < 34) header.msg_type = MsgMassCancel;
+    else header.msg_type = MsgMassQuote;
+    case (header.msg_type)
+      MsgNewOrder, MsgReplace:  header.count = 1;
+      MsgCancel, MsgMassCancel: header.count = 0;
+      default: begin
+        if ($urandom_range(0, 9) == 0) header.count = 16'($urandom_range(100, 256));
+        else header.count = 16'($urandom_range(1, 40));
+      end
+    endcase
+    header.session = 8'($urandom_range(0, SessionCount - 1));
+    header.seq_num = next_seq++;
+    header.account = 16'($urandom_range(0, AccountCount - 1));
+    header.flags = 16'($urandom);
+    header.client_id = $urandom;
+    mode = ($urandom_range(0, 2) == 0) ? ModeRejectMessage : ModeNeutralize;
+    reject_odds = reject_percent;
+
+    // A late rejection on beat 1, by a framing error or by the order entry of the small build
+    if (late) begin
+      if (LaneCount == 1 && $urandom_range(0, 1) == 0) begin
+        header.msg_type = MsgNewOrder;
+        header.count = 1;
+      end else begin
+        header.msg_type = MsgMassQuote;
+        header.count = 16'($urandom_range(2 * LaneCount, 6 * LaneCount));
+      end
+    end
+
+    first_reason = 0;
+    if (!late && $urandom_range(0, 99) < reject_percent / 2) begin
+      first_reason = 8'($urandom_range(1, 10));
+    end
+    if (first_reason == RsnLength && $urandom_range(0, 1) == 0)
+      header.count = 16'($urandom_range(257, 700));
+    if (first_reason == RsnType) header.msg_type = 8'($urandom_range(6, 255));
+
+    beats = (int'(header.count) + LaneCount) / LaneCount;
+    if (first_reason == RsnLength || first_reason == RsnType) beats = $urandom_range(1, 3);
+
+    ending = EndNormal;
+    error_beat = beats;
+    tail_beats = 0;
+    if (first_reason == 0 && beats > 1 && (late ? header.msg_type == MsgMassQuote : $urandom_range(
+            0, 99
+        ) < reject_percent / 3)) begin
+      ending = ($urandom_range(0, 2) == 0) ? EndAbortBeat : EndFrameError;
+      error_beat = $urandom_range(1, beats - 1);
+      if (late_gap >= 0) error_beat = 1;
+      tail_beats = $urandom_range(0, 2);
+    end
+    if (first_reason == RsnLength && $urandom_range(0, 1) == 0) begin
+      ending = EndFrameError;
+      error_beat = 0;
+      tail_beats = beats - 1;
+    end
+
+    for (int index = 0; index < beats && index <= error_beat; index++) begin
+      offer_t offer;
+      offer = blank_offer(header, mode);
+      offer.beat.first = index == 0;
+      offer.beat.index = BeatIndexWidth'(index);
+      offer.beat.data = random_data();
+      if (index == 0) offer.beat.data[127:0] = header;
+      offer.beat.keep = '1;
+      offer.beat.last = index == beats - 1;
+      offer.gap = (index == 0 || phase == PhaseFullLoad) ? 0 : $urandom_range(0, 1);
+      if (index == 1 && late_gap >= 0) offer.gap = late_gap;
+      if (phase == PhaseGaps && $urandom_range(0, 7) == 0) offer.gap = $urandom_range(2, 9);
+
+      if (first_reason != 0) begin
+        offer.verdict.msg_reason = reason_e'(first_reason);
+        if (first_reason <= RsnSequence) offer.beat.msg_reason = reason_e'(first_reason);
+        if ((first_reason == RsnType || first_reason == RsnLength) && index > 0) begin
+          offer.beat.discard = 1'b1;
+        end
+        if (ending == EndFrameError && index == 0) begin
+          offer.beat.frame_error = 1'b1;
+          offer.beat.last = tail_beats == 0;
+        end
+      end
+
+      if (index == error_beat && ending != EndNormal) begin
+        offer.beat.frame_error = 1'b1;
+        offer.beat.last = (ending == EndFrameError) && (tail_beats == 0);
+        if (ending == EndAbortBeat) begin
+          offer.beat.keep  = '0;
+          offer.beat.data  = '0;
+          offer.beat.first = 1'b0;
+        end
+      end else if (first_reason == 0) begin
+        for (int lane = 0; lane < LaneCount; lane++) begin
+          int position;
+          position = index * LaneCount + lane;
+          if (position != 0 && position <= int'(header.count)) begin
+            offer.beat.entry_valid[lane] = 1'b1;
+            offer.beat.entry_index[lane] = EntryIndexWidth'(position - 1);
+            if ($urandom_range(
+                    0, 99
+                ) < reject_odds || (late && header.msg_type == MsgNewOrder)) begin
+              offer.verdict.entry_reject[lane] = 1'b1;
+              offer.verdict.entry_reason[lane] = 8'($urandom_range(RsnInstrument, RsnGross));
+            end
+          end
+        end
+      end
+      if (offer.beat.last || index == beats - 1) begin
+        int used;
+        used = (int'(header.count) % LaneCount) + 1;
+        if (offer.beat.keep != '0 && first_reason == 0 && ending == EndNormal) begin
+          for (int lane = used; lane < LaneCount; lane++) offer.beat.keep[lane*16+:16] = '0;
+        end
+      end
+      offers.push_back(offer);
+    end
+
+    // Rest of the message up to the ingress tlast, passed on with discard set
+    if (ending != EndNormal && error_beat > 0) begin
+      for (int index = 0; index < tail_beats; index++) begin
+        offer_t offer;
+        offer = blank_offer(header, mode);
+        offer.beat.discard = 1'b1;
+        offer.beat.data = random_data();
+        offer.beat.keep = '1;
+        offer.beat.last = index == tail_beats - 1;
+        offers.push_back(offer);
+      end
+    end else if (ending == EndFrameError && error_beat == 0) begin
+      for (int index = 0; index < tail_beats; index++) begin
+        offer_t offer;
+        offer = blank_offer(header, mode);
+        offer.beat.discard = 1'b1;
+        offer.beat.msg_reason = RsnLength;
+        offer.verdict.msg_reason = RsnLength;
+        offer.beat.data = random_data();
+        offer.beat.keep = '1;
+        offer.beat.last = index == tail_beats - 1;
+        offers.push_back(offer);
+      end
+    end
+  endtask
+
+  // Boundary cases: a late rejection or a late order entry at distance 6 and 7
+  task automatic gen_late(input int distance);
+    int start;
+    start = offers.size();
+    gen_message_of(30, distance - 1, 1);
+    for (int index = start; index < offers.size(); index++) begin
+      if (index > start + 1) offers[index].gap = 0;
+    end
+  endtask
+
+  task automatic gen_messages(input int count);
+    for (int message = 0; message < count; message++) begin
+      int pick;
+      pick = $urandom_range(0, 99);
+      if (pick < 4) gen_late($urandom_range(5, 8));
+      else if (phase == PhaseFullLoad) gen_message(3, -1);
+      else gen_message(25, -1);
+    end
+  endtask
+
+  // Clock-edge model and checks
+  longint edge_now;
+  bit     offer_valid;
+  offer_t offer_now;
+  int     offer_wait;
+  int     held_count;
+  int     notice_count;
+  bit     expect_hold;
+  bit     ready;
+  bit     running;
+  int     hold_in_full_load;
+
+  function automatic bit egress_due(longint at);
+    return egr_queue.size() != 0 && egr_queue[0].due <= at;
+  endfunction
+
+  function automatic bit notice_due(longint at);
+    return ntc_queue.size() != 0 && ntc_queue[0].due <= at;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && running) begin
+      edge_now++;
+
+      // Egress
+      if (egr_tvalid != egress_due(edge_now)) begin
+        $error("edge %0d: egress valid %b, model %b", edge_now, egr_tvalid, egress_due(edge_now));
+        errors++;
+      end
+      if (egr_tvalid && egr_tready && egr_queue.size() != 0) begin
+        egr_exp_t expect_beat;
+        expect_beat = egr_queue.pop_front();
+        if (egr_tdata !== expect_beat.data || egr_tkeep !== expect_beat.keep
+            || egr_tlast !== expect_beat.last || egr_tuser !== expect_beat.user) begin
+          $error("edge %0d: egress beat of message %0d differs: last %b/%b user %b/%b keep %h/%h",
+                 edge_now, expect_beat.msg, egr_tlast, expect_beat.last, egr_tuser,
+                 expect_beat.user, egr_tkeep, expect_beat.keep);
+          errors++;
+        end
+        sent_by_msg[expect_beat.msg] = 1;
+        if (expect_beat.first_edge >= 0) begin
+          if (!expect_beat.released && edge_now == expect_beat.first_edge + LatencyNeutralize) begin
+            corners[CornerNeutralExact]++;
+          end
+          if (expect_beat.released && edge_now == expect_beat.due) begin
+            corners[CornerReleaseExact]++;
+            if (expect_beat.last) corners[CornerReleaseSingle]++;
+          end
+          if (expect_beat.released && expect_beat.last && edge_now > expect_beat.due) begin
+            corners[CornerHeldBehind]++;
+          end
+        end
+        held_count--;
+      end
+
+      // Notices
+      if (ntc_tvalid != notice_due(edge_now)) begin
+        $error("edge %0d: notice valid %b, model %b", edge_now, ntc_tvalid, notice_due(edge_now));
+        errors++;
+      end
+      if (ntc_tvalid && ntc_tready && ntc_queue.size() != 0) begin
+        ntc_exp_t expect_beat;
+        expect_beat = ntc_queue.pop_front();
+        if (ntc_tdata !== expect_beat.data || ntc_tkeep !== expect_beat.keep
+            || ntc_tlast !== expect_beat.last) begin
+          $error("edge %0d: notice beat differs: data %h expected %h, keep %h/%h, last %b/%b",
+                 edge_now, ntc_tdata, expect_beat.data, ntc_tkeep, expect_beat.keep, ntc_tlast,
+                 expect_beat.last);
+          errors++;
+        end
+        if (expect_beat.last) notice_count--;
+        if (edge_now == expect_beat.due) corners[CornerNoticeExact]++;
+      end
+
+      // Ingress, behind the framer's ready register
+      if (accept) begin
+        accepted_at[edge_now] = offer_now;
+        model_beat(offer_now, edge_now);
+        held_count++;
+        offer_valid = 0;
+        if (phase == PhaseFullLoad) corners[CornerFullLoad]++;
+      end
+
+      if (discard_at.exists(edge_now)) begin
+        held_count -= int'(discard_at[edge_now]);
+        discard_at.delete(edge_now);
+      end
+      if (notice_add_at.exists(edge_now)) begin
+        notice_count += int'(notice_add_at[edge_now]);
+        notice_add_at.delete(edge_now);
+      end
+
+      // Hold, the counts after this edge decide the ready of the next cycle
+      expect_hold = (held_count >= int'(EgressCreditLimit))
+          || (notice_count >= int'(NoticeCreditLimit));
+      if (hold !== expect_hold) begin
+        $error("edge %0d: hold %b, model %b (held %0d, notices %0d)", edge_now, hold, expect_hold,
+               held_count, notice_count);
+        errors++;
+      end
+      if (hold && phase == PhaseFullLoad) hold_in_full_load++;
+      if (held_count >= int'(EgressCreditLimit)) corners[CornerHoldEgress]++;
+      if (notice_count >= int'(NoticeCreditLimit)) corners[CornerHoldNotice]++;
+      ready = !hold;
+
+      for (int index = 0; index < StatCount; index++) begin
+        if (stat[index]) got_stat[index]++;
+      end
+
+      // Buffer paths, looked up inside the design for coverage only
+      if (u_dut.u_egress_buf.read_fire) corners[CornerBufferRamRead]++;
+      if (u_dut.u_egress_buf.move) corners[CornerBufferQueueMove]++;
+      if (u_dut.u_egress_buf.cut_i && u_dut.u_egress_buf.stored_count != 0) begin
+        corners[CornerBufferCutDeep]++;
+      end
+      if (u_dut.u_ntc.u_notice_buf.read_fire) corners[CornerNoticeRamRead]++;
+    end
+  end
+
+  // Drive in the middle of the cycle
+  always @(negedge clk) begin
+    if (!rst_n || !running) begin
+      accept <= 1'b0;
+      valid_s1 <= 1'b0;
+      beat_s6 <= '0;
+      verdict_s6 <= '0;
+      egr_tready <= 1'b0;
+      ntc_tready <= 1'b0;
+    end else begin
+      valid_s1 <= accepted_at.exists(edge_now);
+      if (accepted_at.exists(edge_now - 5)) begin
+        beat_s6 <= accepted_at[edge_now-5].beat;
+        verdict_s6 <= accepted_at[edge_now-5].verdict;
+        accepted_at.delete(edge_now - 5);
+      end else begin
+        beat_s6 <= '0;
+        verdict_s6 <= '0;
+      end
+
+      case (phase)
+        PhaseFullLoad: begin
+          egr_tready <= 1'b1;
+          ntc_tready <= 1'b1;
+        end
+        PhaseSlowEgress: begin
+          egr_tready <= $urandom_range(0, 9) == 0;
+          ntc_tready <= 1'b1;
+        end
+        PhaseSlowNotice: begin
+          egr_tready <= $urandom_range(0, 3) != 0;
+          ntc_tready <= $urandom_range(0, 15) == 0;
+        end
+        default: begin
+          egr_tready <= $urandom_range(0, 2) != 0;
+          ntc_tready <= $urandom_range(0, 2) != 0;
+        end
+      endcase
+
+      if (!offer_valid && offers.size() != 0) begin
+        if (offer_wait < offers[0].gap) begin
+          offer_wait++;
+        end else begin
+          offer_now   = offers.pop_front();
+          offer_valid = 1;
+          offer_wait  = 0;
+        end
+      end
+      accept <= offer_valid && ready;
+    end
+  end
+
+  // Sequence
+  initial begin
+    int cycles;
+    rst_n = 1'b0;
+    running = 0;
+    errors = 0;
+    edge_now = 0;
+    offer_valid = 0;
+    offer_wait = 0;
+    held_count = 0;
+    notice_count = 0;
+    expect_hold = 0;
+    ready = 0;
+    hold_in_full_load = 0;
+    m_open = 0;
+    m_id = 0;
+    next_seq = 0;
+    phase = PhaseFullLoad;
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n   = 1'b1;
+    running = 1;
+
+    for (int chunk = 0; chunk < MessageCount / PhaseLength * 2; chunk++) begin
+      phase = chunk % PhaseCount;
+      gen_messages(PhaseLength / 2);
+      cycles = 0;
+      while (offers.size() != 0 || offer_valid) begin
+        @(posedge clk);
+        cycles++;
+        if (cycles > MaxCycles) $fatal(1, "stimulus stuck in phase %0d", phase);
+      end
+    end
+
+    phase  = PhaseFullLoad;
+    cycles = 0;
+    while ((egr_queue.size() != 0 || ntc_queue.size() != 0) && cycles < DrainCycles) begin
+      @(posedge clk);
+      cycles++;
+    end
+    repeat (20) @(posedge clk);
+
+    if (egr_queue.size() != 0) begin
+      $error("%0d egress beats never left", egr_queue.size());
+      errors++;
+    end
+    if (ntc_queue.size() != 0) begin
+      $error("%0d notice beats never left", ntc_queue.size());
+      errors++;
+    end
+    if (held_count != 0) begin
+      $error("model still holds %0d beats", held_count);
+      errors++;
+    end
+    if (hold_in_full_load != 0) begin
+      $error("ingress hold high for %0d cycles at full load", hold_in_full_load);
+      errors++;
+    end
+    if (got_stat[StatMsgIn] != exp_msg_in || got_stat[StatMsgPassed] != exp_msg_passed
+        || got_stat[StatMsgDropped] != exp_msg_dropped
+        || got_stat[StatMsgAborted] != exp_msg_aborted) begin
+      $error("message statistics %0d/%0d/%0d/%0d, expected %0d/%0d/%0d/%0d", got_stat[StatMsgIn],
+             got_stat[StatMsgPassed], got_stat[StatMsgDropped], got_stat[StatMsgAborted],
+             exp_msg_in, exp_msg_passed, exp_msg_dropped, exp_msg_aborted);
+      errors++;
+    end
+    if (got_stat[StatEntryIn] != exp_entry_in || got_stat[StatEntryReject] != exp_entry_reject
+        || got_stat[StatNotices] != exp_notices) begin
+      $error("entry and notice statistics %0d/%0d/%0d, expected %0d/%0d/%0d",
+             got_stat[StatEntryIn], got_stat[StatEntryReject], got_stat[StatNotices], exp_entry_in,
+             exp_entry_reject, exp_notices);
+      errors++;
+    end
+    for (int corner = 0; corner < CornerCount; corner++) begin
+      if (corners[corner] == 0) begin
+        $error("corner %s never hit", corner_e'(corner));
+        errors++;
+      end
+    end
+    $display("messages %0d, passed %0d, dropped %0d, aborted %0d, notices %0d, edges %0d",
+             exp_msg_in, exp_msg_passed, exp_msg_dropped, exp_msg_aborted, exp_notices, edge_now);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end
+    $finish;
+  end
+
+  initial begin
+    #(64'd2_000_000_000);
+    $fatal(1, "time-out");
+  end
+
+endmodule

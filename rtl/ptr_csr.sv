@@ -34,7 +34,7 @@ module ptr_csr
     output logic [               1:0] csr_rresp_o,
 
     input logic                 top_csr_init_done_i,
-    input logic [StatCount-1:0] top_csr_stat_i,
+    input logic [StatCount-1:0][StatStepWidth-1:0] top_csr_stat_i,
     input logic                 top_csr_kill_pin_i,
 
     output logic        [  SessionCount-1:0] csr_ing_session_enable_o,
@@ -550,8 +550,8 @@ module ptr_csr
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         stat_q[index] <= '0;
-      end else if (top_csr_stat_i[index]) begin
-        stat_q[index] <= stat_q[index] + 1'b1;
+      end else if (top_csr_stat_i[index] != '0) begin
+        stat_q[index] <= stat_q[index] + CsrDataWidth'(top_csr_stat_i[index]);
       end
     end
   end

@@ -31,7 +31,7 @@ module ptr_dec
     output logic                     ntc_tlast_o,
 
     output logic                 dec_ing_hold_o,
-    output logic [StatCount-1:0] dec_csr_stat_o
+    output logic [StatCount-1:0][StatStepWidth-1:0] dec_csr_stat_o
 );
 
   localparam int unsigned DueStages = LatencyNeutralize - (StageSelect + 1);
@@ -40,8 +40,6 @@ module ptr_dec
   localparam int unsigned PosWidth = $clog2(EgressDepth) + 1;
   localparam int unsigned CreditWidth = $clog2(EgressDepth) + 2;
   localparam int unsigned NoticeCountWidth = $clog2(NoticeDepth + 1);
-  localparam int unsigned LaneCountWidth = $clog2(LaneCount + 1);
-  localparam int unsigned StatPendingWidth = 32;
   localparam int unsigned RewriteOffset = 96;
   localparam int unsigned RewriteWidth = 32;
 
@@ -437,48 +435,28 @@ module ptr_dec
   assign notice_full = notice_count_d >= NoticeCountWidth'(NoticeCreditLimit);
   assign dec_ing_hold_o = egress_full || notice_full;
 
-  // Statistics. Entry counts can reach LaneCount per beat against one pulse per cycle, so
-  // they wait in a pending count and drain one per cycle.
-  logic [LaneCountWidth-1:0] entries_judged;
-  logic [LaneCountWidth-1:0] entries_rejected;
-  logic [StatPendingWidth-1:0] judged_pending_q;
-  logic [StatPendingWidth-1:0] rejected_pending_q;
-  logic judged_pulse;
-  logic rejected_pulse;
+  // Statistics
+  logic [StatStepWidth-1:0] entries_judged;
+  logic [StatStepWidth-1:0] entries_rejected;
 
   always_comb begin
     entries_judged   = '0;
     entries_rejected = '0;
     for (int lane = 0; lane < LaneCount; lane++) begin
-      entries_judged += LaneCountWidth'(judged && beat.entry_valid[lane]);
-      entries_rejected += LaneCountWidth'(judged && lane_reject[lane]);
-    end
-  end
-
-  assign judged_pulse   = (judged_pending_q != '0) || (entries_judged != '0);
-  assign rejected_pulse = (rejected_pending_q != '0) || (entries_rejected != '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      judged_pending_q   <= '0;
-      rejected_pending_q <= '0;
-    end else begin
-      judged_pending_q <= judged_pending_q + StatPendingWidth'(entries_judged)
-          - StatPendingWidth'(judged_pulse);
-      rejected_pending_q <= rejected_pending_q + StatPendingWidth'(entries_rejected)
-          - StatPendingWidth'(rejected_pulse);
+      entries_judged += StatStepWidth'(judged && beat.entry_valid[lane]);
+      entries_rejected += StatStepWidth'(judged && lane_reject[lane]);
     end
   end
 
   always_comb begin
     dec_csr_stat_o = '0;
-    dec_csr_stat_o[StatMsgIn] = ends;
-    dec_csr_stat_o[StatMsgPassed] = ends && !dead_d && !abort_now;
-    dec_csr_stat_o[StatMsgDropped] = ends && dead_d;
-    dec_csr_stat_o[StatMsgAborted] = abort_now;
-    dec_csr_stat_o[StatEntryIn] = judged_pulse;
-    dec_csr_stat_o[StatEntryReject] = rejected_pulse;
-    dec_csr_stat_o[StatNotices] = notice_done;
+    dec_csr_stat_o[StatMsgIn] = StatStepWidth'(ends);
+    dec_csr_stat_o[StatMsgPassed] = StatStepWidth'(ends && !dead_d && !abort_now);
+    dec_csr_stat_o[StatMsgDropped] = StatStepWidth'(ends && dead_d);
+    dec_csr_stat_o[StatMsgAborted] = StatStepWidth'(abort_now);
+    dec_csr_stat_o[StatEntryIn] = entries_judged;
+    dec_csr_stat_o[StatEntryReject] = entries_rejected;
+    dec_csr_stat_o[StatNotices] = StatStepWidth'(notice_done);
   end
 
   // The tag, time and beat index serve other units, and the verdict valid mirrors the beat's

@@ -298,6 +298,7 @@ package ptr_pkg;
   } stat_index_e;
 
   localparam int unsigned StatCount = 11;
+  localparam int unsigned StatStepWidth = $clog2(LaneCount + 1);
 
   // Staged record decoding
   function automatic instr_rec_t decode_instr(input update_t update);

@@ -116,7 +116,7 @@ module ptr_top
   logic                              acct_ing_update_ready;
   logic                              acct_init_done;
   logic                              dec_ing_hold;
-  logic         [     StatCount-1:0] dec_csr_stat;
+  logic [StatCount-1:0][StatStepWidth-1:0] dec_csr_stat;
   logic         [  SessionCount-1:0] csr_ing_session_enable;
   logic         [  SessionCount-1:0] csr_ing_seq_resync;
   logic                              csr_ing_update_valid;
@@ -141,15 +141,15 @@ module ptr_top
   logic                              ing_tready;
   logic                              egr_tvalid;
   logic                              ntc_tvalid;
-  logic         [     StatCount-1:0] top_csr_stat;
+  logic [StatCount-1:0][StatStepWidth-1:0] top_csr_stat;
 
   assign top_init_done = ref_init_done && acct_init_done;
 
   // Statistics
   always_comb begin
     top_csr_stat = dec_csr_stat;
-    top_csr_stat[StatFrameErrors] = ing_stat_frame_error;
-    top_csr_stat[StatStallCycles] = ing_stat_stall;
+    top_csr_stat[StatFrameErrors] = StatStepWidth'(ing_stat_frame_error);
+    top_csr_stat[StatStallCycles] = StatStepWidth'(ing_stat_stall);
   end
 
   // Register file

@@ -21,7 +21,7 @@ module ptr_dec_chk
     input logic     [     NoticeWidth-1:0] ntc_tdata_o,
     input logic     [   NoticeWidth/8-1:0] ntc_tkeep_o,
     input logic                            ntc_tlast_o,
-    input logic     [       StatCount-1:0] dec_csr_stat_o,
+    input logic     [StatCount-1:0][StatStepWidth-1:0] dec_csr_stat_o,
     input logic                            open_q,
     input logic                            ends,
     input logic                            cut_now,
@@ -37,7 +37,7 @@ module ptr_dec_chk
   // verilator lint_off UNUSEDSIGNAL
   beat_t    beat;
   verdict_t verdict;
-  logic [StatCount-1:0] stat;
+  logic [StatCount-1:0][StatStepWidth-1:0] stat;
   // verilator lint_on UNUSEDSIGNAL
 
   assign beat = top_dec_beat_s6_i;
@@ -109,8 +109,8 @@ module ptr_dec_chk
 
   // Statistics
   outcome_once_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) stat[StatMsgIn] == $onehot(
-      {stat[StatMsgPassed], stat[StatMsgDropped], stat[StatMsgAborted]}
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (stat[StatMsgIn] != '0) == $onehot(
+      {stat[StatMsgPassed] != '0, stat[StatMsgDropped] != '0, stat[StatMsgAborted] != '0}
   ));
 
 endmodule

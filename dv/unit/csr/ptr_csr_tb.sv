@@ -40,7 +40,7 @@ module ptr_csr_tb;
   logic        [              31:0] rdata;
   logic        [               1:0] rresp;
   logic                             init_done = 1'b0;
-  logic        [     StatCount-1:0] stat_pulse = '0;
+  logic [StatCount-1:0][StatStepWidth-1:0] stat_pulse = '0;
   logic                             kill_pin = 1'b0;
   logic        [  SessionCount-1:0] session_enable;
   logic        [  SessionCount-1:0] seq_resync;
@@ -372,7 +372,7 @@ module ptr_csr_tb;
       end
 
       for (int index = 0; index < StatCount; index++) begin
-        if (stat_pulse[index]) model_stat[index]++;
+        model_stat[index] += 32'(stat_pulse[index]);
       end
 
       // Responses
@@ -469,7 +469,7 @@ module ptr_csr_tb;
 
   always @(posedge clk_i) begin
     if (drive_inputs) begin
-      stat_pulse <= StatCount'({$urandom, $urandom});
+      stat_pulse <= (StatCount * StatStepWidth)'({$urandom, $urandom});
       if ($urandom_range(0, 15) == 0) kill_pin <= !kill_pin;
       if ($urandom_range(0, 15) == 0) kill_active <= !kill_active;
       if ($urandom_range(0, 7) == 0) kill_state <= $urandom;

@@ -64,7 +64,7 @@ module ptr_dec_tb;
   logic [NoticeWidth/8-1:0] ntc_tkeep;
   logic ntc_tlast;
   logic hold;
-  logic [StatCount-1:0] stat;
+  logic [StatCount-1:0][StatStepWidth-1:0] stat;
 
   ptr_dec u_dut (
       .clk_i                (clk),
@@ -691,7 +691,7 @@ module ptr_dec_tb;
       ready = !hold;
 
       for (int index = 0; index < StatCount; index++) begin
-        if (stat[index]) got_stat[index]++;
+        got_stat[index] += int'(stat[index]);
       end
 
       // Buffer paths, looked up inside the design for coverage only

@@ -297,7 +297,9 @@ The account's mode, neutralize or reject-message, is read with the header.
 
 A message rejected at message level is dropped whole in either mode, and so is
 a single order (new order, replace) whose entry is rejected. Nothing of it
-appears on egress and it changes no state. A message dropped this way leaves
+appears on egress and it changes no state. Its notice has the dropped flag and
+the message reason, which for a single order dropped for its entry is 0 in
+neutralize mode and ENTRY in reject-message mode. A message dropped this way leaves
 its egress slots empty, so later messages keep their latency.
 
 **Neutralize mode.** The entries of a mass quote are judged one by one. A
@@ -350,13 +352,15 @@ restore the old quote is back with its full live quantity, which overstates
 exposure until the slot is next quoted, cancelled or filled. The reference
 model applies the same rule.
 
-Fence. When a message of account ``A`` is dropped at select edge ``d`` of its
-last beat, every later message of ``A`` whose first beat is accepted after that
+Fence. When a mass quote of account ``A`` is dropped with reason ENTRY, or a
+message of ``A`` is aborted, at select edge ``d`` of its last beat, every later message of ``A`` whose first beat is accepted after that
 message's first beat and at or before edge ``d + F`` is rejected with FENCE,
 where ``F = 16 + ceil(count / LaneCount)`` cycles and ``count`` is the dropped
 message's entry count. A fenced message is dropped whole and makes no slot or
 headroom change at all. Since the fence is known before a fenced message's first
-select stage, nothing of it ever needs undoing.
+select stage, nothing of it ever needs undoing. A single order dropped for its
+entry has written nothing, so it sets no fence. A slot that the dropped
+message created is freed by the restore.
 
 Reject notices
 --------------
@@ -385,14 +389,17 @@ offset bytes field        meaning
 Words 1 and 2 are the rejected-entry bitmap, bit ``j`` (bit ``j mod 8`` of byte
 ``j / 8``) set when entry ``j`` was rejected. Words 3 and on hold one reason
 byte per entry, entry ``j`` at byte ``j``, 0 for an accepted or unjudged entry,
-for ``ceil(count / 16)`` words. A message rejected at message level before its
+for ``ceil(min(count, 256) / 16)`` words. A message rejected at message level before its
 entries were judged has an all-zero bitmap and reasons. In reject-message mode
 the reasons are those found when each entry was judged as if the earlier ones
 had passed, and the bitmap marks every entry with a reason.
 
 The first beat of a notice is due at edge ``t_last + 7``, where ``t_last`` is
-the edge at which the message's last beat (its ``tlast`` beat, or the beat that
-ended it early) was accepted. Notices leave in message order, each beat at the
+the edge at which the message's last beat was accepted. That is its ``tlast``
+beat, except after a long or ``tkeep`` framing error, where the message ends at
+the beat that revealed the error and the beats after it up to ``tlast`` belong
+to no message. A type or count error at the header ends the message at its
+``tlast`` beat. Notices leave in message order, each beat at the
 first edge at or after its due edge at which ``ntc_tready_i`` is high and every
 earlier notice beat has left.
 
@@ -443,7 +450,11 @@ that starts it:
 
 A dropped beat is discarded at its due edge. With ``egr_tready_i`` and
 ``ntc_tready_i`` high and no kill, ``ing_tready_o`` stays high at full ingress
-load, including every entry on one slot.
+load, including every entry on one slot, as long as rejected messages do not
+need more notice beats than the ingress carries. A notice of ``w`` words takes
+``ceil(w / LaneCount)`` beats, so a stream of one-beat messages that are all
+rejected (three notice words each) fills the notice queue and stalls the
+ingress.
 
 Execution reports
 -----------------
@@ -472,15 +483,17 @@ counted.
 
 * A quote fill always moves the position (bid fill up, ask fill down). When its
   version is the slot's live version it also lowers that side's live quantity
-  (not below zero) and returns ``|quoted price| × quantity × stored multiplier``
-  to headroom.
+  by the filled quantity, or to zero when less is left, and returns
+  ``|quoted price| × removed quantity × stored multiplier`` to headroom.
 * A quote cancel or exchange reject for the live version zeroes that side and
   returns its notional. For another version it does nothing.
 * An order fill moves the position and lowers the open quantity and notional.
   An order cancel or exchange reject removes the rest of the order.
 * An ack changes nothing except that it marks the version acknowledged.
 * A report for a slot or order that does not exist is counted and changes
-  nothing.
+  nothing. Open orders are keyed by account and client id, and an order is
+  removed when it is fully filled, cancelled or rejected. A new order that
+  finds its set of the open-order table full is rejected with CAPACITY.
 
 A slot is freed when its live quantities, open quantities and position are all
 zero and its live version has been acknowledged, cancelled or rejected.
@@ -507,6 +520,8 @@ the synchronized pin is high has no effect.
 Let ``k`` be the edge at which a kill is set (the ``KILL`` write's W
 handshake, the second synchronizer flop, or the watchdog expiry).
 
+* A message whose first beat is accepted before ``k + 4`` is not rejected by
+  this kill.
 * Every message in scope whose first beat is accepted at or after ``k + 4`` is
   rejected with KILL and dropped whole.
 * A message open at the ingress at edge ``k`` (first beat accepted, last not
@@ -549,6 +564,8 @@ Updates
 Table updates are staged in ``STAGE_INDEX`` and ``STAGE_DATA0`` to
 ``STAGE_DATA7`` and queued by a write to ``COMMIT``. The queue holds 8 updates.
 A commit that finds it full, or names kind 0, gets SLVERR and queues nothing.
+The queue counts as full for a commit accepted at edge ``e`` when it held 8
+updates before that edge, even if one of them is applied at ``e``.
 
 Updates are applied between messages so that every message sees one table. At
 each edge ``e`` at which ``ing_tready_o`` is high and no message is open at the

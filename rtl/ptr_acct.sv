@@ -1,11 +1,11 @@
 // Account records and the select stage
 //
-// Account records sit in a single-port RAM that the header beat reads in cycle 1. An
-// account update that arrives together with a header cannot write in that cycle, so
-// it waits as one pending write that drains in the next cycle without a header, and
-// every read in the meantime compares its address with it. The select stage joins the
-// account with the framer's message reason and the lane reasons, and registers the
-// verdict at edge 5.
+// The records are kept in two single-port copies. A free-running parity flop picks the copy that
+// a header beat reads in each cycle, so the other copy always has its port free for a write. An
+// update goes into a small pending store and is written to each copy at the first cycle that copy
+// is free, and until both copies hold it every header read takes the newest pending record of its
+// account instead of the RAM data. The select stage joins the account with the framer's message
+// reason and the lane reasons, and registers the verdict at edge 5.
 module ptr_acct
   import ptr_pkg::*;
   import ptr_cfg_pkg::*;
@@ -26,6 +26,18 @@ module ptr_acct
   localparam int unsigned RecordWidth = $bits(acct_rec_t);
   localparam int unsigned AddrWidth = $clog2(AccountCount);
   localparam logic [AddrWidth-1:0] LastAddr = AddrWidth'(AccountCount - 1);
+  localparam int unsigned CopyCount = 2;
+
+  // Each update costs two writes and a header in every cycle leaves one free port per cycle, so a
+  // burst of updates falls behind by one entry every second edge. Twice the update queue covers a
+  // full queue followed by commits at the register file's rate, one every second edge.
+  localparam int unsigned PendingDepth = 2 * UpdateQueueDepth;
+  localparam int unsigned PendingIndexWidth = $clog2(PendingDepth);
+  localparam int unsigned PendingPtrWidth = PendingIndexWidth + 1;
+
+  if ((PendingDepth & (PendingDepth - 1)) != 0) begin : g_bad_pending_depth
+    $error("ptr_acct needs a power-of-two pending store");
+  end
 
   typedef struct packed {
     logic [AddrWidth-1:0] addr;
@@ -77,80 +89,190 @@ module ptr_acct
   assign update_write_s1.addr = update_s1.index[AddrWidth-1:0];
   assign update_write_s1.record = decode_acct(update_s1);
 
-  // Pending write
-  logic        pending_valid_q;
-  acct_write_t pending_q;
-  logic        pending_drain;
-  logic        pending_load;
-
-  assign pending_drain = pending_valid_q && !header_read_s1;
-  assign pending_load  = update_valid_s1 && header_read_s1;
+  // Copy parity
+  logic parity_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pending_valid_q <= 1'b0;
-    end else if (pending_load || pending_drain) begin
-      pending_valid_q <= pending_load;
+      parity_q <= 1'b0;
+    end else begin
+      parity_q <= !parity_q;
+    end
+  end
+
+  // Pending store
+  acct_write_t                       pending_q         [PendingDepth];
+  logic        [ PendingDepth-1:0][CopyCount-1:0] pending_need_q;
+  logic        [PendingPtrWidth-1:0]              pending_write_ptr_q;
+  logic        [    CopyCount-1:0][PendingPtrWidth-1:0] copy_ptr_q;
+  logic        [    CopyCount-1:0][PendingPtrWidth-1:0] copy_backlog;
+  logic        [PendingPtrWidth-1:0]              pending_level;
+  logic        [PendingIndexWidth-1:0]            pending_write_index;
+  logic        [    CopyCount-1:0][PendingIndexWidth-1:0] copy_index;
+  logic        [    CopyCount-1:0]                copy_head_valid;
+  acct_write_t                       copy_head         [CopyCount];
+
+  assign pending_write_index = pending_write_ptr_q[PendingIndexWidth-1:0];
+
+  for (genvar copy = 0; copy < CopyCount; copy++) begin : g_copy_head
+    assign copy_index[copy] = copy_ptr_q[copy][PendingIndexWidth-1:0];
+    assign copy_backlog[copy] = pending_write_ptr_q - copy_ptr_q[copy];
+    assign copy_head_valid[copy] = pending_need_q[copy_index[copy]][copy];
+    assign copy_head[copy] = pending_q[copy_index[copy]];
+  end
+
+  assign pending_level = (copy_backlog[0] > copy_backlog[1]) ? copy_backlog[0] : copy_backlog[1];
+
+  // Write choice per copy. A copy takes its oldest pending entry, or the new update when nothing
+  // older waits for it, in every cycle it is not read.
+  logic [CopyCount-1:0] copy_read;
+  logic [CopyCount-1:0] copy_free;
+  logic [CopyCount-1:0] copy_write_head;
+  logic [CopyCount-1:0] copy_write_update;
+  logic                 pending_push;
+
+  for (genvar copy = 0; copy < CopyCount; copy++) begin : g_copy_write
+    assign copy_read[copy] = header_read_s1 && (parity_q == 1'(copy));
+    assign copy_free[copy] = !init_busy_q && !copy_read[copy];
+    assign copy_write_head[copy] = copy_free[copy] && copy_head_valid[copy];
+    assign copy_write_update[copy] = copy_free[copy] && !copy_head_valid[copy] && update_valid_s1;
+  end
+
+  assign pending_push = update_valid_s1 && !(&copy_write_update);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_write_ptr_q <= '0;
+    end else if (pending_push) begin
+      pending_write_ptr_q <= pending_write_ptr_q + 1'b1;
+    end
+  end
+
+  // A copy that took the new update directly skips its entry
+  for (genvar copy = 0; copy < CopyCount; copy++) begin : g_copy_ptr
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        copy_ptr_q[copy] <= '0;
+      end else if (copy_write_head[copy] || (copy_write_update[copy] && pending_push)) begin
+        copy_ptr_q[copy] <= copy_ptr_q[copy] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_need_q <= '0;
+    end else begin
+      for (int unsigned copy = 0; copy < CopyCount; copy++) begin
+        if (copy_write_head[copy]) begin
+          pending_need_q[copy_index[copy]][copy] <= 1'b0;
+        end
+      end
+      if (pending_push) begin
+        pending_need_q[pending_write_index] <= ~copy_write_update;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (pending_load) begin
-      pending_q <= update_write_s1;
+    if (pending_push) begin
+      pending_q[pending_write_index] <= update_write_s1;
     end
   end
 
-  // A second update may only arrive once the first has a free cycle behind it
-  assign acct_ing_update_ready_o = !init_busy_q && !pending_valid_q && !pending_load;
+  // Room for the update arriving now and for one more on the next edge
+  assign acct_ing_update_ready_o = !init_busy_q
+      && (32'(pending_level) + 32'(update_valid_s1) < PendingDepth);
 
-  // RAM port, init first, then the header read, then a write
-  logic                   ram_request;
-  logic                   ram_write;
-  logic [  AddrWidth-1:0] ram_addr;
-  logic [RecordWidth-1:0] ram_wdata;
-  logic [RecordWidth-1:0] ram_rdata;
+  // Bypass. The newest pending entry of the account wins, and the new update is newer than all.
+  // Only the entry index is registered, because the entry stays in place for the next cycle.
+  logic [   PendingDepth-1:0] bypass_match;
+  logic                       bypass_update;
+  logic                       bypass_hit_s1;
+  logic [PendingIndexWidth-1:0] bypass_index_s1;
 
   always_comb begin
-    ram_request = 1'b0;
-    ram_write   = 1'b0;
-    ram_addr    = account_addr_s1;
-    ram_wdata   = '0;
-    if (init_busy_q) begin
-      ram_request = 1'b1;
-      ram_write   = 1'b1;
-      ram_addr    = init_addr_q;
-    end else if (header_read_s1) begin
-      ram_request = 1'b1;
-    end else if (pending_valid_q) begin
-      ram_request = 1'b1;
-      ram_write   = 1'b1;
-      ram_addr    = pending_q.addr;
-      ram_wdata   = pending_q.record;
-    end else if (update_valid_s1) begin
-      ram_request = 1'b1;
-      ram_write   = 1'b1;
-      ram_addr    = update_write_s1.addr;
-      ram_wdata   = update_write_s1.record;
+    for (int unsigned entry = 0; entry < PendingDepth; entry++) begin
+      bypass_match[entry] = (|pending_need_q[entry]) && (pending_q[entry].addr == account_addr_s1);
     end
   end
 
-  ptr_ram_1p #(
-      .Depth(AccountCount),
-      .Width(RecordWidth)
-  ) u_records (
-      .clk_i  (clk_i),
-      .req_i  (ram_request),
-      .we_i   (ram_write),
-      .addr_i (ram_addr),
-      .wdata_i(ram_wdata),
-      .rdata_o(ram_rdata)
-  );
+  assign bypass_update = update_valid_s1 && (update_write_s1.addr == account_addr_s1);
+  assign bypass_hit_s1 = bypass_update || (|bypass_match);
+
+  // Valid entries run from the oldest up to the write index, so the newest match is the highest
+  // one below the write index, or failing that the highest one above it
+  always_comb begin
+    logic found_below;
+    found_below = 1'b0;
+    bypass_index_s1 = pending_write_index;
+    if (!bypass_update) begin
+      for (int unsigned entry = 0; entry < PendingDepth; entry++) begin
+        if (bypass_match[entry]) begin
+          if (PendingIndexWidth'(entry) < pending_write_index) begin
+            bypass_index_s1 = PendingIndexWidth'(entry);
+            found_below = 1'b1;
+          end else if (!found_below) begin
+            bypass_index_s1 = PendingIndexWidth'(entry);
+          end
+        end
+      end
+    end
+  end
+
+  // RAM copies, init first, then the header read, then a write
+  logic [CopyCount-1:0][RecordWidth-1:0] copy_rdata;
+
+  for (genvar copy = 0; copy < CopyCount; copy++) begin : g_copy
+    logic                   ram_request;
+    logic                   ram_write;
+    logic [  AddrWidth-1:0] ram_addr;
+    logic [RecordWidth-1:0] ram_wdata;
+
+    always_comb begin
+      ram_request = 1'b0;
+      ram_write   = 1'b0;
+      ram_addr    = account_addr_s1;
+      ram_wdata   = '0;
+      if (init_busy_q) begin
+        ram_request = 1'b1;
+        ram_write   = 1'b1;
+        ram_addr    = init_addr_q;
+      end else if (copy_read[copy]) begin
+        ram_request = 1'b1;
+      end else if (copy_write_head[copy]) begin
+        ram_request = 1'b1;
+        ram_write   = 1'b1;
+        ram_addr    = copy_head[copy].addr;
+        ram_wdata   = copy_head[copy].record;
+      end else if (copy_write_update[copy]) begin
+        ram_request = 1'b1;
+        ram_write   = 1'b1;
+        ram_addr    = update_write_s1.addr;
+        ram_wdata   = update_write_s1.record;
+      end
+    end
+
+    ptr_ram_1p #(
+        .Depth(AccountCount),
+        .Width(RecordWidth)
+    ) u_records (
+        .clk_i  (clk_i),
+        .req_i  (ram_request),
+        .we_i   (ram_write),
+        .addr_i (ram_addr),
+        .wdata_i(ram_wdata),
+        .rdata_o(copy_rdata[copy])
+    );
+  end
 
   // Ingest registers
-  logic                 valid_s2;
-  logic                 first_s2;
-  logic                 account_range_error_s2;
-  logic [AddrWidth-1:0] account_addr_s2;
+  logic                         valid_s2;
+  logic                         first_s2;
+  logic                         account_range_error_s2;
+  logic                         read_copy_s2;
+  logic                         bypass_hit_s2;
+  logic [PendingIndexWidth-1:0] bypass_index_s2;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -164,7 +286,9 @@ module ptr_acct
     if (beat_s1.valid) begin
       first_s2               <= beat_s1.first;
       account_range_error_s2 <= account_range_error_s1;
-      account_addr_s2        <= account_addr_s1;
+      read_copy_s2           <= parity_q;
+      bypass_hit_s2          <= bypass_hit_s1;
+      bypass_index_s2        <= bypass_index_s1;
     end
   end
 
@@ -177,9 +301,10 @@ module ptr_acct
   acct_info_t message_info_q;
 
   always_comb begin
-    record_s2 = acct_rec_t'(ram_rdata);
-    if (pending_valid_q && (pending_q.addr == account_addr_s2)) begin
-      record_s2 = pending_q.record;
+    if (bypass_hit_s2) begin
+      record_s2 = pending_q[bypass_index_s2].record;
+    end else begin
+      record_s2 = acct_rec_t'(copy_rdata[read_copy_s2]);
     end
   end
 

@@ -2,15 +2,43 @@
 module ptr_acct_chk
   import ptr_pkg::*;
   import ptr_cfg_pkg::*;
-(
-    input logic                     clk_i,
-    input logic                     rst_ni,
-    input logic                     init_busy_q,
-    input logic                     acct_init_done_o,
-    input logic                     header_read_s1,
-    input logic                     update_valid_s1,
-    input logic                     pending_valid_q,
-    input logic                     acct_ing_update_ready_o,
+#(
+    parameter int unsigned AddrWidth = 6,
+    parameter int unsigned CopyCount = 2,
+    parameter int unsigned PendingDepth = 16,
+    parameter int unsigned PendingIndexWidth = 4,
+    parameter int unsigned PendingPtrWidth = 5,
+    localparam int unsigned EntryWidth = AddrWidth + $bits(acct_rec_t)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic init_busy_q,
+    input logic acct_init_done_o,
+    input logic header_read_s1,
+    input logic [AddrWidth-1:0] account_addr_s1,
+    input logic update_valid_s1,
+    input logic acct_ing_update_ready_o,
+
+    input logic      [         EntryWidth-1:0]                       pending_q      [PendingDepth],
+    input logic      [       PendingDepth-1:0][      CopyCount-1:0]  pending_need_q,
+    input logic      [    PendingPtrWidth-1:0]                       pending_level,
+    input logic                                                      pending_push,
+    input logic      [  PendingIndexWidth-1:0]                       pending_write_index,
+    input logic      [          CopyCount-1:0][PendingPtrWidth-1:0]  copy_backlog,
+    input logic      [          CopyCount-1:0]                       copy_read,
+    input logic      [          CopyCount-1:0]                       copy_head_valid,
+    input logic      [          CopyCount-1:0]                       copy_write_head,
+    input logic      [          CopyCount-1:0]                       copy_write_update,
+    input logic                                                      bypass_update,
+    input logic                                                      bypass_hit_s1,
+    input logic      [  PendingIndexWidth-1:0]                       bypass_index_s1,
+    input logic      [         EntryWidth-1:0]                       update_write_s1,
+    input logic                                                      valid_s2,
+    input logic                                                      first_s2,
+    input logic                                                      bypass_hit_s2,
+    input acct_rec_t                                                 record_s2,
+
     input logic                     select_valid_s5,
     input logic     [LaneCount-1:0] entry_valid_s5,
     input verdict_t                 acct_dec_verdict_s6_o
@@ -26,16 +54,64 @@ module ptr_acct_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) init_busy_q |-> !update_valid_s1)
   else $error("account update during init");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pending_valid_q |-> !update_valid_s1)
-  else $error("account update while a write is pending");
-
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !acct_ing_update_ready_o |=> !update_valid_s1)
   else $error("account update taken while not ready");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pending_valid_q && !header_read_s1 |=>
-      !pending_valid_q)
-  else $error("pending write not drained in a free cycle");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      acct_init_done_o && !acct_ing_update_ready_o |->
+      32'(pending_level) + 32'(update_valid_s1) >= PendingDepth)
+  else $error("update ready low with room in the pending store");
+
+  // Pending store
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(pending_level) <= PendingDepth)
+  else $error("pending store level out of range");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pending_push |-> 32'(pending_level) < PendingDepth && pending_need_q[pending_write_index] == '0)
+  else $error("pending entry pushed over a live one");
+
+  for (genvar copy = 0; copy < CopyCount; copy++) begin : g_copy
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        copy_head_valid[copy] == (copy_backlog[copy] != '0))
+    else $error("copy %0d pointer out of step with the pending entries", copy);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        copy_read[copy] |-> !copy_write_head[copy] && !copy_write_update[copy])
+    else $error("copy %0d written in its read cycle", copy);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !copy_head_valid[copy] || !copy_write_update[copy])
+    else $error("copy %0d took the new update ahead of an older entry", copy);
+
+    // Parity leaves each copy free at least every second cycle
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !init_busy_q && copy_head_valid[copy] && !copy_write_head[copy] |=>
+        copy_write_head[copy])
+    else $error("copy %0d left a pending entry for two cycles", copy);
+  end
+
+  // Bypass data stays in place until the lookup cycle
+  logic [EntryWidth-1:0] bypass_entry_s1;
+  acct_rec_t             bypass_record_s1;
+  acct_rec_t             bypass_record_s2;
+
+  assign bypass_entry_s1  = bypass_update ? update_write_s1 : pending_q[bypass_index_s1];
+  assign bypass_record_s1 = acct_rec_t'(bypass_entry_s1[$bits(acct_rec_t)-1:0]);
+
+  always_ff @(posedge clk_i) begin
+    bypass_record_s2 <= bypass_record_s1;
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      header_read_s1 && bypass_hit_s1 |->
+      bypass_entry_s1[EntryWidth-1:$bits(acct_rec_t)] == account_addr_s1)
+  else $error("bypass entry of another account");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      header_read_s1 && bypass_hit_s1 |=> valid_s2 && first_s2 && bypass_hit_s2 &&
+      record_s2 == bypass_record_s2)
+  else $error("bypass record changed before the lookup");
 
   // Verdict
   assert property (@(posedge clk_i) disable iff (!rst_ni) acct_dec_verdict_s6_o.valid == $past(
@@ -62,15 +138,39 @@ module ptr_acct_chk
 
 endmodule
 
-bind ptr_acct ptr_acct_chk u_acct_chk (
+bind ptr_acct ptr_acct_chk #(
+    .AddrWidth        (AddrWidth),
+    .CopyCount        (CopyCount),
+    .PendingDepth     (PendingDepth),
+    .PendingIndexWidth(PendingIndexWidth),
+    .PendingPtrWidth  (PendingPtrWidth)
+) u_acct_chk (
     .clk_i                  (clk_i),
     .rst_ni                 (rst_ni),
     .init_busy_q            (init_busy_q),
     .acct_init_done_o       (acct_init_done_o),
     .header_read_s1         (header_read_s1),
+    .account_addr_s1        (account_addr_s1),
     .update_valid_s1        (update_valid_s1),
-    .pending_valid_q        (pending_valid_q),
     .acct_ing_update_ready_o(acct_ing_update_ready_o),
+    .pending_q              (pending_q),
+    .pending_need_q         (pending_need_q),
+    .pending_level          (pending_level),
+    .pending_push           (pending_push),
+    .pending_write_index    (pending_write_index),
+    .copy_backlog           (copy_backlog),
+    .copy_read              (copy_read),
+    .copy_head_valid        (copy_head_valid),
+    .copy_write_head        (copy_write_head),
+    .copy_write_update      (copy_write_update),
+    .bypass_update          (bypass_update),
+    .bypass_hit_s1          (bypass_hit_s1),
+    .bypass_index_s1        (bypass_index_s1),
+    .update_write_s1        (update_write_s1),
+    .valid_s2               (valid_s2),
+    .first_s2               (first_s2),
+    .bypass_hit_s2          (bypass_hit_s2),
+    .record_s2              (record_s2),
     .select_valid_s5        (select_valid_s5),
     .entry_valid_s5         (select_in_s5.entry_valid),
     .acct_dec_verdict_s6_o  (acct_dec_verdict_s6_o)

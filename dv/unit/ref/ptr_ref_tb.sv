@@ -6,6 +6,21 @@ module ptr_ref_tb;
   localparam int unsigned InitLimit = InstrumentCount + 16;
   localparam int unsigned ErrorLimit = 20;
   localparam int unsigned HotCount = 6;
+  localparam int unsigned RecentCount = 4;
+  localparam int unsigned TableBanks = 4;
+  localparam int unsigned RecoverLimit = 2 * UpdateQueueDepth + 8;
+  localparam int unsigned ReadPorts = LaneCount / InstrumentCopyCount;
+
+  typedef enum int unsigned {
+    PhaseIdle,
+    PhaseRandom,
+    PhasePaced,
+    PhaseFullRate,
+    PhaseHotBank,
+    PhaseRecover,
+    PhaseSweep,
+    PhaseCount
+  } phase_e;
 
   // Clock and reset
   logic clk = 1'b0;
@@ -32,20 +47,30 @@ module ptr_ref_tb;
 
   // Run control
   int unsigned random_cycles = 30000;
+  int unsigned paced_cycles = 20000;
+  int unsigned full_rate_cycles = 20000;
+  int unsigned hot_cycles = 6000;
   int unsigned error_count = 0;
   int unsigned cycle = 0;
-  bit          sweep = 1'b0;
+  phase_e      phase = PhaseIdle;
   int unsigned sweep_row = 0;
-  bit          driving = 1'b0;
 
   int unsigned seen_update = 0;
   int unsigned seen_update_ignored = 0;
   int unsigned seen_update_outside = 0;
   int unsigned seen_same_cycle_hit = 0;
-  int unsigned seen_pending = 0;
   int unsigned seen_pending_hit = 0;
+  int unsigned seen_stacked_hit = 0;
   int unsigned seen_outside_read = 0;
   int unsigned seen_valid_read = 0;
+  int unsigned seen_back_to_back = 0;
+  int unsigned seen_ready_low[PhaseCount];
+  int unsigned seen_updates_in[PhaseCount];
+  int unsigned seen_hot_update = 0;
+  int unsigned seen_cold_update = 0;
+  int unsigned peak_level = 0;
+  int unsigned peak_level_paced = 0;
+  int unsigned paced_step = 0;
 
   function automatic void fail(string what);
     error_count++;
@@ -58,6 +83,7 @@ module ptr_ref_tb;
   // Reference table, cleared as the init engine leaves it
   instr_rec_t table_model[InstrumentCount];
   logic [31:0] hot_id[HotCount];
+  logic [31:0] recent_id[RecentCount];
 
   // Record layout from the update table of the specification
   function automatic instr_rec_t staged_record(update_t item);
@@ -82,13 +108,150 @@ module ptr_ref_tb;
     return 32'($urandom_range(32'hffff_fffe, InstrumentCount));
   endfunction
 
+  // A row of the first bank, which the hot phase reads in every cycle
+  function automatic logic [31:0] hot_bank_id();
+    if ($urandom_range(99) < 50) return hot_id[$urandom_range(HotCount-1)];
+    return 32'($urandom_range(InstrumentCount / TableBanks - 1) * TableBanks);
+  endfunction
+
+  function automatic logic [31:0] cold_bank_id();
+    return 32'($urandom_range(InstrumentCount / TableBanks - 1) * TableBanks
+               + $urandom_range(TableBanks - 1, 1));
+  endfunction
+
+  function automatic update_t random_update(phase_e now);
+    update_t     item;
+    int unsigned pick;
+    item.kind = UpdInstrument;
+    item.index = '0;
+    pick = $urandom_range(99);
+    case (now)
+      PhaseRandom: begin
+        if (pick >= 85) item.kind = update_kind_e'($urandom_range(3, 2));
+        pick = $urandom_range(99);
+        if (pick < 60) item.index = 16'(hot_id[$urandom_range(HotCount-1)]);
+        else if (pick < 92) item.index = 16'($urandom_range(InstrumentCount - 1));
+        else item.index = 16'($urandom_range(16'hffff, InstrumentCount));
+      end
+      PhasePaced: item.index = 16'($urandom_range(InstrumentCount - 1));
+      PhaseFullRate: begin
+        if (pick < 20) item.index = 16'(recent_id[$urandom_range(RecentCount-1)]);
+        else item.index = 16'($urandom_range(InstrumentCount - 1));
+      end
+      default: begin
+        if (pick < 50) item.index = 16'(hot_bank_id());
+        else item.index = 16'(cold_bank_id());
+      end
+    endcase
+    for (int unsigned i = 0; i < 8; i++) begin
+      item.data[i] = $urandom;
+    end
+    return item;
+  endfunction
+
+  // Write drain model. Instrument updates are written in order, one at a time, to each copy that
+  // has not taken them yet. Each lane has its own copy of every bank, which holds the last write
+  // until the first cycle the lane does not read that bank. A copy refuses a write to a bank while
+  // one of its lanes holds an earlier write there and reads that bank in the same cycle. Ready is
+  // low exactly when the waiting writes and the one arriving leave no room for one more.
+  typedef struct {
+    int unsigned row;
+    bit [InstrumentCopyCount-1:0] need;
+  } waiting_t;
+
+  waiting_t    waiting[$];
+  bit          held[LaneCount][TableBanks];
+  int unsigned init_rows = 0;
+  int unsigned seen_write_refused = 0;
+
+  function automatic void drain_cycle();
+    bit [LaneCount-1:0] lane_reads;
+    int unsigned read_bank[LaneCount];
+    bit [InstrumentCopyCount-1:0] need;
+    bit [InstrumentCopyCount-1:0] accepted;
+    int unsigned write_bank;
+    bit take;
+    bit expect_ready;
+
+    take = init_done && update.kind == UpdInstrument && update.index < InstrumentCount;
+    expect_ready = init_done && (waiting.size() + int'(take) < UpdateQueueDepth);
+    if (update_ready !== expect_ready) begin
+      fail($sformatf("update ready %b, expected %b with %0d updates waiting", update_ready,
+                     expect_ready, waiting.size()));
+    end
+
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      logic [31:0] id;
+      id = beat.data[lane*LaneWidth+:32];
+      lane_reads[lane] = beat.valid && beat.entry_valid[lane] && id < InstrumentCount;
+      read_bank[lane] = id % TableBanks;
+    end
+
+    need = '0;
+    write_bank = 0;
+    if (!init_done) begin
+      need = '1;
+      write_bank = init_rows % TableBanks;
+    end else if (waiting.size() != 0) begin
+      need = waiting[0].need;
+      write_bank = waiting[0].row % TableBanks;
+    end
+
+    accepted = '0;
+    for (int unsigned copy = 0; copy < InstrumentCopyCount; copy++) begin
+      if (need[copy]) begin
+        accepted[copy] = 1'b1;
+        for (int unsigned port = 0; port < ReadPorts; port++) begin
+          int unsigned lane;
+          lane = copy * ReadPorts + port;
+          if (held[lane][write_bank] && lane_reads[lane] && read_bank[lane] == write_bank) begin
+            accepted[copy] = 1'b0;
+          end
+        end
+        if (!accepted[copy]) seen_write_refused++;
+      end
+    end
+
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      for (int unsigned bank = 0; bank < TableBanks; bank++) begin
+        if (!(lane_reads[lane] && read_bank[lane] == bank)) held[lane][bank] = 1'b0;
+      end
+    end
+    for (int unsigned copy = 0; copy < InstrumentCopyCount; copy++) begin
+      if (accepted[copy]) begin
+        for (int unsigned port = 0; port < ReadPorts; port++) begin
+          held[copy*ReadPorts+port][write_bank] = 1'b1;
+        end
+      end
+    end
+
+    if (!init_done) begin
+      if (accepted == need) init_rows++;
+    end else if (waiting.size() != 0) begin
+      waiting[0].need = need & ~accepted;
+      if (waiting[0].need == '0) void'(waiting.pop_front());
+    end
+    if (take) begin
+      waiting_t item;
+      item.row  = update.index;
+      item.need = '1;
+      waiting.push_back(item);
+    end
+  endfunction
+
   // Stimulus, driven on the falling edge
   bit send_update;
+  bit sent_last;
 
   initial begin
     beat = '0;
     update = '0;
     send_update = 1'b0;
+    sent_last = 1'b0;
+    for (int unsigned i = 0; i < PhaseCount; i++) begin
+      seen_ready_low[i]  = 0;
+      seen_updates_in[i] = 0;
+    end
     for (int unsigned i = 0; i < InstrumentCount; i++) begin
       table_model[i] = '0;
     end
@@ -98,55 +261,68 @@ module ptr_ref_tb;
       hot_id[i] = 32'((i * 8 + InstrumentCount - 64) % InstrumentCount);
     end
     hot_id[0] = 32'd0;
+    for (int unsigned i = 0; i < RecentCount; i++) begin
+      recent_id[i] = 32'($urandom_range(InstrumentCount - 1));
+    end
     void'($value$plusargs("cycles=%d", random_cycles));
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
   end
 
   always @(negedge clk) begin
+    beat_t next;
     beat <= '0;
     update <= '0;
     update.kind <= UpdNone;
-    if (driving && !sweep) begin
-      beat_t next;
-      for (int unsigned i = 0; i < DataWidth / 32; i++) begin
-        next.data[i*32+:32] = $urandom;
-      end
-      next.valid = $urandom_range(99) < 85;
-      next.first = 1'b0;
-      next.last = 1'b0;
-      next.entry_valid = '0;
-      for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-        next.entry_valid[lane] = $urandom_range(99) < 80;
-        next.data[lane*LaneWidth+:32] = random_id();
-      end
-      beat <= next;
-    end else if (sweep) begin
-      beat_t next;
-      next = '0;
-      next.valid = 1'b1;
-      for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-        if (sweep_row + lane < InstrumentCount) begin
-          next.entry_valid[lane] = 1'b1;
-          next.data[lane*LaneWidth+:32] = 32'(sweep_row + lane);
+    next = '0;
+    case (phase)
+      PhaseRandom: begin
+        for (int unsigned i = 0; i < DataWidth / 32; i++) begin
+          next.data[i*32+:32] = $urandom;
+        end
+        next.valid = $urandom_range(99) < 85;
+        for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+          next.entry_valid[lane] = $urandom_range(99) < 80;
+          next.data[lane*LaneWidth+:32] = random_id();
         end
       end
-      beat <= next;
-      sweep_row <= sweep_row + LaneCount;
-    end
-    if (send_update) begin
-      update_t item;
-      int unsigned pick;
-      pick = $urandom_range(99);
-      item.kind = (pick < 85) ? UpdInstrument : update_kind_e'($urandom_range(3, 2));
-      pick = $urandom_range(99);
-      if (pick < 60) item.index = 16'(hot_id[$urandom_range(HotCount-1)]);
-      else if (pick < 92) item.index = 16'($urandom_range(InstrumentCount - 1));
-      else item.index = 16'($urandom_range(16'hffff, InstrumentCount));
-      for (int unsigned i = 0; i < 8; i++) begin
-        item.data[i] = $urandom;
+      PhasePaced: begin
+        next.valid = 1'b1;
+        for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+          next.entry_valid[lane] = 1'b1;
+          next.data[lane*LaneWidth+:32] = 32'($urandom_range(InstrumentCount - 1));
+        end
       end
-      update <= item;
+      PhaseFullRate: begin
+        next.valid = 1'b1;
+        for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+          next.entry_valid[lane] = 1'b1;
+          next.data[lane*LaneWidth+:32] = ($urandom_range(99) < 30) ?
+              recent_id[$urandom_range(RecentCount-1)] : 32'($urandom_range(InstrumentCount - 1));
+        end
+      end
+      PhaseHotBank: begin
+        next.valid = 1'b1;
+        for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+          next.entry_valid[lane] = 1'b1;
+          next.data[lane*LaneWidth+:32] = hot_bank_id();
+        end
+      end
+      PhaseSweep: begin
+        next.valid = 1'b1;
+        for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+          if (sweep_row + lane < InstrumentCount) begin
+            next.entry_valid[lane] = 1'b1;
+            next.data[lane*LaneWidth+:32] = 32'(sweep_row + lane);
+          end
+        end
+        sweep_row <= sweep_row + LaneCount;
+      end
+      default: ;
+    endcase
+    beat <= next;
+    if (send_update) begin
+      update <= random_update(phase);
     end
   end
 
@@ -167,10 +343,31 @@ module ptr_ref_tb;
                  "lane %0d record %h, expected %h", lane, lane_instr[lane], expect_instr[lane]));
           end
         end
+        if (!update_ready) seen_ready_low[phase]++;
+      end
+      // Bypass cases, from the writes the model still holds
+      for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+        int unsigned live_matches;
+        live_matches = 0;
+        if (beat.valid && beat.entry_valid[lane]) begin
+          foreach (waiting[entry]) begin
+            if (32'(waiting[entry].row) == beat.data[lane*LaneWidth+:32]) live_matches++;
+          end
+        end
+        if (live_matches != 0) seen_pending_hit++;
+        if (live_matches > 1) seen_stacked_hit++;
+      end
+
+      drain_cycle();
+      if (waiting.size() > peak_level) peak_level = waiting.size();
+      if (phase == PhasePaced && waiting.size() > peak_level_paced) begin
+        peak_level_paced = waiting.size();
       end
 
       // The update of this cycle is seen by the reads of this cycle
       if (update.kind == UpdInstrument) begin
+        seen_updates_in[phase]++;
+        if (sent_last) seen_back_to_back++;
         if (update.index < InstrumentCount) begin
           for (int unsigned lane = 0; lane < LaneCount; lane++) begin
             if (beat.valid && beat.entry_valid[lane]
@@ -180,22 +377,18 @@ module ptr_ref_tb;
           end
           table_model[update.index] = staged_record(update);
           seen_update++;
+          recent_id[$urandom_range(RecentCount-1)] = 32'(update.index);
+          if (phase == PhaseHotBank) begin
+            if (update.index % TableBanks == 0) seen_hot_update++;
+            else seen_cold_update++;
+          end
         end else begin
           seen_update_outside++;
         end
       end else if (update.kind != UpdNone) begin
         seen_update_ignored++;
       end
-
-      if (u_dut.pend_q != '0) begin
-        seen_pending++;
-        for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-          if (beat.valid && beat.entry_valid[lane]
-              && beat.data[lane*LaneWidth+:32] == 32'(u_dut.update_addr_q)) begin
-            seen_pending_hit++;
-          end
-        end
-      end
+      sent_last = update.kind == UpdInstrument;
 
       for (int unsigned lane = 0; lane < LaneCount; lane++) begin
         logic [31:0] id;
@@ -211,13 +404,24 @@ module ptr_ref_tb;
         end
       end
 
-      // Pop at this edge only with ready high, the update follows in the next cycle
-      send_update = driving && !sweep && update_ready && $urandom_range(99) < 40;
+      // Pop at this edge only with ready high, the update follows in the next cycle. The paced
+      // phase sends what the register file can deliver at most, a full queue on consecutive edges
+      // and then one commit every second edge, and the full-rate and hot phases pop at every edge
+      // they may.
+      paced_step = (paced_step == 4 * UpdateQueueDepth - 1) ? 0 : paced_step + 1;
+      case (phase)
+        PhaseRandom: send_update = update_ready && $urandom_range(99) < 40;
+        PhasePaced:
+        send_update = update_ready && (paced_step < UpdateQueueDepth || paced_step % 2 == 0);
+        PhaseFullRate, PhaseHotBank: send_update = update_ready;
+        default: send_update = 1'b0;
+      endcase
     end
   end
 
   // Sequence of the test
   initial begin
+    int unsigned recover_cycles;
     wait (rst_n);
     while (!init_done) begin
       @(posedge clk);
@@ -226,31 +430,81 @@ module ptr_ref_tb;
       end
     end
     $display("init done after %0d cycles", cycle);
+
     @(negedge clk);
-    driving = 1'b1;
+    phase = PhaseRandom;
     repeat (random_cycles) @(posedge clk);
+
+    // Reads on every lane in every cycle, updates at the register file's rate
+    @(negedge clk);
+    phase = PhasePaced;
+    repeat (paced_cycles) @(posedge clk);
+
+    // Reads on every lane in every cycle, an update at every edge
+    @(negedge clk);
+    phase = PhaseFullRate;
+    repeat (full_rate_cycles) @(posedge clk);
+
+    // Every lane reads the first bank in every cycle while updates to it and to the other banks
+    // keep coming, so writes to that bank wait and ready may drop
+    @(negedge clk);
+    phase = PhaseHotBank;
+    repeat (hot_cycles) @(posedge clk);
+
+    // Without reads the pending writes drain and ready comes back
+    @(negedge clk);
+    phase = PhaseRecover;
+    recover_cycles = 0;
+    while (!update_ready || waiting.size() != 0) begin
+      @(posedge clk);
+      recover_cycles++;
+      if (recover_cycles > RecoverLimit) begin
+        fail("pending updates not drained without reads");
+        break;
+      end
+    end
 
     // Read back every row
     @(negedge clk);
-    sweep = 1'b1;
+    phase = PhaseSweep;
     wait (sweep_row >= InstrumentCount);
     @(negedge clk);
-    sweep   = 1'b0;
-    driving = 1'b0;
+    phase = PhaseIdle;
     repeat (4) @(posedge clk);
 
-    $display("updates: written %0d outside %0d other kinds %0d", seen_update, seen_update_outside,
-             seen_update_ignored);
-    $display("bypass: same cycle %0d pending cycles %0d reads while pending %0d",
-             seen_same_cycle_hit, seen_pending, seen_pending_hit);
+    $display("updates: written %0d outside %0d other kinds %0d back to back %0d", seen_update,
+             seen_update_outside, seen_update_ignored, seen_back_to_back);
+    $display("bypass: same cycle %0d pending %0d stacked %0d, pending peak %0d",
+             seen_same_cycle_hit, seen_pending_hit, seen_stacked_hit, peak_level);
     $display("reads: in range %0d outside %0d", seen_valid_read, seen_outside_read);
+    $display("paced: %0d updates, ready low %0d cycles, pending peak %0d",
+             seen_updates_in[PhasePaced], seen_ready_low[PhasePaced], peak_level_paced);
+    $display("full rate: %0d updates, ready low %0d cycles", seen_updates_in[PhaseFullRate],
+             seen_ready_low[PhaseFullRate]);
+    $display("hot bank: %0d updates (%0d to the read bank, %0d elsewhere), ready low %0d cycles",
+             seen_updates_in[PhaseHotBank], seen_hot_update, seen_cold_update,
+             seen_ready_low[PhaseHotBank]);
+    $display("recovered after %0d cycles, writes refused %0d times", recover_cycles,
+             seen_write_refused);
+
     if (seen_update == 0 || seen_update_outside == 0 || seen_update_ignored == 0) begin
       fail("an update case was never produced");
     end
-    if (seen_same_cycle_hit == 0 || seen_pending == 0 || seen_pending_hit == 0) begin
+    if (seen_same_cycle_hit == 0 || seen_pending_hit == 0 || seen_stacked_hit == 0) begin
       fail("a bypass case was never produced");
     end
     if (seen_outside_read == 0) fail("no read outside the table");
+
+    if (seen_updates_in[PhasePaced] < paced_cycles / 2) begin
+      fail($sformatf("paced phase took %0d updates in %0d cycles", seen_updates_in[PhasePaced],
+                     paced_cycles));
+    end
+    if (seen_updates_in[PhaseFullRate] < full_rate_cycles / 2) begin
+      fail($sformatf("full rate phase took %0d updates in %0d cycles",
+                     seen_updates_in[PhaseFullRate], full_rate_cycles));
+    end
+    if (seen_hot_update == 0 || seen_cold_update == 0) fail("hot phase missed a bank kind");
+    if (seen_ready_low[PhaseHotBank] == 0) fail("hot bank never filled the pending FIFO");
 
     if (error_count != 0) begin
       $fatal(1, "FAIL: %0d mismatches", error_count);

@@ -573,6 +573,8 @@ ingress (the previous message's last beat has been accepted, or none has
 started), the oldest queued update whose commit was accepted at or before edge
 ``e − 2`` is applied. It applies to the message whose first beat is accepted at ``e``, if
 any, and to every later message. At most one update is applied per such edge.
+While the framer is discarding beats up to a ``tlast``, a message counts as
+open.
 
 ========== =========== ==================================================================
 kind       index       data
@@ -588,7 +590,8 @@ kind       index       data
            [14:0] id
 ========== =========== ==================================================================
 
-``CONTROL``, ``SESSION_ENABLE`` and the tick class registers are not queued.
+``CONTROL``, ``SESSION_ENABLE``, ``SEQ_RESYNC`` and the tick class registers
+are not queued.
 They apply to messages whose first beat is accepted at least 2 edges after the
 write. For a message already open the order is free.
 

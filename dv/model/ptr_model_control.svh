@@ -1,0 +1,523 @@
+// Edge handling, register file, updates and kill
+virtual class ptr_model_control extends ptr_model_message_flow;
+
+  function void tick(longint e, bit ing_tready);
+    now = e;
+    if (reset_flag) last_reset_edge = e;
+    reset_flag = 1'b0;
+    if (ing_tready) init_seen = 1'b1;
+
+    // Direct registers
+    while (direct_q.size() > 0 && direct_q[0].effect_edge <= e) begin
+      apply_direct(direct_q.pop_front());
+    end
+
+    // Watchdog expiry is judged for the previous edge, so a heartbeat at that edge wins
+    if (reg_watchdog_period != 0 && !kill_now.all_watchdog &&
+        (e - 1 - watchdog_start) >= longint'(reg_watchdog_period)) begin
+      kill_event_t expiry;
+      expiry = '{
+          set_edge: e - 1,
+          kill: 1'b1,
+          scope: 2'd0,
+          session: 8'd0,
+          account: 16'd0,
+          from_pin: 1'b0,
+          from_watchdog: 1'b1
+      };
+      watchdog_start = e - 1;
+      raise_kill(expiry);
+    end
+
+    // Kills reach new messages
+    while (kill_pending_q.size() > 0 && kill_pending_q[0].set_edge + KillDelay <= e) begin
+      kill_seen.apply(kill_pending_q.pop_front());
+    end
+
+    // Kill abort of a message still open 8 edges after the kill
+    while (kill_abort_q.size() > 0 && kill_abort_q[0].set_edge + KillAbortDelay < e) begin
+      kill_event_t kill_in;
+      kill_in = kill_abort_q.pop_front();
+      if (current != null && current.t_first <= kill_in.set_edge && !current.discarding &&
+          event_scope(
+              kill_in, current.session, current.account
+          )) begin
+        kill_abort(kill_in);
+      end
+      kill_inject_q.push_back(kill_in);
+    end
+
+    // Neutralize beats are committed once no late rejection can drop them whole
+    if (current != null && e > current.t_first + CommitThreshold) commit_current();
+
+    // Injected mass cancels go in between messages while ingress is held
+    if (kill_inject_q.size() > 0 && current == null && !discard_to_last && !ing_tready) begin
+      inject_mass_cancels(e);
+    end
+
+    // Marker rule
+    if (ing_tready && current == null && !discard_to_last && update_q.size() > 0 &&
+        update_q[0].commit_edge <= e - MarkerDelay) begin
+      apply_update(update_q.pop_front());
+    end
+  endfunction
+
+  // Kill pin as sampled at edge e, two synchronizer flops
+  function void kill_pin(longint e, bit level);
+    bit pin_level;
+    kill_pin_known = 1'b1;
+    pin_level = pin_history[0];
+    pin_history[0] = level;
+    if (pin_level != kill_now.pin) begin
+      kill_event_t pin_event;
+      pin_event = '{
+          set_edge: e,
+          kill: pin_level,
+          scope: 2'd0,
+          session: 8'd0,
+          account: 16'd0,
+          from_pin: 1'b1,
+          from_watchdog: 1'b0
+      };
+      if (pin_level) raise_kill(pin_event);
+      else begin
+        kill_now.apply(pin_event);
+        kill_pending_q.push_back(pin_event);
+        kill_change_edge = e;
+      end
+    end
+    pin_history[1] = pin_level;
+  endfunction
+
+  function bit event_scope(kill_event_t kill_in, bit [7:0] session, bit [15:0] account);
+    case (kill_in.scope)
+      2'd0: return 1'b1;
+      2'd1: return session == kill_in.session;
+      2'd2: return account == kill_in.account;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function void raise_kill(kill_event_t kill_in);
+    kill_now.apply(kill_in);
+    kill_pending_q.push_back(kill_in);
+    kill_abort_q.push_back(kill_in);
+    kill_change_edge = kill_in.set_edge;
+    counters_exact   = 1'b0;
+  endfunction
+
+  function void apply_direct(direct_t write);
+    if (current != null && write.addr != RegSessionEnable && write.addr != RegSeqResync) begin
+      note_unpredictable("direct register takes effect while a message is open");
+    end
+    case (write.addr)
+      RegControl: eff_control = write.data;
+      RegSessionEnable: eff_session_enable = write.data;
+      RegSeqResync: begin
+        foreach (sequence_known[s]) begin
+          if (write.data[s]) sequence_known[s] = 1'b0;
+        end
+      end
+      default: begin
+        if (write.addr >= RegTickThreshold0 && write.addr <= RegTickShift3) begin
+          int index;
+          index = (int'(write.addr) - int'(RegTickThreshold0)) >> 3;
+          if (write.addr[2]) eff_tick_shift[index] = write.data;
+          else eff_tick_threshold[index] = write.data;
+        end
+      end
+    endcase
+  endfunction
+
+  // Register map
+  static function bit listed(bit [11:0] addr);
+    if (addr[1:0] != 2'b00) return 1'b0;
+    if (addr <= RegKillQueryResult) return 1'b1;
+    if (addr >= RegTickThreshold0 && addr <= RegTickShift3) return 1'b1;
+    if (addr >= RegStageIndex && addr <= RegUpdatesApplied) return 1'b1;
+    if (addr >= RegAuditControl && addr <= RegAuditDrops) return 1'b1;
+    if (addr >= RegMsgIn && addr <= RegStallCycles) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  static function bit [31:0] field_mask(bit [11:0] addr);
+    case (addr)
+      RegControl: return 32'h0000_0001;
+      RegSessionEnable: return 32'((64'd1 << SessionCount) - 1);
+      RegWatchdogPeriod: return 32'hffff_ffff;
+      RegKillQuery: return 32'h0000_ffff;
+      RegStageIndex: return 32'h0000_ffff;
+      RegAuditControl: return 32'h0000_0001;
+      RegAuditBaseLow: return 32'hffff_fff0;
+      RegAuditBaseHigh: return 32'hffff_ffff;
+      RegAuditSize: return 32'hffff_ffff;
+      RegAuditTail: return 32'hffff_ffff;
+      default: begin
+        if (addr >= RegTickThreshold0 && addr <= RegTickShift3) begin
+          return addr[2] ? 32'h0000_1f1f : 32'hffff_ffff;
+        end
+        if (addr >= RegStageData0 && addr <= RegStageData7) return 32'hffff_ffff;
+        return 32'h0;
+      end
+    endcase
+  endfunction
+
+  function bit [31:0] stored(bit [11:0] addr);
+    case (addr)
+      RegControl: return reg_control;
+      RegSessionEnable: return reg_session_enable;
+      RegWatchdogPeriod: return reg_watchdog_period;
+      RegKillQuery: return reg_kill_query;
+      RegStageIndex: return reg_stage_index;
+      RegAuditControl: return reg_audit_control;
+      RegAuditBaseLow: return reg_audit_base_low;
+      RegAuditBaseHigh: return reg_audit_base_high;
+      RegAuditSize: return reg_audit_size;
+      RegAuditTail: return reg_audit_tail;
+      default: begin
+        if (addr >= RegTickThreshold0 && addr <= RegTickShift3) begin
+          int index;
+          index = (int'(addr) - int'(RegTickThreshold0)) >> 3;
+          return addr[2] ? reg_tick_shift[index] : reg_tick_threshold[index];
+        end
+        if (addr >= RegStageData0 && addr <= RegStageData7) begin
+          return reg_stage_data[(int'(addr)-int'(RegStageData0))>>2];
+        end
+        return 32'h0;
+      end
+    endcase
+  endfunction
+
+  function void store(longint e, bit [11:0] addr, bit [31:0] data);
+    reg_previous[int'(addr)]   = stored(addr);
+    reg_write_edge[int'(addr)] = e;
+    case (addr)
+      RegControl: reg_control = data;
+      RegSessionEnable: reg_session_enable = data;
+      RegWatchdogPeriod: reg_watchdog_period = data;
+      RegKillQuery: reg_kill_query = data;
+      RegStageIndex: reg_stage_index = data;
+      RegAuditControl: reg_audit_control = data;
+      RegAuditBaseLow: reg_audit_base_low = data;
+      RegAuditBaseHigh: reg_audit_base_high = data;
+      RegAuditSize: reg_audit_size = data;
+      RegAuditTail: reg_audit_tail = data;
+      default: begin
+        if (addr >= RegTickThreshold0 && addr <= RegTickShift3) begin
+          int index;
+          index = (int'(addr) - int'(RegTickThreshold0)) >> 3;
+          if (addr[2]) reg_tick_shift[index] = data;
+          else reg_tick_threshold[index] = data;
+        end
+        if (addr >= RegStageData0 && addr <= RegStageData7) begin
+          reg_stage_data[(int'(addr)-int'(RegStageData0))>>2] = data;
+        end
+      end
+    endcase
+  endfunction
+
+  function bit [1:0] csr_write(longint e, bit [11:0] addr, bit [31:0] data);
+    direct_t write;
+    if (!listed(addr)) return RespSlverr;
+    write = '{effect_edge: e + DirectDelay, addr: addr, data: data};
+    case (addr)
+      RegControl, RegSessionEnable: begin
+        store(e, addr, data);
+        direct_q.push_back(write);
+      end
+      RegSeqResync: direct_q.push_back(write);
+      RegKill: begin
+        kill_event_t kill_in;
+        kill_in = '{
+            set_edge: e,
+            kill: data[0],
+            scope: data[2:1],
+            session: data[15:8],
+            account: data[31:16],
+            from_pin: 1'b0,
+            from_watchdog: 1'b0
+        };
+        if (kill_in.kill) raise_kill(kill_in);
+        else begin
+          kill_now.apply(kill_in);
+          kill_pending_q.push_back(kill_in);
+          kill_change_edge = e;
+        end
+      end
+      RegWatchdogPeriod: begin
+        store(e, addr, data);
+        watchdog_start = e;
+      end
+      RegHeartbeat: watchdog_start = e;
+      RegCommit: begin
+        update_t update;
+        if (data[1:0] == 2'd0 || update_q.size() >= UpdateQueueDepth) return RespSlverr;
+        update.commit_edge = e;
+        update.kind = data[1:0];
+        update.index = reg_stage_index[15:0];
+        foreach (update.data[i]) update.data[i] = reg_stage_data[i];
+        update_q.push_back(update);
+        update_change_edge = e;
+      end
+      default: begin
+        store(e, addr, data);
+        if (addr >= RegTickThreshold0 && addr <= RegTickShift3) direct_q.push_back(write);
+      end
+    endcase
+    return RespOkay;
+  endfunction
+
+  function bit counters_quiet(longint e);
+    return counters_exact && current == null && !discard_to_last && report_state == 0 &&
+        egress_q.size() == 0 && notice_q.size() == 0 && kill_inject_q.size() == 0 &&
+        (e - last_activity) >= 32;
+  endfunction
+
+  function bit csr_read(longint e, bit [11:0] addr, output bit [31:0] data, output bit [31:0] mask,
+                        output bit [1:0] resp);
+    data = '0;
+    mask = '0;
+    resp = RespOkay;
+    if (!listed(addr)) begin
+      resp = RespSlverr;
+      return 1'b1;
+    end
+    case (addr)
+      RegId: begin
+        data = IdValue;
+        mask = '1;
+      end
+      RegBuild: begin
+        data = {16'(DataWidth), 8'(SessionCount), 8'(LaneCount)};
+        mask = '1;
+      end
+      RegSize0: begin
+        data = {16'(InstrumentCount), 16'(AccountCount)};
+        mask = '1;
+      end
+      RegSize1: begin
+        data = 32'(SlotCount);
+        mask = '1;
+      end
+      RegStatus: begin
+        if (init_seen) begin
+          data[0] = 1'b1;
+          mask[0] = 1'b1;
+        end
+        if (e - kill_change_edge >= 4) begin
+          data[1] = kill_now.any();
+          mask[1] = 1'b1;
+          if (kill_pin_known) begin
+            data[2] = kill_now.pin;
+            mask[2] = 1'b1;
+          end
+        end
+        if (e - update_change_edge >= 4) begin
+          data[11:8] = 4'(update_q.size());
+          data[12]   = update_q.size() >= UpdateQueueDepth;
+          mask[12:8] = '1;
+        end
+      end
+      RegKillState: begin
+        if (e - kill_change_edge >= 4) begin
+          data = kill_now.state_word();
+          mask = 32'(((64'd1 << SessionCount) - 1) << 8) | 32'h5;
+          if (kill_pin_known) mask[1] = 1'b1;
+          else if (kill_now.pin) mask = '0;
+        end
+      end
+      RegKillQueryResult: begin
+        if (e - kill_change_edge >= 4 && (!reg_write_edge.exists(
+                int'(RegKillQuery)
+            ) || e - reg_write_edge[int'(RegKillQuery)] >= 4)) begin
+          data[0] = kill_now.account_killed(int'(reg_kill_query[15:0]));
+          mask[0] = 1'b1;
+        end
+      end
+      RegUpdatesApplied: begin
+        if (e - update_change_edge >= 4) begin
+          data = 32'(updates_applied);
+          mask = '1;
+        end
+      end
+      RegSeqResync, RegKill, RegHeartbeat, RegCommit: mask = '1;
+      RegAuditHead, RegAuditDrops: mask = '0;
+      default: begin
+        if (addr >= RegMsgIn && addr <= RegStallCycles) begin
+          if (counters_quiet(e)) begin
+            data = 32'(counters[(int'(addr)-int'(RegMsgIn))>>2]);
+            mask = '1;
+          end
+        end else begin
+          mask = field_mask(addr);
+          if (reg_write_edge.exists(int'(addr)) && reg_write_edge[int'(addr)] == e) begin
+            data = reg_previous[int'(addr)] & mask;
+          end else begin
+            data = stored(addr) & mask;
+          end
+        end
+      end
+    endcase
+    return mask != 0 || resp != RespOkay;
+  endfunction
+
+  // Table updates
+  function void apply_update(update_t update);
+    case (update.kind)
+      KindInstrument: begin
+        if (int'(update.index) < InstrumentCount) begin
+          instrument_t row;
+          row.reference_price = update.data[0];
+          row.band = update.data[1];
+          row.multiplier = update.data[2][15:0];
+          row.max_quantity = update.data[2][31:16];
+          row.max_notional = {update.data[4], update.data[3]};
+          row.tick_class = update.data[5][1:0];
+          row.restricted = update.data[5][8];
+          row.configured = update.data[5][16];
+          instruments[int'(update.index)] = row;
+        end
+      end
+      KindAccount: begin
+        if (int'(update.index) < AccountCount) begin
+          account_t row;
+          wide_t new_limit;
+          row = account_row(update.index);
+          new_limit = wide_t'({update.data[1], update.data[0]});
+          row.headroom = row.headroom + new_limit - wide_t'(row.gross_limit);
+          row.gross_limit = {update.data[1], update.data[0]};
+          row.long_limit = update.data[2];
+          row.short_limit = update.data[3];
+          row.reject_mode = update.data[4][0];
+          row.configured = update.data[4][16];
+          accounts[int'(update.index)] = row;
+        end
+      end
+      KindThrottle: begin
+        bucket_t message_bucket;
+        bucket_t entry_bucket;
+        int id;
+        id = int'(update.index[14:0]);
+        message_bucket = '{
+            enabled: update.data[2][0],
+            fresh: 1'b1,
+            rate: longint'(update.data[0]),
+            level: longint'(update.data[0]) * MicroPerToken,
+            last: 0
+        };
+        entry_bucket = '{
+            enabled: update.data[2][0],
+            fresh: 1'b1,
+            rate: longint'(update.data[1]),
+            level: longint'(update.data[1]) * MicroPerToken,
+            last: 0
+        };
+        if (update.index[15]) begin
+          if (id < AccountCount) begin
+            account_message_buckets[id] = message_bucket;
+            account_entry_buckets[id]   = entry_bucket;
+          end
+        end else if (id < SessionCount) begin
+          session_message_buckets[id] = message_bucket;
+          session_entry_buckets[id]   = entry_bucket;
+        end
+      end
+      default: ;
+    endcase
+    updates_applied++;
+    update_change_edge = now;
+  endfunction
+
+  // Kill abort of the open message, decided 8 edges after the kill
+  function void kill_abort(kill_event_t kill_in);
+    longint decided;
+    decided = kill_in.set_edge + KillAbortDelay;
+    note_unpredictable("kill abort, extra beat and notice timing are not specified exactly");
+    current.late = 1'b1;
+    if (current.late_reason == ReasonNone) current.late_reason = ReasonKill;
+    current.t_reveal = decided;
+    if (current.header_reason == ReasonNone && !current.reject_mode) begin
+      commit_current();
+      current.aborted = 1'b1;
+      mark_abort_beat(decided);
+    end
+    restore(current);
+    finish(decided, 1'b1);
+    discard_to_last = 1'b1;
+  endfunction
+
+  // Put the abort flag on the last egress beat of the message, or send a zero-keep beat
+  function void mark_abort_beat(longint decided);
+    exp_beat_t beat;
+    longint deadline;
+    int last_index;
+    deadline   = decided + longint'(SessionCount) + LatencyL + 4;
+    last_index = egress_q.size() - 1;
+    if (last_index >= 0 && egress_q[last_index].message == current.id &&
+        egress_q[last_index].due > decided + SelectDelay) begin
+      egress_q[last_index].last = 1'b1;
+      egress_q[last_index].user = 1'b1;
+      return;
+    end
+    beat = '{
+        due: decided,
+        deadline: deadline,
+        data: '0,
+        keep: '0,
+        compare: '0,
+        last: 1'b1,
+        user: 1'b1,
+        message: current.id,
+        first: 1'b0,
+        held: 1'b0,
+        t_first: current.t_first,
+        t_last: decided
+    };
+    egress_q.push_back(beat);
+  endfunction
+
+  // One mass cancel per affected session
+  function void inject_mass_cancels(longint e);
+    while (kill_inject_q.size() > 0) begin
+      kill_event_t kill_in;
+      kill_in = kill_inject_q.pop_front();
+      for (int s = 0; s < SessionCount; s++) begin
+        bit affected;
+        affected = (kill_in.scope == 2'd1) ? (kill_in.session == 8'(s)) : reg_session_enable[s];
+        if (affected && kill_in.kill) begin
+          exp_beat_t beat;
+          exp_audit_t record;
+          bit [WordBits-1:0] header;
+          header = '0;
+          header[7:0] = TypeMassCancel;
+          header[15:8] = 8'(s);
+          header[79:64] = (kill_in.scope == 2'd2) ? kill_in.account : InjectedAccount;
+          header[95:80] = InjectedFlags;
+          beat = '{
+              due: e,
+              deadline: kill_in.set_edge + KillAbortDelay + longint'(SessionCount) + LatencyL + 4,
+              data: '0,
+              keep: lanes_keep(1),
+              compare: lanes_keep(1),
+              last: 1'b1,
+              user: 1'b0,
+              message: -1,
+              first: 1'b1,
+              held: 1'b0,
+              t_first: e,
+              t_last: e
+          };
+          beat.data[WordBits-1:0] = header;
+          egress_q.push_back(beat);
+          record.data = '0;
+          record.data[79:64] = {8'(s), TypeMassCancel};
+          record.data[143:128] = header[79:64];
+          record.length = 32;
+          record.time_known = 1'b0;
+          exp_audit_q.push_back(record);
+        end
+      end
+    end
+  endfunction
+
+endclass

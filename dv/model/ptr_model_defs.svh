@@ -1,0 +1,238 @@
+// Reference model constants and types
+
+// Geometry
+localparam int unsigned KeepWidth = DataWidth / 8;
+localparam int unsigned WordBits = 128;
+localparam int unsigned MaxEntries = 256;
+localparam int unsigned UpdateQueueDepth = 8;
+
+// Timing in edges
+localparam longint LatencyL = 12;
+localparam longint LatencyM = 6;
+localparam longint NoticeDelay = 7;
+localparam longint SelectDelay = 5;
+localparam longint CommitThreshold = LatencyL - 6;
+localparam longint DirectDelay = 2;
+localparam longint MarkerDelay = 2;
+localparam longint KillDelay = 4;
+localparam longint KillAbortDelay = 8;
+localparam longint FenceBase = 16;
+
+// Throttle units
+localparam longint MicroPerToken = 1000000;
+localparam longint RefillCapNs = 1000000;
+
+// Message types
+localparam bit [7:0] TypeNewOrder = 8'd1;
+localparam bit [7:0] TypeCancel = 8'd2;
+localparam bit [7:0] TypeReplace = 8'd3;
+localparam bit [7:0] TypeMassQuote = 8'd4;
+localparam bit [7:0] TypeMassCancel = 8'd5;
+
+// Message reasons
+localparam bit [7:0] ReasonNone = 8'h00;
+localparam bit [7:0] ReasonType = 8'h01;
+localparam bit [7:0] ReasonLength = 8'h02;
+localparam bit [7:0] ReasonSession = 8'h03;
+localparam bit [7:0] ReasonSequence = 8'h04;
+localparam bit [7:0] ReasonAccount = 8'h05;
+localparam bit [7:0] ReasonKill = 8'h06;
+localparam bit [7:0] ReasonThrottle = 8'h07;
+localparam bit [7:0] ReasonFence = 8'h08;
+localparam bit [7:0] ReasonDuplicate = 8'h09;
+localparam bit [7:0] ReasonUnknownId = 8'h0a;
+localparam bit [7:0] ReasonEntry = 8'h0b;
+
+// Entry reasons
+localparam bit [7:0] ReasonInstrument = 8'h10;
+localparam bit [7:0] ReasonRestricted = 8'h11;
+localparam bit [7:0] ReasonCrossed = 8'h12;
+localparam bit [7:0] ReasonLocked = 8'h13;
+localparam bit [7:0] ReasonQuantity = 8'h14;
+localparam bit [7:0] ReasonCollar = 8'h15;
+localparam bit [7:0] ReasonTick = 8'h16;
+localparam bit [7:0] ReasonNotional = 8'h17;
+localparam bit [7:0] ReasonCapacity = 8'h18;
+localparam bit [7:0] ReasonLong = 8'h19;
+localparam bit [7:0] ReasonShort = 8'h1a;
+localparam bit [7:0] ReasonGross = 8'h1b;
+
+// Notice flags
+localparam bit [7:0] FlagNeutralized = 8'h01;
+localparam bit [7:0] FlagDropped = 8'h02;
+localparam bit [7:0] FlagAborted = 8'h04;
+
+// Injected header
+localparam bit [15:0] InjectedFlags = 16'h8000;
+localparam bit [15:0] InjectedAccount = 16'hffff;
+
+// AXI responses
+localparam bit [1:0] RespOkay = 2'b00;
+localparam bit [1:0] RespSlverr = 2'b10;
+
+// Register map
+localparam bit [11:0] RegId = 12'h000;
+localparam bit [11:0] RegBuild = 12'h004;
+localparam bit [11:0] RegSize0 = 12'h008;
+localparam bit [11:0] RegSize1 = 12'h00c;
+localparam bit [11:0] RegStatus = 12'h010;
+localparam bit [11:0] RegControl = 12'h014;
+localparam bit [11:0] RegSessionEnable = 12'h018;
+localparam bit [11:0] RegSeqResync = 12'h01c;
+localparam bit [11:0] RegKill = 12'h020;
+localparam bit [11:0] RegKillState = 12'h024;
+localparam bit [11:0] RegWatchdogPeriod = 12'h028;
+localparam bit [11:0] RegHeartbeat = 12'h02c;
+localparam bit [11:0] RegKillQuery = 12'h030;
+localparam bit [11:0] RegKillQueryResult = 12'h034;
+localparam bit [11:0] RegTickThreshold0 = 12'h040;
+localparam bit [11:0] RegTickShift3 = 12'h05c;
+localparam bit [11:0] RegStageIndex = 12'h080;
+localparam bit [11:0] RegStageData0 = 12'h084;
+localparam bit [11:0] RegStageData7 = 12'h0a0;
+localparam bit [11:0] RegCommit = 12'h0a4;
+localparam bit [11:0] RegUpdatesApplied = 12'h0a8;
+localparam bit [11:0] RegAuditControl = 12'h100;
+localparam bit [11:0] RegAuditBaseLow = 12'h104;
+localparam bit [11:0] RegAuditBaseHigh = 12'h108;
+localparam bit [11:0] RegAuditSize = 12'h10c;
+localparam bit [11:0] RegAuditHead = 12'h110;
+localparam bit [11:0] RegAuditTail = 12'h114;
+localparam bit [11:0] RegAuditDrops = 12'h118;
+localparam bit [11:0] RegMsgIn = 12'h200;
+localparam bit [11:0] RegStallCycles = 12'h228;
+localparam bit [31:0] IdValue = 32'h5054_5231;
+
+// Counter indices, one per word from MSG_IN
+localparam int CountMsgIn = 0;
+localparam int CountMsgPassed = 1;
+localparam int CountMsgDropped = 2;
+localparam int CountMsgAborted = 3;
+localparam int CountEntryIn = 4;
+localparam int CountEntryRejected = 5;
+localparam int CountNotices = 6;
+localparam int CountReportsIn = 7;
+localparam int CountReportsUnknown = 8;
+localparam int CountFramingErrors = 9;
+localparam int CountStallCycles = 10;
+localparam int CounterCount = 11;
+
+// Update kinds
+localparam bit [1:0] KindInstrument = 2'd1;
+localparam bit [1:0] KindAccount = 2'd2;
+localparam bit [1:0] KindThrottle = 2'd3;
+
+// Report fields
+localparam bit [7:0] ReportAck = 8'd1;
+localparam bit [7:0] ReportFill = 8'd2;
+localparam bit [7:0] ReportCancel = 8'd3;
+localparam bit [7:0] ReportReject = 8'd4;
+
+// Exposure arithmetic is done wider than 64 bits so that no check wraps
+typedef bit signed [71:0] wide_t;
+
+// Expected stream beat
+typedef struct {
+  longint due;
+  longint deadline;
+  bit [DataWidth-1:0] data;
+  bit [KeepWidth-1:0] keep;
+  bit [KeepWidth-1:0] compare;
+  bit last;
+  bit user;
+  int message;
+  bit first;
+  bit held;
+  longint t_first;
+  longint t_last;
+} exp_beat_t;
+
+// Expected audit record, bytes beyond length are zero
+typedef struct {
+  bit [511:0] data;
+  int unsigned length;
+  bit time_known;
+} exp_audit_t;
+
+// Instrument row
+typedef struct {
+  bit configured;
+  bit restricted;
+  bit signed [31:0] reference_price;
+  bit [31:0] band;
+  bit [15:0] multiplier;
+  bit [15:0] max_quantity;
+  bit [63:0] max_notional;
+  bit [1:0] tick_class;
+} instrument_t;
+
+// Account row
+typedef struct {
+  bit configured;
+  bit reject_mode;
+  bit [63:0] gross_limit;
+  bit [31:0] long_limit;
+  bit [31:0] short_limit;
+  wide_t headroom;
+} account_t;
+
+// Quote slot
+typedef struct {
+  bit signed [31:0] bid_price;
+  bit signed [31:0] ask_price;
+  bit [15:0] bid_quantity;
+  bit [15:0] ask_quantity;
+  bit [15:0] multiplier;
+  bit [63:0] notional;
+  bit [31:0] version;
+  bit version_closed;
+  longint position;
+  longint open_buy;
+  longint open_sell;
+  bit [63:0] open_notional;
+} slot_t;
+
+// Open single order
+typedef struct {
+  bit [31:0] instrument;
+  bit sell;
+  bit signed [31:0] price;
+  bit [15:0] quantity;
+  bit [15:0] multiplier;
+  bit [63:0] notional;
+} order_t;
+
+// Throttle bucket
+typedef struct {
+  bit enabled;
+  bit fresh;
+  longint rate;
+  longint level;
+  longint last;
+} bucket_t;
+
+// Queued table update
+typedef struct {
+  longint commit_edge;
+  bit [1:0] kind;
+  bit [15:0] index;
+  bit [31:0] data[8];
+} update_t;
+
+// Direct register write waiting for its effect edge
+typedef struct {
+  longint effect_edge;
+  bit [11:0] addr;
+  bit [31:0] data;
+} direct_t;
+
+// Kill or unkill
+typedef struct {
+  longint set_edge;
+  bit kill;
+  bit [1:0] scope;
+  bit [7:0] session;
+  bit [15:0] account;
+  bit from_pin;
+  bit from_watchdog;
+} kill_event_t;

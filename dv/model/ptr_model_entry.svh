@@ -1,0 +1,399 @@
+// Entry checks, exposure, restore and execution reports
+virtual class ptr_model_entry extends ptr_model_state;
+
+  function bit collar_fails(bit signed [31:0] price, instrument_t row);
+    longint difference;
+    difference = longint'(price) - longint'(row.reference_price);
+    if (difference < 0) difference = -difference;
+    return difference > longint'(row.band);
+  endfunction
+
+  function bit tick_fails(bit signed [31:0] price, instrument_t row);
+    longint size;
+    longint shift;
+    size = magnitude(price);
+    if (size < longint'(eff_tick_threshold[row.tick_class])) begin
+      shift = longint'(eff_tick_shift[row.tick_class][4:0]);
+    end else begin
+      shift = longint'(eff_tick_shift[row.tick_class][12:8]);
+    end
+    return (size & ((longint'(1) << shift) - 1)) != 0;
+  endfunction
+
+  // Judge entry j of the open message and apply its effect
+  function bit [7:0] judge_entry(int j, bit [WordBits-1:0] entry);
+    bit [31:0] instrument;
+    bit signed [31:0] bid_price;
+    bit signed [31:0] ask_price;
+    bit [15:0] bid_quantity;
+    bit [15:0] ask_quantity;
+    bit is_order;
+    bit bid_present;
+    bit ask_present;
+    bit [7:0] reason;
+    longint key;
+    slot_t slot;
+    bit slot_exists;
+    instrument_t row;
+    account_t acct;
+    bit [63:0] new_notional;
+    bit [63:0] old_notional;
+    longint old_quantity;
+    order_t old_order;
+    wide_t change;
+
+    is_order   = current.single_order;
+    instrument = entry[31:0];
+    if (is_order) begin
+      bit sell;
+      sell = entry[80];
+      bid_price = entry[63:32];
+      ask_price = entry[63:32];
+      bid_quantity = sell ? 16'd0 : entry[79:64];
+      ask_quantity = sell ? entry[79:64] : 16'd0;
+    end else begin
+      bid_price = entry[63:32];
+      ask_price = entry[95:64];
+      bid_quantity = entry[111:96];
+      ask_quantity = entry[127:112];
+    end
+    bid_present = bid_quantity != 0;
+    ask_present = ask_quantity != 0;
+    key = slot_key(current.account, instrument);
+    slot_exists = slots.exists(key);
+    slot = slot_or_empty(key);
+    acct = account_row(current.account);
+    row = '{default: '0};
+    if (instrument_valid(instrument)) row = instruments[int'(instrument)];
+    new_notional = '0;
+    if (bid_present) new_notional += side_notional(bid_price, bid_quantity, row.multiplier);
+    if (ask_present) new_notional += side_notional(ask_price, ask_quantity, row.multiplier);
+    old_notional = is_order ? 64'd0 : slot.notional;
+    old_quantity = 0;
+    old_order = '{default: '0};
+    if (current.msg_type == TypeReplace && orders.exists(
+            order_key(current.account, current.client)
+        )) begin
+      old_order = orders[order_key(current.account, current.client)];
+      old_notional = old_order.notional;
+      old_quantity = longint'(old_order.quantity);
+    end
+
+    // Checks in table order
+    reason = ReasonNone;
+    if (!instrument_valid(instrument)) reason = ReasonInstrument;
+    else if (row.restricted) reason = ReasonRestricted;
+    else if (bid_present && ask_present && bid_price > ask_price) reason = ReasonCrossed;
+    else if (bid_present && ask_present && bid_price == ask_price && eff_control[0]) begin
+      reason = ReasonLocked;
+    end else if ((bid_present && bid_quantity > row.max_quantity) ||
+                 (ask_present && ask_quantity > row.max_quantity)) begin
+      reason = ReasonQuantity;
+    end else if ((bid_present && collar_fails(
+            bid_price, row
+        )) || (ask_present && collar_fails(
+            ask_price, row
+        ))) begin
+      reason = ReasonCollar;
+    end else if ((bid_present && tick_fails(
+            bid_price, row
+        )) || (ask_present && tick_fails(
+            ask_price, row
+        ))) begin
+      reason = ReasonTick;
+    end else if ((bid_present && side_notional(
+            bid_price, bid_quantity, row.multiplier
+        ) > row.max_notional) || (ask_present && side_notional(
+            ask_price, ask_quantity, row.multiplier
+        ) > row.max_notional)) begin
+      reason = ReasonNotional;
+    end else if (!slot_exists && set_full(key)) begin
+      reason = ReasonCapacity;
+    end else begin
+      longint worst_long;
+      longint worst_short;
+      worst_long  = slot.position + slot.open_buy + longint'(bid_quantity);
+      worst_short = -slot.position + slot.open_sell + longint'(ask_quantity);
+      if (is_order) begin
+        worst_long += longint'(slot.bid_quantity);
+        worst_short += longint'(slot.ask_quantity);
+        if (old_quantity != 0) begin
+          if (old_order.sell) worst_short -= old_quantity;
+          else worst_long -= old_quantity;
+        end
+      end
+      change = wide_t'(new_notional) - wide_t'(old_notional);
+      if (bid_present && worst_long > longint'(acct.long_limit)) reason = ReasonLong;
+      else if (ask_present && worst_short > longint'(acct.short_limit)) reason = ReasonShort;
+      else if (acct.headroom - change < 0) reason = ReasonGross;
+    end
+
+    counters[CountEntryIn]++;
+    if (reason != ReasonNone) counters[CountEntryRejected]++;
+    current.entry_reason[j] = reason;
+    current.entry_judged[j] = 1'b1;
+
+    // Effects
+    if (is_order) begin
+      if (reason == ReasonNone) apply_order(instrument, entry, row, new_notional);
+      return reason;
+    end
+    if (reason == ReasonInstrument || reason == ReasonCapacity) return reason;
+    if (reason == ReasonNone || current.reject_mode) begin
+      if (!slot_exists && set_full(key)) return reason;
+      log_slot(key);
+      slot.bid_price = bid_price;
+      slot.ask_price = ask_price;
+      slot.bid_quantity = bid_quantity;
+      slot.ask_quantity = ask_quantity;
+      slot.multiplier = row.multiplier;
+      slot.notional = new_notional;
+      slot.version = {current.seq_number[23:0], 8'(j)};
+      slot.version_closed = 1'b0;
+      slots[key] = slot;
+      change_headroom(-(wide_t'(new_notional) - wide_t'(old_notional)));
+    end else if (slot_exists) begin
+      log_slot(key);
+      slot.bid_price = bid_price;
+      slot.ask_price = ask_price;
+      slot.bid_quantity = '0;
+      slot.ask_quantity = '0;
+      slot.multiplier = row.multiplier;
+      slot.notional = '0;
+      slot.version = {current.seq_number[23:0], 8'(j)};
+      slot.version_closed = 1'b0;
+      slots[key] = slot;
+      change_headroom(wide_t'(old_notional));
+    end
+    return reason;
+  endfunction
+
+  function void change_headroom(wide_t delta);
+    account_t acct;
+    acct = account_row(current.account);
+    acct.headroom = acct.headroom + delta;
+    accounts[int'(current.account)] = acct;
+    current.undo_headroom = current.undo_headroom + delta;
+  endfunction
+
+  function void log_slot(longint key);
+    if (current.undo_existed.exists(key)) return;
+    current.undo_existed[key] = slots.exists(key);
+    current.undo_slot[key] = slot_or_empty(key);
+  endfunction
+
+  // New order or replace, never taken back because a single order is judged on its last beat
+  function void apply_order(bit [31:0] instrument, bit [WordBits-1:0] entry, instrument_t row,
+                            bit [63:0] new_notional);
+    order_t order;
+    longint okey;
+    longint key;
+    slot_t  slot;
+    okey = order_key(current.account, current.client);
+    if (current.msg_type == TypeReplace && orders.exists(okey)) begin
+      order_t old_order;
+      longint old_key;
+      old_order = orders[okey];
+      old_key   = slot_key(current.account, old_order.instrument);
+      if (slots.exists(old_key)) begin
+        slot = slots[old_key];
+        if (old_order.sell) slot.open_sell -= longint'(old_order.quantity);
+        else slot.open_buy -= longint'(old_order.quantity);
+        slot.open_notional -= old_order.notional;
+        slots[old_key] = slot;
+      end
+      change_headroom(wide_t'(old_order.notional));
+    end
+    order.instrument = instrument;
+    order.sell = entry[80];
+    order.price = entry[63:32];
+    order.quantity = entry[79:64];
+    order.multiplier = row.multiplier;
+    order.notional = new_notional;
+    orders[okey] = order;
+    key = slot_key(current.account, instrument);
+    slot = slot_or_empty(key);
+    if (order.sell) slot.open_sell += longint'(order.quantity);
+    else slot.open_buy += longint'(order.quantity);
+    slot.open_notional += new_notional;
+    slots[key] = slot;
+    change_headroom(-wide_t'(new_notional));
+    current.undo_headroom = '0;
+  endfunction
+
+  // Take back the quote writes and headroom deltas of a message
+  function void restore(ptr_model_message msg);
+    account_t acct;
+    foreach (msg.undo_slot[key]) begin
+      slot_t prior;
+      slot_t slot;
+      prior = msg.undo_slot[key];
+      slot = slot_or_empty(key);
+      slot.bid_price = prior.bid_price;
+      slot.ask_price = prior.ask_price;
+      slot.bid_quantity = prior.bid_quantity;
+      slot.ask_quantity = prior.ask_quantity;
+      slot.multiplier = prior.multiplier;
+      slot.notional = prior.notional;
+      slot.version = prior.version;
+      slot.version_closed = prior.version_closed;
+      if (!msg.undo_existed[key] && slot.position == 0 && slot.open_buy == 0 &&
+          slot.open_sell == 0) begin
+        slots.delete(key);
+      end else begin
+        slots[key] = slot;
+      end
+    end
+    msg.undo_slot.delete();
+    msg.undo_existed.delete();
+    if (msg.undo_headroom != 0) begin
+      acct = account_row(msg.account);
+      acct.headroom = acct.headroom - msg.undo_headroom;
+      accounts[int'(msg.account)] = acct;
+      msg.undo_headroom = '0;
+    end
+  endfunction
+
+  // Execution reports
+  function void report(longint e, bit [127:0] data, bit last);
+    now = e;
+    last_activity = e;
+    case (report_state)
+      0: begin
+        if (last) counters[CountReportsUnknown]++;
+        else begin
+          report_first = data;
+          report_state = 1;
+        end
+      end
+      1: begin
+        if (last) begin
+          report_state = 0;
+          apply_report(report_first, data);
+        end else begin
+          counters[CountReportsUnknown]++;
+          report_state = 2;
+        end
+      end
+      default: if (last) report_state = 0;
+    endcase
+  endfunction
+
+  function void free_slot_if_idle(longint key);
+    slot_t slot;
+    slot = slots[key];
+    if (slot.bid_quantity == 0 && slot.ask_quantity == 0 && slot.open_buy == 0 &&
+        slot.open_sell == 0 && slot.position == 0 && slot.version_closed) begin
+      slots.delete(key);
+    end
+  endfunction
+
+  function void credit(bit [15:0] account, bit [63:0] amount);
+    account_t acct;
+    acct = account_row(account);
+    acct.headroom = acct.headroom + wide_t'(amount);
+    accounts[int'(account)] = acct;
+  endfunction
+
+  function void apply_report(bit [127:0] first, bit [127:0] second);
+    bit [7:0] kind_type;
+    bit [15:0] account;
+    bit [31:0] instrument;
+    bit sell;
+    bit [7:0] kind;
+    bit [15:0] quantity;
+    bit [31:0] report_reference;
+    longint key;
+    slot_t slot;
+
+    kind_type = first[7:0];
+    account = first[31:16];
+    instrument = first[63:32];
+    sell = first[64];
+    kind = first[79:72];
+    quantity = first[95:80];
+    report_reference = second[31:0];
+    counters[CountReportsIn]++;
+
+    if (kind == 8'd0) begin
+      key = slot_key(account, instrument);
+      if (!slots.exists(key)) begin
+        counters[CountReportsUnknown]++;
+        return;
+      end
+      slot = slots[key];
+      if (kind_type == ReportFill) begin
+        slot.position += sell ? -longint'(quantity) : longint'(quantity);
+        if (report_reference == slot.version) begin
+          bit [15:0] taken;
+          bit [63:0] amount;
+          if (sell) begin
+            taken = (quantity > slot.ask_quantity) ? slot.ask_quantity : quantity;
+            slot.ask_quantity -= taken;
+            amount = side_notional(slot.ask_price, taken, slot.multiplier);
+          end else begin
+            taken = (quantity > slot.bid_quantity) ? slot.bid_quantity : quantity;
+            slot.bid_quantity -= taken;
+            amount = side_notional(slot.bid_price, taken, slot.multiplier);
+          end
+          slot.notional -= amount;
+          credit(account, amount);
+        end
+      end else if (kind_type == ReportCancel || kind_type == ReportReject) begin
+        if (report_reference == slot.version) begin
+          bit [63:0] amount;
+          if (sell) begin
+            amount = side_notional(slot.ask_price, slot.ask_quantity, slot.multiplier);
+            slot.ask_quantity = '0;
+          end else begin
+            amount = side_notional(slot.bid_price, slot.bid_quantity, slot.multiplier);
+            slot.bid_quantity = '0;
+          end
+          slot.notional -= amount;
+          slot.version_closed = 1'b1;
+          credit(account, amount);
+        end
+      end else if (kind_type == ReportAck) begin
+        if (report_reference == slot.version) slot.version_closed = 1'b1;
+      end
+      slots[key] = slot;
+      free_slot_if_idle(key);
+    end else begin
+      longint okey;
+      order_t order;
+      bit [63:0] amount;
+      okey = order_key(account, report_reference);
+      if (!orders.exists(okey)) begin
+        counters[CountReportsUnknown]++;
+        return;
+      end
+      order = orders[okey];
+      key   = slot_key(account, order.instrument);
+      slot  = slot_or_empty(key);
+      if (kind_type == ReportFill) begin
+        bit [15:0] taken;
+        slot.position += order.sell ? -longint'(quantity) : longint'(quantity);
+        taken  = (quantity > order.quantity) ? order.quantity : quantity;
+        amount = side_notional(order.price, taken, order.multiplier);
+        if (amount > order.notional) amount = order.notional;
+        order.quantity -= taken;
+        order.notional -= amount;
+        if (order.sell) slot.open_sell -= longint'(taken);
+        else slot.open_buy -= longint'(taken);
+        slot.open_notional -= amount;
+        credit(account, amount);
+        if (order.quantity == 0) orders.delete(okey);
+        else orders[okey] = order;
+      end else if (kind_type == ReportCancel || kind_type == ReportReject) begin
+        if (order.sell) slot.open_sell -= longint'(order.quantity);
+        else slot.open_buy -= longint'(order.quantity);
+        slot.open_notional -= order.notional;
+        credit(account, order.notional);
+        orders.delete(okey);
+      end
+      slots[key] = slot;
+      free_slot_if_idle(key);
+    end
+  endfunction
+
+endclass

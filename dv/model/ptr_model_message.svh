@@ -1,0 +1,63 @@
+// Message being received at the ingress
+class ptr_model_message;
+
+  int id;
+  longint t_first;
+  longint t_last;
+  longint t_reveal;
+  bit [63:0] tod;
+
+  // Header
+  bit [7:0] msg_type;
+  bit [7:0] session;
+  bit [15:0] count;
+  bit [31:0] seq_number;
+  bit [15:0] account;
+  bit [15:0] flags;
+  bit [31:0] client;
+
+  // Framing
+  int expected_beats;
+  int beats_seen;
+  bit discarding;
+
+  // Verdict
+  bit [7:0] header_reason;
+  bit [7:0] late_reason;
+  bit late;
+  bit aborted;
+  bit committed;
+  bit reject_mode;
+  bit single_order;
+  bit [7:0] entry_reason[MaxEntries];
+  bit entry_judged[MaxEntries];
+
+  // Egress beats not yet handed to the expected queue
+  bit [DataWidth-1:0] out_data[$];
+  bit [KeepWidth-1:0] out_keep[$];
+  longint out_edge[$];
+  int flushed;
+
+  // Undo log for restore
+  slot_t undo_slot[longint];
+  bit undo_existed[longint];
+  wide_t undo_headroom;
+
+  function new();
+    t_last = -1;
+    t_reveal = -1;
+    undo_headroom = '0;
+    foreach (entry_reason[j]) begin
+      entry_reason[j] = ReasonNone;
+      entry_judged[j] = 1'b0;
+    end
+  endfunction
+
+  function bit any_entry_rejected();
+    foreach (entry_reason[j]) begin
+      if (entry_reason[j] != ReasonNone) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+endclass

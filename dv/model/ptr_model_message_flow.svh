@@ -1,0 +1,523 @@
+// Ingress framing, message checks, verdicts, notices and audit records
+virtual class ptr_model_message_flow extends ptr_model_entry;
+
+  function void ingress(longint e, bit [DataWidth-1:0] data, bit [KeepWidth-1:0] keep, bit last,
+                        bit [63:0] tod);
+    now = e;
+    last_activity = e;
+    if (discard_to_last) begin
+      if (last) discard_to_last = 1'b0;
+      return;
+    end
+    if (current == null) start_message(e, data, keep, last, tod);
+    else continue_message(e, data, keep, last);
+  endfunction
+
+  // Keep pattern of beat index, all ones but in the last expected beat
+  function bit [KeepWidth-1:0] expected_keep(int index);
+    int lanes;
+    if (index < current.expected_beats - 1) return '1;
+    lanes = int'(current.count) + 1 - (current.expected_beats - 1) * LaneCount;
+    return lanes_keep(lanes);
+  endfunction
+
+  function bit framing_ok(int index, bit [KeepWidth-1:0] keep, bit last);
+    bit is_last;
+    is_last = index == current.expected_beats - 1;
+    return (last == is_last) && (keep == expected_keep(index));
+  endfunction
+
+  function void start_message(longint e, bit [DataWidth-1:0] data, bit [KeepWidth-1:0] keep,
+                              bit last, bit [63:0] tod);
+    bit [WordBits-1:0] header;
+    bit type_ok;
+    bit count_ok;
+    bit session_ok;
+    bit framing_error;
+    bit [7:0] reason;
+    ptr_model_message msg;
+
+    msg = new();
+    current = msg;
+    message_number++;
+    msg.id = message_number;
+    msg.t_first = e;
+    msg.tod = tod;
+    header = word_of(data, 0);
+    msg.msg_type = header[7:0];
+    msg.session = header[15:8];
+    msg.count = header[31:16];
+    msg.seq_number = header[63:32];
+    msg.account = header[79:64];
+    msg.flags = header[95:80];
+    msg.client = header[127:96];
+    msg.single_order = msg.msg_type == TypeNewOrder || msg.msg_type == TypeReplace;
+    msg.reject_mode = account_valid(msg.account) && account_row(msg.account).reject_mode;
+
+    // Type and count
+    type_ok = msg.msg_type >= TypeNewOrder && msg.msg_type <= TypeMassCancel;
+    case (msg.msg_type)
+      TypeNewOrder, TypeReplace: count_ok = msg.count == 1;
+      TypeCancel, TypeMassCancel: count_ok = msg.count == 0;
+      TypeMassQuote: count_ok = msg.count >= 1 && int'(msg.count) <= MaxEntries;
+      default: count_ok = 1'b0;
+    endcase
+    reason = ReasonNone;
+    framing_error = 1'b0;
+    if (!type_ok) reason = ReasonType;
+    else if (!count_ok) reason = ReasonLength;
+    if (reason != ReasonNone) begin
+      msg.discarding = 1'b1;
+    end else begin
+      msg.expected_beats = (int'(msg.count) + LaneCount) / LaneCount;
+      if (!framing_ok(0, keep, last)) begin
+        reason = ReasonLength;
+        counters[CountFramingErrors]++;
+        framing_error = 1'b1;
+      end
+    end
+
+    // Session and sequence, the sequence state moves whatever else happens
+    session_ok = int'(msg.session) < SessionCount && eff_session_enable[int'(msg.session)];
+    if (reason == ReasonNone && !session_ok) reason = ReasonSession;
+    if (type_ok && session_ok) begin
+      if (!sequence_step(msg) && reason == ReasonNone) reason = ReasonSequence;
+    end
+
+    // Remaining header checks in table order
+    if (reason == ReasonNone && !account_valid(msg.account)) reason = ReasonAccount;
+    if (reason == ReasonNone && kill_seen.in_scope(msg.session, msg.account)) reason = ReasonKill;
+    if (kill_seen.in_scope(
+            msg.session, msg.account
+        ) != kill_now.in_scope(
+            msg.session, msg.account
+        )) begin
+      note_unpredictable("message starts within 4 edges of a kill or unkill");
+    end
+    if (reason == ReasonNone && !throttle_take(msg)) reason = ReasonThrottle;
+    if (reason == ReasonNone && fenced(msg)) reason = ReasonFence;
+    if (reason == ReasonNone && msg.msg_type == TypeNewOrder && orders.exists(
+            order_key(msg.account, msg.client)
+        )) begin
+      reason = ReasonDuplicate;
+    end
+    if (reason == ReasonNone && (msg.msg_type == TypeCancel || msg.msg_type == TypeReplace) &&
+        !orders.exists(
+            order_key(msg.account, msg.client)
+        )) begin
+      reason = ReasonUnknownId;
+    end
+    msg.header_reason = reason;
+
+    // A framing error ends the message at the beat that shows it, the rest is discarded
+    if (framing_error) begin
+      finish(e, 1'b0);
+      discard_to_last = !last;
+      return;
+    end
+    if (msg.discarding) begin
+      if (last) finish(e, 1'b0);
+      return;
+    end
+    take_beat(e, 0, data, keep);
+    if (current != null && msg.beats_seen == msg.expected_beats) finish(e, 1'b0);
+  endfunction
+
+  function void continue_message(longint e, bit [DataWidth-1:0] data, bit [KeepWidth-1:0] keep,
+                                 bit last);
+    int index;
+    if (current.discarding) begin
+      if (last) finish(e, 1'b0);
+      return;
+    end
+    index = current.beats_seen;
+    if (!framing_ok(index, keep, last)) begin
+      counters[CountFramingErrors]++;
+      current.beats_seen++;
+      late_reject(e, ReasonLength, data, keep);
+      finish(e, 1'b0);
+      discard_to_last = !last;
+      return;
+    end
+    take_beat(e, index, data, keep);
+    if (current != null && current.beats_seen == current.expected_beats) finish(e, 1'b0);
+  endfunction
+
+  // Judge the entries of a good beat and keep it for egress
+  function void take_beat(longint e, int index, bit [DataWidth-1:0] data, bit [KeepWidth-1:0] keep);
+    bit [DataWidth-1:0] out;
+    out = data;
+    current.beats_seen++;
+    if (current.header_reason == ReasonNone && !current.late) begin
+      for (int lane = 0; lane < LaneCount; lane++) begin
+        int position;
+        position = index * LaneCount + lane;
+        if (position >= 1 && position <= int'(current.count)) begin
+          bit [7:0] reason;
+          reason = judge_entry(position - 1, word_of(data, lane));
+          if (reason != ReasonNone && current.msg_type == TypeMassQuote && !current.reject_mode) begin
+            out[WordBits*lane+96+:32] = '0;
+          end
+        end
+      end
+    end
+    current.out_data.push_back(out);
+    current.out_keep.push_back(keep);
+    current.out_edge.push_back(e);
+
+    // A rejected single order is dropped whole in neutralize mode, or aborted if committed
+    if (current.single_order && !current.reject_mode && current.header_reason == ReasonNone &&
+        index == current.expected_beats - 1 && current.entry_reason[0] != ReasonNone) begin
+      void'(current.out_data.pop_back());
+      void'(current.out_keep.pop_back());
+      void'(current.out_edge.pop_back());
+      late_reject(e, ReasonNone, data, keep);
+    end
+  endfunction
+
+  // A message-level rejection found after the first beat
+  function void late_reject(longint e, bit [7:0] reason, bit [DataWidth-1:0] data,
+                            bit [KeepWidth-1:0] keep);
+    current.late = 1'b1;
+    current.late_reason = reason;
+    current.t_reveal = e;
+    if (current.header_reason != ReasonNone) return;
+    if (!current.reject_mode && e - current.t_first > CommitThreshold) begin
+      exp_beat_t beat;
+      commit_current();
+      current.aborted = 1'b1;
+      beat = '{
+          due: e + LatencyL,
+          deadline: 0,
+          data: data,
+          keep: keep,
+          compare: keep,
+          last: 1'b1,
+          user: 1'b1,
+          message: current.id,
+          first: current.flushed == 0,
+          held: 1'b0,
+          t_first: current.t_first,
+          t_last: e
+      };
+      egress_q.push_back(beat);
+    end
+    restore(current);
+  endfunction
+
+  // Hand neutralize beats to the expected egress queue
+  function void commit_current();
+    if (current.header_reason != ReasonNone || current.reject_mode || current.late) return;
+    current.committed = 1'b1;
+    while (current.flushed < current.out_data.size()) begin
+      exp_beat_t beat;
+      int i;
+      i = current.flushed;
+      beat = '{
+          due: current.out_edge[i] + LatencyL,
+          deadline: 0,
+          data: current.out_data[i],
+          keep: current.out_keep[i],
+          compare: current.out_keep[i],
+          last: 1'b0,
+          user: 1'b0,
+          message: current.id,
+          first: i == 0,
+          held: 1'b0,
+          t_first: current.t_first,
+          t_last: -1
+      };
+      beat.last = current.beats_seen == current.expected_beats && i == current.out_data.size() - 1;
+      egress_q.push_back(beat);
+      current.flushed++;
+    end
+  endfunction
+
+  // Verdict at the end of the message
+  function void finish(longint e, bit ended_by_kill);
+    ptr_model_message msg;
+    bit [7:0] reason;
+    bit [7:0] flags;
+    bit dropped;
+    bit rejected_entries;
+
+    msg = current;
+    current = null;
+    msg.t_last = e;
+    if (!ended_by_kill) counters[CountMsgIn]++;
+    rejected_entries = msg.any_entry_rejected();
+    flags = 8'h00;
+    dropped = 1'b0;
+
+    if (msg.header_reason != ReasonNone) begin
+      reason = msg.header_reason;
+      if (msg.late && msg.late_reason != ReasonNone && msg.late_reason < reason)
+        reason = msg.late_reason;
+      dropped = 1'b1;
+    end else if (msg.late) begin
+      reason = msg.late_reason;
+      if (msg.reject_mode && reason == ReasonNone) reason = ReasonEntry;
+      dropped = !msg.aborted;
+      if (msg.aborted && rejected_entries && msg.msg_type == TypeMassQuote)
+        flags |= FlagNeutralized;
+    end else if (msg.reject_mode && rejected_entries) begin
+      reason  = ReasonEntry;
+      dropped = 1'b1;
+      restore(msg);
+    end else begin
+      reason = ReasonNone;
+      if (rejected_entries) flags |= FlagNeutralized;
+      release_message(msg);
+    end
+
+    if (dropped) flags |= FlagDropped;
+    if (msg.aborted) flags |= FlagAborted;
+    if (dropped) counters[CountMsgDropped]++;
+    else if (msg.aborted) counters[CountMsgAborted]++;
+    else counters[CountMsgPassed]++;
+
+    // Fence after a reject-mode message dropped for a rejected entry
+    if (dropped && msg.reject_mode && reason == ReasonEntry) begin
+      fence_after[int'(msg.account)] = msg.t_first;
+      fence_until[int'(msg.account)] = e + SelectDelay + FenceBase + fence_beats(msg.count);
+    end
+
+    if (reason != ReasonNone || flags != 8'h00) begin
+      emit_notice(msg, reason, flags, ended_by_kill);
+    end
+    if (verbose) begin
+      $display(
+          "[model] message %0d type %0d session %0d seq %0d account %0d count %0d edges %0d to %0d: reason %h flags %h",
+          msg.id, msg.msg_type, msg.session, msg.seq_number, msg.account, msg.count, msg.t_first,
+          e, reason, flags);
+    end
+    emit_audit(msg, reason, flags);
+  endfunction
+
+  function void release_message(ptr_model_message msg);
+    if (msg.reject_mode) begin
+      for (int i = 0; i < msg.out_data.size(); i++) begin
+        exp_beat_t beat;
+        beat = '{
+            due: msg.t_last + LatencyM,
+            deadline: 0,
+            data: msg.out_data[i],
+            keep: msg.out_keep[i],
+            compare: msg.out_keep[i],
+            last: i == msg.out_data.size() - 1,
+            user: 1'b0,
+            message: msg.id,
+            first: i == 0,
+            held: 1'b1,
+            t_first: msg.t_first,
+            t_last: msg.t_last
+        };
+        egress_q.push_back(beat);
+      end
+    end else begin
+      ptr_model_message saved;
+      saved = current;
+      current = msg;
+      msg.committed = 1'b1;
+      commit_current();
+      current = saved;
+    end
+  endfunction
+
+  // Notice words packed into beats like a message
+  function void emit_notice(ptr_model_message msg, bit [7:0] reason, bit [7:0] flags, bit loose);
+    bit [WordBits-1:0] words[$];
+    bit [WordBits-1:0] word;
+    int entries;
+    int beats;
+    entries = (int'(msg.count) > MaxEntries) ? MaxEntries : int'(msg.count);
+
+    word = '0;
+    word[7:0] = msg.msg_type;
+    word[15:8] = msg.session;
+    word[31:16] = msg.count;
+    word[63:32] = msg.seq_number;
+    word[79:64] = msg.account;
+    word[87:80] = reason;
+    word[95:88] = flags;
+    word[127:96] = msg.client;
+    words.push_back(word);
+
+    for (int w = 0; w < 2; w++) begin
+      word = '0;
+      for (int b = 0; b < WordBits; b++) word[b] = msg.entry_reason[w*WordBits+b] != ReasonNone;
+      words.push_back(word);
+    end
+    for (int w = 0; w < (entries + 15) / 16; w++) begin
+      word = '0;
+      for (int b = 0; b < 16; b++) word[8*b+:8] = msg.entry_reason[w*16+b];
+      words.push_back(word);
+    end
+
+    beats = (words.size() + LaneCount - 1) / LaneCount;
+    for (int i = 0; i < beats; i++) begin
+      exp_beat_t beat;
+      int used;
+      beat = '{
+          due: msg.t_last + NoticeDelay,
+          deadline: 0,
+          data: '0,
+          keep: '0,
+          compare: '0,
+          last: i == beats - 1,
+          user: 1'b0,
+          message: msg.id,
+          first: i == 0,
+          held: 1'b0,
+          t_first: msg.t_first,
+          t_last: msg.t_last
+      };
+      if (loose) beat.deadline = msg.t_last + NoticeDelay + 16;
+      used = 0;
+      for (int lane = 0; lane < LaneCount; lane++) begin
+        if (i * LaneCount + lane < words.size()) begin
+          beat.data[WordBits*lane+:WordBits] = words[i*LaneCount+lane];
+          used++;
+        end
+      end
+      beat.keep = lanes_keep(used);
+      beat.compare = beat.keep;
+      notice_q.push_back(beat);
+    end
+    counters[CountNotices]++;
+  endfunction
+
+  function void emit_audit(ptr_model_message msg, bit [7:0] reason, bit [7:0] flags);
+    exp_audit_t record;
+    bit [15:0] reason_set;
+    int entries;
+    entries = (int'(msg.count) > MaxEntries) ? MaxEntries : int'(msg.count);
+    reason_set = '0;
+    record.data = '0;
+    record.data[63:0] = msg.tod;
+    record.data[71:64] = msg.msg_type;
+    record.data[79:72] = msg.session;
+    record.data[95:80] = msg.count;
+    record.data[127:96] = msg.seq_number;
+    record.data[143:128] = msg.account;
+    record.data[151:144] = reason;
+    record.data[159:152] = flags;
+    record.data[191:160] = msg.client;
+    for (int j = 0; j < entries; j++) begin
+      if (msg.entry_reason[j] >= ReasonInstrument && msg.entry_reason[j] <= ReasonGross) begin
+        reason_set[int'(msg.entry_reason[j])-int'(ReasonInstrument)] = 1'b1;
+      end
+      if (msg.entry_judged[j] && msg.entry_reason[j] == ReasonNone) record.data[208+j] = 1'b1;
+    end
+    record.data[207:192] = reason_set;
+    record.length = (entries > 176) ? 64 : (entries > 48) ? 48 : 32;
+    record.time_known = 1'b1;
+    exp_audit_q.push_back(record);
+  endfunction
+
+  // Sequence rule, returns 1 when the message passes
+  function bit sequence_step(ptr_model_message msg);
+    int s;
+    int difference;
+    s = int'(msg.session);
+    if (!sequence_known[s]) begin
+      sequence_known[s] = 1'b1;
+      sequence_expected[s] = msg.seq_number + 1;
+      return 1'b1;
+    end
+    if (msg.seq_number == sequence_expected[s]) begin
+      sequence_expected[s] = msg.seq_number + 1;
+      return 1'b1;
+    end
+    difference = int'(msg.seq_number - sequence_expected[s]);
+    if (difference > 0) sequence_expected[s] = msg.seq_number + 1;
+    return 1'b0;
+  endfunction
+
+  static function longint fence_beats(bit [15:0] count);
+    longint beats;
+    beats = (longint'(count) + longint'(LaneCount) - 1) / longint'(LaneCount);
+    return beats;
+  endfunction
+
+  function bit fenced(ptr_model_message msg);
+    int account;
+    account = int'(msg.account);
+    if (!fence_until.exists(account)) return 1'b0;
+    return msg.t_first > fence_after[account] && msg.t_first <= fence_until[account];
+  endfunction
+
+  // Throttle buckets
+  static function void refill(ref bucket_t bucket, input longint t);
+    longint elapsed;
+    if (!bucket.enabled) return;
+    if (bucket.fresh) begin
+      bucket.fresh = 1'b0;
+      bucket.last  = t;
+      return;
+    end
+    elapsed = (t > bucket.last) ? t - bucket.last : 0;
+    if (elapsed > RefillCapNs) elapsed = RefillCapNs;
+    bucket.level = bucket.level + elapsed * bucket.rate;
+    if (bucket.level > bucket.rate * MicroPerToken) bucket.level = bucket.rate * MicroPerToken;
+    if (t > bucket.last) bucket.last = t;
+  endfunction
+
+  static function bit bucket_holds(bucket_t bucket, longint tokens);
+    return !bucket.enabled || bucket.level >= tokens * MicroPerToken;
+  endfunction
+
+  static function void bucket_take(ref bucket_t bucket, input longint tokens);
+    if (bucket.enabled) bucket.level -= tokens * MicroPerToken;
+  endfunction
+
+  function bit throttle_take(ptr_model_message msg);
+    bucket_t session_message;
+    bucket_t session_entry;
+    bucket_t account_message;
+    bucket_t account_entry;
+    longint t;
+    longint entries;
+    int s;
+    int a;
+    bit pass;
+    s = int'(msg.session);
+    a = int'(msg.account);
+    t = longint'(msg.tod);
+    entries = longint'(msg.count);
+    session_message = '{default: 0};
+    session_entry = '{default: 0};
+    account_message = '{default: 0};
+    account_entry = '{default: 0};
+    if (session_message_buckets.exists(s)) begin
+      session_message = session_message_buckets[s];
+      session_entry   = session_entry_buckets[s];
+    end
+    if (account_message_buckets.exists(a)) begin
+      account_message = account_message_buckets[a];
+      account_entry   = account_entry_buckets[a];
+    end
+    refill(session_message, t);
+    refill(session_entry, t);
+    refill(account_message, t);
+    refill(account_entry, t);
+    pass = bucket_holds(session_message, 1) && bucket_holds(account_message, 1) &&
+        bucket_holds(session_entry, entries) && bucket_holds(account_entry, entries);
+    if (pass) begin
+      bucket_take(session_message, 1);
+      bucket_take(account_message, 1);
+      bucket_take(session_entry, entries);
+      bucket_take(account_entry, entries);
+    end
+    if (session_message_buckets.exists(s)) begin
+      session_message_buckets[s] = session_message;
+      session_entry_buckets[s]   = session_entry;
+    end
+    if (account_message_buckets.exists(a)) begin
+      account_message_buckets[a] = account_message;
+      account_entry_buckets[a]   = account_entry;
+    end
+    return pass;
+  endfunction
+
+endclass

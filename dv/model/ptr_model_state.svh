@@ -1,0 +1,273 @@
+// Model state, construction, reset and table access
+virtual class ptr_model_state;
+
+  // Predictions
+  exp_beat_t egress_q[$];
+  exp_beat_t notice_q[$];
+  exp_audit_t exp_audit_q[$];
+
+  // Tables
+  instrument_t instruments[int];
+  account_t accounts[int];
+  slot_t slots[longint];
+  order_t orders[longint];
+  bucket_t session_message_buckets[int];
+  bucket_t session_entry_buckets[int];
+  bucket_t account_message_buckets[int];
+  bucket_t account_entry_buckets[int];
+
+  // Slot sets named by a test, keys without a set never run out of ways
+  int slot_set[longint];
+
+  // Sequence state per session
+  bit sequence_known[SessionCount];
+  bit [31:0] sequence_expected[SessionCount];
+
+  // Register file as written
+  bit [31:0] reg_control;
+  bit [31:0] reg_session_enable;
+  bit [31:0] reg_watchdog_period;
+  bit [31:0] reg_kill_query;
+  bit [31:0] reg_tick_threshold[4];
+  bit [31:0] reg_tick_shift[4];
+  bit [31:0] reg_stage_index;
+  bit [31:0] reg_stage_data[8];
+  bit [31:0] reg_audit_control;
+  bit [31:0] reg_audit_base_low;
+  bit [31:0] reg_audit_base_high;
+  bit [31:0] reg_audit_size;
+  bit [31:0] reg_audit_tail;
+
+  // Previous value and write edge per address, for a read in the write cycle
+  bit [31:0] reg_previous[int];
+  longint reg_write_edge[int];
+
+  // Direct registers as seen by messages
+  bit [31:0] eff_control;
+  bit [31:0] eff_session_enable;
+  bit [31:0] eff_tick_threshold[4];
+  bit [31:0] eff_tick_shift[4];
+  direct_t direct_q[$];
+
+  // Update queue
+  update_t update_q[$];
+  longint update_change_edge;
+  longint updates_applied;
+
+  // Kill state, current and as seen by new messages
+  ptr_model_kill_state kill_now;
+  ptr_model_kill_state kill_seen;
+  kill_event_t kill_pending_q[$];
+  kill_event_t kill_abort_q[$];
+  kill_event_t kill_inject_q[$];
+  longint kill_change_edge;
+  bit kill_pin_known;
+  bit pin_history[2];
+  longint watchdog_start;
+  bit discard_to_last;
+
+  // Fence per account
+  longint fence_after[int];
+  longint fence_until[int];
+
+  // Counters
+  longint counters[CounterCount];
+
+  // Ingress and report framing
+  ptr_model_message current;
+  int message_number;
+  bit [127:0] report_first;
+  int report_state;
+
+  // Bookkeeping
+  longint now;
+  longint last_activity;
+  bit init_seen;
+  bit counters_exact;
+  int unpredictable;
+  int reset_calls;
+  bit reset_flag;
+  longint last_reset_edge;
+  bit verbose;
+
+  function new();
+    verbose = $test$plusargs("MODEL_VERBOSE");
+    reset();
+    reset_calls = 0;
+    reset_flag = 1'b0;
+    last_reset_edge = -1;
+  endfunction
+
+  function void reset();
+    reset_calls++;
+    reset_flag = 1'b1;
+    egress_q.delete();
+    notice_q.delete();
+    exp_audit_q.delete();
+    instruments.delete();
+    accounts.delete();
+    slots.delete();
+    orders.delete();
+    session_message_buckets.delete();
+    session_entry_buckets.delete();
+    account_message_buckets.delete();
+    account_entry_buckets.delete();
+    foreach (sequence_known[s]) begin
+      sequence_known[s] = 1'b0;
+      sequence_expected[s] = '0;
+    end
+    reg_control = '0;
+    reg_session_enable = '0;
+    reg_watchdog_period = '0;
+    reg_kill_query = '0;
+    reg_stage_index = '0;
+    foreach (reg_stage_data[i]) reg_stage_data[i] = '0;
+    foreach (reg_tick_threshold[i]) begin
+      reg_tick_threshold[i] = '0;
+      reg_tick_shift[i] = '0;
+      eff_tick_threshold[i] = '0;
+      eff_tick_shift[i] = '0;
+    end
+    reg_audit_control = '0;
+    reg_audit_base_low = '0;
+    reg_audit_base_high = '0;
+    reg_audit_size = '0;
+    reg_audit_tail = '0;
+    reg_previous.delete();
+    reg_write_edge.delete();
+    eff_control = '0;
+    eff_session_enable = '0;
+    direct_q.delete();
+    update_q.delete();
+    update_change_edge = -1000;
+    updates_applied = 0;
+    if (kill_now == null) kill_now = new();
+    if (kill_seen == null) kill_seen = new();
+    kill_now.clear();
+    kill_seen.clear();
+    kill_pending_q.delete();
+    kill_abort_q.delete();
+    kill_inject_q.delete();
+    kill_change_edge = -1000;
+    pin_history[0]   = 1'b0;
+    pin_history[1]   = 1'b0;
+    discard_to_last  = 1'b0;
+    watchdog_start   = now;
+    fence_after.delete();
+    fence_until.delete();
+    foreach (counters[i]) counters[i] = 0;
+    current = null;
+    report_state = 0;
+    report_first = '0;
+    last_activity = now;
+    init_seen = 1'b0;
+    counters_exact = 1'b1;
+  endfunction
+
+  // Byte and field access
+  static function bit [7:0] byte_at(bit [WordBits-1:0] word, int index);
+    return word[8*index+:8];
+  endfunction
+
+  static function bit [WordBits-1:0] word_of(bit [DataWidth-1:0] data, int lane);
+    return data[WordBits*lane+:WordBits];
+  endfunction
+
+  static function bit [KeepWidth-1:0] lanes_keep(int lanes);
+    bit [KeepWidth-1:0] keep;
+    keep = '0;
+    for (int i = 0; i < lanes * 16; i++) keep[i] = 1'b1;
+    return keep;
+  endfunction
+
+  static function longint magnitude(bit signed [31:0] value);
+    longint wide;
+    wide = longint'(value);
+    return (wide < 0) ? -wide : wide;
+  endfunction
+
+  static function bit [63:0] side_notional(bit signed [31:0] price, bit [15:0] quantity,
+                                           bit [15:0] multiplier);
+    bit [63:0] product;
+    product = 64'(magnitude(price)) * 64'(quantity) * 64'(multiplier);
+    return product;
+  endfunction
+
+  static function longint slot_key(bit [15:0] account, bit [31:0] instrument);
+    return longint'({account, instrument});
+  endfunction
+
+  static function longint order_key(bit [15:0] account, bit [31:0] client);
+    return longint'({account, client});
+  endfunction
+
+  function bit instrument_valid(bit [31:0] instrument);
+    if (longint'(instrument) >= longint'(InstrumentCount)) return 1'b0;
+    if (!instruments.exists(int'(instrument))) return 1'b0;
+    return instruments[int'(instrument)].configured;
+  endfunction
+
+  function bit account_valid(bit [15:0] account);
+    if (int'(account) >= AccountCount) return 1'b0;
+    if (!accounts.exists(int'(account))) return 1'b0;
+    return accounts[int'(account)].configured;
+  endfunction
+
+  function account_t account_row(bit [15:0] account);
+    account_t row;
+    if (accounts.exists(int'(account))) return accounts[int'(account)];
+    row = '{default: '0};
+    return row;
+  endfunction
+
+  function slot_t empty_slot();
+    slot_t slot;
+    slot = '{default: '0};
+    return slot;
+  endfunction
+
+  function slot_t slot_or_empty(longint key);
+    if (slots.exists(key)) return slots[key];
+    return empty_slot();
+  endfunction
+
+  // Tell the model which keys share a 4-way set, so that CAPACITY can be predicted
+  function void set_slot_set(int account, int instrument, int set_id);
+    slot_set[slot_key(16'(account), 32'(instrument))] = set_id;
+  endfunction
+
+  function bit set_full(longint key);
+    int members;
+    if (!slot_set.exists(key)) return 1'b0;
+    members = 0;
+    foreach (slots[k]) begin
+      if (slot_set.exists(k) && slot_set[k] == slot_set[key]) members++;
+    end
+    return members >= 4;
+  endfunction
+
+  // Invariant state
+  function longint headroom(int account);
+    if (!accounts.exists(account)) return 0;
+    return longint'(accounts[account].headroom);
+  endfunction
+
+  function longint exposure(int account);
+    bit [63:0] sum;
+    sum = '0;
+    foreach (slots[k]) begin
+      if (int'(k >> 32) == account) sum += slots[k].notional + slots[k].open_notional;
+    end
+    return longint'(sum);
+  endfunction
+
+  function void note_stall();
+    counters[CountStallCycles]++;
+  endfunction
+
+  function void note_unpredictable(string what);
+    unpredictable++;
+    $display("[model] %0d: not predicted exactly: %s", now, what);
+  endfunction
+
+endclass

@@ -1,0 +1,723 @@
+// Hand-worked cases for the reference model alone
+module ptr_model_unit_tb;
+  import ptr_cfg_pkg::*;
+  import ptr_model_pkg::*;
+
+  localparam int Keep = DataWidth / 8;
+  typedef bit [DataWidth-1:0] beat_t;
+  typedef bit [127:0] word_t;
+
+  ptr_model model;
+  longint edge_now;
+  longint tod_now;
+  int failures;
+  int checks;
+
+  // Message words
+  function automatic word_t header(bit [7:0] kind, bit [7:0] session, bit [15:0] count,
+                                   bit [31:0] seq, bit [15:0] account, bit [31:0] client);
+    return {client, 16'h0000, account, seq, count, session, kind};
+  endfunction
+
+  function automatic word_t quote(bit [31:0] instrument, int bid, int ask, bit [15:0] bid_qty,
+                                  bit [15:0] ask_qty);
+    return {ask_qty, bid_qty, ask, bid, instrument};
+  endfunction
+
+  function automatic word_t order(bit [31:0] instrument, int price, bit [15:0] qty, bit sell);
+    return {32'h0, 8'h0, 7'h0, sell, qty, 32'(price), instrument};
+  endfunction
+
+  // Beats of a message, position p in beat p / LaneCount
+  function automatic void pack(word_t words[$], output beat_t beats[$],
+                               output bit [Keep-1:0] keeps[$]);
+    int count;
+    beats.delete();
+    keeps.delete();
+    count = (words.size() + LaneCount - 1) / LaneCount;
+    for (int b = 0; b < count; b++) begin
+      beat_t data;
+      bit [Keep-1:0] keep;
+      data = '0;
+      keep = '0;
+      for (int lane = 0; lane < LaneCount; lane++) begin
+        if (b * LaneCount + lane < words.size()) begin
+          data[128*lane+:128] = words[b*LaneCount+lane];
+          keep[16*lane+:16]   = '1;
+        end
+      end
+      beats.push_back(data);
+      keeps.push_back(keep);
+    end
+  endfunction
+
+  // Edge stepping
+  function automatic void idle(int edges, bit ready = 1'b1);
+    repeat (edges) begin
+      model.tick(edge_now, ready);
+      edge_now++;
+      tod_now += 3;
+    end
+  endfunction
+
+  function automatic void csr(bit [11:0] addr, bit [31:0] data, bit [1:0] resp = 2'b00,
+                              bit ready = 1'b1);
+    bit [1:0] seen;
+    model.tick(edge_now, ready);
+    seen = model.csr_write(edge_now, addr, data);
+    check(seen == resp, $sformatf("write %h resp %0d, expected %0d", addr, seen, resp));
+    edge_now++;
+    tod_now += 3;
+  endfunction
+
+  // Sends the words as one message with optional framing faults, returns the first edge
+  function automatic longint send(word_t words[$], int early_last = -1, int stall_at = -1,
+                                  int stall_edges = 0);
+    beat_t beats[$];
+    bit [Keep-1:0] keeps[$];
+    longint first;
+    pack(words, beats, keeps);
+    first = edge_now;
+    foreach (beats[b]) begin
+      bit last;
+      if (b == stall_at) idle(stall_edges);
+      last = (early_last >= 0) ? (b == early_last) : (b == beats.size() - 1);
+      model.tick(edge_now, 1'b1);
+      model.ingress(edge_now, beats[b], keeps[b], last, 64'(tod_now));
+      edge_now++;
+      tod_now += 3;
+      if (last) break;
+    end
+    return first;
+  endfunction
+
+  function automatic void check(bit ok, string what);
+    checks++;
+    if (!ok) begin
+      failures++;
+      $error("model unit: %s", what);
+    end
+  endfunction
+
+  function automatic void expect_egress(longint due, beat_t data, bit [Keep-1:0] keep, bit last,
+                                        bit user, string what);
+    exp_beat_t beat;
+    if (model.egress_q.size() == 0) begin
+      check(1'b0, {what, ": no egress beat predicted"});
+      return;
+    end
+    beat = model.egress_q.pop_front();
+    check(beat.due == due, $sformatf("%s: egress due %0d, expected %0d", what, beat.due, due));
+    check(beat.data == data, $sformatf("%s: egress data\n %h\n expected\n %h", what, beat.data, data
+          ));
+    check(beat.keep == keep && beat.last == last && beat.user == user, $sformatf(
+          "%s: egress keep %h last %0b user %0b", what, beat.keep, beat.last, beat.user));
+  endfunction
+
+  function automatic void expect_notice(longint due, word_t words[$], string what);
+    beat_t beats[$];
+    bit [Keep-1:0] keeps[$];
+    pack(words, beats, keeps);
+    foreach (beats[b]) begin
+      exp_beat_t beat;
+      if (model.notice_q.size() == 0) begin
+        check(1'b0, {what, ": notice beat missing"});
+        return;
+      end
+      beat = model.notice_q.pop_front();
+      check(beat.due == due, $sformatf("%s: notice due %0d, expected %0d", what, beat.due, due));
+      check(beat.data == beats[b] && beat.keep == keeps[b] && beat.last == (b == beats.size() - 1),
+            $sformatf("%s: notice beat %0d\n %h\n expected\n %h", what, b, beat.data, beats[b]));
+    end
+  endfunction
+
+  function automatic void expect_quiet(string what);
+    check(model.egress_q.size() == 0, $sformatf(
+          "%s: %0d stray egress beats", what, model.egress_q.size()));
+    check(model.notice_q.size() == 0, $sformatf(
+          "%s: %0d stray notice beats", what, model.notice_q.size()));
+    model.egress_q.delete();
+    model.notice_q.delete();
+  endfunction
+
+  // Notice words: header word, bitmap, reasons
+  function automatic void notice_words(word_t head, bit [255:0] bitmap, bit [7:0] reasons[256],
+                                       int count, bit [7:0] reason, bit [7:0] flags,
+                                       output word_t words[$]);
+    words.delete();
+    head[87:80] = reason;
+    head[95:88] = flags;
+    head[79:64] = head[79:64];
+    words.push_back(head);
+    words.push_back(bitmap[127:0]);
+    words.push_back(bitmap[255:128]);
+    for (int w = 0; w < (count + 15) / 16; w++) begin
+      word_t word;
+      for (int b = 0; b < 16; b++) word[8*b+:8] = reasons[16*w+b];
+      words.push_back(word);
+    end
+  endfunction
+
+  // Table updates through the staging registers
+  function automatic void stage(bit [15:0] index, bit [31:0] data[8], bit ready = 1'b1);
+    csr(12'h080, 32'(index), 2'b00, ready);
+    for (int i = 0; i < 8; i++) csr(12'h084 + 12'(4 * i), data[i], 2'b00, ready);
+  endfunction
+
+  function automatic void update(bit [1:0] kind, bit [15:0] index, bit [31:0] data[8]);
+    stage(index, data);
+    csr(12'h0a4, 32'(kind));
+    idle(3);
+  endfunction
+
+  function automatic void instrument_data(int reference, int band, bit [15:0] multiplier,
+                                          bit [15:0] max_qty, longint max_notional, int tick_class,
+                                          output bit [31:0] data[8]);
+    data = '{default: 0};
+    data[0] = 32'(reference);
+    data[1] = 32'(band);
+    data[2] = {max_qty, multiplier};
+    data[3] = max_notional[31:0];
+    data[4] = max_notional[63:32];
+    data[5] = 32'h0001_0000 | 32'(tick_class);
+  endfunction
+
+  function automatic void instrument(bit [15:0] id, int reference, int band, bit [15:0] multiplier,
+                                     bit [15:0] max_qty, longint max_notional, int tick_class);
+    bit [31:0] data[8];
+    instrument_data(reference, band, multiplier, max_qty, max_notional, tick_class, data);
+    update(2'd1, id, data);
+  endfunction
+
+  function automatic void account(bit [15:0] id, longint gross, int long_limit, int short_limit,
+                                  bit reject_mode);
+    bit [31:0] data[8];
+    data = '{default: 0};
+    data[0] = gross[31:0];
+    data[1] = gross[63:32];
+    data[2] = 32'(long_limit);
+    data[3] = 32'(short_limit);
+    data[4] = 32'h0001_0000 | 32'(reject_mode);
+    update(2'd2, id, data);
+  endfunction
+
+  // Cases
+  word_t words[$];
+  word_t expected_words[$];
+  beat_t beats[$];
+  bit [Keep-1:0] keeps[$];
+  bit [255:0] bitmap;
+  bit [7:0] reasons[256];
+  longint t;
+  longint t_last;
+  int seq;
+
+  function automatic void clear_notice_fields();
+    bitmap = '0;
+    foreach (reasons[i]) reasons[i] = 8'h00;
+  endfunction
+
+  initial begin
+    model = new();
+    edge_now = 0;
+    tod_now = 1000;
+    failures = 0;
+    checks = 0;
+    seq = 100;
+
+    // Init finished, two sessions, tick class 0 takes any price
+    idle(4);
+    csr(12'h018, 32'h3);
+    csr(12'h040, 32'h7fff_ffff);
+    csr(12'h044, 32'h0);
+    csr(12'h048, 32'd300);
+    csr(12'h04c, 32'h0000_0100);
+    instrument(5, 1000, 50, 10, 1000, 64'd1_000_000_000, 0);
+    instrument(6, 1000, 1000, 10, 1000, 64'd1_000_000_000, 1);
+    instrument(7, 2000, 100, 10, 1000, 64'd1_000_000_000, 0);
+    account(3, 64'd1_000_000_000, 10000, 10000, 1'b0);
+    account(4, 64'd1_000_000_000, 10000, 10000, 1'b1);
+    account(5, 64'd20_000, 10000, 10000, 1'b0);
+    idle(4);
+
+    // Registers that do not depend on traffic
+    begin
+      bit [31:0] data;
+      bit [31:0] mask;
+      bit [ 1:0] resp;
+      void'(model.csr_read(edge_now, 12'h000, data, mask, resp));
+      check(data == 32'h5054_5231 && mask == '1 && resp == 0, "ID");
+      void'(model.csr_read(edge_now, 12'h004, data, mask, resp));
+      check(data == ((LaneCount == 4) ? 32'h0200_0804 : 32'h0080_0201), $sformatf("BUILD %h", data
+            ));
+      void'(model.csr_read(edge_now, 12'h008, data, mask, resp));
+      check(data == ((LaneCount == 4) ? 32'h4000_0400 : 32'h1000_0040), $sformatf("SIZE0 %h", data
+            ));
+      void'(model.csr_read(edge_now, 12'h00c, data, mask, resp));
+      check(data == ((LaneCount == 4) ? 32'h0001_0000 : 32'h0000_2000), $sformatf("SIZE1 %h", data
+            ));
+      void'(model.csr_read(edge_now, 12'h038, data, mask, resp));
+      check(resp == 2'b10, "unlisted address gives SLVERR");
+      void'(model.csr_read(edge_now, 12'h018, data, mask, resp));
+      check(data == 32'h3 && resp == 0, $sformatf("SESSION_ENABLE read back %h", data));
+      void'(model.csr_read(edge_now, 12'h0a8, data, mask, resp));
+      check(data == 6 && mask == '1, $sformatf("UPDATES_APPLIED %0d", data));
+    end
+
+    // Three-entry mass quote, entry 1 outside the collar, neutralize mode
+    words = {
+      header(4, 0, 3, seq, 3, 32'h1111),
+      quote(5, 1000, 1002, 1, 1),
+      quote(5, 1100, 1102, 1, 1),
+      quote(7, 2000, 2004, 2, 2)
+    };
+    t = send(words);
+    t_last = edge_now - 1;
+    seq++;
+    expected_words = words;
+    expected_words[2][127:96] = '0;
+    pack(expected_words, beats, keeps);
+    foreach (beats[b]) begin
+      expect_egress(t + 12 + longint'(b), beats[b], keeps[b], b == beats.size() - 1, 1'b0,
+                    "collar neutralized");
+    end
+    clear_notice_fields();
+    bitmap[1]  = 1'b1;
+    reasons[1] = 8'h15;
+    notice_words(words[0], bitmap, reasons, 3, 8'h00, 8'h01, expected_words);
+    expect_notice(t_last + 7, expected_words, "collar notice");
+    expect_quiet("collar");
+    check(expected_words[3][15:8] == 8'h15, "reason 0x15 at byte 1 of word 3");
+
+    // Collar inclusive: exactly band away passes, one more fails
+    words = {header(4, 0, 2, seq, 3, 32'h1112), quote(5, 1050, 0, 1, 0), quote(5, 949, 0, 1, 0)};
+    t = send(words);
+    t_last = edge_now - 1;
+    seq++;
+    expected_words = words;
+    expected_words[2][127:96] = '0;
+    pack(expected_words, beats, keeps);
+    foreach (beats[b]) begin
+      expect_egress(t + 12 + longint'(b), beats[b], keeps[b], b == beats.size() - 1, 1'b0,
+                    "collar edge");
+    end
+    clear_notice_fields();
+    bitmap[1]  = 1'b1;
+    reasons[1] = 8'h15;
+    notice_words(words[0], bitmap, reasons, 2, 8'h00, 8'h01, expected_words);
+    expect_notice(t_last + 7, expected_words, "collar edge notice");
+    expect_quiet("collar edge");
+
+    // Tick class 1: threshold 300, even prices from 300 up
+    words = {
+      header(4, 0, 3, seq, 3, 32'h1113),
+      quote(6, 299, 0, 1, 0),
+      quote(6, 300, 0, 1, 0),
+      quote(6, 301, 0, 1, 0)
+    };
+    t = send(words);
+    t_last = edge_now - 1;
+    seq++;
+    expected_words = words;
+    expected_words[3][127:96] = '0;
+    pack(expected_words, beats, keeps);
+    foreach (beats[b]) begin
+      expect_egress(t + 12 + longint'(b), beats[b], keeps[b], b == beats.size() - 1, 1'b0, "tick");
+    end
+    clear_notice_fields();
+    bitmap[2]  = 1'b1;
+    reasons[2] = 8'h16;
+    notice_words(words[0], bitmap, reasons, 3, 8'h00, 8'h01, expected_words);
+    expect_notice(t_last + 7, expected_words, "tick notice");
+    expect_quiet("tick");
+
+    // Reject-message mode, every entry passes: released at t_last + 6
+    words = {
+      header(4, 0, 2, seq, 4, 32'h2221), quote(5, 1000, 1001, 1, 1), quote(7, 2000, 2002, 1, 1)
+    };
+    t = send(words);
+    t_last = edge_now - 1;
+    seq++;
+    pack(words, beats, keeps);
+    foreach (beats[b]) begin
+      expect_egress(t_last + 6, beats[b], keeps[b], b == beats.size() - 1, 1'b0, "held release");
+    end
+    expect_quiet("held release");
+
+    // Reject-message mode, entry 1 fails: dropped, restored, then the fence
+    begin
+      longint headroom_before;
+      longint fence_end;
+      headroom_before = model.headroom(4);
+      words = {
+        header(4, 0, 2, seq, 4, 32'h2222), quote(5, 1010, 1012, 5, 5), quote(7, 2500, 2502, 1, 1)
+      };
+      t = send(words);
+      t_last = edge_now - 1;
+      seq++;
+      clear_notice_fields();
+      bitmap[1]  = 1'b1;
+      reasons[1] = 8'h15;
+      notice_words(words[0], bitmap, reasons, 2, 8'h0b, 8'h02, expected_words);
+      expect_notice(t_last + 7, expected_words, "entry drop notice");
+      expect_quiet("entry drop");
+      check(model.headroom(4) == headroom_before, $sformatf(
+            "restore headroom %0d, expected %0d", model.headroom(4), headroom_before));
+      check(model.slots[longint'({16'd4, 32'd5})].bid_price == 1000, "restore slot quote");
+      fence_end = t_last + 5 + 16 + ((LaneCount == 1) ? 2 : 1);
+
+      // Fenced right behind it
+      words = {header(4, 0, 1, seq, 4, 32'h2223), quote(5, 1000, 1001, 1, 1)};
+      t = send(words);
+      seq++;
+      clear_notice_fields();
+      notice_words(words[0], bitmap, reasons, 1, 8'h08, 8'h02, expected_words);
+      expect_notice(edge_now - 1 + 7, expected_words, "fence notice");
+      expect_quiet("fence");
+
+      // First beat at the last fenced edge, then after it
+      idle(int'(fence_end - edge_now));
+      words = {header(4, 0, 1, seq, 4, 32'h2224), quote(5, 1000, 1001, 1, 1)};
+      t = send(words);
+      seq++;
+      check(t == fence_end, "fence edge reached");
+      notice_words(words[0], bitmap, reasons, 1, 8'h08, 8'h02, expected_words);
+      expect_notice(edge_now - 1 + 7, expected_words, "fence last edge notice");
+      expect_quiet("fence last edge");
+      words = {header(4, 0, 1, seq, 4, 32'h2225), quote(5, 1000, 1001, 1, 1)};
+      t = send(words);
+      t_last = edge_now - 1;
+      seq++;
+      pack(words, beats, keeps);
+      foreach (beats[b]) begin
+        expect_egress(t_last + 6, beats[b], keeps[b], b == beats.size() - 1, 1'b0, "after fence");
+      end
+      expect_quiet("after fence");
+    end
+
+
+    // Sequence rule on session 1
+    begin
+      automatic int sequence_cases[5] = '{500, 503, 504, 502, 505};
+      automatic bit passes[5] = '{1'b1, 1'b0, 1'b1, 1'b0, 1'b1};
+      foreach (sequence_cases[i]) begin
+        words = {header(5, 1, 0, 32'(sequence_cases[i]), 3, 32'h0)};
+        t = send(words);
+        if (passes[i]) begin
+          pack(words, beats, keeps);
+          expect_egress(t + 12, beats[0], keeps[0], 1'b1, 1'b0, "sequence pass");
+        end else begin
+          clear_notice_fields();
+          notice_words(words[0], bitmap, reasons, 0, 8'h04, 8'h02, expected_words);
+          expect_notice(t + 7, expected_words, "sequence notice");
+        end
+        expect_quiet($sformatf("sequence %0d", sequence_cases[i]));
+      end
+    end
+
+    // Gross limit: headroom exactly zero passes, then limit changes move headroom
+    words = {header(4, 0, 1, seq, 5, 32'h3331), quote(5, 1000, 0, 2, 0)};
+    t = send(words);
+    seq++;
+    check(model.headroom(5) == 0, $sformatf("headroom at the limit %0d", model.headroom(5)));
+    check(model.exposure(5) == 20000, $sformatf("exposure %0d", model.exposure(5)));
+    model.egress_q.delete();
+    words = {header(4, 0, 2, seq, 5, 32'h3332), quote(7, 2000, 0, 1, 0), quote(5, 1000, 0, 1, 0)};
+    t = send(words);
+    t_last = edge_now - 1;
+    seq++;
+    expected_words = words;
+    expected_words[1][127:96] = '0;
+    pack(expected_words, beats, keeps);
+    foreach (beats[b]) begin
+      expect_egress(t + 12 + longint'(b), beats[b], keeps[b], b == beats.size() - 1, 1'b0, "gross");
+    end
+    clear_notice_fields();
+    bitmap[0]  = 1'b1;
+    reasons[0] = 8'h1b;
+    notice_words(words[0], bitmap, reasons, 2, 8'h00, 8'h01, expected_words);
+    expect_notice(t_last + 7, expected_words, "gross notice");
+    expect_quiet("gross");
+    check(model.headroom(5) == 10000, $sformatf("headroom after requote %0d", model.headroom(5)));
+    account(5, 64'd30_000, 10000, 10000, 1'b0);
+    check(model.headroom(5) == 20000, $sformatf("headroom after raise %0d", model.headroom(5)));
+    account(5, 64'd5_000, 10000, 10000, 1'b0);
+    check(model.headroom(5) == -5000, $sformatf("headroom after cut %0d", model.headroom(5)));
+    words = {header(4, 0, 1, seq, 5, 32'h3333), quote(5, 1000, 0, 1, 0)};
+    t = send(words);
+    t_last = edge_now - 1;
+    seq++;
+    clear_notice_fields();
+    bitmap[0]  = 1'b1;
+    reasons[0] = 8'h1b;
+    notice_words(words[0], bitmap, reasons, 1, 8'h00, 8'h01, expected_words);
+    expect_notice(t_last + 7, expected_words, "negative headroom notice");
+    model.egress_q.delete();
+    check(model.headroom(5) == 5000, $sformatf(
+          "neutralized entry returns old %0d", model.headroom(5)));
+
+    // Update queue of 8, SLVERR when full or kind 0, level in STATUS
+    begin
+      bit [31:0] data[8];
+      bit [31:0] value;
+      bit [31:0] mask;
+      bit [1:0] resp;
+      longint applied;
+      data = '{default: 0};
+      stage(16'd100, data, 1'b0);
+      for (int i = 0; i < 8; i++) csr(12'h0a4, 32'd1, 2'b00, 1'b0);
+      csr(12'h0a4, 32'd1, 2'b10, 1'b0);
+      csr(12'h0a4, 32'd0, 2'b10, 1'b0);
+      idle(4, 1'b0);
+      void'(model.csr_read(edge_now, 12'h010, value, mask, resp));
+      check(value[12:8] == 5'h18 && mask[12:8] == '1 && resp == 2'b00, $sformatf(
+            "STATUS queue %h mask %h", value, mask));
+      applied = model.updates_applied;
+      idle(8);
+      check(model.updates_applied == applied + 8, "one update per idle edge");
+      csr(12'h0a4, 32'd0, 2'b10);
+    end
+
+    // Throttle on session 1: one message token per millisecond
+    begin
+      bit [31:0] data[8];
+      data = '{default: 0};
+      data[0] = 32'd1;
+      data[1] = 32'd1000;
+      data[2] = 32'd1;
+      update(2'd3, 16'h0001, data);
+      words = {header(5, 1, 0, 506, 3, 32'h0)};
+      t = send(words);
+      pack(words, beats, keeps);
+      expect_egress(t + 12, beats[0], keeps[0], 1'b1, 1'b0, "throttle first");
+      words = {header(5, 1, 0, 507, 3, 32'h0)};
+      t = send(words);
+      clear_notice_fields();
+      notice_words(words[0], bitmap, reasons, 0, 8'h07, 8'h02, expected_words);
+      expect_notice(t + 7, expected_words, "throttle notice");
+      tod_now += 1_000_000;
+      words = {header(5, 1, 0, 508, 3, 32'h0)};
+      t = send(words);
+      pack(words, beats, keeps);
+      expect_egress(t + 12, beats[0], keeps[0], 1'b1, 1'b0, "throttle refilled");
+      expect_quiet("throttle");
+    end
+
+    // Execution reports on a fresh quote of account 3
+    begin
+      longint start;
+      longint after_quote;
+      bit [127:0] first;
+      bit [127:0] second;
+      bit [31:0] version;
+      start = model.headroom(3);
+      words = {header(4, 0, 1, seq, 3, 32'h4441), quote(7, 2000, 2010, 4, 3)};
+      t = send(words);
+      version = {24'(seq), 8'd0};
+      seq++;
+      model.egress_q.delete();
+      after_quote = model.headroom(3);
+      check(start - after_quote == 140300 - 80080, $sformatf(
+            "quote replace delta %0d", start - after_quote));
+      first  = {32'd2000, 16'd3, 8'd0, 8'd0, 32'd7, 16'd3, 8'd0, 8'd2};
+      second = {96'h0, version};
+      model.report(edge_now, first, 1'b0);
+      idle(1);
+      model.report(edge_now, second, 1'b1);
+      idle(1);
+      check(model.headroom(3) == after_quote + 60000, "fill credit");
+      check(model.slots[longint'({16'd3, 32'd7})].position == 3, "fill position");
+      second = {96'h0, version - 32'd1};
+      model.report(edge_now, first, 1'b0);
+      idle(1);
+      model.report(edge_now, second, 1'b1);
+      idle(1);
+      check(model.headroom(3) == after_quote + 60000, "old version fill credits nothing");
+      check(model.slots[longint'({16'd3, 32'd7})].position == 6, "old version fill moves position");
+      first  = {32'd0, 16'd0, 8'd0, 8'd1, 32'd7, 16'd3, 8'd0, 8'd3};
+      second = {96'h0, version};
+      model.report(edge_now, first, 1'b0);
+      idle(1);
+      model.report(edge_now, second, 1'b1);
+      idle(1);
+      check(model.headroom(3) == after_quote + 60000 + 60300, "cancel returns ask notional");
+      check(model.exposure(3) + model.headroom(3) == 1_000_000_000, "headroom plus exposure");
+    end
+
+    // Framing: short tlast after the commit point aborts, before it drops whole
+    begin
+      int count;
+      longint headroom_start;
+      count = 11 * LaneCount - 1;
+      headroom_start = model.headroom(3);
+      words = {header(4, 0, 16'(count), seq, 3, 32'h5551)};
+      for (int j = 0; j < count; j++) words.push_back(quote(7, 2000, 0, 1, 0));
+      t = send(words, 8);
+      seq++;
+      pack(words, beats, keeps);
+      for (int b = 0; b < 8; b++) begin
+        expect_egress(t + 12 + longint'(b), beats[b], keeps[b], 1'b0, 1'b0, "abort prefix");
+      end
+      expect_egress(t + 8 + 12, beats[8], keeps[8], 1'b1, 1'b1, "abort beat");
+      clear_notice_fields();
+      notice_words(words[0], bitmap, reasons, count, 8'h02, 8'h04, expected_words);
+      expect_notice(t + 8 + 7, expected_words, "abort notice");
+      expect_quiet("abort");
+      check(model.headroom(3) == headroom_start, "abort restores headroom");
+      words[0][63:32] = seq;
+      t = send(words, 3);
+      seq++;
+      notice_words(words[0], bitmap, reasons, count, 8'h02, 8'h02, expected_words);
+      expect_notice(t + 3 + 7, expected_words, "early framing notice");
+      expect_quiet("early framing");
+    end
+
+    // Long framing and a bad keep end the message at the beat that shows them
+    begin
+      int count;
+      count = 3 * LaneCount - 1;
+      words = {header(4, 0, 16'(count), seq, 3, 32'h5552)};
+      for (int j = 0; j < count; j++) words.push_back(quote(7, 2000, 0, 1, 0));
+      pack(words, beats, keeps);
+      t = edge_now;
+      for (int b = 0; b < 5; b++) begin
+        model.tick(edge_now, 1'b1);
+        model.ingress(edge_now, (b < 3) ? beats[b] : '0, '1, b == 4, 64'(tod_now));
+        edge_now++;
+      end
+      seq++;
+      clear_notice_fields();
+      notice_words(words[0], bitmap, reasons, count, 8'h02, 8'h02, expected_words);
+      expect_notice(t + 2 + 7, expected_words, "long framing notice");
+      expect_quiet("long framing");
+
+      words[0][63:32] = seq;
+      words[0][79:64] = 16'd4;
+      pack(words, beats, keeps);
+      t = edge_now;
+      for (int b = 0; b < 3; b++) begin
+        model.tick(edge_now, 1'b1);
+        model.ingress(edge_now, beats[b], (b == 1) ? keeps[b] >> 1 : keeps[b], b == 2,
+                      64'(tod_now));
+        edge_now++;
+      end
+      seq++;
+      notice_words(words[0], bitmap, reasons, count, 8'h02, 8'h02, expected_words);
+      expect_notice(t + 1 + 7, expected_words, "keep framing notice");
+      expect_quiet("keep framing");
+
+      // A reject-mode framing drop does not fence the account
+      words = {header(4, 0, 1, seq, 4, 32'h5553), quote(5, 1000, 1001, 1, 1)};
+      t = send(words);
+      t_last = edge_now - 1;
+      seq++;
+      pack(words, beats, keeps);
+      foreach (beats[b]) begin
+        expect_egress(t_last + 6, beats[b], keeps[b], b == beats.size() - 1, 1'b0, "no fence");
+      end
+      expect_quiet("no fence");
+    end
+
+    // Single orders, duplicate and unknown client ids
+    words = {header(1, 0, 1, seq, 3, 32'h77), order(7, 2000, 5, 1'b0)};
+    t = send(words);
+    seq++;
+    pack(words, beats, keeps);
+    foreach (beats[b]) begin
+      expect_egress(t + 12 + longint'(b), beats[b], keeps[b], b == beats.size() - 1, 1'b0,
+                    "new order");
+    end
+    expect_quiet("new order");
+    words[0][63:32] = seq;
+    t = send(words);
+    t_last = edge_now - 1;
+    seq++;
+    clear_notice_fields();
+    notice_words(words[0], bitmap, reasons, 1, 8'h09, 8'h02, expected_words);
+    expect_notice(t_last + 7, expected_words, "duplicate");
+    expect_quiet("duplicate");
+    words = {header(2, 0, 0, seq, 3, 32'h78)};
+    t = send(words);
+    seq++;
+    notice_words(words[0], bitmap, reasons, 0, 8'h0a, 8'h02, expected_words);
+    expect_notice(t + 7, expected_words, "unknown id");
+    expect_quiet("unknown id");
+
+    // Marker rule: an update committed at c reaches a message starting at c + 2 or later
+    begin
+      bit [31:0] data[8];
+      longint commit_edge;
+      instrument_data(1000, 200, 10, 1000, 64'd1_000_000_000, 0, data);
+      stage(16'd5, data);
+      commit_edge = edge_now;
+      csr(12'h0a4, 32'd1);
+      words = {header(4, 0, 1, seq, 3, 32'h6661), quote(5, 1100, 0, 1, 0)};
+      t = send(words);
+      t_last = edge_now - 1;
+      seq++;
+      check(t == commit_edge + 1, "marker case timing");
+      clear_notice_fields();
+      bitmap[0]  = 1'b1;
+      reasons[0] = 8'h15;
+      notice_words(words[0], bitmap, reasons, 1, 8'h00, 8'h01, expected_words);
+      expect_notice(t_last + 7, expected_words, "before marker");
+      model.egress_q.delete();
+      words = {header(4, 0, 1, seq, 3, 32'h6662), quote(5, 1100, 0, 1, 0)};
+      t = send(words);
+      seq++;
+      pack(words, beats, keeps);
+      foreach (beats[b]) begin
+        expect_egress(t + 12 + longint'(b), beats[b], keeps[b], b == beats.size() - 1, 1'b0,
+                      "after marker");
+      end
+      expect_quiet("marker");
+    end
+
+    // Kill all: message at k + 4 rejected, one mass cancel per enabled session
+    begin
+      longint kill_edge;
+      kill_edge = edge_now;
+      csr(12'h020, 32'h1);
+      idle(3);
+      words = {header(5, 0, 0, seq, 3, 32'h0)};
+      t = send(words);
+      seq++;
+      check(t == kill_edge + 4, "kill case timing");
+      clear_notice_fields();
+      notice_words(words[0], bitmap, reasons, 0, 8'h06, 8'h02, expected_words);
+      expect_notice(t + 7, expected_words, "kill notice");
+      idle(6);
+      idle(1, 1'b0);
+      for (int s = 0; s < 2; s++) begin
+        beat_t data;
+        exp_beat_t beat;
+        data = '0;
+        data[127:0] = header(5, 8'(s), 0, 0, 16'hffff, 0);
+        data[95:80] = 16'h8000;
+        check(model.egress_q.size() > 0, "mass cancel predicted");
+        if (model.egress_q.size() > 0) begin
+          beat = model.egress_q.pop_front();
+          check(beat.data == data && beat.keep == Keep'(16'hffff) && beat.last, $sformatf(
+                "mass cancel %0d: %h", s, beat.data));
+          check(beat.deadline == kill_edge + 8 + longint'(SessionCount) + 12 + 4,
+                "mass cancel deadline");
+        end
+      end
+      expect_quiet("kill");
+      csr(12'h020, 32'h0);
+      idle(4);
+      words = {header(5, 0, 0, seq, 3, 32'h0)};
+      t = send(words);
+      seq++;
+      pack(words, beats, keeps);
+      expect_egress(t + 12, beats[0], keeps[0], 1'b1, 1'b0, "after unkill");
+      expect_quiet("unkill");
+    end
+
+    $display("model unit: %0d checks, %0d failures", checks, failures);
+    if (failures == 0) $display("TEST PASSED");
+    else $fatal(1, "model unit: %0d failures", failures);
+    $finish;
+  end
+
+endmodule

@@ -124,10 +124,13 @@ def mutations(code):
         flipped = "1'b0" if match.group(1) == "1" else "1'b1"
         found.append(("constant +1/-1", "data", replace_at(code, start, match.group(0), flipped)))
 
-    # A signal replaced by zero
+    # A signal replaced by zero, never from inside a select
     for match in re.finditer(r"(?<![\w.'$`])([a-z_]\w*)((?:\[[^\]]*\]|\.\w+)*)", code[body:]):
         name = match.group(1)
         if name in KEYWORDS or code[body + match.end():].lstrip().startswith("("):
+            continue
+        before = code[:body + match.start()]
+        if before.count("[") != before.count("]"):
             continue
         start = body + match.start()
         found.append(("signal to 0", "data", replace_at(code, start, match.group(0), "'0")))
@@ -227,19 +230,27 @@ def main():
                 if mutations(code):
                     candidates.append((path, number, line))
 
+        # Half of each unit's rows go to control logic, the rest to data
+        wanted = {"control": (args.count + 1) // 2, "data": args.count // 2}
         drawn = 0
         for path, number, line in shuffled(candidates, args.random_source):
             if drawn == args.count:
                 break
             code = strip_comment(line)
-            operator, kind, new_code = shuffled(mutations(code), args.random_source)[0]
+            choices = [(operator, classify(kind, code), new_code)
+                       for operator, kind, new_code in mutations(code)]
+            choices = [choice for choice in choices if wanted[choice[1]] > 0]
+            if not choices:
+                continue
+            operator, kind, new_code = shuffled(choices, args.random_source)[0]
+            wanted[kind] -= 1
             indent = len(line) - len(line.lstrip())
             new_rows.append({
                 "id": f"M{next_id:04d}",
                 "unit": unit,
                 "file": str(path),
                 "line": str(number),
-                "kind": classify(kind, code),
+                "kind": kind,
                 "old": line.strip(),
                 "new": new_code[indent:].strip(),
                 "test": test,

@@ -2,10 +2,10 @@
 //
 // The records are kept in two single-port copies. A free-running parity flop picks the copy that
 // a header beat reads in each cycle, so the other copy always has its port free for a write. An
-// update goes into a small pending store and is written to each copy at the first cycle that copy
-// is free, and until both copies hold it every header read takes the newest pending record of its
-// account instead of the RAM data. The select stage joins the account with the framer's message
-// reason and the lane reasons, and registers the verdict at edge 5.
+// update is written to each copy in order, in the first cycle that copy is free, and is kept in a
+// small pending store until both copies hold it. Until then every header read takes the newest
+// pending record of its account instead of the RAM data. The select stage joins the account with
+// the framer's message reason and the lane reasons, and registers the verdict at edge 5.
 module ptr_acct
   import ptr_pkg::*;
   import ptr_cfg_pkg::*;
@@ -29,8 +29,9 @@ module ptr_acct
   localparam int unsigned CopyCount = 2;
 
   // Each update costs two writes and a header in every cycle leaves one free port per cycle, so a
-  // burst of updates falls behind by one entry every second edge. Twice the update queue covers a
-  // full queue followed by commits at the register file's rate, one every second edge.
+  // burst of updates falls behind by one entry every second edge. A full queue followed by commits
+  // at the register file's rate, one every second edge, leaves up to UpdateQueueDepth entries
+  // waiting, and twice that keeps ready high with room to spare.
   localparam int unsigned PendingDepth = 2 * UpdateQueueDepth;
   localparam int unsigned PendingIndexWidth = $clog2(PendingDepth);
   localparam int unsigned PendingPtrWidth = PendingIndexWidth + 1;
@@ -101,16 +102,16 @@ module ptr_acct
   end
 
   // Pending store
-  acct_write_t                       pending_q         [PendingDepth];
-  logic        [ PendingDepth-1:0][CopyCount-1:0] pending_need_q;
-  logic        [PendingPtrWidth-1:0]              pending_write_ptr_q;
-  logic        [    CopyCount-1:0][PendingPtrWidth-1:0] copy_ptr_q;
-  logic        [    CopyCount-1:0][PendingPtrWidth-1:0] copy_backlog;
-  logic        [PendingPtrWidth-1:0]              pending_level;
-  logic        [PendingIndexWidth-1:0]            pending_write_index;
-  logic        [    CopyCount-1:0][PendingIndexWidth-1:0] copy_index;
-  logic        [    CopyCount-1:0]                copy_head_valid;
-  acct_write_t                       copy_head         [CopyCount];
+  acct_write_t                                                pending_q           [PendingDepth];
+  logic        [     PendingDepth-1:0][        CopyCount-1:0] pending_need_q;
+  logic        [  PendingPtrWidth-1:0]                        pending_write_ptr_q;
+  logic        [        CopyCount-1:0][  PendingPtrWidth-1:0] copy_ptr_q;
+  logic        [        CopyCount-1:0][  PendingPtrWidth-1:0] copy_backlog;
+  logic        [  PendingPtrWidth-1:0]                        pending_level;
+  logic        [PendingIndexWidth-1:0]                        pending_write_index;
+  logic        [        CopyCount-1:0][PendingIndexWidth-1:0] copy_index;
+  logic        [        CopyCount-1:0]                        copy_head_valid;
+  acct_write_t                                                copy_head           [   CopyCount];
 
   assign pending_write_index = pending_write_ptr_q[PendingIndexWidth-1:0];
 
@@ -186,9 +187,9 @@ module ptr_acct
 
   // Bypass. The newest pending entry of the account wins, and the new update is newer than all.
   // Only the entry index is registered, because the entry stays in place for the next cycle.
-  logic [   PendingDepth-1:0] bypass_match;
-  logic                       bypass_update;
-  logic                       bypass_hit_s1;
+  logic [     PendingDepth-1:0] bypass_match;
+  logic                         bypass_update;
+  logic                         bypass_hit_s1;
   logic [PendingIndexWidth-1:0] bypass_index_s1;
 
   always_comb begin

@@ -29,7 +29,6 @@ module ptr_ref
   localparam int unsigned PendingDepth = UpdateQueueDepth;
   localparam int unsigned PendingIndexWidth = $clog2(PendingDepth);
   localparam int unsigned PendingLevelWidth = $clog2(PendingDepth + 1);
-  localparam logic [PendingIndexWidth-1:0] LastEntry = PendingIndexWidth'(PendingDepth - 1);
 
   if (InstrumentCopyCount * ReadPorts != LaneCount) begin : g_bad_copies
     $error("ptr_ref needs InstrumentCopyCount to divide LaneCount");
@@ -83,9 +82,9 @@ module ptr_ref
   end
 
   // New update
-  logic         update_take;
-  logic  [15:0] update_index;
-  instr_write_t update_write;
+  logic                update_take;
+  logic         [15:0] update_index;
+  instr_write_t        update_write;
 
   // An index beyond the table has no row to write, so the update is dropped.
   assign update_index = ing_ref_update_s1_i.index;
@@ -95,15 +94,15 @@ module ptr_ref
   assign update_write.record = decode_instr(ing_ref_update_s1_i);
 
   // Pending FIFO. An entry is live while some copy still needs it.
-  instr_write_t                                               pending_q      [PendingDepth];
-  logic         [PendingDepth-1:0][InstrumentCopyCount-1:0] pending_need_q;
-  logic         [PendingIndexWidth-1:0]                     pending_head_q;
-  logic         [PendingIndexWidth-1:0]                     pending_tail_q;
-  logic         [PendingLevelWidth-1:0]                     pending_level_q;
-  logic         [InstrumentCopyCount-1:0]                   head_need;
-  logic         [InstrumentCopyCount-1:0]                   copy_accept;
-  logic                                                     pending_push;
-  logic                                                     pending_pop;
+  instr_write_t                                                    pending_q       [PendingDepth];
+  logic         [       PendingDepth-1:0][InstrumentCopyCount-1:0] pending_need_q;
+  logic         [  PendingIndexWidth-1:0]                          pending_head_q;
+  logic         [  PendingIndexWidth-1:0]                          pending_tail_q;
+  logic         [  PendingLevelWidth-1:0]                          pending_level_q;
+  logic         [InstrumentCopyCount-1:0]                          head_need;
+  logic         [InstrumentCopyCount-1:0]                          copy_accept;
+  logic                                                            pending_push;
+  logic                                                            pending_pop;
 
   assign head_need = pending_need_q[pending_head_q];
   assign copy_accept = copy_wr_valid & copy_wr_ready;
@@ -114,7 +113,7 @@ module ptr_ref
     if (!rst_ni) begin
       pending_head_q <= '0;
     end else if (pending_pop) begin
-      pending_head_q <= (pending_head_q == LastEntry) ? '0 : pending_head_q + 1'b1;
+      pending_head_q <= pending_head_q + 1'b1;
     end
   end
 
@@ -122,7 +121,7 @@ module ptr_ref
     if (!rst_ni) begin
       pending_tail_q <= '0;
     end else if (pending_push) begin
-      pending_tail_q <= (pending_tail_q == LastEntry) ? '0 : pending_tail_q + 1'b1;
+      pending_tail_q <= pending_tail_q + 1'b1;
     end
   end
 
@@ -201,11 +200,11 @@ module ptr_ref
   // that cycle, so a read takes the newest pending record of its row instead. The new update is
   // newer than every entry and lands at the tail. Only the entry index is registered, because a
   // matched entry stays in place for the next cycle.
-  logic [LaneCount-1:0]                                  lane_hit;
-  logic [LaneCount-1:0][PendingIndexWidth-1:0]           lane_hit_index;
-  logic [LaneCount-1:0]                                  lane_read_q;
-  logic [LaneCount-1:0]                                  lane_hit_q;
-  logic [LaneCount-1:0][PendingIndexWidth-1:0]           lane_hit_index_q;
+  logic [LaneCount-1:0]                        lane_hit;
+  logic [LaneCount-1:0][PendingIndexWidth-1:0] lane_hit_index;
+  logic [LaneCount-1:0]                        lane_read_q;
+  logic [LaneCount-1:0]                        lane_hit_q;
+  logic [LaneCount-1:0][PendingIndexWidth-1:0] lane_hit_index_q;
 
   always_comb begin
     for (int lane = 0; lane < LaneCount; lane++) begin

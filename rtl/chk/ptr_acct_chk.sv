@@ -20,24 +20,24 @@ module ptr_acct_chk
     input logic update_valid_s1,
     input logic acct_ing_update_ready_o,
 
-    input logic      [         EntryWidth-1:0]                       pending_q      [PendingDepth],
-    input logic      [       PendingDepth-1:0][      CopyCount-1:0]  pending_need_q,
-    input logic      [    PendingPtrWidth-1:0]                       pending_level,
-    input logic                                                      pending_push,
-    input logic      [  PendingIndexWidth-1:0]                       pending_write_index,
-    input logic      [          CopyCount-1:0][PendingPtrWidth-1:0]  copy_backlog,
-    input logic      [          CopyCount-1:0]                       copy_read,
-    input logic      [          CopyCount-1:0]                       copy_head_valid,
-    input logic      [          CopyCount-1:0]                       copy_write_head,
-    input logic      [          CopyCount-1:0]                       copy_write_update,
-    input logic                                                      bypass_update,
-    input logic                                                      bypass_hit_s1,
-    input logic      [  PendingIndexWidth-1:0]                       bypass_index_s1,
-    input logic      [         EntryWidth-1:0]                       update_write_s1,
-    input logic                                                      valid_s2,
-    input logic                                                      first_s2,
-    input logic                                                      bypass_hit_s2,
-    input acct_rec_t                                                 record_s2,
+    input logic      [       EntryWidth-1:0]                      pending_q          [PendingDepth],
+    input logic      [     PendingDepth-1:0][      CopyCount-1:0] pending_need_q,
+    input logic      [  PendingPtrWidth-1:0]                      pending_level,
+    input logic                                                   pending_push,
+    input logic      [PendingIndexWidth-1:0]                      pending_write_index,
+    input logic      [        CopyCount-1:0][PendingPtrWidth-1:0] copy_backlog,
+    input logic      [        CopyCount-1:0]                      copy_read,
+    input logic      [        CopyCount-1:0]                      copy_head_valid,
+    input logic      [        CopyCount-1:0]                      copy_write_head,
+    input logic      [        CopyCount-1:0]                      copy_write_update,
+    input logic                                                   bypass_update,
+    input logic                                                   bypass_hit_s1,
+    input logic      [PendingIndexWidth-1:0]                      bypass_index_s1,
+    input logic      [       EntryWidth-1:0]                      update_write_s1,
+    input logic                                                   valid_s2,
+    input logic                                                   first_s2,
+    input logic                                                   bypass_hit_s2,
+    input acct_rec_t                                              record_s2,
 
     input logic                     select_valid_s5,
     input logic     [LaneCount-1:0] entry_valid_s5,
@@ -92,9 +92,9 @@ module ptr_acct_chk
   end
 
   // Bypass data stays in place until the lookup cycle
-  logic [EntryWidth-1:0] bypass_entry_s1;
-  acct_rec_t             bypass_record_s1;
-  acct_rec_t             bypass_record_s2;
+  logic      [EntryWidth-1:0] bypass_entry_s1;
+  acct_rec_t                  bypass_record_s1;
+  acct_rec_t                  bypass_record_s2;
 
   assign bypass_entry_s1  = bypass_update ? update_write_s1 : pending_q[bypass_index_s1];
   assign bypass_record_s1 = acct_rec_t'(bypass_entry_s1[$bits(acct_rec_t)-1:0]);
@@ -105,7 +105,9 @@ module ptr_acct_chk
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       header_read_s1 && bypass_hit_s1 |->
-      bypass_entry_s1[EntryWidth-1:$bits(acct_rec_t)] == account_addr_s1)
+      bypass_entry_s1[EntryWidth-1:$bits(
+      acct_rec_t
+  )] == account_addr_s1)
   else $error("bypass entry of another account");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -101,8 +101,8 @@ module ptr_ref_chk
   end
 
   // Pending FIFO
-  logic [PendingDepth-1:0] entry_live;
-  int unsigned             live_count;
+  logic        [PendingDepth-1:0] entry_live;
+  int unsigned                    live_count;
 
   always_comb begin
     live_count = 0;
@@ -116,12 +116,10 @@ module ptr_ref_chk
   assert property (@(posedge clk_i) disable iff (reset_active) 32'(pending_level_q) <= PendingDepth);
 
   level_live_a :
-  assert property (@(posedge clk_i) disable iff (reset_active)
-    32'(pending_level_q) == live_count);
+  assert property (@(posedge clk_i) disable iff (reset_active) 32'(pending_level_q) == live_count);
 
   level_step_a :
-  assert property (@(posedge clk_i) disable iff (reset_active)
-    1'b1 |=> pending_level_q == $past(
+  assert property (@(posedge clk_i) disable iff (reset_active) 1'b1 |=> pending_level_q == $past(
       pending_level_q
   ) + PendingLevelWidth'($past(
       pending_push
@@ -179,7 +177,9 @@ module ptr_ref_chk
 
     hit_row_a :
     assert property (@(posedge clk_i) disable iff (reset_active)
-      lane_hit[lane] |-> hit_entry[EntryWidth-1:$bits(instr_rec_t)] == lane_addr[lane]);
+      lane_hit[lane] |-> hit_entry[EntryWidth-1:$bits(
+        instr_rec_t
+    )] == lane_addr[lane]);
 
     hit_hold_a :
     assert property (@(posedge clk_i) disable iff (reset_active)

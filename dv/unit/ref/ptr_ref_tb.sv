@@ -1,4 +1,12 @@
 // Instrument table unit testbench
+
+// The checks keep the model with blocking assignments in order within an edge, counters start
+// from a declared value, the checks sample the reset, and helpers take whole records but read
+// only some fields.
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off PROCASSINIT */
+/* verilator lint_off SYNCASYNCNET */
+/* verilator lint_off UNUSEDSIGNAL */
 module ptr_ref_tb;
   import ptr_pkg::*;
   import ptr_cfg_pkg::*;
@@ -10,6 +18,7 @@ module ptr_ref_tb;
   localparam int unsigned TableBanks = 4;
   localparam int unsigned RecoverLimit = 2 * UpdateQueueDepth + 8;
   localparam int unsigned ReadPorts = LaneCount / InstrumentCopyCount;
+  localparam int unsigned HotPeriod = 64;
 
   typedef enum int unsigned {
     PhaseIdle,
@@ -64,13 +73,14 @@ module ptr_ref_tb;
   int unsigned seen_outside_read = 0;
   int unsigned seen_valid_read = 0;
   int unsigned seen_back_to_back = 0;
-  int unsigned seen_ready_low[PhaseCount];
-  int unsigned seen_updates_in[PhaseCount];
+  int unsigned seen_ready_low           [PhaseCount];
+  int unsigned seen_updates_in          [PhaseCount];
   int unsigned seen_hot_update = 0;
   int unsigned seen_cold_update = 0;
   int unsigned peak_level = 0;
   int unsigned peak_level_paced = 0;
-  int unsigned paced_step = 0;
+  int unsigned queued_commits = 0;
+  int unsigned hold_cycles = 0;
 
   function automatic void fail(string what);
     error_count++;
@@ -115,8 +125,8 @@ module ptr_ref_tb;
   endfunction
 
   function automatic logic [31:0] cold_bank_id();
-    return 32'($urandom_range(InstrumentCount / TableBanks - 1) * TableBanks
-               + $urandom_range(TableBanks - 1, 1));
+    return 32'($urandom_range(InstrumentCount / TableBanks - 1) * TableBanks +
+               $urandom_range(TableBanks - 1, 1));
   endfunction
 
   function automatic update_t random_update(phase_e now);
@@ -159,8 +169,8 @@ module ptr_ref_tb;
     bit [InstrumentCopyCount-1:0] need;
   } waiting_t;
 
-  waiting_t    waiting[$];
-  bit          held[LaneCount][TableBanks];
+  waiting_t    waiting                [        $];
+  bit          held                   [LaneCount] [TableBanks];
   int unsigned init_rows = 0;
   int unsigned seen_write_refused = 0;
 
@@ -173,11 +183,15 @@ module ptr_ref_tb;
     bit take;
     bit expect_ready;
 
-    take = init_done && update.kind == UpdInstrument && update.index < InstrumentCount;
+    take = init_done && update.kind == UpdInstrument && 32'(update.index) < InstrumentCount;
     expect_ready = init_done && (waiting.size() + int'(take) < UpdateQueueDepth);
     if (update_ready !== expect_ready) begin
-      fail($sformatf("update ready %b, expected %b with %0d updates waiting", update_ready,
-                     expect_ready, waiting.size()));
+      fail($sformatf(
+           "update ready %b, expected %b with %0d updates waiting",
+           update_ready,
+           expect_ready,
+           waiting.size()
+           ));
     end
 
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
@@ -233,7 +247,7 @@ module ptr_ref_tb;
     end
     if (take) begin
       waiting_t item;
-      item.row  = update.index;
+      item.row  = 32'(update.index);
       item.need = '1;
       waiting.push_back(item);
     end
@@ -301,11 +315,19 @@ module ptr_ref_tb;
               recent_id[$urandom_range(RecentCount-1)] : 32'($urandom_range(InstrumentCount - 1));
         end
       end
+      // Lane 0 reads the first bank for most of each period and the other lanes for half of
+      // that, then every lane reads anywhere for a while
       PhaseHotBank: begin
+        int unsigned step;
+        step = cycle % HotPeriod;
         next.valid = 1'b1;
         for (int unsigned lane = 0; lane < LaneCount; lane++) begin
           next.entry_valid[lane] = 1'b1;
-          next.data[lane*LaneWidth+:32] = hot_bank_id();
+          if (step < 3 * HotPeriod / 4 && (lane == 0 || step < 3 * HotPeriod / 8)) begin
+            next.data[lane*LaneWidth+:32] = hot_bank_id();
+          end else begin
+            next.data[lane*LaneWidth+:32] = 32'($urandom_range(InstrumentCount - 1));
+          end
         end
       end
       PhaseSweep: begin
@@ -368,18 +390,20 @@ module ptr_ref_tb;
       if (update.kind == UpdInstrument) begin
         seen_updates_in[phase]++;
         if (sent_last) seen_back_to_back++;
-        if (update.index < InstrumentCount) begin
+        if (32'(update.index) < InstrumentCount) begin
+          int unsigned row;
+          row = 32'(update.index);
           for (int unsigned lane = 0; lane < LaneCount; lane++) begin
             if (beat.valid && beat.entry_valid[lane]
                 && beat.data[lane*LaneWidth+:32] == 32'(update.index)) begin
               seen_same_cycle_hit++;
             end
           end
-          table_model[update.index] = staged_record(update);
+          table_model[row] = staged_record(update);
           seen_update++;
           recent_id[$urandom_range(RecentCount-1)] = 32'(update.index);
           if (phase == PhaseHotBank) begin
-            if (update.index % TableBanks == 0) seen_hot_update++;
+            if (row % TableBanks == 0) seen_hot_update++;
             else seen_cold_update++;
           end
         end else begin
@@ -405,14 +429,20 @@ module ptr_ref_tb;
       end
 
       // Pop at this edge only with ready high, the update follows in the next cycle. The paced
-      // phase sends what the register file can deliver at most, a full queue on consecutive edges
-      // and then one commit every second edge, and the full-rate and hot phases pop at every edge
-      // they may.
-      paced_step = (paced_step == 4 * UpdateQueueDepth - 1) ? 0 : paced_step + 1;
+      // phase gets what the register file can deliver at most, a commit at every second edge into
+      // a queue of UpdateQueueDepth, and holds the queue now and then as a long message would, so
+      // that a full queue follows. The full-rate and hot phases pop at every edge they may.
+      if (phase == PhasePaced && cycle % 2 == 0 && queued_commits < UpdateQueueDepth) begin
+        queued_commits++;
+      end
+      if (hold_cycles != 0) hold_cycles--;
+      else if (phase == PhasePaced && $urandom_range(99) < 3) hold_cycles = $urandom_range(64, 16);
       case (phase)
         PhaseRandom: send_update = update_ready && $urandom_range(99) < 40;
-        PhasePaced:
-        send_update = update_ready && (paced_step < UpdateQueueDepth || paced_step % 2 == 0);
+        PhasePaced: begin
+          send_update = update_ready && hold_cycles == 0 && queued_commits != 0;
+          if (send_update) queued_commits--;
+        end
         PhaseFullRate, PhaseHotBank: send_update = update_ready;
         default: send_update = 1'b0;
       endcase
@@ -445,8 +475,8 @@ module ptr_ref_tb;
     phase = PhaseFullRate;
     repeat (full_rate_cycles) @(posedge clk);
 
-    // Every lane reads the first bank in every cycle while updates to it and to the other banks
-    // keep coming, so writes to that bank wait and ready may drop
+    // The first bank is read in every cycle for stretches while updates to it and to the other
+    // banks keep coming, so writes to that bank wait and ready drops
     @(negedge clk);
     phase = PhaseHotBank;
     repeat (hot_cycles) @(posedge clk);
@@ -495,13 +525,17 @@ module ptr_ref_tb;
     end
     if (seen_outside_read == 0) fail("no read outside the table");
 
-    if (seen_updates_in[PhasePaced] < paced_cycles / 2) begin
-      fail($sformatf("paced phase took %0d updates in %0d cycles", seen_updates_in[PhasePaced],
-                     paced_cycles));
+    if (seen_updates_in[PhasePaced] < paced_cycles / 4) begin
+      fail($sformatf(
+           "paced phase took %0d updates in %0d cycles", seen_updates_in[PhasePaced], paced_cycles
+           ));
     end
     if (seen_updates_in[PhaseFullRate] < full_rate_cycles / 2) begin
-      fail($sformatf("full rate phase took %0d updates in %0d cycles",
-                     seen_updates_in[PhaseFullRate], full_rate_cycles));
+      fail($sformatf(
+           "full rate phase took %0d updates in %0d cycles",
+           seen_updates_in[PhaseFullRate],
+           full_rate_cycles
+           ));
     end
     if (seen_hot_update == 0 || seen_cold_update == 0) fail("hot phase missed a bank kind");
     if (seen_ready_low[PhaseHotBank] == 0) fail("hot bank never filled the pending FIFO");

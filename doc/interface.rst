@@ -576,6 +576,14 @@ any, and to every later message. At most one update is applied per such edge.
 While the framer is discarding beats up to a ``tlast``, a message counts as
 open.
 
+The instrument table writes each update into its copies in order, a bank at a
+time, and a write waits while the lanes served by that copy read the same bank
+(instrument id mod 4). When eight instrument updates are still waiting this
+way, no further update is applied until one has been written. This needs a
+stream of updates faster than one every second edge, or reads that hit the
+bank of a waiting update in nearly every cycle, and is the one case in which an
+update is applied later than the rule above says.
+
 ========== =========== ==================================================================
 kind       index       data
 ========== =========== ==================================================================

@@ -89,8 +89,12 @@ instrument   one read per lane, updates       Two dual-port copies in the large 
                                               in the small build. Each read port is its own copy,
                                               split into banks, and each bank holds one pending
                                               write that drains when its bank is not read. Reads
-                                              of a pending row see the new data.
-account      one read per message             Records in RAM, headroom in flops.
+                                              of a pending row see the new data. Updates wait in
+                                              an 8-entry FIFO whose head is offered to every copy
+                                              that still needs it.
+account      one read per message             Records in two single-port copies read by cycle
+                                              parity, so the other copy is free for a write, with
+                                              a 16-entry pending store. Headroom in flops.
 slot         one read and write per lane,     Banked by set index, one copy of the lane fields
              one report read-modify-write     per lane and one for reports, each draining its
                                               own write queue.

@@ -1,0 +1,129 @@
+Barometer-PTR top-level test plan
+=================================
+
+The top-level testbench drives ``ptr_top`` through its ports only and judges
+it against a serial reference model of the interface specification. Every
+expected value comes from that model or from the test itself, which works its
+expectations out from the specification by hand. No test reads a signal inside
+the design.
+
+Testbench
+---------
+
+The top module ``ptr_tb`` instantiates the gate, a 320 MHz clock and the
+behavioral models of the outside world. It counts rising edges of ``clk_i``
+from time zero. At each edge it samples the ports and calls the reference
+model in a fixed order (tick, register read, register write, ingress beat,
+report beat) and then the scoreboard for ingress, egress and notices. The test
+is chosen at run time with ``+TEST=<name>`` and runs on a fixed seed. A test
+prints ``TEST PASSED`` as its last line only when the scoreboard, the
+register checks and its own checks found no error, and otherwise ends with
+``$fatal``.
+
+================= ================================================================
+model             behaviour
+================= ================================================================
+trading engine    builds headers, quote and order entries, cancels and mass cancels,
+                  packs them into beats and drives the ingress with chosen gaps inside
+                  and between messages, or at full load; it can build short, long and
+                  bad-``tkeep`` framing errors on any beat
+egress TCP engine ``egr_tready_i`` held high or random with a chosen probability; it
+                  discards aborted messages and keeps the accepted byte stream
+notice sink       ``ntc_tready_i`` high or random, keeps every notice
+exchange          acks, partial fills, cancels and exchange rejects against the live
+                  quote versions it saw on egress, two 128-bit beats per report,
+                  with a random delay
+host              AXI4-Lite master with independent read and write channels (address
+                  and data presented together), staging and commit of instrument,
+                  account and throttle updates, kill, unkill, tick classes and
+                  session enables
+audit memory      AXI4 slave on the audit write channels, checks INCR 16-byte bursts
+                  and ``wlast``
+time source       ``tod_ns_i`` advancing by 3 or 4 ns per cycle (25 ns every 8 cycles),
+                  with steps forward and back
+control           ``rst_ni`` asserted between edges at any cycle and released at an
+                  edge, and the kill pin
+================= ================================================================
+
+Checks made in every test
+-------------------------
+
+* Egress and notices are compared with the model cycle by cycle: every byte,
+  ``tkeep``, ``tlast`` and ``tuser``, no beat before its due edge and no beat
+  late when the receiver was ready.
+* Every AXI4-Lite write response and every read whose value the model knows is
+  compared with the model.
+* While ``rst_ni`` is low, and at the two edges after it rises, every output
+  valid and ready must be low. After that, no valid or ready may be unknown.
+* The testbench measures L for neutralize-mode messages and M for reject-mode
+  messages whenever the conditions of the specification's Latency section hold,
+  and fails the test if a measurement differs from 12 or 6. It also counts
+  ingress stall cycles after init and prints all three figures.
+* A watchdog fails the test when it runs past its cycle budget.
+
+Tests
+-----
+
+Both builds run every test unless the table names one. Tests that fail today
+are listed, each with its reason, in the known-failures list next to the test
+list.
+
+================================ ====== ============================================== ===========================================
+test                             build  checks                                         cover points
+================================ ====== ============================================== ===========================================
+neutralize_basic                        mass quotes, a new order, a replace, a cancel, neutralized entry, dropped single order,
+                                        a cancel of an unknown id and a mass cancel    UNKNOWN_ID, every session
+                                        end to end in neutralize mode
+reject_basic                            the same flow in reject-message mode           ENTRY drop of a mass quote and of an order
+lane_checks                             every entry check with its first-failing       collar at the band and one past, tick tiers
+                                        reason, in both modes                          at the threshold, quantity and notional at
+                                                                                       the maximum and one past, restricted,
+                                                                                       unknown and unconfigured instruments,
+                                                                                       negative prices, absent sides unchecked
+locked_quotes                           locked quotes with and without                 LOCKED, CROSSED still first
+                                        ``CONTROL.reject_locked``
+update_during_long                      an instrument update committed during a        update applied at the next boundary
+                                        256-entry message applies from the next
+                                        message on
+updates_back_to_back_quotes      large  commits during back-to-back one-beat mass      no SLVERR, ``UPDATES_APPLIED`` matches
+                                        quotes
+egress_backpressure                     valid traffic under random egress ready        egress stream equal to the ingress stream
+framing_errors                          short, long and bad ``tkeep`` on the first     drop at ``L - 6``, abort at ``L - 5``,
+                                        beat, the second beat and on both sides of     ``FRAMING_ERRORS``
+                                        the drop-or-abort boundary, in both modes
+session_sequence                        disabled and unknown sessions, gap, duplicate, TYPE, LENGTH and ACCOUNT updating or not
+                                        behind, resync and wrap-around                 updating the expected sequence
+reset_mid_traffic                       reset between edges in mid-traffic, then a     held AXI4-Lite request, SESSION after reset,
+                                        register read, a write and a beat in the       recovery
+                                        first cycle after ``rst_ni`` rises
+commit_after_reset                      commits accepted during init are applied       queue level during init, ``UPDATES_APPLIED``
+                                        after it
+reject_queue_behind_long                a one-beat reject-mode message behind a        order kept, M exact on a free egress
+                                        256-entry one
+latency_full_load                       random mixed traffic at full load, egress      L and M exact, zero stall
+                                        ready high
+mq_hot_instrument                       256-entry mass quotes on one slot at full      zero stall
+                                        load
+random_traffic                          long random run with gaps, modes, limits,      every report accepted
+                                        updates, egress ready and reports
+same_instrument_twice                   one instrument twice in a beat, the second     lane order within a beat
+                                        entry fitting only when the first is rejected
+shared_slots_headroom_edge              slots shared by consecutive beats and          headroom at exactly zero
+                                        messages at the headroom edge
+long_limit_back_to_back_orders   large  two buy orders of 60 against a long limit of   LONG and SHORT at the limit and one past
+                                        100 in consecutive cycles
+reject_doom_first_last                  a reject-mode entry rejection in the first     FENCE at ``d + F`` and not at ``d + F + 1``,
+                                        and in the last beat, with messages behind     another account not fenced
+full_set                                more quote keys than slots                     at least the excess rejected with CAPACITY
+order_entry_late                 small  a new order whose entry arrives 30 cycles      abort with no state change, reject-mode
+                                        after its header                               drop
+================================ ====== ============================================== ===========================================
+
+Running the tests
+-----------------
+
+``make test BUILD=small`` runs every test of the small build, and
+``TEST=<name>`` selects one. The testbench also builds with Verilator and
+``--timing``, which is used for coverage. Its sources need a default time
+scale of 1 ns / 1 ps for the files that set none, as the simulator commands
+in tools/ already give.

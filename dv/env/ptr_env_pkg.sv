@@ -1,0 +1,1269 @@
+// Behavioral models of the world around the gate
+
+// Class members are set and read through handles and virtual interfaces, which lint does not follow,
+// and the constants cover the whole register map even where no test uses them yet
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off UNDRIVEN */
+/* verilator lint_off UNUSEDPARAM */
+// Constructor arguments are named after the members they set
+/* verilator lint_off VARHIDDEN */
+// The package holds every model class
+/* verilator lint_off DECLFILENAME */
+package ptr_env_pkg;
+  timeunit 1ps; timeprecision 1ps;
+
+  import ptr_cfg_pkg::*;
+
+  // Stream geometry and timing
+  localparam int unsigned KeepWidth = DataWidth / 8;
+  localparam int unsigned WordBits = 128;
+  localparam int unsigned EgressDepth = 16384 / KeepWidth;
+  localparam int unsigned InitLimit = (LaneCount > 1) ? 20000 : 5000;
+  localparam longint LatencyL = 12;
+  localparam longint LatencyM = 6;
+  localparam int unsigned NoticeDelay = 7;
+  // Models drive their inputs 10 ps after an edge, so every process at the edge still sees the
+  // values of the cycle that ends there
+  localparam int unsigned DriveDelay = 10;
+  localparam int unsigned ReleaseDelay = 5;
+  localparam int unsigned ResetStep = 100;
+
+  // Message types
+  localparam int unsigned TypeNewOrder = 1;
+  localparam int unsigned TypeCancel = 2;
+  localparam int unsigned TypeReplace = 3;
+  localparam int unsigned TypeMassQuote = 4;
+  localparam int unsigned TypeMassCancel = 5;
+
+  // Message reasons
+  localparam int unsigned ReasonNone = 'h00;
+  localparam int unsigned ReasonType = 'h01;
+  localparam int unsigned ReasonLength = 'h02;
+  localparam int unsigned ReasonSession = 'h03;
+  localparam int unsigned ReasonSequence = 'h04;
+  localparam int unsigned ReasonAccount = 'h05;
+  localparam int unsigned ReasonKill = 'h06;
+  localparam int unsigned ReasonThrottle = 'h07;
+  localparam int unsigned ReasonFence = 'h08;
+  localparam int unsigned ReasonDuplicate = 'h09;
+  localparam int unsigned ReasonUnknownId = 'h0a;
+  localparam int unsigned ReasonEntry = 'h0b;
+
+  // Entry reasons
+  localparam int unsigned ReasonInstrument = 'h10;
+  localparam int unsigned ReasonRestricted = 'h11;
+  localparam int unsigned ReasonCrossed = 'h12;
+  localparam int unsigned ReasonLocked = 'h13;
+  localparam int unsigned ReasonQuantity = 'h14;
+  localparam int unsigned ReasonCollar = 'h15;
+  localparam int unsigned ReasonTick = 'h16;
+  localparam int unsigned ReasonNotional = 'h17;
+  localparam int unsigned ReasonCapacity = 'h18;
+  localparam int unsigned ReasonLong = 'h19;
+  localparam int unsigned ReasonShort = 'h1a;
+  localparam int unsigned ReasonGross = 'h1b;
+
+  // Notice flags
+  localparam int unsigned NoticeNeutralized = 1;
+  localparam int unsigned NoticeDropped = 2;
+  localparam int unsigned NoticeAborted = 4;
+
+  // Register offsets
+  localparam bit [11:0] RegId = 12'h000;
+  localparam bit [11:0] RegBuild = 12'h004;
+  localparam bit [11:0] RegSize0 = 12'h008;
+  localparam bit [11:0] RegSize1 = 12'h00c;
+  localparam bit [11:0] RegStatus = 12'h010;
+  localparam bit [11:0] RegControl = 12'h014;
+  localparam bit [11:0] RegSessionEnable = 12'h018;
+  localparam bit [11:0] RegSeqResync = 12'h01c;
+  localparam bit [11:0] RegKill = 12'h020;
+  localparam bit [11:0] RegKillState = 12'h024;
+  localparam bit [11:0] RegWatchdogPeriod = 12'h028;
+  localparam bit [11:0] RegHeartbeat = 12'h02c;
+  localparam bit [11:0] RegTickThreshold0 = 12'h040;
+  localparam bit [11:0] RegTickShift0 = 12'h044;
+  localparam bit [11:0] RegStageIndex = 12'h080;
+  localparam bit [11:0] RegStageData0 = 12'h084;
+  localparam bit [11:0] RegCommit = 12'h0a4;
+  localparam bit [11:0] RegUpdatesApplied = 12'h0a8;
+  localparam bit [11:0] RegAuditControl = 12'h100;
+  localparam bit [11:0] RegAuditBaseLow = 12'h104;
+  localparam bit [11:0] RegAuditBaseHigh = 12'h108;
+  localparam bit [11:0] RegAuditSize = 12'h10c;
+  localparam bit [11:0] RegAuditHead = 12'h110;
+  localparam bit [11:0] RegAuditTail = 12'h114;
+  localparam bit [11:0] RegAuditDrops = 12'h118;
+  localparam bit [11:0] RegMsgIn = 12'h200;
+  localparam bit [11:0] RegMsgPassed = 12'h204;
+  localparam bit [11:0] RegMsgDropped = 12'h208;
+  localparam bit [11:0] RegMsgAborted = 12'h20c;
+  localparam bit [11:0] RegEntryIn = 12'h210;
+  localparam bit [11:0] RegEntryRejected = 12'h214;
+  localparam bit [11:0] RegNotices = 12'h218;
+  localparam bit [11:0] RegFramingErrors = 12'h224;
+  localparam bit [11:0] RegStallCycles = 12'h228;
+
+  localparam bit [31:0] IdValue = 32'h5054_5231;
+
+  // Update kinds
+  localparam int unsigned KindInstrument = 1;
+  localparam int unsigned KindAccount = 2;
+  localparam int unsigned KindThrottle = 3;
+
+  // Kill scopes
+  localparam int unsigned ScopeAll = 0;
+  localparam int unsigned ScopeSession = 1;
+  localparam int unsigned ScopeAccount = 2;
+
+  // Account modes
+  localparam bit ModeNeutralize = 1'b0;
+  localparam bit ModeReject = 1'b1;
+
+  typedef bit [WordBits-1:0] word_t;
+  typedef bit [DataWidth-1:0] data_t;
+  typedef bit [KeepWidth-1:0] keep_t;
+
+  typedef struct {
+    data_t data;
+    keep_t keep;
+    bit    last;
+    bit    user;
+    int    gap;
+    int    msg_id;
+  } beat_t;
+
+  typedef enum int {
+    FrameOk,
+    FrameShort,
+    FrameLong,
+    FrameKeep
+  } frame_e;
+
+  // Message as built by the trading engine
+  class ptr_msg;
+    int unsigned msg_type;
+    int unsigned session;
+    int unsigned count;
+    int unsigned seq_num;
+    int unsigned account;
+    int unsigned flags;
+    int unsigned client;
+    word_t entries[$];
+    bit count_fixed;
+    bit seq_fixed;
+
+    frame_e frame;
+    int frame_beat;
+    int extra_beats;
+    int gap_before;
+    int gap_inside;
+
+    int id;
+    longint first_edge;
+    longint last_edge;
+    int beats_accepted;
+
+    function new(int unsigned msg_type = TypeMassQuote, int unsigned session = 0,
+                 int unsigned account = 0);
+      this.msg_type = msg_type;
+      this.session = session;
+      this.account = account;
+      frame = FrameOk;
+      extra_beats = 1;
+      first_edge = -1;
+      last_edge = -1;
+    endfunction
+
+    function void add_quote(int unsigned instrument, int bid_price, int ask_price,
+                            int unsigned bid_qty, int unsigned ask_qty);
+      word_t word;
+      word[31:0] = instrument;
+      word[63:32] = bid_price;
+      word[95:64] = ask_price;
+      word[111:96] = bid_qty[15:0];
+      word[127:112] = ask_qty[15:0];
+      entries.push_back(word);
+    endfunction
+
+    function void add_order(int unsigned instrument, int price, int unsigned qty, int unsigned side,
+                            int unsigned order_flags = 0, int unsigned reserved = 0);
+      word_t word;
+      word[31:0]   = instrument;
+      word[63:32]  = price;
+      word[79:64]  = qty[15:0];
+      word[87:80]  = side[7:0];
+      word[95:88]  = order_flags[7:0];
+      word[127:96] = reserved;
+      entries.push_back(word);
+    endfunction
+
+    function int unsigned entry_count();
+      return count_fixed ? count : entries.size();
+    endfunction
+
+    function word_t header();
+      word_t word;
+      word[7:0] = msg_type[7:0];
+      word[15:8] = session[7:0];
+      word[31:16] = 16'(entry_count());
+      word[63:32] = seq_num;
+      word[79:64] = account[15:0];
+      word[95:80] = flags[15:0];
+      word[127:96] = client;
+      return word;
+    endfunction
+
+    function int positions();
+      return 1 + entries.size();
+    endfunction
+
+    function int beat_count();
+      return (positions() + LaneCount - 1) / LaneCount;
+    endfunction
+
+    // Beats as presented at the ingress, framing errors included
+    function void to_beats(ref beat_t beats[$]);
+      int total = beat_count();
+      for (int b = 0; b < total; b++) begin
+        beat_t beat;
+        beat.data = '0;
+        beat.keep = '0;
+        beat.user = 1'b0;
+        beat.msg_id = id;
+        beat.gap = (b == 0) ? gap_before : gap_inside;
+        for (int lane = 0; lane < LaneCount; lane++) begin
+          int p = b * LaneCount + lane;
+          if (p < positions()) begin
+            beat.data[lane*WordBits+:WordBits] = (p == 0) ? header() : entries[p-1];
+            beat.keep[lane*16+:16] = '1;
+          end
+        end
+        beat.last = (b == total - 1);
+        if (frame == FrameKeep && b == frame_beat) begin
+          if (b == total - 1) beat.keep[KeepWidth-1] = ~beat.keep[KeepWidth-1];
+          else beat.keep[KeepWidth-2] = 1'b0;
+          if (beat.keep == '0) beat.keep[1] = 1'b1;
+        end
+        if (frame == FrameShort && b == frame_beat) begin
+          beat.last = 1'b1;
+          beats.push_back(beat);
+          return;
+        end
+        if (frame == FrameLong && b == total - 1) beat.last = 1'b0;
+        beats.push_back(beat);
+      end
+      if (frame == FrameLong) begin
+        for (int x = 0; x < extra_beats; x++) begin
+          beat_t beat;
+          beat.data = {KeepWidth{8'h5a}};
+          beat.keep = '1;
+          beat.user = 1'b0;
+          beat.msg_id = id;
+          beat.gap = gap_inside;
+          beat.last = (x == extra_beats - 1);
+          beats.push_back(beat);
+        end
+      end
+    endfunction
+  endclass
+
+  // Message or notice as seen at an output stream
+  class ptr_rx_msg;
+    beat_t beats[$];
+    longint first_edge;
+    longint last_edge;
+    bit aborted;
+    bit matched;
+
+    function word_t word(int p);
+      if (p / LaneCount >= beats.size()) return '0;
+      return beats[p/LaneCount].data[(p%LaneCount)*WordBits+:WordBits];
+    endfunction
+
+    function word_t header();
+      return word(0);
+    endfunction
+
+    // Notice fields
+    function int unsigned reason();
+      word_t word0 = header();
+      return 32'(word0[87:80]);
+    endfunction
+
+    function int unsigned notice_flags();
+      word_t word0 = header();
+      return 32'(word0[95:88]);
+    endfunction
+
+    function bit entry_rejected(int j);
+      word_t bitmap = word(1 + j / 128);
+      return bitmap[j%128];
+    endfunction
+
+    function int unsigned entry_reason(int j);
+      word_t reasons = word(3 + j / 16);
+      return 32'(reasons[(j%16)*8+:8]);
+    endfunction
+  endclass
+
+  function automatic bit same_message(word_t a, word_t b);
+    return a[79:0] == b[79:0] && a[127:96] == b[127:96];
+  endfunction
+
+  // Trading engine: builds messages and drives the ingress
+  class ptr_engine;
+    virtual ptr_tb_stream_if vif;
+    beat_t queue[$];
+    ptr_msg sent[$];
+    ptr_msg by_id[int];
+    int unsigned next_sequence[int];
+    int next_id;
+    int gap_inside_max;
+    int gap_between_max;
+    longint beats_accepted;
+    bit loaded;
+    int idle_left;
+
+    function new(virtual ptr_tb_stream_if vif);
+      this.vif = vif;
+    endfunction
+
+    function void set_full_load();
+      gap_inside_max  = 0;
+      gap_between_max = 0;
+    endfunction
+
+    function void set_gaps(int inside_max, int between_max);
+      gap_inside_max  = inside_max;
+      gap_between_max = between_max;
+    endfunction
+
+    function ptr_msg make(int unsigned msg_type, int unsigned session, int unsigned account);
+      ptr_msg msg = new(msg_type, session, account);
+      return msg;
+    endfunction
+
+    // Queue a message, drawing gaps unless the caller set them
+    function void send(ptr_msg msg, bit keep_gaps = 0);
+      beat_t beats[$];
+      if (!keep_gaps) begin
+        msg.gap_before = (gap_between_max > 0) ? $urandom_range(gap_between_max) : 0;
+        msg.gap_inside = (gap_inside_max > 0) ? $urandom_range(gap_inside_max) : 0;
+      end
+      msg.id = next_id++;
+      if (!next_sequence.exists(msg.session)) next_sequence[msg.session] = 1;
+      if (!msg.seq_fixed) msg.seq_num = next_sequence[msg.session];
+      next_sequence[msg.session] = msg.seq_num + 1;
+      sent.push_back(msg);
+      by_id[msg.id] = msg;
+      msg.to_beats(beats);
+      foreach (beats[i]) queue.push_back(beats[i]);
+    endfunction
+
+    function ptr_msg mass_quote(int unsigned session, int unsigned account);
+      return make(TypeMassQuote, session, account);
+    endfunction
+
+    function ptr_msg new_order(int unsigned session, int unsigned account, int unsigned client,
+                               int unsigned instrument, int price, int unsigned qty,
+                               int unsigned side);
+      ptr_msg msg = make(TypeNewOrder, session, account);
+      msg.client = client;
+      msg.add_order(instrument, price, qty, side);
+      return msg;
+    endfunction
+
+    function ptr_msg replace(int unsigned session, int unsigned account, int unsigned client,
+                             int unsigned instrument, int price, int unsigned qty,
+                             int unsigned side);
+      ptr_msg msg = make(TypeReplace, session, account);
+      msg.client = client;
+      msg.add_order(instrument, price, qty, side);
+      return msg;
+    endfunction
+
+    function ptr_msg cancel(int unsigned session, int unsigned account, int unsigned client);
+      ptr_msg msg = make(TypeCancel, session, account);
+      msg.client = client;
+      return msg;
+    endfunction
+
+    function ptr_msg mass_cancel(int unsigned session, int unsigned account);
+      return make(TypeMassCancel, session, account);
+    endfunction
+
+    function void flush();
+      queue.delete();
+      loaded = 1'b0;
+    endfunction
+
+    function bit idle();
+      return queue.size() == 0;
+    endfunction
+
+    task wait_idle();
+      while (queue.size() != 0) @(posedge vif.clk);
+      @(posedge vif.clk);
+    endtask
+
+    task wait_accepted(ptr_msg msg, int beats = 1);
+      while (msg.beats_accepted < beats) @(posedge vif.clk);
+    endtask
+
+    task run(virtual ptr_tb_ctrl_if ctrl);
+      vif.tvalid <= 1'b0;
+      vif.tdata  <= '0;
+      vif.tkeep  <= '0;
+      vif.tlast  <= 1'b0;
+      vif.tuser  <= 1'b0;
+      forever begin
+        bit accepted;
+        @(posedge vif.clk);
+        accepted = vif.tvalid === 1'b1 && vif.tready === 1'b1 && loaded;
+        #(DriveDelay);
+        if (accepted) begin
+          beat_t  done = queue.pop_front();
+          ptr_msg msg = by_id[done.msg_id];
+          if (msg.beats_accepted == 0) msg.first_edge = ctrl.edge_count;
+          msg.last_edge = ctrl.edge_count;
+          msg.beats_accepted++;
+          beats_accepted++;
+          loaded = 1'b0;
+        end
+        if (ctrl.rst_n !== 1'b1) begin
+          vif.tvalid = 1'b0;
+          continue;
+        end
+        if (!loaded && queue.size() > 0) begin
+          loaded = 1'b1;
+          idle_left = queue[0].gap;
+        end
+        if (loaded && idle_left == 0) begin
+          vif.tvalid = 1'b1;
+          vif.tdata  = queue[0].data;
+          vif.tkeep  = queue[0].keep;
+          vif.tlast  = queue[0].last;
+        end else begin
+          vif.tvalid = 1'b0;
+          vif.tdata  = '0;
+          vif.tkeep  = '0;
+          vif.tlast  = 1'b0;
+          if (loaded) idle_left--;
+        end
+      end
+    endtask
+  endclass
+
+  // Egress TCP engine and notice sink
+  class ptr_stream_sink;
+    virtual ptr_tb_stream_if vif;
+    virtual ptr_tb_ctrl_if ctrl;
+    bit has_abort;
+    int ready_percent;
+    ptr_rx_msg current;
+    ptr_rx_msg kept[$];
+    ptr_rx_msg aborted[$];
+    word_t stream[$];
+    longint beats;
+
+    function new(virtual ptr_tb_stream_if vif, virtual ptr_tb_ctrl_if ctrl, bit has_abort);
+      this.vif = vif;
+      this.ctrl = ctrl;
+      this.has_abort = has_abort;
+      ready_percent = 100;
+    endfunction
+
+    function void clear();
+      current = null;
+      kept.delete();
+      aborted.delete();
+      stream.delete();
+    endfunction
+
+    // Messages as the receiver keeps them, aborted ones discarded
+    function ptr_rx_msg find(word_t header, bit include_aborted = 0);
+      foreach (kept[i]) begin
+        if (!kept[i].matched && same_message(kept[i].header(), header)) return kept[i];
+      end
+      if (include_aborted)
+        foreach (aborted[i]) begin
+          if (!aborted[i].matched && same_message(aborted[i].header(), header)) return aborted[i];
+        end
+      return null;
+    endfunction
+
+    task run();
+      vif.tready <= 1'b1;
+      forever begin
+        bit taken;
+        beat_t beat;
+        @(posedge vif.clk);
+        taken = vif.tvalid === 1'b1 && vif.tready === 1'b1;
+        beat.data = vif.tdata;
+        beat.keep = vif.tkeep;
+        beat.last = vif.tlast;
+        beat.user = has_abort ? vif.tuser : 1'b0;
+        beat.gap = 0;
+        beat.msg_id = 0;
+        #(DriveDelay);
+        if (ctrl.rst_n !== 1'b1) current = null;
+        else if (taken) begin
+          if (current == null) begin
+            current = new();
+            current.first_edge = ctrl.edge_count;
+          end
+          current.beats.push_back(beat);
+          beats++;
+          if (beat.last) begin
+            current.last_edge = ctrl.edge_count;
+            current.aborted   = beat.user;
+            if (beat.user) aborted.push_back(current);
+            else begin
+              kept.push_back(current);
+              foreach (current.beats[b]) begin
+                for (int lane = 0; lane < LaneCount; lane++) begin
+                  if (current.beats[b].keep[lane*16])
+                    stream.push_back(current.beats[b].data[lane*WordBits+:WordBits]);
+                end
+              end
+            end
+            current = null;
+          end
+        end
+        vif.tready = ($urandom_range(99) < ready_percent);
+      end
+    endtask
+  endclass
+
+  // Exchange side: execution reports against what left the gate
+  typedef struct {
+    bit [127:0] low;
+    bit [127:0] high;
+    int delay;
+    bit bad_last;
+  } report_t;
+
+  typedef struct {
+    int unsigned session;
+    int unsigned account;
+    int unsigned instrument;
+    int bid_price;
+    int ask_price;
+    int unsigned bid_qty;
+    int unsigned ask_qty;
+    int unsigned version;
+    bit acked;
+  } live_quote_t;
+
+  class ptr_exchange;
+    virtual ptr_tb_report_if vif;
+    virtual ptr_tb_ctrl_if ctrl;
+    report_t queue[$];
+    live_quote_t book[longint];
+    int delay_max;
+    longint sent;
+    bit loaded;
+    int beat_index;
+    int idle_left;
+
+    function new(virtual ptr_tb_report_if vif, virtual ptr_tb_ctrl_if ctrl);
+      this.vif  = vif;
+      this.ctrl = ctrl;
+      delay_max = 8;
+    endfunction
+
+    function report_t build(int unsigned report_type, int unsigned session, int unsigned account,
+                            int unsigned instrument, int unsigned side, int unsigned kind,
+                            int unsigned qty, int price, int unsigned reference_id);
+      report_t report;
+      report.low = '0;
+      report.high = '0;
+      report.low[7:0] = report_type[7:0];
+      report.low[15:8] = session[7:0];
+      report.low[31:16] = account[15:0];
+      report.low[63:32] = instrument;
+      report.low[71:64] = side[7:0];
+      report.low[79:72] = kind[7:0];
+      report.low[95:80] = qty[15:0];
+      report.low[127:96] = price;
+      report.high[31:0] = reference_id;
+      report.delay = (delay_max > 0) ? $urandom_range(delay_max) : 0;
+      report.bad_last = 1'b0;
+      return report;
+    endfunction
+
+    function void push(report_t report);
+      queue.push_back(report);
+    endfunction
+
+    // Track the live quotes of every mass quote that left whole
+    function void observe(ptr_rx_msg msg);
+      word_t header = msg.header();
+      int unsigned count = 32'(header[31:16]);
+      if (32'(header[7:0]) != TypeMassQuote || msg.aborted) return;
+      for (int j = 0; j < count; j++) begin
+        word_t entry = msg.word(j + 1);
+        live_quote_t quote;
+        longint key = 64'({header[79:64], entry[31:0]});
+        quote.session = 32'(header[15:8]);
+        quote.account = 32'(header[79:64]);
+        quote.instrument = entry[31:0];
+        quote.bid_price = entry[63:32];
+        quote.ask_price = entry[95:64];
+        quote.bid_qty = 32'(entry[111:96]);
+        quote.ask_qty = 32'(entry[127:112]);
+        quote.version = {header[55:32], 8'(j)};
+        quote.acked = 1'b0;
+        book[key] = quote;
+      end
+    endfunction
+
+    // Acks, partial fills and cancels against random live quotes
+    function void random_activity(int reports);
+      longint keys[$];
+      foreach (book[key]) keys.push_back(key);
+      if (keys.size() == 0) return;
+      repeat (reports) begin
+        longint key = keys[$urandom_range(keys.size()-1)];
+        live_quote_t quote = book[key];
+        int unsigned side = $urandom_range(1);
+        int unsigned live = (side != 0) ? quote.ask_qty : quote.bid_qty;
+        int price = (side != 0) ? quote.ask_price : quote.bid_price;
+        int unsigned pick = $urandom_range(9);
+        if (!quote.acked || pick < 2) begin
+          push(build(
+               1, quote.session, quote.account, quote.instrument, side, 0, 0, price, quote.version
+               ));
+          quote.acked = 1'b1;
+        end else if (pick < 7 && live > 0) begin
+          int unsigned qty = $urandom_range(live, 1);
+          push(build(
+               2, quote.session, quote.account, quote.instrument, side, 0, qty, price, quote.version
+               ));
+          if (side != 0) quote.ask_qty -= qty;
+          else quote.bid_qty -= qty;
+        end else if (pick < 9) begin
+          push(build(
+               3, quote.session, quote.account, quote.instrument, side, 0, 0, price, quote.version
+               ));
+          if (side != 0) quote.ask_qty = 0;
+          else quote.bid_qty = 0;
+        end else begin
+          push(build(
+               4,
+               quote.session,
+               quote.account,
+               quote.instrument,
+               side,
+               0,
+               0,
+               price,
+               quote.version - 1
+               ));
+        end
+        book[key] = quote;
+      end
+    endfunction
+
+    function bit idle();
+      return queue.size() == 0;
+    endfunction
+
+    task run();
+      vif.tvalid <= 1'b0;
+      vif.tdata  <= '0;
+      vif.tkeep  <= '0;
+      vif.tlast  <= 1'b0;
+      forever begin
+        @(posedge vif.clk);
+        if (vif.tvalid === 1'b1 && vif.tready === 1'b1 && loaded) begin
+          if (beat_index == 1) begin
+            void'(queue.pop_front());
+            loaded = 1'b0;
+            sent++;
+          end
+          beat_index++;
+        end
+        #(DriveDelay);
+        if (ctrl.rst_n !== 1'b1) begin
+          vif.tvalid = 1'b0;
+          continue;
+        end
+        if (!loaded && queue.size() > 0) begin
+          loaded = 1'b1;
+          beat_index = 0;
+          idle_left = queue[0].delay;
+        end
+        if (loaded && idle_left == 0) begin
+          vif.tvalid = 1'b1;
+          vif.tdata  = (beat_index == 0) ? queue[0].low : queue[0].high;
+          vif.tkeep  = '1;
+          vif.tlast  = (beat_index == 1) ^ queue[0].bad_last;
+        end else begin
+          vif.tvalid = 1'b0;
+          vif.tlast  = 1'b0;
+          if (loaded) idle_left--;
+        end
+      end
+    endtask
+  endclass
+
+  // Host: AXI4-Lite master with independent read and write channels
+  class ptr_host;
+    virtual ptr_tb_csr_if vif;
+    bit write_busy;
+    bit read_busy;
+    int commits;
+    int commit_refusals;
+    bit [1:0] last_commit_resp;
+
+    function new(virtual ptr_tb_csr_if vif);
+      this.vif = vif;
+    endfunction
+
+    task idle_bus();
+      vif.awvalid <= 1'b0;
+      vif.awaddr  <= '0;
+      vif.awprot  <= '0;
+      vif.wvalid  <= 1'b0;
+      vif.wdata   <= '0;
+      vif.wstrb   <= '0;
+      vif.bready  <= 1'b0;
+      vif.arvalid <= 1'b0;
+      vif.araddr  <= '0;
+      vif.arprot  <= '0;
+      vif.rready  <= 1'b0;
+    endtask
+
+    task reg_write(bit [11:0] addr, bit [31:0] data, output bit [1:0] resp);
+      bit aw_done;
+      bit w_done;
+      #(DriveDelay);
+      while (write_busy) begin
+        @(posedge vif.clk);
+        #(DriveDelay);
+      end
+      write_busy  = 1'b1;
+      vif.awvalid = 1'b1;
+      vif.awaddr  = addr;
+      vif.awprot  = 3'($urandom);
+      vif.wvalid  = 1'b1;
+      vif.wdata   = data;
+      vif.wstrb   = 4'hf;
+      vif.bready  = 1'b0;
+      while (!(aw_done && w_done)) begin
+        @(posedge vif.clk);
+        if (vif.awvalid === 1'b1 && vif.awready === 1'b1) aw_done = 1'b1;
+        if (vif.wvalid === 1'b1 && vif.wready === 1'b1) w_done = 1'b1;
+        #(DriveDelay);
+        if (aw_done) vif.awvalid = 1'b0;
+        if (w_done) vif.wvalid = 1'b0;
+      end
+      vif.bready = 1'b1;
+      do @(posedge vif.clk); while (vif.bvalid !== 1'b1);
+      resp = vif.bresp;
+      #(DriveDelay);
+      vif.bready = 1'b0;
+      write_busy = 1'b0;
+    endtask
+
+    task reg_read(bit [11:0] addr, output bit [31:0] data, output bit [1:0] resp);
+      #(DriveDelay);
+      while (read_busy) begin
+        @(posedge vif.clk);
+        #(DriveDelay);
+      end
+      read_busy   = 1'b1;
+      vif.arvalid = 1'b1;
+      vif.araddr  = addr;
+      vif.arprot  = 3'($urandom);
+      vif.rready  = 1'b1;
+      do @(posedge vif.clk); while (vif.arready !== 1'b1);
+      #(DriveDelay);
+      vif.arvalid = 1'b0;
+
+      // The response comes at a later edge than the address
+      do @(posedge vif.clk); while (vif.rvalid !== 1'b1);
+      data = vif.rdata;
+      resp = vif.rresp;
+      #(DriveDelay);
+      vif.rready = 1'b0;
+      read_busy  = 1'b0;
+    endtask
+
+    task write(bit [11:0] addr, bit [31:0] data);
+      bit [1:0] resp;
+      reg_write(addr, data, resp);
+    endtask
+
+    task read(bit [11:0] addr, output bit [31:0] data);
+      bit [1:0] resp;
+      reg_read(addr, data, resp);
+    endtask
+
+    task stage(int unsigned index, bit [31:0] words[8], int used);
+      write(RegStageIndex, index);
+      for (int i = 0; i < used; i++) write(RegStageData0 + 12'(4 * i), words[i]);
+    endtask
+
+    // Queue the staged update, retrying while the queue is full
+    task commit_staged(int unsigned kind, bit retry = 1);
+      bit [1:0] resp;
+      forever begin
+        reg_write(RegCommit, kind, resp);
+        last_commit_resp = resp;
+        if (resp == 2'b00) break;
+        commit_refusals++;
+        if (!retry) return;
+        repeat (4) @(posedge vif.clk);
+      end
+      commits++;
+    endtask
+
+    task commit(int unsigned kind, int unsigned index, bit [31:0] words[8], int used,
+                bit retry = 1);
+      stage(index, words, used);
+      commit_staged(kind, retry);
+    endtask
+
+    function void instr_words(ref bit [31:0] words[8], input int ref_price, int unsigned band,
+                              int unsigned multiplier, int unsigned max_qty,
+                              longint unsigned max_notional, int unsigned tick_class,
+                              bit restricted, bit configured);
+      words[0] = ref_price;
+      words[1] = band;
+      words[2] = {max_qty[15:0], multiplier[15:0]};
+      words[3] = max_notional[31:0];
+      words[4] = max_notional[63:32];
+      words[5] = {15'b0, configured, 7'b0, restricted, 6'b0, tick_class[1:0]};
+    endfunction
+
+    task cfg_instr(int unsigned id, int ref_price, int unsigned band, int unsigned multiplier,
+                   int unsigned max_qty, longint unsigned max_notional, int unsigned tick_class,
+                   bit restricted, bit configured = 1);
+      bit [31:0] words[8];
+      instr_words(words, ref_price, band, multiplier, max_qty, max_notional, tick_class, restricted,
+                  configured);
+      commit(KindInstrument, id, words, 6);
+    endtask
+
+    task cfg_acct(int unsigned id, longint unsigned gross_limit, int unsigned long_limit,
+                  int unsigned short_limit, bit mode, bit configured = 1);
+      bit [31:0] words[8];
+      words[0] = gross_limit[31:0];
+      words[1] = gross_limit[63:32];
+      words[2] = long_limit;
+      words[3] = short_limit;
+      words[4] = {15'b0, configured, 15'b0, mode};
+      commit(KindAccount, id, words, 5);
+    endtask
+
+    task cfg_throttle(bit is_account, int unsigned id, int unsigned msgs_per_ms,
+                      int unsigned entries_per_ms, bit enabled = 1);
+      bit [31:0] words[8];
+      words[0] = msgs_per_ms;
+      words[1] = entries_per_ms;
+      words[2] = {31'b0, enabled};
+      commit(KindThrottle, {16'b0, is_account, id[14:0]}, words, 3);
+    endtask
+
+    task kill(int unsigned scope, int unsigned session = 0, int unsigned account = 0);
+      write(RegKill, {account[15:0], session[7:0], 5'b0, scope[1:0], 1'b1});
+    endtask
+
+    task unkill(int unsigned scope, int unsigned session = 0, int unsigned account = 0);
+      write(RegKill, {account[15:0], session[7:0], 5'b0, scope[1:0], 1'b0});
+    endtask
+
+    task set_tick_class(int unsigned tick_class, int unsigned threshold, int unsigned low_shift,
+                        int unsigned high_shift);
+      write(RegTickThreshold0 + 12'(8 * tick_class), threshold);
+      write(RegTickShift0 + 12'(8 * tick_class), {19'b0, high_shift[4:0], 3'b0, low_shift[4:0]});
+    endtask
+
+    task enable_sessions(bit [31:0] mask);
+      write(RegSessionEnable, mask);
+    endtask
+
+    task set_control(bit reject_locked);
+      write(RegControl, {31'b0, reject_locked});
+    endtask
+
+    task wait_init(int limit);
+      bit [31:0] status;
+      for (int i = 0; i < limit; i += 64) begin
+        read(RegStatus, status);
+        if (status[0]) return;
+        repeat (64) @(posedge vif.clk);
+      end
+      $error("STATUS.init_done did not rise");
+    endtask
+  endclass
+
+  // Host memory answering the audit master
+  typedef struct {
+    longint unsigned addr;
+    int beats;
+  } burst_t;
+
+  class ptr_dma_mem;
+    virtual ptr_tb_audit_if vif;
+    virtual ptr_tb_ctrl_if ctrl;
+    bit [7:0] mem[longint unsigned];
+    burst_t bursts[$];
+    int responses;
+    int ready_percent;
+    int beat_in_burst;
+    int errors;
+    longint records_beats;
+
+    function new(virtual ptr_tb_audit_if vif, virtual ptr_tb_ctrl_if ctrl);
+      this.vif = vif;
+      this.ctrl = ctrl;
+      ready_percent = 100;
+    endfunction
+
+    task run();
+      vif.awready <= 1'b0;
+      vif.wready  <= 1'b0;
+      vif.bvalid  <= 1'b0;
+      vif.bresp   <= 2'b00;
+      forever begin
+        @(posedge vif.clk);
+        if (ctrl.rst_n !== 1'b1) begin
+          bursts.delete();
+          responses = 0;
+          beat_in_burst = 0;
+        end else begin
+          if (vif.bvalid === 1'b1 && vif.bready === 1'b1) responses--;
+          if (vif.awvalid === 1'b1 && vif.awready === 1'b1) begin
+            burst_t burst;
+            burst.addr  = vif.awaddr;
+            burst.beats = int'(vif.awlen) + 1;
+            if (vif.awburst != 2'b01 || vif.awsize != 3'd4) begin
+              $error("audit burst not INCR of 16-byte beats");
+              errors++;
+            end
+            bursts.push_back(burst);
+          end
+          if (vif.wvalid === 1'b1 && vif.wready === 1'b1 && bursts.size() > 0) begin
+            longint unsigned addr = bursts[0].addr + 16 * beat_in_burst;
+            for (int i = 0; i < 16; i++) if (vif.wstrb[i]) mem[addr+64'(i)] = vif.wdata[8*i+:8];
+            records_beats++;
+            beat_in_burst++;
+            if ((beat_in_burst == bursts[0].beats) != (vif.wlast === 1'b1)) begin
+              $error("audit wlast does not match awlen");
+              errors++;
+            end
+            if (beat_in_burst == bursts[0].beats) begin
+              void'(bursts.pop_front());
+              beat_in_burst = 0;
+              responses++;
+            end
+          end
+        end
+        #(DriveDelay);
+        vif.awready = ($urandom_range(99) < ready_percent);
+        vif.wready  = (bursts.size() > 0) && ($urandom_range(99) < ready_percent);
+        vif.bvalid  = (responses > 0);
+        vif.bresp   = 2'b00;
+      end
+    endtask
+  endclass
+
+  // Time of day: 3 or 4 ns per cycle, 25 ns every 8 cycles
+  class ptr_time_source;
+    virtual ptr_tb_ctrl_if ctrl;
+    longint unsigned now;
+    int phase;
+
+    function new(virtual ptr_tb_ctrl_if ctrl);
+      this.ctrl = ctrl;
+      now = 64'd1_000_000_000;
+    endfunction
+
+    function void step(longint delta);
+      now = now + delta;
+    endfunction
+
+    task run();
+      ctrl.tod_ns <= now;
+      forever begin
+        @(posedge ctrl.clk);
+        #(DriveDelay);
+        now += (phase == 7) ? 4 : 3;
+        phase = (phase + 1) % 8;
+        ctrl.tod_ns = now;
+      end
+    endtask
+  endclass
+
+  // Measured figures and the test's own checks
+  typedef struct {
+    word_t  header;
+    longint first_edge;
+    longint last_edge;
+  } ingress_record_t;
+
+  class ptr_env;
+    virtual ptr_tb_ctrl_if ctrl;
+    ptr_engine engine;
+    ptr_stream_sink egress;
+    ptr_stream_sink notices;
+    ptr_exchange exchange;
+    ptr_host host;
+    ptr_dma_mem dma;
+    ptr_time_source clock;
+
+    bit mode_of[int];
+    int test_errors;
+    int csr_errors;
+    longint watchdog;
+
+    // Latency and stall figures
+    ingress_record_t open_records[$];
+    ingress_record_t records[$];
+    bit ingress_open;
+    longint last_egress_edge;
+    longint last_egress_ready_low;
+    longint stall_cycles;
+    longint ready_edges;
+    int l_samples;
+    int l_wrong;
+    int m_samples;
+    int m_wrong;
+    longint l_min;
+    longint l_max;
+    longint m_min;
+    longint m_max;
+    bit egress_in_message;
+
+    // Egress hold rule of ingress ready, for traffic in which nothing is dropped
+    bit ready_rule;
+    longint held_beats;
+    int ready_rule_errors;
+    int early_ready_low;
+
+    function new(virtual ptr_tb_ctrl_if ctrl, virtual ptr_tb_stream_if ingress_vif,
+                 virtual ptr_tb_stream_if egress_vif, virtual ptr_tb_stream_if notice_vif,
+                 virtual ptr_tb_report_if report_vif, virtual ptr_tb_csr_if csr_vif,
+                 virtual ptr_tb_audit_if audit_vif);
+      this.ctrl = ctrl;
+      engine = new(ingress_vif);
+      egress = new(egress_vif, ctrl, 1'b1);
+      notices = new(notice_vif, ctrl, 1'b0);
+      exchange = new(report_vif, ctrl);
+      host = new(csr_vif);
+      dma = new(audit_vif, ctrl);
+      clock = new(ctrl);
+      watchdog = 200000;
+      last_egress_edge = -1;
+      last_egress_ready_low = -1;
+      l_min = 1 << 40;
+      m_min = 1 << 40;
+      l_max = -1;
+      m_max = -1;
+    endfunction
+
+    function void check(bit ok, string what);
+      if (!ok) begin
+        test_errors++;
+        $error("check failed: %s", what);
+      end
+    endfunction
+
+    function longint edge_now();
+      return ctrl.edge_count;
+    endfunction
+
+    // Called by the testbench at every edge with the sampled ports
+    function void sample (longint e, bit rst_n, bit ing_valid, bit ing_ready, data_t ing_data,
+                          bit ing_last, bit egr_valid, bit egr_ready, data_t egr_data,
+                          bit egr_last);
+      if (!rst_n) begin
+        ingress_open = 1'b0;
+        egress_in_message = 1'b0;
+        open_records.delete();
+        records.delete();
+        held_beats = 0;
+        return;
+      end
+      if (ready_rule && ready_edges > 0 && ing_ready && held_beats >= longint'(EgressDepth) - 32) begin
+        ready_rule_errors++;
+        test_errors++;
+        $error("ingress ready high at edge %0d with %0d egress beats held", e, held_beats);
+      end
+      if (ready_rule && ready_edges > 0 && !ing_ready && held_beats < longint'(EgressDepth) - 32)
+        early_ready_low++;
+      if (ing_valid && ing_ready) held_beats++;
+      if (egr_valid && egr_ready) held_beats--;
+      if (ing_ready) ready_edges++;
+      if (ing_valid && !ing_ready && ready_edges > 0) stall_cycles++;
+      if (ing_valid && ing_ready) begin
+        if (!ingress_open) begin
+          ingress_record_t record;
+          record.header = ing_data[WordBits-1:0];
+          record.first_edge = e;
+          record.last_edge = -1;
+          open_records.push_back(record);
+          ingress_open = 1'b1;
+        end
+        if (ing_last) begin
+          ingress_record_t record = open_records.pop_back();
+          record.last_edge = e;
+          records.push_back(record);
+          ingress_open = 1'b0;
+        end
+      end
+      if (egr_valid && egr_ready) begin
+        if (!egress_in_message) measure(e, egr_data[WordBits-1:0]);
+        egress_in_message = !egr_last;
+        last_egress_edge  = e;
+      end
+      if (!egr_ready) last_egress_ready_low = e;
+    endfunction
+
+    function void measure(longint e, word_t header);
+      int found = -1;
+      foreach (records[i]) begin
+        if (same_message(records[i].header, header)) begin
+          found = i;
+          break;
+        end
+      end
+      if (found < 0) return;
+      begin
+        ingress_record_t record = records[found];
+        int unsigned account = 32'(header[79:64]);
+        longint l = e - record.first_edge;
+        longint m = e - record.last_edge;
+        records.delete(found);
+        if (header[95] || !mode_of.exists(account)) return;
+        if (mode_of[account] == ModeNeutralize) begin
+          if (last_egress_ready_low < record.first_edge &&
+              last_egress_edge < record.first_edge + LatencyL) begin
+            l_samples++;
+            if (l < l_min) l_min = l;
+            if (l > l_max) l_max = l;
+            if (l != LatencyL) begin
+              l_wrong++;
+              $error("L measured %0d, expected %0d (first beat at edge %0d)", l, LatencyL,
+                     record.first_edge);
+            end
+          end
+        end else if (last_egress_ready_low < record.last_edge &&
+                     last_egress_edge < record.last_edge + LatencyM &&
+                     !egress_in_message) begin
+          m_samples++;
+          if (m < m_min) m_min = m;
+          if (m > m_max) m_max = m;
+          if (m != LatencyM) begin
+            m_wrong++;
+            $error("M measured %0d, expected %0d (last beat at edge %0d)", m, LatencyM,
+                   record.last_edge);
+          end
+        end
+      end
+    endfunction
+
+    function void report_figures();
+      $display("measured L: %0d samples, min %0d, max %0d, %0d wrong", l_samples,
+               (l_samples != 0) ? l_min : 0, (l_samples != 0) ? l_max : 0, l_wrong);
+      $display("measured M: %0d samples, min %0d, max %0d, %0d wrong", m_samples,
+               (m_samples != 0) ? m_min : 0, (m_samples != 0) ? m_max : 0, m_wrong);
+      $display("ingress stall cycles after init: %0d", stall_cycles);
+      if (ready_rule)
+        $display(
+            "ingress ready low at %0d edges with fewer than %0d egress beats held",
+            early_ready_low,
+            EgressDepth - 32
+        );
+      $display("messages sent %0d (%0d beats), egress kept %0d and aborted %0d, notices %0d",
+               engine.sent.size(), engine.beats_accepted, egress.kept.size(),
+               egress.aborted.size(), notices.kept.size());
+    endfunction
+
+    task set_kill_pin(bit value);
+      @(posedge ctrl.clk);
+      #(DriveDelay);
+      ctrl.kill = value;
+    endtask
+
+    task cycles(int n);
+      repeat (n) @(posedge ctrl.clk);
+    endtask
+
+    // Reset pulse, asserted between edges, released at an edge
+    task reset(int hold = 4);
+      @(posedge ctrl.clk);
+      #(DriveDelay);
+      repeat ($urandom_range(1, 9)) #(ResetStep);
+      ctrl.rst_n = 1'b0;
+      $display("rst_ni asserted at %0t, after edge %0d", $time, ctrl.edge_count);
+
+      // The engine and the exchange share the reset, so their valids drop with it
+      engine.flush();
+      engine.vif.tvalid = 1'b0;
+      exchange.queue.delete();
+      exchange.loaded = 1'b0;
+      exchange.vif.tvalid = 1'b0;
+      repeat (hold) @(posedge ctrl.clk);
+      #(ReleaseDelay);
+      ctrl.rst_n  = 1'b1;
+      ready_edges = 0;
+    endtask
+
+    task wait_init();
+      host.wait_init(InitLimit + 200);
+    endtask
+
+    // Tick classes used by the tests
+    //   0: below 300 any price, from 300 even prices
+    //   1: below 1000 even prices, from 1000 multiples of 4
+    //   2: every price a multiple of 8
+    //   3: any price
+    task default_tick_classes();
+      host.set_tick_class(0, 300, 0, 1);
+      host.set_tick_class(1, 1000, 1, 2);
+      host.set_tick_class(2, 0, 3, 3);
+      host.set_tick_class(3, 0, 0, 0);
+    endtask
+
+    task cfg_acct(int unsigned id, longint unsigned gross_limit, int unsigned long_limit,
+                  int unsigned short_limit, bit mode, bit configured = 1);
+      host.cfg_acct(id, gross_limit, long_limit, short_limit, mode, configured);
+      mode_of[id] = mode;
+    endtask
+
+    // Reset, init, sessions, tick classes, instruments 0 to count-1 and accounts 0 to 3
+    //   accounts 0 and 1 neutralize, 2 and 3 reject-message, limits far away
+    task bring_up(int instruments = 16);
+      reset();
+      wait_init();
+      host.enable_sessions((1 << SessionCount) - 1);
+      default_tick_classes();
+      for (int i = 0; i < instruments; i++) begin
+        host.cfg_instr(i, 1000, 100, 1, 1000, 64'd1_000_000_000, 3, 1'b0);
+      end
+      for (int a = 0; a < 4; a++) begin
+        cfg_acct(a, 64'd1 << 40, 32'h7fff_ffff, 32'h7fff_ffff,
+                 (a >= 2) ? ModeReject : ModeNeutralize);
+      end
+      cycles(16);
+    endtask
+
+    // Wait for the engine to finish and the outputs to go quiet
+    task drain(int quiet = 64);
+      int still = 0;
+      engine.wait_idle();
+      while (still < quiet) begin
+        longint seen = egress.beats + notices.beats;
+        @(posedge ctrl.clk);
+        if (egress.beats + notices.beats == seen) still++;
+        else still = 0;
+      end
+    endtask
+  endclass
+
+endpackage

@@ -1,0 +1,16 @@
+// Execution report stream
+
+// Signals are driven and read by classes through virtual interfaces
+/* verilator lint_off UNDRIVEN */
+/* verilator lint_off UNUSEDSIGNAL */
+interface ptr_tb_report_if (
+    input logic clk
+);
+
+  logic         tvalid;
+  logic         tready;
+  logic [127:0] tdata;
+  logic [ 15:0] tkeep;
+  logic         tlast;
+
+endinterface

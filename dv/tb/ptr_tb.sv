@@ -1,0 +1,280 @@
+// Top-level testbench of the risk gate
+module ptr_tb;
+  timeunit 1ps; timeprecision 1ps;
+
+  import ptr_cfg_pkg::*;
+  import ptr_env_pkg::*;
+
+  // 3.125 ns clock
+  localparam int ClockHigh = 1562;
+  localparam int ClockLow = 1563;
+  localparam int ReportErrorLimit = 20;
+
+  logic clk;
+
+  ptr_tb_ctrl_if ctrl (.clk(clk));
+  ptr_tb_stream_if ing (.clk(clk));
+  ptr_tb_stream_if egr (.clk(clk));
+  ptr_tb_stream_if ntc (.clk(clk));
+  ptr_tb_report_if rpt (.clk(clk));
+  ptr_tb_csr_if csr (.clk(clk));
+  ptr_tb_audit_if aud (.clk(clk));
+
+  ptr_top dut (
+      .clk_i        (clk),
+      .rst_ni       (ctrl.rst_n),
+      .ing_tvalid_i (ing.tvalid),
+      .ing_tready_o (ing.tready),
+      .ing_tdata_i  (ing.tdata),
+      .ing_tkeep_i  (ing.tkeep),
+      .ing_tlast_i  (ing.tlast),
+      .egr_tvalid_o (egr.tvalid),
+      .egr_tready_i (egr.tready),
+      .egr_tdata_o  (egr.tdata),
+      .egr_tkeep_o  (egr.tkeep),
+      .egr_tlast_o  (egr.tlast),
+      .egr_tuser_o  (egr.tuser),
+      .rpt_tvalid_i (rpt.tvalid),
+      .rpt_tready_o (rpt.tready),
+      .rpt_tdata_i  (rpt.tdata),
+      .rpt_tkeep_i  (rpt.tkeep),
+      .rpt_tlast_i  (rpt.tlast),
+      .ntc_tvalid_o (ntc.tvalid),
+      .ntc_tready_i (ntc.tready),
+      .ntc_tdata_o  (ntc.tdata),
+      .ntc_tkeep_o  (ntc.tkeep),
+      .ntc_tlast_o  (ntc.tlast),
+      .csr_awvalid_i(csr.awvalid),
+      .csr_awready_o(csr.awready),
+      .csr_awaddr_i (csr.awaddr),
+      .csr_awprot_i (csr.awprot),
+      .csr_wvalid_i (csr.wvalid),
+      .csr_wready_o (csr.wready),
+      .csr_wdata_i  (csr.wdata),
+      .csr_wstrb_i  (csr.wstrb),
+      .csr_bvalid_o (csr.bvalid),
+      .csr_bready_i (csr.bready),
+      .csr_bresp_o  (csr.bresp),
+      .csr_arvalid_i(csr.arvalid),
+      .csr_arready_o(csr.arready),
+      .csr_araddr_i (csr.araddr),
+      .csr_arprot_i (csr.arprot),
+      .csr_rvalid_o (csr.rvalid),
+      .csr_rready_i (csr.rready),
+      .csr_rdata_o  (csr.rdata),
+      .csr_rresp_o  (csr.rresp),
+      .aud_awvalid_o(aud.awvalid),
+      .aud_awready_i(aud.awready),
+      .aud_awaddr_o (aud.awaddr),
+      .aud_awlen_o  (aud.awlen),
+      .aud_awsize_o (aud.awsize),
+      .aud_awburst_o(aud.awburst),
+      .aud_awcache_o(aud.awcache),
+      .aud_awprot_o (aud.awprot),
+      .aud_wvalid_o (aud.wvalid),
+      .aud_wready_i (aud.wready),
+      .aud_wdata_o  (aud.wdata),
+      .aud_wstrb_o  (aud.wstrb),
+      .aud_wlast_o  (aud.wlast),
+      .aud_bvalid_i (aud.bvalid),
+      .aud_bready_o (aud.bready),
+      .aud_bresp_i  (aud.bresp),
+      .tod_ns_i     (ctrl.tod_ns),
+      .kill_i       (ctrl.kill)
+  );
+
+  ptr_model_pkg::ptr_model model;
+  ptr_scoreboard_pkg::ptr_scoreboard scoreboard;
+  ptr_env env;
+
+  initial begin
+    clk = 1'b0;
+    forever begin
+      #(ClockLow) clk = 1'b1;
+      #(ClockHigh) clk = 1'b0;
+    end
+  end
+
+  // Expected AXI4-Lite responses
+  typedef struct {
+    bit        known;
+    bit [11:0] addr;
+    bit [31:0] data;
+    bit [31:0] mask;
+    bit [1:0]  resp;
+  } csr_expect_t;
+
+  csr_expect_t read_expect[$];
+  bit [1:0] write_expect[$];
+  longint e;
+  int quiet_edges;
+  int quiet_reports;
+  int x_reports;
+
+  function automatic bit is_high(logic value);
+    return value === 1'b1;
+  endfunction
+
+  // Per-edge sampling, in the order the model expects. The process is testbench code and uses
+  // blocking assignments so that each call sees the effects of the one before.
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk) begin
+    automatic bit rst_n = is_high(ctrl.rst_n);
+    automatic bit aw_hs = is_high(csr.awvalid) && is_high(csr.awready);
+    automatic bit w_hs = is_high(csr.wvalid) && is_high(csr.wready);
+    automatic bit ar_hs = is_high(csr.arvalid) && is_high(csr.arready);
+    automatic bit ing_hs = is_high(ing.tvalid) && is_high(ing.tready);
+    automatic bit rpt_hs = is_high(rpt.tvalid) && is_high(rpt.tready);
+    e++;
+    ctrl.edge_count = e;
+
+    if (!rst_n) model.reset();
+    model.tick(e, is_high(ing.tready));
+
+    if (ar_hs) begin
+      csr_expect_t expect_read;
+      expect_read.addr = csr.araddr;
+      expect_read.known =
+          model.csr_read(e, csr.araddr, expect_read.data, expect_read.mask, expect_read.resp);
+      read_expect.push_back(expect_read);
+    end
+
+    if (aw_hs != w_hs) begin
+      env.csr_errors++;
+      $error("AXI4-Lite write address and data taken at different edges (edge %0d)", e);
+    end
+    if (aw_hs && w_hs) write_expect.push_back(model.csr_write(e, csr.awaddr, csr.wdata));
+
+    if (ing_hs) model.ingress(e, ing.tdata, ing.tkeep, ing.tlast, ctrl.tod_ns);
+    if (rpt_hs) model.report(e, rpt.tdata, rpt.tlast);
+
+    scoreboard.ingress_edge(e, is_high(ing.tvalid), is_high(ing.tready));
+    scoreboard.egress_edge(e, is_high(egr.tvalid), is_high(egr.tready), egr.tdata, egr.tkeep,
+                           is_high(egr.tlast), is_high(egr.tuser));
+    scoreboard.notice_edge(e, is_high(ntc.tvalid), is_high(ntc.tready), ntc.tdata, ntc.tkeep,
+                           is_high(ntc.tlast));
+
+    // Responses against the model
+    if (is_high(csr.bvalid) && is_high(csr.bready)) begin
+      if (write_expect.size() == 0) begin
+        env.csr_errors++;
+        $error("write response without a write at edge %0d", e);
+      end else begin
+        automatic bit [1:0] want = write_expect.pop_front();
+        if (csr.bresp !== want) begin
+          env.csr_errors++;
+          $error("bresp %0d, expected %0d at edge %0d", csr.bresp, want, e);
+        end
+      end
+    end
+    if (is_high(csr.rvalid) && is_high(csr.rready)) begin
+      if (read_expect.size() == 0) begin
+        env.csr_errors++;
+        $error("read response without a read at edge %0d", e);
+      end else begin
+        automatic csr_expect_t want = read_expect.pop_front();
+        if (want.known && (csr.rresp !== want.resp ||
+                           (csr.rdata & want.mask) !== (want.data & want.mask))) begin
+          env.csr_errors++;
+          $error("read of 0x%03h returned 0x%08h resp %0d, expected 0x%08h mask 0x%08h resp %0d",
+                 want.addr, csr.rdata, csr.rresp, want.data, want.mask, want.resp);
+        end
+      end
+    end
+
+    env.sample(e, rst_n, is_high(ing.tvalid), is_high(ing.tready), ing.tdata, is_high(ing.tlast),
+               is_high(egr.tvalid), is_high(egr.tready), egr.tdata, is_high(egr.tlast));
+
+    // Outputs quiet while the internal reset is asserted, through the second edge after release
+    if (!rst_n) quiet_edges = 2;
+    if (!rst_n || quiet_edges > 0) begin
+      if ({ing.tready, rpt.tready, csr.awready, csr.wready, csr.arready, egr.tvalid, ntc.tvalid,
+           aud.awvalid, aud.wvalid, csr.bvalid, csr.rvalid} !== '0) begin
+        env.test_errors++;
+        if (quiet_reports++ < ReportErrorLimit)
+          $error("a valid or ready output is not low during reset at edge %0d", e);
+      end
+      if (rst_n) quiet_edges--;
+    end
+    if (rst_n) begin
+      if ($isunknown(
+              {
+                ing.tready,
+                rpt.tready,
+                csr.awready,
+                csr.wready,
+                csr.arready,
+                egr.tvalid,
+                ntc.tvalid,
+                aud.awvalid,
+                aud.wvalid,
+                csr.bvalid,
+                csr.rvalid
+              }
+          )) begin
+        env.test_errors++;
+        if (x_reports++ < ReportErrorLimit)
+          $error("a valid or ready output is unknown at edge %0d", e);
+      end
+    end
+    if (!rst_n) begin
+      read_expect.delete();
+      write_expect.delete();
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+  // Cycle watchdog
+  initial begin
+    wait (env != null);
+    forever begin
+      @(posedge clk);
+      if (e > env.watchdog) $fatal(1, "watchdog: the test ran past edge %0d", env.watchdog);
+    end
+  end
+
+  initial begin
+    string name;
+    e = -1;
+    ctrl.rst_n = 1'b1;
+    ctrl.kill = 1'b0;
+    ctrl.edge_count = 0;
+    rpt.tvalid = 1'b0;
+    model = new();
+    scoreboard = new(model);
+    env = new(ctrl, ing, egr, ntc, rpt, csr, aud);
+    env.host.idle_bus();
+    #100 ctrl.rst_n = 1'b0;
+    if (!$value$plusargs("TEST=%s", name)) $fatal(1, "no test named, use +TEST=<name>");
+    $display("test %s in the %s build", name, BuildName);
+
+    fork
+      env.engine.run(ctrl);
+      env.egress.run();
+      env.notices.run();
+      env.exchange.run();
+      env.dma.run();
+      env.clock.run();
+    join_none
+
+    ptr_tests_pkg::run_test(name, env);
+    env.drain();
+
+    scoreboard.final_check();
+    env.report_figures();
+    if (env.dma.errors != 0) env.test_errors++;
+    if (env.l_wrong != 0 || env.m_wrong != 0) env.test_errors++;
+    if (scoreboard.errors != 0 || env.test_errors != 0 || env.csr_errors != 0)
+      $fatal(
+          1,
+          "test %s failed: %0d scoreboard, %0d test and %0d register errors",
+          name,
+          scoreboard.errors,
+          env.test_errors,
+          env.csr_errors
+      );
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -153,10 +153,11 @@ module ptr_ing_chk
         ing_beat_s1_o.msg.tag == tag_next_q);
 
   // Statistics
+  // The previous edge must have been out of reset too, because the statistics
+  // flop is still held at that edge while the ports already show a stall.
   stall_a :
-  assert property (@(posedge clk_i) disable iff (reset_active) ##1 ing_stat_stall_o == $past(
-      ing_tvalid_i && !ing_tready_o
-  ));
+  assert property (@(posedge clk_i) disable iff (reset_active)
+    $past(rst_ni) |-> ing_stat_stall_o == $past(ing_tvalid_i && !ing_tready_o));
 
   frame_error_stat_a :
   assert property (@(posedge clk_i) disable iff (reset_active)

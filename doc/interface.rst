@@ -339,12 +339,14 @@ its last beat has been judged.
 Restore
 -------
 
-A reject-mode message that is dropped for an entry rejection, and a neutralize
-message that is aborted, may already have written quote slots and headroom.
-The gate takes these writes back, restoring each slot's quote fields (prices,
-quantities, version, multiplier and notional) as they were before the message,
-and adding the message's own applied deltas back to headroom. Positions and
-credits that execution reports made meanwhile stay.
+Three kinds of message may already have written quote slots and headroom when
+they are rejected: a mass quote dropped with reason ENTRY (reject-message mode),
+a mass quote dropped with reason LENGTH for a framing error found on a beat
+after its first, and any aborted message. The gate takes their writes back,
+restoring each slot's quote fields (prices, quantities, version, multiplier
+and notional) as they were before the message, and adding the message's own
+applied deltas back to headroom. Positions and credits that execution reports
+made meanwhile stay.
 
 Conservative fill rule. While such a message is undecided, a fill for the
 quote it replaced finds a newer version and moves only the position. After the
@@ -352,14 +354,16 @@ restore the old quote is back with its full live quantity, which overstates
 exposure until the slot is next quoted, cancelled or filled. The reference
 model applies the same rule.
 
-Fence. When a mass quote of account ``A`` is dropped with reason ENTRY, or a
-message of ``A`` is aborted, at select edge ``d`` of its last beat, every later message of ``A`` whose first beat is accepted after that
-message's first beat and at or before edge ``d + F`` is rejected with FENCE,
-where ``F = 16 + ceil(count / LaneCount)`` cycles and ``count`` is the dropped
-message's entry count. A fenced message is dropped whole and makes no slot or
-headroom change at all. Since the fence is known before a fenced message's first
-select stage, nothing of it ever needs undoing. A single order dropped for its
-entry has written nothing, so it sets no fence. A slot that the dropped
+Fence. When a message of one of these three kinds, of account ``A``, ends at
+select edge ``d`` of its last beat, every later message of ``A`` whose first
+beat is accepted at or before edge ``d + F`` is rejected with FENCE, where
+``F = 16 + ceil(count / LaneCount)`` cycles and ``count`` is the entry count
+of the message that set the fence. For an aborted message the last beat is the
+one that revealed the rejection. A fenced message is dropped whole, makes no
+slot or headroom change at all and sets no fence itself. Since the fence is
+known before a fenced message's first select stage, nothing of it ever needs
+undoing. A single order dropped for its entry, and any message rejected at its
+header, has written nothing, so it sets no fence. A slot that the restored
 message created is freed by the restore.
 
 Reject notices

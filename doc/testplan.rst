@@ -13,8 +13,11 @@ Testbench
 The top module ``ptr_tb`` instantiates the gate, a 320 MHz clock and the
 behavioral models of the outside world. It counts rising edges of ``clk_i``
 from time zero. At each edge it samples the ports and calls the reference
-model in a fixed order (tick, register read, register write, ingress beat,
-report beat) and then the scoreboard for ingress, egress and notices. The test
+model in a fixed order (tick, kill pin, register read, register write,
+ingress beat, report beat) and then the scoreboard for ingress, egress and
+notices. The kill pin goes to the model at every edge, so it can follow the
+two synchronizer flops and predict the pin bits of ``STATUS`` and
+``KILL_STATE``. The test
 is chosen at run time with ``+TEST=<name>`` and runs on a fixed seed. A test
 prints ``TEST PASSED`` as its last line only when the scoreboard, the
 register checks and its own checks found no error, and otherwise ends with
@@ -59,7 +62,38 @@ Checks made in every test
   messages whenever the conditions of the specification's Latency section hold,
   and fails the test if a measurement differs from 12 or 6. It also counts
   ingress stall cycles after init and prints all three figures.
+* Once the traffic has drained, ``ENTRY_IN`` and ``ENTRY_REJECTED`` are read
+  and compared with the model's counts. The large build counts several
+  entries per cycle, so a lost increment shows here. After a kill, or in a
+  test whose slot sets overflow without the model knowing them, the model has
+  no count and the log says that the counters were not checked.
 * A watchdog fails the test when it runs past its cycle budget.
+
+What the model does not predict
+-------------------------------
+
+The model is serial and judges every message exactly, with a few exceptions
+where the specification leaves the timing or the mapping open. The tests
+either stay clear of these cases or check them in their own way, and the log
+counts every prediction that was not exact.
+
+* The instrument table can hold back an update while eight instrument updates
+  wait for their bank. The model applies every update by the marker rule, so
+  the update tests stay well below that rate. They commit at most one update
+  every second edge on average (four commits behind seven staging writes), and
+  their traffic spreads over several instruments, so no bank is read in
+  nearly every cycle.
+* The edge at which an unkill reaches new messages is not specified. A message
+  that starts within four edges of an unkill is not predicted exactly. Kills
+  are exact, and a message whose first beat is accepted before ``k + 4`` is
+  judged without the kill.
+* A kill abort and its extra zero-keep beat have a deadline, not an exact
+  edge.
+* The set of a quote slot is not specified. The ``full_set`` test makes the
+  scoreboard accept a neutralized entry where the model kept the quantities,
+  ignores notices, and counts the CAPACITY rejections itself.
+* A direct register written while a message is open applies in a free order
+  to that message's entries.
 
 Tests
 -----
@@ -89,8 +123,8 @@ updates_back_to_back_quotes      large  commits during back-to-back one-beat mas
                                         quotes
 egress_backpressure                     valid traffic under random egress ready        egress stream equal to the ingress stream
 framing_errors                          short, long and bad ``tkeep`` on the first     drop at ``L - 6``, abort at ``L - 5``,
-                                        beat, the second beat and on both sides of     ``FRAMING_ERRORS``
-                                        the drop-or-abort boundary, in both modes
+                                        beat, the second beat and on both sides of     ``FRAMING_ERRORS``, FENCE right behind
+                                        the drop-or-abort boundary, in both modes      an abort
 session_sequence                        disabled and unknown sessions, gap, duplicate, TYPE, LENGTH and ACCOUNT updating or not
                                         behind, resync and wrap-around                 updating the expected sequence
 reset_mid_traffic                       reset between edges in mid-traffic, then a     held AXI4-Lite request, SESSION after reset,
@@ -110,13 +144,19 @@ same_instrument_twice                   one instrument twice in a beat, the seco
                                         entry fitting only when the first is rejected
 shared_slots_headroom_edge              slots shared by consecutive beats and          headroom at exactly zero
                                         messages at the headroom edge
-long_limit_back_to_back_orders   large  two buy orders of 60 against a long limit of   LONG and SHORT at the limit and one past
-                                        100 in consecutive cycles
+long_limit_back_to_back_orders   large  two buy orders of 60 against a long limit of   LONG and SHORT at the limit and one past,
+                                        100 in consecutive cycles                      no fence behind a dropped single order
 reject_doom_first_last                  a reject-mode entry rejection in the first     FENCE at ``d + F`` and not at ``d + F + 1``,
                                         and in the last beat, with messages behind     another account not fenced
 full_set                                more quote keys than slots                     at least the excess rejected with CAPACITY
-order_entry_late                 small  a new order whose entry arrives 30 cycles      abort with no state change, reject-mode
-                                        after its header                               drop
+order_entry_late                 small  a new order whose entry arrives 30 cycles      abort with no state change, FENCE behind
+                                        after its header                               the abort, reject-mode drop with no fence
+fill_during_doom                        a fill for the quote that an undecided         position moved, old quote back whole,
+                                        reject-mode message replaced, then orders and  LONG and GROSS one past the edge
+                                        quotes at the long and gross edges
+credits_during_messages                 fills of account A during messages of A, B     credits kept across a restore, headroom
+                                        and A, and during a dropped 256-entry          equal to the model's at the GROSS edge
+                                        reject-mode message of A
 ================================ ====== ============================================== ===========================================
 
 Running the tests

@@ -55,6 +55,9 @@ virtual class ptr_model_control extends ptr_model_message_flow;
       inject_mass_cancels(e);
     end
 
+    // A commit at this edge sees the queue as it was before the edge
+    update_level_edge = update_q.size();
+
     // Marker rule
     if (ing_tready && current == null && !discard_to_last && update_q.size() > 0 &&
         update_q[0].commit_edge <= e - MarkerDelay) begin
@@ -87,15 +90,6 @@ virtual class ptr_model_control extends ptr_model_message_flow;
       end
     end
     pin_history[1] = pin_level;
-  endfunction
-
-  function bit event_scope(kill_event_t kill_in, bit [7:0] session, bit [15:0] account);
-    case (kill_in.scope)
-      2'd0: return 1'b1;
-      2'd1: return session == kill_in.session;
-      2'd2: return account == kill_in.account;
-      default: return 1'b0;
-    endcase
   endfunction
 
   function void raise_kill(kill_event_t kill_in);
@@ -251,7 +245,7 @@ virtual class ptr_model_control extends ptr_model_message_flow;
       RegHeartbeat: watchdog_start = e;
       RegCommit: begin
         update_t update;
-        if (data[1:0] == 2'd0 || update_q.size() >= UpdateQueueDepth) return RespSlverr;
+        if (data[1:0] == 2'd0 || update_level_edge >= UpdateQueueDepth) return RespSlverr;
         update.commit_edge = e;
         update.kind = data[1:0];
         update.index = reg_stage_index[15:0];

@@ -87,12 +87,8 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
     // Remaining header checks in table order
     if (reason == ReasonNone && !account_valid(msg.account)) reason = ReasonAccount;
     if (reason == ReasonNone && kill_seen.in_scope(msg.session, msg.account)) reason = ReasonKill;
-    if (kill_seen.in_scope(
-            msg.session, msg.account
-        ) != kill_now.in_scope(
-            msg.session, msg.account
-        )) begin
-      note_unpredictable("message starts within 4 edges of a kill or unkill");
+    if (unkill_pending(msg.session, msg.account)) begin
+      note_unpredictable("message starts within 4 edges of an unkill");
     end
     if (reason == ReasonNone && !throttle_take(msg)) reason = ReasonThrottle;
     if (reason == ReasonNone && fenced(msg)) reason = ReasonFence;
@@ -276,8 +272,9 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
     else if (msg.aborted) counters[CountMsgAborted]++;
     else counters[CountMsgPassed]++;
 
-    // Fence after a reject-mode message dropped for a rejected entry
-    if (dropped && msg.reject_mode && reason == ReasonEntry) begin
+    // Fence after a mass quote dropped for its entries or after an abort. A single order dropped
+    // for its entry wrote nothing, so it fences nothing.
+    if ((dropped && reason == ReasonEntry && msg.msg_type == TypeMassQuote) || msg.aborted) begin
       fence_after[int'(msg.account)] = msg.t_first;
       fence_until[int'(msg.account)] = e + SelectDelay + FenceBase + fence_beats(msg.count);
     end

@@ -51,6 +51,7 @@ virtual class ptr_model_state;
 
   // Update queue
   update_t update_q[$];
+  int update_level_edge;
   longint update_change_edge;
   longint updates_applied;
 
@@ -139,6 +140,7 @@ virtual class ptr_model_state;
     eff_session_enable = '0;
     direct_q.delete();
     update_q.delete();
+    update_level_edge = 0;
     update_change_edge = -1000;
     updates_applied = 0;
     if (kill_now == null) kill_now = new();
@@ -244,6 +246,23 @@ virtual class ptr_model_state;
       if (slot_set.exists(k) && slot_set[k] == slot_set[key]) members++;
     end
     return members >= 4;
+  endfunction
+
+  // The specification times kills only, so a message right behind an unkill is left open
+  function bit unkill_pending(bit [7:0] session, bit [15:0] account);
+    foreach (kill_pending_q[i]) begin
+      if (!kill_pending_q[i].kill && event_scope(kill_pending_q[i], session, account)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function bit event_scope(kill_event_t kill_in, bit [7:0] session, bit [15:0] account);
+    case (kill_in.scope)
+      2'd0: return 1'b1;
+      2'd1: return session == kill_in.session;
+      2'd2: return account == kill_in.account;
+      default: return 1'b0;
+    endcase
   endfunction
 
   // Invariant state

@@ -9,6 +9,7 @@ module ptr_tb;
   localparam int ClockHigh = 1562;
   localparam int ClockLow = 1563;
   localparam int ReportErrorLimit = 20;
+  localparam int CounterWaitLimit = 256;
 
   logic clk;
 
@@ -130,6 +131,9 @@ module ptr_tb;
 
     if (!rst_n) model.reset();
     model.tick(e, is_high(ing.tready));
+    model.kill_pin(e, is_high(ctrl.kill));
+    scoreboard.capacity_unpredictable = env.capacity_unpredictable;
+    if (env.capacity_unpredictable) model.counters_exact = 1'b0;
 
     if (ar_hs) begin
       csr_expect_t expect_read;
@@ -224,6 +228,45 @@ module ptr_tb;
   end
   /* verilator lint_on BLKSEQ */
 
+  // Entry counters once the traffic has drained. The model gives no value after a kill or when
+  // slot sets overflow unnamed, and the check says so rather than passing quietly.
+  task automatic check_entry_counters();
+    bit [11:0] addresses[2] = '{RegEntryIn, RegEntryRejected};
+    string names[2] = '{"ENTRY_IN", "ENTRY_REJECTED"};
+    int waited = 0;
+    while (!model.counters_quiet(
+        e
+    ) && model.counters_exact && waited < CounterWaitLimit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!model.counters_exact) begin
+      $display("entry counters not checked: the model does not predict them in this test");
+      return;
+    end
+    if (!model.counters_quiet(e)) begin
+      env.test_errors++;
+      $error("entry counters not checked: %0d egress and %0d notice beats still expected",
+             model.egress_q.size(), model.notice_q.size());
+      return;
+    end
+    foreach (addresses[i]) begin
+      bit [31:0] value;
+      bit [31:0] want;
+      bit [31:0] mask;
+      bit [ 1:0] resp;
+      bit [ 1:0] resp_seen;
+      void'(model.csr_read(e, addresses[i], want, mask, resp));
+      env.host.reg_read(addresses[i], value, resp_seen);
+      if (resp_seen != resp || (value & mask) !== (want & mask)) begin
+        env.test_errors++;
+        $error("%s reads %0d resp %0d, the model counts %0d", names[i], value, resp_seen, want);
+      end else begin
+        $display("%s %0d as the model counts", names[i], value);
+      end
+    end
+  endtask
+
   // Cycle watchdog
   initial begin
     wait (env != null);
@@ -243,6 +286,7 @@ module ptr_tb;
     model = new();
     scoreboard = new(model);
     env = new(ctrl, ing, egr, ntc, rpt, csr, aud);
+    env.model = model;
     env.host.idle_bus();
     #100 ctrl.rst_n = 1'b0;
     if (!$value$plusargs("TEST=%s", name)) $fatal(1, "no test named, use +TEST=<name>");
@@ -259,6 +303,7 @@ module ptr_tb;
 
     ptr_tests_pkg::run_test(name, env);
     env.drain();
+    check_entry_counters();
 
     scoreboard.final_check();
     env.report_figures();

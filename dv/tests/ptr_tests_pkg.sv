@@ -37,6 +37,9 @@ package ptr_tests_pkg;
 
   ptr_expect expectations[$];
 
+  localparam int ReportWaitLimit = 100;
+  localparam int unsigned ProbeInstrument = 34;
+
   function automatic ptr_expect expect_msg(ptr_msg msg, outcome_e outcome, int reason = -1);
     ptr_expect item = new(msg, outcome, reason);
     expectations.push_back(item);
@@ -322,7 +325,7 @@ package ptr_tests_pkg;
 
     msg = env.engine.new_order(0, account, client + 1, 8, 1000, 5000, 1);
     env.engine.send(msg);
-    item = expect_msg(msg, OutDropped, reject ? ReasonEntry : -1);
+    item = expect_msg(msg, OutDropped, reject ? ReasonEntry : ReasonNone);
     item.entry_reasons.push_back(ReasonQuantity);
     if (reject) env.drain();
 
@@ -434,18 +437,18 @@ package ptr_tests_pkg;
     // Single orders take the same checks
     msg = env.engine.new_order(0, 0, 500, 1, 1000, 5, 0);
     env.engine.send(msg);
-    item = expect_msg(msg, OutDropped);
+    item = expect_msg(msg, OutDropped, ReasonNone);
     item.entry_reasons.push_back(ReasonRestricted);
     msg = env.engine.new_order(0, 0, 501, 0, 1101, 5, 1);
     env.engine.send(msg);
-    item = expect_msg(msg, OutDropped);
+    item = expect_msg(msg, OutDropped, ReasonNone);
     item.entry_reasons.push_back(ReasonCollar);
     msg = env.engine.new_order(0, 0, 502, 0, 1100, 1000, 1);
     env.engine.send(msg);
     void'(expect_msg(msg, OutPass));
     msg = env.engine.new_order(0, 0, 503, 9, 1000, 10, 0);
     env.engine.send(msg);
-    item = expect_msg(msg, OutDropped);
+    item = expect_msg(msg, OutDropped, ReasonNone);
     item.entry_reasons.push_back(ReasonNotional);
     finish_checks(env);
   endtask
@@ -532,6 +535,8 @@ package ptr_tests_pkg;
         env.engine.wait_idle();
         traffic_done = 1;
       end
+      // Four commits behind seven staging writes, each write two edges or more, keep the updates
+      // well below one every second edge, where the instrument table could make them wait
       while (!traffic_done) begin
         int unsigned instrument = $urandom_range(7);
         env.host.instr_words(words, 1000, ($urandom_range(1) != 0) ? 90 : 100, 1, 1000,
@@ -612,6 +617,7 @@ package ptr_tests_pkg;
   task automatic test_framing_errors(ptr_env env);
     int errors_sent;
     int boundary = int'(LatencyL) - 6;
+    bit fence_open;
     env.bring_up();
     foreach (env.mode_of[account]) begin
       if (account != 0 && account != 2) continue;
@@ -630,15 +636,21 @@ package ptr_tests_pkg;
             msg.extra_beats = 1;
             msg.gap_before = 3;
           end
+          // Start clear of the fence that the previous abort set
+          if (fence_open) msg.gap_before = 40;
           env.engine.send(msg, 1);
           errors_sent++;
-          if (account == 0 && b > boundary) begin
-            item = expect_msg(msg, OutAborted, ReasonLength);
-            item.abort_beat = b;
-          end else item = expect_msg(msg, OutDropped, ReasonLength);
           add_valid_quotes(good, 2);
           env.engine.send(good);
-          void'(expect_msg(good, OutPass));
+          fence_open = account == 0 && b > boundary;
+          if (fence_open) begin
+            item = expect_msg(msg, OutAborted, ReasonLength);
+            item.abort_beat = b;
+            void'(expect_msg(good, OutDropped, ReasonFence));
+          end else begin
+            void'(expect_msg(msg, OutDropped, ReasonLength));
+            void'(expect_msg(good, OutPass));
+          end
         end
       end
     end
@@ -1002,7 +1014,7 @@ package ptr_tests_pkg;
       void'(expect_msg(msg, OutPass));
       msg = env.engine.new_order(0, a, client + 2, 30, 10, 60, 0);
       env.engine.send(msg);
-      item = expect_msg(msg, OutDropped, (a == 11) ? ReasonEntry : -1);
+      item = expect_msg(msg, OutDropped, (a == 11) ? ReasonEntry : ReasonNone);
       item.entry_reasons.push_back(ReasonLong);
       msg = env.engine.new_order(0, a, client + 3, 30, 10, 40, 0);
       env.engine.send(msg);
@@ -1012,7 +1024,7 @@ package ptr_tests_pkg;
       void'(expect_msg(msg, OutPass));
       msg = env.engine.new_order(0, a, client + 5, 30, 10, 1, 1);
       env.engine.send(msg);
-      item = expect_msg(msg, OutDropped, (a == 11) ? ReasonEntry : -1);
+      item = expect_msg(msg, OutDropped, (a == 11) ? ReasonEntry : ReasonNone);
       item.entry_reasons.push_back(ReasonShort);
     end
     finish_checks(env);
@@ -1073,6 +1085,9 @@ package ptr_tests_pkg;
     int capacity_rejects;
     int other_rejects;
 
+    // The slot set mapping is not specified, so the model cannot say which entries find their set
+    // full. The test counts CAPACITY rejections itself instead.
+    env.capacity_unpredictable = 1'b1;
     env.watchdog = 400000;
     env.bring_up(instruments);
     for (int a = 0; a < accounts; a++) begin
@@ -1117,12 +1132,20 @@ package ptr_tests_pkg;
     msg.gap_before = 5;
     msg.gap_inside = 30;
     env.engine.send(msg, 1);
-    item = expect_msg(msg, OutAborted);
+    item = expect_msg(msg, OutAborted, ReasonNone);
     item.abort_beat = 1;
     item.entry_reasons.push_back(ReasonQuantity);
 
-    msg = env.engine.new_order(0, 0, 300, 0, 1000, 5, 0);
+    // The abort fences the account through d + 17, d being 5 edges after the order entry
+    msg = env.engine.new_order(0, 0, 299, 0, 1000, 5, 0);
     msg.gap_before = 5;
+    msg.gap_inside = 0;
+    env.engine.send(msg, 1);
+    void'(expect_msg(msg, OutDropped, ReasonFence));
+
+    // The aborted order left no open order behind, so its client id is free
+    msg = env.engine.new_order(0, 0, 300, 0, 1000, 5, 0);
+    msg.gap_before = 30;
     msg.gap_inside = 30;
     env.engine.send(msg, 1);
     void'(expect_msg(msg, OutPass));
@@ -1134,14 +1157,229 @@ package ptr_tests_pkg;
     item = expect_msg(msg, OutDropped, ReasonEntry);
     item.entry_reasons.push_back(ReasonQuantity);
 
-    // Past the fence of the dropped order
+    // A single order dropped for its entry sets no fence
     msg = env.engine.new_order(0, 2, 301, 0, 1000, 5, 1);
-    msg.gap_before = 60;
+    msg.gap_before = 5;
     msg.gap_inside = 30;
     env.engine.send(msg, 1);
     void'(expect_msg(msg, OutPass));
     finish_checks(env);
     read_expect(env, RegMsgAborted, 1, "MSG_ABORTED");
+  endtask
+
+  // Fill report sent at once, returns the edge that took its last beat
+  task automatic fill_now(ptr_env env, int unsigned account, int unsigned instrument,
+                          int unsigned side, int unsigned qty, int price, int unsigned version,
+                          output longint taken_edge);
+    report_t report = env.exchange.build(2, 0, account, instrument, side, 0, qty, price, version);
+    longint sent_before = env.exchange.sent;
+    int waited = 0;
+    report.delay = 0;
+    env.exchange.push(report);
+    taken_edge = -1;
+    while (env.exchange.sent == sent_before && waited < ReportWaitLimit) begin
+      @(posedge env.ctrl.clk);
+      #(DriveDelay);
+      waited++;
+    end
+    env.check(env.exchange.sent != sent_before, $sformatf(
+              "fill report not taken within %0d edges", ReportWaitLimit));
+    if (env.exchange.sent != sent_before) taken_edge = env.edge_now();
+  endtask
+
+  function automatic void expect_entry_drop(ptr_expect item, int count, int bad_entry,
+                                            int bad_reason);
+    for (int j = 0; j < count; j++) item.entry_reasons.push_back((j == bad_entry) ? bad_reason : 0);
+  endfunction
+
+  // A fill for the quote that an undecided reject-mode message replaced moves the position only,
+  // and the drop brings the old quote back whole
+  task automatic test_fill_during_doom(ptr_env env);
+    int unsigned account = 14;
+    int count = 60;
+    int unsigned version;
+    longint fill_edge;
+    ptr_msg msg;
+    ptr_msg doomed;
+    ptr_expect item;
+
+    exposure_setup(env);
+    env.cfg_acct(account, 2000, 100, 32'h7fff_ffff, ModeReject);
+    env.cycles(8);
+
+    // Live bid of 20 at 10, notional 200
+    msg = env.engine.mass_quote(0, account);
+    msg.add_quote(30, 10, 0, 20, 0);
+    env.engine.send(msg);
+    void'(expect_msg(msg, OutPass));
+    version = {msg.seq_num[23:0], 8'd0};
+    env.drain();
+
+    // Requotes the bid first, then fails on its last entry (collar of 5 around 10)
+    doomed = env.engine.mass_quote(0, account);
+    doomed.add_quote(30, 10, 0, 5, 0);
+    repeat (count - 2) doomed.add_quote(31, 10, 0, 1, 0);
+    doomed.add_quote(31, 20, 0, 1, 0);
+    doomed.gap_before = 0;
+    doomed.gap_inside = 0;
+    env.engine.send(doomed, 1);
+    item = expect_msg(doomed, OutDropped, ReasonEntry);
+    expect_entry_drop(item, count, count - 1, ReasonCollar);
+    env.engine.wait_accepted(doomed, 2);
+    fill_now(env, account, 30, 0, 8, 10, version, fill_edge);
+    env.drain();
+    env.check(fill_edge > doomed.first_edge && fill_edge < doomed.last_edge, $sformatf(
+              "fill taken at edge %0d, outside the message at edges %0d to %0d",
+              fill_edge,
+              doomed.first_edge,
+              doomed.last_edge
+              ));
+    env.cycles(40);
+
+    // Position 8 and the whole bid of 20 again: a buy of 73 breaks the long limit of 100, 72 fits
+    msg = env.engine.new_order(0, account, 1400, 30, 10, 73, 0);
+    env.engine.send(msg);
+    item = expect_msg(msg, OutDropped, ReasonEntry);
+    item.entry_reasons.push_back(ReasonLong);
+    env.drain();
+    msg = env.engine.new_order(0, account, 1401, 30, 10, 72, 0);
+    env.engine.send(msg);
+    void'(expect_msg(msg, OutPass));
+    env.drain();
+
+    // The fill credited nothing: headroom is 2000 - 200 - 720 = 1080
+    msg = env.engine.mass_quote(0, account);
+    msg.add_quote(32, 0, 10, 0, 109);
+    env.engine.send(msg);
+    item = expect_msg(msg, OutDropped, ReasonEntry);
+    item.entry_reasons.push_back(ReasonGross);
+    env.drain();
+    env.cycles(40);
+    msg = env.engine.mass_quote(0, account);
+    msg.add_quote(32, 0, 10, 0, 108);
+    env.engine.send(msg);
+    void'(expect_msg(msg, OutPass));
+    finish_checks(env);
+    env.check(env.model.headroom(account) == 0, $sformatf(
+              "model headroom %0d after the last quote, expected 0", env.model.headroom(account)));
+  endtask
+
+  // Quote of gross notional exactly n on the price-1 instrument, both sides at 1
+  function automatic ptr_msg probe_quote(ptr_env env, int unsigned account, longint notional);
+    ptr_msg msg = env.engine.mass_quote(0, account);
+    longint bid = (notional > 65535) ? 65535 : notional;
+    msg.add_quote(ProbeInstrument, 1, 1, 32'(bid), 32'(notional - bid));
+    return msg;
+  endfunction
+
+  // Fill credits while other messages are in flight stay, also across a dropped message
+  task automatic test_credits_during_messages(ptr_env env);
+    int unsigned account_a = 20;
+    int unsigned account_b = 21;
+    int unsigned version;
+    longint taken;
+    longint fill_edges[$];
+    longint headroom;
+    ptr_msg msg;
+    ptr_msg first_a;
+    ptr_msg second_a;
+    ptr_msg doomed;
+    ptr_expect item;
+
+    exposure_setup(env);
+    env.host.cfg_instr(ProbeInstrument, 1, 0, 1, 65535, 64'd1 << 40, 3, 1'b0);
+    env.cfg_acct(account_a, 100_000, 32'h7fff_ffff, 32'h7fff_ffff, ModeReject);
+    env.cfg_acct(account_b, 100_000, 32'h7fff_ffff, 32'h7fff_ffff, ModeNeutralize);
+    env.cycles(8);
+
+    // Live quote of A to fill: 800 at 10 and 800 at 12, notional 17,600
+    msg = env.engine.mass_quote(0, account_a);
+    msg.add_quote(30, 10, 12, 800, 800);
+    env.engine.send(msg);
+    void'(expect_msg(msg, OutPass));
+    version = {msg.seq_num[23:0], 8'd0};
+    msg = env.engine.mass_quote(0, account_b);
+    msg.add_quote(30, 10, 12, 100, 0);
+    env.engine.send(msg);
+    void'(expect_msg(msg, OutPass));
+    env.drain();
+
+    // A, B, A back to back, each leaving a quote of 2,200 on its slot, three fills of A meanwhile
+    env.engine.set_full_load();
+    first_a = env.engine.mass_quote(0, account_a);
+    repeat (30) first_a.add_quote(31, 10, 12, 100, 100);
+    env.engine.send(first_a);
+    void'(expect_msg(first_a, OutPass));
+    msg = env.engine.mass_quote(1 % SessionCount, account_b);
+    repeat (30) msg.add_quote(31, 10, 12, 100, 100);
+    env.engine.send(msg);
+    void'(expect_msg(msg, OutPass));
+    second_a = env.engine.mass_quote(0, account_a);
+    repeat (30) second_a.add_quote(32, 10, 12, 100, 100);
+    env.engine.send(second_a);
+    void'(expect_msg(second_a, OutPass));
+    env.engine.wait_accepted(first_a, 1);
+    fill_now(env, account_a, 30, 0, 50, 10, version, taken);
+    fill_edges.push_back(taken);
+    fill_now(env, account_a, 30, 1, 30, 12, version, taken);
+    fill_edges.push_back(taken);
+    fill_now(env, account_a, 30, 0, 20, 10, version, taken);
+    fill_edges.push_back(taken);
+    env.drain();
+    foreach (fill_edges[i]) begin
+      env.check(fill_edges[i] >= first_a.first_edge && fill_edges[i] <= second_a.last_edge,
+                $sformatf(
+                "fill %0d taken at edge %0d, outside the messages at %0d to %0d",
+                i,
+                fill_edges[i],
+                first_a.first_edge,
+                second_a.last_edge
+                ));
+    end
+
+    // A 256-entry reject-mode message of A dropped on its last entry, two fills while it is open
+    doomed = env.engine.mass_quote(0, account_a);
+    repeat (255) doomed.add_quote(33, 10, 12, 100, 100);
+    doomed.add_quote(33, 20, 0, 100, 0);
+    env.engine.send(doomed);
+    item = expect_msg(doomed, OutDropped, ReasonEntry);
+    expect_entry_drop(item, 256, 255, ReasonCollar);
+    env.engine.wait_accepted(doomed, 2);
+    fill_edges.delete();
+    fill_now(env, account_a, 30, 0, 100, 10, version, taken);
+    fill_edges.push_back(taken);
+    fill_now(env, account_a, 30, 1, 100, 12, version, taken);
+    fill_edges.push_back(taken);
+    env.drain();
+    foreach (fill_edges[i]) begin
+      env.check(fill_edges[i] > doomed.first_edge && fill_edges[i] < doomed.last_edge, $sformatf(
+                "fill %0d taken at edge %0d, outside the message at %0d to %0d",
+                i,
+                fill_edges[i],
+                doomed.first_edge,
+                doomed.last_edge
+                ));
+    end
+    env.cycles(16 + 256 + 32);
+
+    // 100,000 - 17,600 - 2 x 2,200 + 3,260 of credits
+    headroom = env.model.headroom(account_a);
+    env.check(headroom == 81_260, $sformatf("model headroom %0d, worked out 81260", headroom));
+    env.check(headroom >= 0 && headroom < 2 * 65535, $sformatf(
+              "headroom %0d out of the probe's range", headroom));
+
+    // The gate agrees when a quote of headroom + 1 fails and one of exactly headroom passes
+    env.engine.set_gaps(0, 0);
+    msg = probe_quote(env, account_a, headroom + 1);
+    env.engine.send(msg);
+    item = expect_msg(msg, OutDropped, ReasonEntry);
+    item.entry_reasons.push_back(ReasonGross);
+    env.drain();
+    env.cycles(40);
+    msg = probe_quote(env, account_a, headroom);
+    env.engine.send(msg);
+    void'(expect_msg(msg, OutPass));
+    finish_checks(env);
   endtask
 
   task automatic run_test(string name, ptr_env env);
@@ -1167,6 +1405,8 @@ package ptr_tests_pkg;
       "reject_doom_first_last": test_reject_doom_first_last(env);
       "full_set": test_full_set(env);
       "order_entry_late": test_order_entry_late(env);
+      "fill_during_doom": test_fill_during_doom(env);
+      "credits_during_messages": test_credits_during_messages(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask

@@ -201,6 +201,19 @@ module ptr_model_unit_tb;
     update(2'd2, id, data);
   endfunction
 
+  // Quote fill report, one beat per edge
+  function automatic void fill_report(bit [15:0] account_id, bit [31:0] instrument_id, bit sell,
+                                      bit [15:0] qty, bit [31:0] version);
+    bit [127:0] first;
+    first = {32'd0, qty, 8'd0, 7'd0, sell, instrument_id, account_id, 8'd0, 8'd2};
+    model.tick(edge_now, 1'b1);
+    model.report(edge_now, first, 1'b0);
+    edge_now++;
+    model.tick(edge_now, 1'b1);
+    model.report(edge_now, {96'h0, version}, 1'b1);
+    edge_now++;
+  endfunction
+
   // Cases
   word_t words[$];
   word_t expected_words[$];
@@ -473,8 +486,12 @@ module ptr_model_unit_tb;
       check(value[12:8] == 5'h18 && mask[12:8] == '1 && resp == 2'b00, $sformatf(
             "STATUS queue %h mask %h", value, mask));
       applied = model.updates_applied;
+
+      // Full for a commit at the edge that applies one, free at the next edge
+      csr(12'h0a4, 32'd1, 2'b10);
+      csr(12'h0a4, 32'd1, 2'b00);
       idle(8);
-      check(model.updates_applied == applied + 8, "one update per idle edge");
+      check(model.updates_applied == applied + 9, "one update per idle edge");
       csr(12'h0a4, 32'd0, 2'b10);
     end
 
@@ -564,6 +581,16 @@ module ptr_model_unit_tb;
       expect_notice(t + 8 + 7, expected_words, "abort notice");
       expect_quiet("abort");
       check(model.headroom(3) == headroom_start, "abort restores headroom");
+
+      // The abort fences account 3, and the fence stays clear of the cases below
+      words = {header(5, 0, 0, seq, 3, 32'h0)};
+      t = send(words);
+      seq++;
+      notice_words(words[0], '0, reasons, 0, 8'h08, 8'h02, expected_words);
+      expect_notice(t + 7, expected_words, "fence after abort");
+      expect_quiet("fence after abort");
+      words = {header(4, 0, 16'(count), seq, 3, 32'h5551)};
+      for (int j = 0; j < count; j++) words.push_back(quote(7, 2000, 0, 1, 0));
       words[0][63:32] = seq;
       t = send(words, 3);
       seq++;
@@ -618,6 +645,8 @@ module ptr_model_unit_tb;
       expect_quiet("no fence");
     end
 
+    idle(32);
+
     // Single orders, duplicate and unknown client ids
     words = {header(1, 0, 1, seq, 3, 32'h77), order(7, 2000, 5, 1'b0)};
     t = send(words);
@@ -642,6 +671,82 @@ module ptr_model_unit_tb;
     notice_words(words[0], bitmap, reasons, 0, 8'h0a, 8'h02, expected_words);
     expect_notice(t + 7, expected_words, "unknown id");
     expect_quiet("unknown id");
+
+    // A single order dropped for its entry: reason 0 in neutralize mode, ENTRY in reject mode
+    words = {header(1, 0, 1, seq, 3, 32'h79), order(7, 2000, 2000, 1'b0)};
+    t = send(words);
+    t_last = edge_now - 1;
+    seq++;
+    clear_notice_fields();
+    bitmap[0]  = 1'b1;
+    reasons[0] = 8'h14;
+    notice_words(words[0], bitmap, reasons, 1, 8'h00, 8'h02, expected_words);
+    expect_notice(t_last + 7, expected_words, "neutralize order drop");
+    expect_quiet("neutralize order drop");
+    words = {header(1, 0, 1, seq, 4, 32'h7a), order(7, 2000, 2000, 1'b1)};
+    t = send(words);
+    t_last = edge_now - 1;
+    seq++;
+    notice_words(words[0], bitmap, reasons, 1, 8'h0b, 8'h02, expected_words);
+    expect_notice(t_last + 7, expected_words, "reject order drop");
+    expect_quiet("reject order drop");
+
+    // and it sets no fence
+    words = {header(5, 0, 0, seq, 4, 32'h0)};
+    t = send(words);
+    seq++;
+    pack(words, beats, keeps);
+    expect_egress(t + 6, beats[0], keeps[0], 1'b1, 1'b0, "no fence after order drop");
+    expect_quiet("no fence after order drop");
+
+    // Fills while a reject-mode message is undecided: the replaced quote's fill moves the
+    // position only, another slot's fill credits headroom, and the drop keeps both
+    begin
+      bit [31:0] version_bid;
+      bit [31:0] version_other;
+      longint start;
+      longint key_bid;
+      longint key_other;
+      int count;
+      key_bid = longint'({16'd4, 32'd7});
+      key_other = longint'({16'd4, 32'd6});
+      count = 3 * LaneCount - 1;
+      words = {
+        header(4, 0, 2, seq, 4, 32'h8881), quote(7, 2000, 0, 20, 0), quote(6, 1000, 0, 10, 0)
+      };
+      t = send(words);
+      version_bid = {24'(seq), 8'd0};
+      version_other = {24'(seq), 8'd1};
+      seq++;
+      model.egress_q.delete();
+      start = model.headroom(4);
+      words = {header(4, 0, 16'(count), seq, 4, 32'h8882)};
+      for (int j = 0; j < count - 1; j++) words.push_back(quote(7, 2000, 0, 5, 0));
+      words.push_back(quote(7, 2500, 0, 5, 0));
+      seq++;
+      pack(words, beats, keeps);
+      foreach (beats[b]) begin
+        if (b == 2) begin
+          fill_report(4, 7, 1'b0, 8, version_bid);
+          fill_report(4, 6, 1'b0, 4, version_other);
+        end
+        model.tick(edge_now, 1'b1);
+        model.ingress(edge_now, beats[b], keeps[b], b == beats.size() - 1, 64'(tod_now));
+        edge_now++;
+        tod_now += 3;
+      end
+      check(model.notice_q.size() > 0 && model.notice_q[0].data[87:80] == 8'h0b,
+            "undecided message dropped with ENTRY");
+      model.notice_q.delete();
+      expect_quiet("fills during a doomed message");
+      check(model.headroom(4) == start + 40000, $sformatf(
+            "headroom %0d after the drop, expected %0d", model.headroom(4), start + 40000));
+      check(
+          model.slots[key_bid].position == 8 && model.slots[key_bid].bid_quantity == 20 &&
+            model.slots[key_bid].version == version_bid && model.slots[key_bid].notional == 400000,
+          "replaced quote back whole with the fill's position");
+      check(model.slots[key_other].bid_quantity == 6, "credited fill lowers the live bid");
+    end
 
     // Marker rule: an update committed at c reaches a message starting at c + 2 or later
     begin
@@ -678,7 +783,15 @@ module ptr_model_unit_tb;
       longint kill_edge;
       kill_edge = edge_now;
       csr(12'h020, 32'h1);
-      idle(3);
+      idle(2);
+
+      // First beat at k + 3 is not rejected, at k + 4 it is
+      words = {header(5, 0, 0, seq, 3, 32'h0)};
+      t = send(words);
+      seq++;
+      check(t == kill_edge + 3, "kill case timing, k + 3");
+      pack(words, beats, keeps);
+      expect_egress(t + 12, beats[0], keeps[0], 1'b1, 1'b0, "message at k + 3");
       words = {header(5, 0, 0, seq, 3, 32'h0)};
       t = send(words);
       seq++;

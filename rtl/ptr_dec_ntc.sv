@@ -3,8 +3,8 @@
 // The reasons of the open message are kept as one nibble per entry, since entry reasons are
 // the twelve codes 0x10 to 0x1b. When the message ends its header word and nibbles go into a
 // notice buffer that puts a pushed notice at its head in the next cycle, so a notice can leave
-// at t_last + 7. The formatter cuts the head notice into beats, derives the bitmap from the
-// nibbles and writes zero reasons past entry 255, however large the count field is.
+// at t_last + 7. The formatter cuts the head notice into beats and derives the bitmap from the
+// nibbles. Reason words cover at most 256 entries, however large the count field is.
 module ptr_dec_ntc
   import ptr_pkg::*;
   import ptr_cfg_pkg::*;
@@ -33,6 +33,7 @@ module ptr_dec_ntc
   localparam int unsigned StoredWords = HeadWords + ReasonWords;
   localparam int unsigned LaneShift = $clog2(LaneCount);
   localparam int unsigned WordWidth = CountWidth + 2;
+  localparam int unsigned ReasonShift = $clog2(LaneBytes);
   localparam logic [3:0] EntryReasonHigh = 4'h1;
 
   typedef logic [MaxEntries-1:0][NibbleWidth-1:0] nibbles_t;
@@ -95,6 +96,7 @@ module ptr_dec_ntc
 
   // Words of the head notice
   logic [StoredWords-1:0][LaneWidth-1:0] words;
+  logic [CountWidth-1:0] reason_count;
   logic [WordWidth-1:0] word_count;
   logic [WordWidth-1:0] last_beat;
 
@@ -111,7 +113,11 @@ module ptr_dec_ntc
     end
   end
 
-  assign word_count = WordWidth'(HeadWords) + ((WordWidth'(head_rec.header.count) + WordWidth'(15)) >> 4);
+  // One reason word per 16 entries, counting no entry past the 256th
+  assign reason_count = (head_rec.header.count > CountWidth'(MaxEntries))
+      ? CountWidth'(MaxEntries) : head_rec.header.count;
+  assign word_count = WordWidth'(HeadWords)
+      + ((WordWidth'(reason_count) + WordWidth'(LaneBytes - 1)) >> ReasonShift);
   assign last_beat = (word_count - WordWidth'(1)) >> LaneShift;
 
   // Beat formatter

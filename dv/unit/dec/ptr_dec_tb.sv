@@ -3,12 +3,25 @@ module ptr_dec_tb;
   import ptr_pkg::*;
   import ptr_cfg_pkg::*;
 
+  // The model, the checks and the drive run in clock-edge processes and keep their own state
+  // with blocking assignments, which builds no logic
+  // verilator lint_off BLKSEQ
+
   localparam int unsigned MessageCount = 2500;
   localparam int unsigned PhaseLength = 250;
   localparam int unsigned MaxCycles = 400000;
   localparam int unsigned DrainCycles = 3000;
-  localparam int unsigned LateWindow = LatencyNeutralize - 6;
+  localparam int unsigned CutPairs = 80;
+  localparam longint NeutralDelay = longint'(LatencyNeutralize);
+  localparam longint ReleaseDelay = longint'(LatencyRelease);
+  localparam longint LateWindow = NeutralDelay - 6;
   localparam int unsigned WordBytes = 16;
+  localparam int unsigned EgressPosWidth = $clog2(EgressDepth) + 1;
+  localparam int unsigned SideWidth = 16;
+  localparam int unsigned SideDepth = 16;
+  localparam int unsigned SidePosWidth = $clog2(SideDepth) + 1;
+  localparam int unsigned SideCycles = 60000;
+  localparam int unsigned SideChunk = 400;
 
   // Corner counters, every one must be hit
   typedef enum int unsigned {
@@ -22,15 +35,21 @@ module ptr_dec_tb;
     CornerRewrite,
     CornerDropFirst,
     CornerRejectDoom,
-    CornerOrderDrop,
+    CornerOrderDropNeutral,
+    CornerOrderDropReject,
     CornerNoticeExact,
     CornerNoticeLong,
+    CornerNoticeCountClamp,
+    CornerNoticeErrorEnd,
+    CornerNoticeHeaderTlast,
     CornerHoldEgress,
     CornerHoldNotice,
     CornerFullLoad,
     CornerBufferRamRead,
     CornerBufferQueueMove,
     CornerBufferCutDeep,
+    CornerBufferCutQueueWrite,
+    CornerSideCutAtTail,
     CornerNoticeRamRead,
     CornerCount
   } corner_e;
@@ -46,7 +65,10 @@ module ptr_dec_tb;
   } phase_e;
 
   logic clk;
+  // The bound checkers read the reset in disable iff, as with rst_ni in the lint configuration
+  // verilator lint_off SYNCASYNCNET
   logic rst_n;
+  // verilator lint_on SYNCASYNCNET
 
   logic accept;
   logic valid_s1;
@@ -90,6 +112,38 @@ module ptr_dec_tb;
 
   initial clk = 1'b0;
   always #2 clk = !clk;
+
+  // A small buffer of its own, driven with cuts anywhere from the head to the tail. Inside the
+  // decision unit every cut removes at least the dropped message's first beat, so only here
+  // does a cut at the tail meet a busy write queue.
+  logic side_push;
+  logic [SideWidth-1:0] side_push_data;
+  logic side_cut;
+  logic [SidePosWidth-1:0] side_cut_pos;
+  logic side_head_valid;
+  logic [SideWidth-1:0] side_head_data;
+  logic [SidePosWidth-1:0] side_head_pos;
+  logic side_pop;
+  logic [SidePosWidth-1:0] side_tail_pos;
+  logic side_empty;
+
+  ptr_dec_buf #(
+      .Width(SideWidth),
+      .Depth(SideDepth)
+  ) u_side_buf (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .push_i      (side_push),
+      .push_data_i (side_push_data),
+      .cut_i       (side_cut),
+      .cut_pos_i   (side_cut_pos),
+      .head_valid_o(side_head_valid),
+      .head_data_o (side_head_data),
+      .head_pos_o  (side_head_pos),
+      .pop_i       (side_pop),
+      .tail_pos_o  (side_tail_pos),
+      .empty_o     (side_empty)
+  );
 
   // Stimulus, one beat with its verdict and the idle cycles before it
   typedef struct {
@@ -151,7 +205,6 @@ module ptr_dec_tb;
   longint m_beat_edges[$];
   egr_exp_t m_held[$];
   logic [7:0] m_reasons[MaxEntries];
-  logic [7:0] m_length;
 
   // Accepted beats by edge, for the delayed drive of cycles 1 and 6
   offer_t accepted_at[longint];
@@ -170,13 +223,18 @@ module ptr_dec_tb;
     return data;
   endfunction
 
-  // Notice beats of the finished message, built byte by byte from the format
+  // Notice beats of the finished message, built byte by byte from the format. The notice carries
+  // every header field but the flags.
+  // verilator lint_off UNUSEDSIGNAL
   task automatic add_notice(input msg_header_t header, input logic [7:0] reason,
                             input logic [7:0] flags, input longint due);
     logic [7:0] bytes[$];
     int words;
     int beats;
-    words = 3 + (int'(header.count) + 15) / 16;
+    int entries;
+    entries = (int'(header.count) > MaxEntries) ? MaxEntries : int'(header.count);
+    words   = 3 + (entries + 15) / 16;
+    if (int'(header.count) > MaxEntries) corners[CornerNoticeCountClamp]++;
     for (int word = 0; word < words; word++) begin
       for (int index = 0; index < WordBytes; index++) begin
         bytes.push_back(8'h00);
@@ -222,8 +280,12 @@ module ptr_dec_tb;
     if (words > LaneCount * 2) corners[CornerNoticeLong]++;
     notice_add_at[due-1]++;
   endtask
+  // verilator lint_on UNUSEDSIGNAL
 
-  // Model of one accepted beat, following the Verdicts and egress and Reject notices rules
+  // Model of one accepted beat, following the Verdicts and egress and Reject notices rules.
+  // The beat index, tag, time and inject flag serve other units, and the verdict valid mirrors
+  // the beat's.
+  // verilator lint_off UNUSEDSIGNAL
   task automatic model_beat(input offer_t offer, input longint edge_now);
     beat_t beat;
     verdict_t verdict;
@@ -239,7 +301,7 @@ module ptr_dec_tb;
     verdict = offer.verdict;
     message = beat.first || m_open;
     if (!message) begin
-      discard_at[edge_now+LatencyNeutralize]++;
+      discard_at[edge_now+NeutralDelay]++;
       return;
     end
 
@@ -283,7 +345,10 @@ module ptr_dec_tb;
           if (!beat.first && !m_reject && edge_now - m_first_edge == LateWindow) begin
             corners[CornerLateDropEdge]++;
           end
-          if (is_order && rejected != 0) corners[CornerOrderDrop]++;
+          if (is_order && rejected != 0) begin
+            if (m_reject) corners[CornerOrderDropReject]++;
+            else corners[CornerOrderDropNeutral]++;
+          end
         end else begin
           abort = 1;
           if (edge_now - m_first_edge == LateWindow + 1) corners[CornerLateAbortEdge]++;
@@ -296,6 +361,8 @@ module ptr_dec_tb;
     end
     if (newly_dead && beat.first) corners[CornerDropFirst]++;
     ends = beat.last || beat.frame_error || abort;
+    if (ends && beat.frame_error && !beat.last && beat.keep != '0) corners[CornerNoticeErrorEnd]++;
+    if (ends && beat.last && beat.discard) corners[CornerNoticeHeaderTlast]++;
 
     if (!m_reject) begin
       if (newly_dead) begin
@@ -307,17 +374,17 @@ module ptr_dec_tb;
           $error("message %0d was dropped after part of it left", m_id);
           errors++;
         end
-        foreach (m_beat_edges[index]) discard_at[m_beat_edges[index]+LatencyNeutralize]++;
-        discard_at[edge_now+LatencyNeutralize]++;
+        foreach (m_beat_edges[index]) discard_at[m_beat_edges[index]+NeutralDelay]++;
+        discard_at[edge_now+NeutralDelay]++;
       end else if (m_dead) begin
-        discard_at[edge_now+LatencyNeutralize]++;
+        discard_at[edge_now+NeutralDelay]++;
       end else begin
         egr_exp_t entry;
         entry.data = beat.data;
         entry.keep = beat.keep;
         entry.last = beat.last || abort;
         entry.user = abort;
-        entry.due = edge_now + LatencyNeutralize;
+        entry.due = edge_now + NeutralDelay;
         entry.msg = m_id;
         entry.accepted = edge_now;
         entry.first_edge = beat.first ? edge_now : -1;
@@ -355,10 +422,10 @@ module ptr_dec_tb;
       exp_msg_in++;
       if (m_reject) begin
         if (m_dead) begin
-          discard_at[edge_now+LatencyRelease] += m_held.size();
+          discard_at[edge_now+ReleaseDelay] += longint'(m_held.size());
         end else begin
           foreach (m_held[index]) begin
-            m_held[index].due = edge_now + LatencyRelease;
+            m_held[index].due = edge_now + ReleaseDelay;
             egr_queue.push_back(m_held[index]);
           end
         end
@@ -375,10 +442,11 @@ module ptr_dec_tb;
       flags[NoticeFlagAborted] = abort;
       if (notice_reason != 0 || m_any_reject || m_dead || abort) begin
         exp_notices++;
-        add_notice(beat.msg.header, notice_reason, flags, edge_now + LatencyRelease + 1);
+        add_notice(beat.msg.header, notice_reason, flags, edge_now + ReleaseDelay + 1);
       end
     end
   endtask
+  // verilator lint_on UNUSEDSIGNAL
 
   // Message generator
   int next_seq;
@@ -417,6 +485,7 @@ module ptr_dec_tb;
     int tail_beats;
     end_e ending;
     int reject_odds;
+    bit header_framing;
 
     header = '0;
     kind   = $urandom_range(0, 99);
@@ -456,8 +525,11 @@ module ptr_dec_tb;
     if (!late && $urandom_range(0, 99) < reject_percent / 2) begin
       first_reason = 8'($urandom_range(1, 10));
     end
-    if (first_reason == RsnLength && $urandom_range(0, 1) == 0)
-      header.count = 16'($urandom_range(257, 700));
+
+    // A LENGTH header is either a count error, which ends at tlast, or a framing error on the
+    // header beat with a legal count, which ends there
+    header_framing = first_reason == RsnLength && $urandom_range(0, 1) == 0;
+    if (first_reason == RsnLength && !header_framing) header.count = 16'($urandom_range(257, 700));
     if (first_reason == RsnType) header.msg_type = 8'($urandom_range(6, 255));
 
     beats = (int'(header.count) + LaneCount) / LaneCount;
@@ -474,7 +546,7 @@ module ptr_dec_tb;
       if (late_gap >= 0) error_beat = 1;
       tail_beats = $urandom_range(0, 2);
     end
-    if (first_reason == RsnLength && $urandom_range(0, 1) == 0) begin
+    if (header_framing) begin
       ending = EndFrameError;
       error_beat = 0;
       tail_beats = beats - 1;
@@ -575,11 +647,22 @@ module ptr_dec_tb;
     end
   endtask
 
+  // A clean message followed at once by one dropped on its second or third beat. Its cut comes
+  // while the write queue may still hold the clean message's tail, which must stay.
+  task automatic gen_cut_behind();
+    int start;
+    gen_message(0, -1);
+    start = offers.size();
+    gen_late($urandom_range(1, 3));
+    offers[start].gap = 0;
+  endtask
+
   task automatic gen_messages(input int count);
     for (int message = 0; message < count; message++) begin
       int pick;
       pick = $urandom_range(0, 99);
       if (pick < 4) gen_late($urandom_range(5, 8));
+      else if (pick < 10 && phase != PhaseFullLoad) gen_cut_behind();
       else if (phase == PhaseFullLoad) gen_message(3, -1);
       else gen_message(25, -1);
     end
@@ -626,7 +709,7 @@ module ptr_dec_tb;
         end
         sent_by_msg[expect_beat.msg] = 1;
         if (expect_beat.first_edge >= 0) begin
-          if (!expect_beat.released && edge_now == expect_beat.first_edge + LatencyNeutralize) begin
+          if (!expect_beat.released && edge_now == expect_beat.first_edge + NeutralDelay) begin
             corners[CornerNeutralExact]++;
           end
           if (expect_beat.released && edge_now == expect_beat.due) begin
@@ -700,8 +783,124 @@ module ptr_dec_tb;
       if (u_dut.u_egress_buf.cut_i && u_dut.u_egress_buf.stored_count != 0) begin
         corners[CornerBufferCutDeep]++;
       end
+      // An earlier message's beat goes from the write queue to its bank at the cut edge, and
+      // the dropped beat behind it is removed
+      if (u_dut.u_egress_buf.cut_i && u_dut.u_egress_buf.write_fire
+          && u_dut.u_egress_buf.queue_kept != 0
+          && u_dut.u_egress_buf.cut_pos_i == u_dut.u_egress_buf.queue_pos + EgressPosWidth'(1)) begin
+        corners[CornerBufferCutQueueWrite]++;
+      end
       if (u_dut.u_ntc.u_notice_buf.read_fire) corners[CornerNoticeRamRead]++;
     end
+  end
+
+  // Side buffer model and drive
+  logic [SideWidth-1:0] side_model[$];
+  int unsigned side_head;
+  int side_next;
+  int side_fill;
+  int side_drain;
+  int side_cut_odds;
+  bit side_running;
+  bit side_done;
+  int side_errors;
+
+  always @(posedge clk) begin
+    if (rst_n && side_running) begin
+      int keep;
+      logic [SideWidth-1:0] model_head;
+      model_head = (side_model.size() != 0) ? side_model[0] : '0;
+      if (side_empty !== (side_model.size() == 0)
+          || side_tail_pos !== SidePosWidth'(side_head + side_model.size())) begin
+        $error("side buffer: empty %b tail %0d, model %0d entries from %0d", side_empty,
+               side_tail_pos, side_model.size(), SidePosWidth'(side_head));
+        side_errors++;
+      end
+      if (side_head_valid && (side_model.size() == 0 || side_head_data !== side_model[0]
+          || side_head_pos !== SidePosWidth'(side_head))) begin
+        $error("side buffer: head %h at %0d, model %h at %0d with %0d entries", side_head_data,
+               side_head_pos, model_head, SidePosWidth'(side_head), side_model.size());
+        side_errors++;
+      end
+      if (side_pop && side_model.size() != 0) begin
+        void'(side_model.pop_front());
+        side_head++;
+      end
+      if (side_cut) begin
+        keep = int'(SidePosWidth'(side_cut_pos - SidePosWidth'(side_head)));
+        if (u_side_buf.queue_kept != 0 && keep == side_model.size()) begin
+          corners[CornerSideCutAtTail]++;
+        end
+        while (side_model.size() > keep) void'(side_model.pop_back());
+      end
+      if (side_push) side_model.push_back(side_push_data);
+    end
+  end
+
+  always @(negedge clk) begin
+    if (!rst_n || !side_running) begin
+      side_push <= 1'b0;
+      side_push_data <= '0;
+      side_cut <= 1'b0;
+      side_cut_pos <= '0;
+      side_pop <= 1'b0;
+    end else begin
+      bit pop;
+      bit cut;
+      int kept;
+      int keep;
+      pop  = side_head_valid && $urandom_range(0, 99) < side_drain;
+      kept = side_model.size() - int'(pop);
+      cut  = $urandom_range(0, 99) < side_cut_odds;
+      keep = kept;
+      if ($urandom_range(0, 2) == 0) keep = $urandom_range(0, kept);
+      else if ($urandom_range(0, 1) == 0 && kept > 0) keep = kept - 1;
+      side_pop <= pop;
+      side_cut <= cut;
+      side_cut_pos <= SidePosWidth'(side_head + int'(pop) + keep);
+      side_push <= !cut && side_model.size() < SideDepth && $urandom_range(0, 99) < side_fill;
+      side_push_data <= SideWidth'(side_next);
+      side_next++;
+    end
+  end
+
+  initial begin
+    side_running = 0;
+    side_done = 0;
+    side_errors = 0;
+    side_head = 0;
+    side_next = 0;
+    side_fill = 0;
+    side_drain = 0;
+    side_cut_odds = 0;
+    @(posedge rst_n);
+    @(negedge clk);
+    side_running = 1;
+
+    // Directed first, a nearly full buffer that pushes every free cycle and is cut often, so
+    // cuts meet the write queue and both banks at work
+    side_fill = 100;
+    side_drain = 40;
+    side_cut_odds = 25;
+    repeat (SideChunk) @(negedge clk);
+
+    for (int chunk = 1; chunk < SideCycles / SideChunk; chunk++) begin
+      side_fill = $urandom_range(30, 100);
+      side_drain = $urandom_range(5, 100);
+      side_cut_odds = $urandom_range(0, 15);
+      repeat (SideChunk) @(negedge clk);
+    end
+
+    // Drain, every kept entry must reach the head
+    side_fill = 0;
+    side_cut_odds = 0;
+    side_drain = 100;
+    repeat (4 * SideDepth) @(negedge clk);
+    if (side_model.size() != 0 || !side_empty) begin
+      $error("side buffer: %0d model entries left, empty %b", side_model.size(), side_empty);
+      side_errors++;
+    end
+    side_done = 1;
   end
 
   // Drive in the middle of the cycle
@@ -790,6 +989,24 @@ module ptr_dec_tb;
       end
     end
 
+    // Directed, each clean message followed by one dropped early, with the egress slow
+    phase = PhaseSlowEgress;
+    for (int pair = 0; pair < CutPairs; pair++) gen_cut_behind();
+    cycles = 0;
+    while (offers.size() != 0 || offer_valid) begin
+      @(posedge clk);
+      cycles++;
+      if (cycles > MaxCycles) $fatal(1, "directed stimulus stuck");
+    end
+
+    // Let the backlog leave before ready goes high for the final drain
+    phase  = PhaseRandomReady;
+    cycles = 0;
+    while ((egr_queue.size() != 0 || ntc_queue.size() != 0) && cycles < DrainCycles) begin
+      @(posedge clk);
+      cycles++;
+    end
+
     phase  = PhaseFullLoad;
     cycles = 0;
     while ((egr_queue.size() != 0 || ntc_queue.size() != 0) && cycles < DrainCycles) begin
@@ -797,6 +1014,8 @@ module ptr_dec_tb;
       cycles++;
     end
     repeat (20) @(posedge clk);
+    wait (side_done);
+    errors += side_errors;
 
     if (egr_queue.size() != 0) begin
       $error("%0d egress beats never left", egr_queue.size());
@@ -830,8 +1049,11 @@ module ptr_dec_tb;
       errors++;
     end
     for (int corner = 0; corner < CornerCount; corner++) begin
+      corner_e name;
+      name = corner_e'(corner);
+      $display("corner %s hit %0d times", name.name(), corners[corner]);
       if (corners[corner] == 0) begin
-        $error("corner %s never hit", corner_e'(corner));
+        $error("corner %s never hit", name.name());
         errors++;
       end
     end

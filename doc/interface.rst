@@ -192,6 +192,10 @@ code   name         condition
 0x0b   ENTRY        reject-message mode, an entry was rejected
 ====== ============ ============================================================
 
+A reason found at the header stays the message's reason, so a framing error
+found on a later beat of a message already rejected at its header changes
+nothing but the end of the message.
+
 A framing error is a ``tlast`` on a beat other than the one that carries the
 last position (short), no ``tlast`` on that beat (long), or a ``tkeep`` that
 breaks the rule above. After a framing error, or a type or count error, the

@@ -30,3 +30,6 @@ check-tools:
 	@gatesyn --version
 
 .PHONY: check-tools
+
+# Synthesis and timing at the slow corner
+include tools/synth.mk

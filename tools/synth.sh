@@ -1,0 +1,73 @@
+#!/bin/sh
+# Runs tools/synth.tcl for one build and fails unless it ran whole with every
+# constraint applied. The settings come in the environment (tools/synth.mk).
+
+set -u
+build=$SYN_BUILD
+out=$SYN_OUT
+log=$out/synth.log
+record=$out/synth.run.json
+
+fail() {
+  echo "synth $build: FAILED, $1"
+  exit 1
+}
+
+# Inputs
+command -v gatesyn > /dev/null 2>&1 || fail "gatesyn is not on PATH"
+for file in $SYN_CELL_LIBS $SYN_LEFS $SYN_WIRE_RC $SYN_SDC $SYN_LISTS; do
+  [ -f "$file" ] || fail "$file is missing"
+done
+for macro in $SYN_MACROS; do
+  found=no
+  for lib in $SYN_MACRO_LIBS; do
+    if [ "$(basename "$lib" .lib)" = "$macro" ] && [ -f "$lib" ]; then
+      found=yes
+    fi
+  done
+  [ $found = yes ] || fail "macro $macro has no Liberty model"
+done
+
+# Run
+rm -rf "$out"
+mkdir -p "$out"
+echo "synth $build: running, log in $log"
+gatesyn --run-record "$record" tools/synth.tcl > "$log" 2>&1
+status=$?
+if [ $status -ne 0 ]; then
+  grep -E '^(ERROR|Warning)' "$log" | head -n 40
+  fail "gatesyn ended with status $status (log in $log, record in $record)"
+fi
+
+# A refused or empty SDC line, flops that no clock reaches or ports without
+# a delay leave paths untimed, so the run does not count.
+refused=$(grep -E '\[(SDC-001|SDC-002|SDC-003|SDC-006)\]' "$log")
+if [ -n "$refused" ]; then
+  echo "$refused"
+  fail "constraints were not applied (log in $log)"
+fi
+
+for product in ptr_top.v summary.txt results.rpt timing.rpt endpoints.rpt cells.rpt \
+  area.rpt macros.rpt; do
+  [ -s "$out/$product" ] || fail "$out/$product was not written"
+done
+
+warnings=$(grep -c '^Warning' "$log")
+if [ "$warnings" -ne 0 ]; then
+  echo "synth $build: $warnings warnings in the log"
+  grep '^Warning' "$log"
+fi
+echo
+cat "$out/summary.txt"
+
+# Under a clock that is out of reach the whole build aims at a longer period,
+# so the worst path must be mended before the rest of the summary means much.
+echo
+grep -E '\[FLOW-040\]' "$log"
+out_of_reach=$(grep -E '\[FLOW-042\]' "$log")
+if [ -n "$out_of_reach" ]; then
+  echo "$out_of_reach"
+  echo "synth $build: the clock is missed by over 15%, so synthesis aimed at a longer period"
+fi
+echo
+echo "synth $build: done, results in $out"

@@ -42,6 +42,7 @@ MUTANT_RANDOM := dv/mutants/random_source.bin
 help:
 	@echo "make lint | test | elab | mutants | mutants-draw UNITS=\"...\" COUNT=n"
 	@echo "  BUILD=small|large (default small), SEED=n (default 1), TEST=name"
+	@echo "make synth BUILD=small|large"
 	@echo "  lint and elab run both builds unless BUILD is given"
 
 # Lint, Verilator and slang, on each build and on the library alone
@@ -118,7 +119,11 @@ mutants-draw:
 	@$(PYTHON) dv/mutants/draw.py --units "$(UNITS)" --count $(COUNT) --table $(MUTANT_TABLE) \
 	  --random-source $(MUTANT_RANDOM) $(if $(MUTANT_TEST),--test $(MUTANT_TEST))
 
-coverage formal synth pnr:
+# Synthesis and timing of one build at the slow corner
+synth:
+	@$(call synth_command,$(BUILD),build/$(BUILD)/synth)
+
+coverage formal pnr:
 	@echo "$@: not built yet"
 	@exit 1
 

@@ -5,7 +5,8 @@
 // update is written to each copy in order, in the first cycle that copy is free, and is kept in a
 // small pending store until both copies hold it. Until then every header read takes the newest
 // pending record of its account instead of the RAM data. The select stage joins the account with
-// the framer's message reason and the lane reasons, and registers the verdict at edge 5.
+// the framer's message reason, the open-order checks and the lane reasons, and registers the
+// verdict at edge 5.
 module ptr_acct
   import ptr_pkg::*;
   import ptr_cfg_pkg::*;
@@ -17,6 +18,8 @@ module ptr_acct
     input update_t                      ing_acct_update_s1_i,
     input beat_t                        top_acct_beat_s4_i,
     input lane_result_t [LaneCount-1:0] lane_acct_result_s4_i,
+    input reason_e                      ord_acct_reason_s5_i,
+    input logic         [LaneCount-1:0] ord_acct_capacity_s5_i,
 
     output verdict_t acct_dec_verdict_s6_o,
     output logic     acct_ing_update_ready_o,
@@ -409,14 +412,20 @@ module ptr_acct
     end else if (!select_in_s5.account.configured && !select_in_s5.inject) begin
       verdict_s5.msg_reason = RsnAccount;
     end else begin
-      verdict_s5.msg_reason = RsnNone;
+      verdict_s5.msg_reason = ord_acct_reason_s5_i;
     end
 
+    // Static lane checks, then the open-order set
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
       logic judged;
+      reason_e lane_reason;
       judged = select_in_s5.entry_valid[lane] && (verdict_s5.msg_reason == RsnNone);
-      verdict_s5.entry_reject[lane] = judged && (select_in_s5.lane_reason[lane] != RsnNone);
-      verdict_s5.entry_reason[lane] = judged ? select_in_s5.lane_reason[lane] : RsnNone;
+      lane_reason = select_in_s5.lane_reason[lane];
+      if (lane_reason == RsnNone && ord_acct_capacity_s5_i[lane]) begin
+        lane_reason = RsnCapacity;
+      end
+      verdict_s5.entry_reject[lane] = judged && (lane_reason != RsnNone);
+      verdict_s5.entry_reason[lane] = judged ? lane_reason : RsnNone;
     end
   end
 

@@ -9,3 +9,5 @@ rtl/chk/ptr_ref_chk.sv
 rtl/chk/ptr_dec_buf_chk.sv
 rtl/chk/ptr_dec_chk.sv
 rtl/chk/ptr_top_chk.sv
+rtl/chk/ptr_ord_bank_chk.sv
+rtl/chk/ptr_ord_chk.sv

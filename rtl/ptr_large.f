@@ -16,3 +16,5 @@ rtl/ptr_csr.sv
 rtl/ptr_top.sv
 rtl/ptr_dec_buf.sv
 rtl/ptr_dec_ntc.sv
+rtl/ptr_ord_bank.sv
+rtl/ptr_ord.sv

@@ -99,51 +99,57 @@ module ptr_top
   );
 
   // Unit interconnect
-  beat_t                             ing_beat_s1;
-  beat_t                             top_beat_s4;
-  beat_t                             top_beat_s6;
-  update_t                           ing_update_s1;
-  logic                              ing_csr_update_pop;
-  logic                              ing_kill_inject_ready;
-  logic                              ing_kill_open;
-  logic                              ing_stat_frame_error;
-  logic                              ing_stat_stall;
-  logic                              ref_ing_update_ready;
-  logic                              ref_init_done;
-  instr_rec_t   [     LaneCount-1:0] ref_lane_instr_s2;
-  lane_result_t [     LaneCount-1:0] lane_acct_result_s4;
-  verdict_t                          acct_dec_verdict_s6;
-  logic                              acct_ing_update_ready;
-  logic                              acct_init_done;
-  logic                              dec_ing_hold;
-  logic [StatCount-1:0][StatStepWidth-1:0] dec_csr_stat;
-  logic         [  SessionCount-1:0] csr_ing_session_enable;
-  logic         [  SessionCount-1:0] csr_ing_seq_resync;
-  logic                              csr_ing_update_valid;
-  update_t                           csr_ing_update;
-  logic                              csr_lane_reject_locked;
-  tick_class_t  [TickClassCount-1:0] csr_lane_tick;
-  logic                              csr_kill_command_valid;
-  logic         [  CsrDataWidth-1:0] csr_kill_command;
-  logic                              csr_kill_heartbeat;
-  logic         [  CsrDataWidth-1:0] csr_kill_watchdog_period;
-  logic         [              15:0] csr_kill_query_account;
-  logic                              csr_aud_enable;
-  logic         [AuditAddrWidth-1:0] csr_aud_base;
-  logic         [  CsrDataWidth-1:0] csr_aud_size;
-  logic         [  CsrDataWidth-1:0] csr_aud_tail;
-  logic                              top_init_done;
-  logic                              csr_awready;
-  logic                              csr_wready;
-  logic                              csr_bvalid;
-  logic                              csr_arready;
-  logic                              csr_rvalid;
-  logic                              ing_tready;
-  logic                              egr_tvalid;
-  logic                              ntc_tvalid;
-  logic [StatCount-1:0][StatStepWidth-1:0] top_csr_stat;
+  beat_t                                                ing_beat_s1;
+  beat_t                                                top_beat_s4;
+  beat_t                                                top_beat_s6;
+  update_t                                              ing_update_s1;
+  logic                                                 ing_csr_update_pop;
+  logic                                                 ing_kill_inject_ready;
+  logic                                                 ing_kill_open;
+  logic                                                 ing_stat_frame_error;
+  logic                                                 ing_stat_stall;
+  logic                                                 ref_ing_update_ready;
+  logic                                                 ref_init_done;
+  instr_rec_t   [     LaneCount-1:0]                    ref_lane_instr_s2;
+  lane_result_t [     LaneCount-1:0]                    lane_acct_result_s4;
+  verdict_t                                             acct_dec_verdict_s6;
+  logic                                                 acct_ing_update_ready;
+  logic                                                 acct_init_done;
+  logic                                                 dec_ing_hold;
+  reason_e                                              ord_acct_reason_s5;
+  logic         [     LaneCount-1:0]                    ord_acct_capacity_s5;
+  logic                                                 ord_ing_hold;
+  logic                                                 ord_init_done;
+  logic                                                 top_ing_hold;
+  logic         [     StatCount-1:0][StatStepWidth-1:0] dec_csr_stat;
+  logic         [  SessionCount-1:0]                    csr_ing_session_enable;
+  logic         [  SessionCount-1:0]                    csr_ing_seq_resync;
+  logic                                                 csr_ing_update_valid;
+  update_t                                              csr_ing_update;
+  logic                                                 csr_lane_reject_locked;
+  tick_class_t  [TickClassCount-1:0]                    csr_lane_tick;
+  logic                                                 csr_kill_command_valid;
+  logic         [  CsrDataWidth-1:0]                    csr_kill_command;
+  logic                                                 csr_kill_heartbeat;
+  logic         [  CsrDataWidth-1:0]                    csr_kill_watchdog_period;
+  logic         [              15:0]                    csr_kill_query_account;
+  logic                                                 csr_aud_enable;
+  logic         [AuditAddrWidth-1:0]                    csr_aud_base;
+  logic         [  CsrDataWidth-1:0]                    csr_aud_size;
+  logic         [  CsrDataWidth-1:0]                    csr_aud_tail;
+  logic                                                 top_init_done;
+  logic                                                 csr_awready;
+  logic                                                 csr_wready;
+  logic                                                 csr_bvalid;
+  logic                                                 csr_arready;
+  logic                                                 csr_rvalid;
+  logic                                                 ing_tready;
+  logic                                                 egr_tvalid;
+  logic                                                 ntc_tvalid;
+  logic         [     StatCount-1:0][StatStepWidth-1:0] top_csr_stat;
 
-  assign top_init_done = ref_init_done && acct_init_done;
+  assign top_init_done = ref_init_done && acct_init_done && ord_init_done;
+  assign top_ing_hold  = dec_ing_hold || ord_ing_hold;
 
   // Statistics
   always_comb begin
@@ -210,7 +216,7 @@ module ptr_top
       .ing_tlast_i              (ing_tlast_i),
       .tod_ns_i                 (tod_ns_i),
       .top_ing_init_done_i      (top_init_done),
-      .top_ing_hold_i           (dec_ing_hold),
+      .top_ing_hold_i           (top_ing_hold),
       .csr_ing_session_enable_i (csr_ing_session_enable),
       .csr_ing_seq_resync_i     (csr_ing_seq_resync),
       .csr_ing_update_valid_i   (csr_ing_update_valid),
@@ -284,6 +290,19 @@ module ptr_top
       .data_o(top_beat_s6)
   );
 
+  // Open orders
+  ptr_ord u_ord (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_n),
+      .ing_ord_beat_s1_i     (ing_beat_s1),
+      .ref_ord_instr_s2_i    (ref_lane_instr_s2),
+      .acct_ord_verdict_s6_i (acct_dec_verdict_s6),
+      .ord_acct_reason_s5_o  (ord_acct_reason_s5),
+      .ord_acct_capacity_s5_o(ord_acct_capacity_s5),
+      .ord_ing_hold_o        (ord_ing_hold),
+      .ord_init_done_o       (ord_init_done)
+  );
+
   // Accounts and select
   ptr_acct u_acct (
       .clk_i                  (clk_i),
@@ -292,6 +311,8 @@ module ptr_top
       .ing_acct_update_s1_i   (ing_update_s1),
       .top_acct_beat_s4_i     (top_beat_s4),
       .lane_acct_result_s4_i  (lane_acct_result_s4),
+      .ord_acct_reason_s5_i   (ord_acct_reason_s5),
+      .ord_acct_capacity_s5_i (ord_acct_capacity_s5),
       .acct_dec_verdict_s6_o  (acct_dec_verdict_s6),
       .acct_ing_update_ready_o(acct_ing_update_ready),
       .acct_init_done_o       (acct_init_done)

@@ -58,6 +58,8 @@ module ptr_acct_tb;
       .ing_acct_update_s1_i   (update_s1),
       .top_acct_beat_s4_i     (beat_s4),
       .lane_acct_result_s4_i  (lane_result_s4),
+      .ord_acct_reason_s5_i   (RsnNone),
+      .ord_acct_capacity_s5_i ('0),
       .acct_dec_verdict_s6_o  (verdict_s6),
       .acct_ing_update_ready_o(update_ready),
       .acct_init_done_o       (init_done)

@@ -33,9 +33,9 @@ module ptr_csr
     output logic [  CsrDataWidth-1:0] csr_rdata_o,
     output logic [               1:0] csr_rresp_o,
 
-    input logic                 top_csr_init_done_i,
+    input logic                                    top_csr_init_done_i,
     input logic [StatCount-1:0][StatStepWidth-1:0] top_csr_stat_i,
-    input logic                 top_csr_kill_pin_i,
+    input logic                                    top_csr_kill_pin_i,
 
     output logic        [  SessionCount-1:0] csr_ing_session_enable_o,
     output logic        [  SessionCount-1:0] csr_ing_seq_resync_o,
@@ -611,7 +611,12 @@ module ptr_csr
       SelAuditHead: read_data = aud_csr_head_i;
       SelAuditTail: read_data = audit_tail_q;
       SelAuditDrops: read_data = aud_csr_drops_i;
-      SelStat: read_data = stat_q[read_decoded.offset];
+      SelStat: begin
+        // The decoder only selects existing counters, the guard keeps the index in range
+        if (32'(read_decoded.offset) < StatCount) begin
+          read_data = stat_q[read_decoded.offset];
+        end
+      end
       SelSeqResync, SelKill, SelHeartbeat, SelCommit: read_data = '0;
       default: read_error = 1'b1;
     endcase

@@ -453,6 +453,9 @@ that starts it:
   number at least 8;
 * the kill unit is injecting mass cancels, which happens only between
   messages;
+* an open-order bank's write queue holds 8 of its 16 entries (a queue drains
+  only in cycles its bank is not read, so this needs many order messages whose
+  keys fall in one bank);
 * a quote-slot write queue or the undo log cannot take the writes that the
   pipeline may still issue, or a restore is still running when its fence ends.
 
@@ -500,7 +503,11 @@ counted.
 * An ack changes nothing except that it marks the version acknowledged.
 * A report for a slot or order that does not exist is counted and changes
   nothing. Open orders are keyed by account and client id, and an order is
-  removed when it is fully filled, cancelled or rejected. A new order that
+  removed when it is fully filled, cancelled or rejected. An order's set is the
+  low ``S`` bits of ``client_id ^ (client_id >> S) ^ account``, where ``S`` is 9
+  in the small build and 12 in the large build, and each set holds 4 orders. An
+  accepted replace rewrites the open order's instrument, side, price, quantity
+  and multiplier. A new order that
   finds its set of the open-order table full is rejected with CAPACITY.
 
 A slot is freed when its live quantities, open quantities and position are all

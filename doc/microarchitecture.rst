@@ -98,6 +98,9 @@ account      one read per message             Records in two single-port copies 
 slot         one read and write per lane,     Banked by set index, one copy of the lane fields
              one report read-modify-write     per lane and one for reports, each draining its
                                               own write queue.
+order        one read per order message       4 banks by set, each of 4 single-port way RAMs
+                                              with a 16-entry write queue that drains when the
+                                              bank is not read. Reads see the queue laid over.
 egress       one write and one read           16 KiB of single-port banks.
 ============ ================================ ===================================================
 

@@ -359,6 +359,13 @@ module ptr_acct
   // the select stage are only registered.
   typedef struct packed {
     logic inject;
+    logic first;
+    logic ends;
+    logic discard;
+    logic frame_error;
+    logic [15:0] account_id;
+    logic [CountWidth-1:0] count;
+    logic [7:0] msg_type;
     reason_e msg_reason;
     acct_info_t account;
     logic [LaneCount-1:0] entry_valid;
@@ -377,6 +384,13 @@ module ptr_acct
 
   always_comb begin
     select_in_s4.inject      = beat_s4.inject;
+    select_in_s4.first       = beat_s4.first;
+    select_in_s4.ends        = beat_s4.last || beat_s4.frame_error;
+    select_in_s4.discard     = beat_s4.discard;
+    select_in_s4.frame_error = beat_s4.frame_error;
+    select_in_s4.account_id  = beat_s4.msg.header.account;
+    select_in_s4.count       = beat_s4.msg.header.count;
+    select_in_s4.msg_type    = beat_s4.msg.header.msg_type;
     select_in_s4.msg_reason  = beat_s4.msg_reason;
     select_in_s4.account     = info_s4;
     select_in_s4.entry_valid = beat_s4.entry_valid;
@@ -401,6 +415,21 @@ module ptr_acct
 
   // Select stage, cycle 5
   verdict_t verdict_s5;
+  logic     fence_hit_s5;
+  logic     fenced_s5;
+  logic     fenced_q;
+  reason_e  header_reason_s5;
+
+  // A fenced header fences the whole message
+  assign fenced_s5 = select_in_s5.first ? fence_hit_s5 : fenced_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fenced_q <= 1'b0;
+    end else if (select_valid_s5 && select_in_s5.first) begin
+      fenced_q <= fence_hit_s5;
+    end
+  end
 
   always_comb begin
     verdict_s5.valid = select_valid_s5;
@@ -411,6 +440,8 @@ module ptr_acct
       verdict_s5.msg_reason = select_in_s5.msg_reason;
     end else if (!select_in_s5.account.configured && !select_in_s5.inject) begin
       verdict_s5.msg_reason = RsnAccount;
+    end else if (fenced_s5 && !select_in_s5.inject) begin
+      verdict_s5.msg_reason = RsnFence;
     end else begin
       verdict_s5.msg_reason = ord_acct_reason_s5_i;
     end
@@ -428,6 +459,25 @@ module ptr_acct
       verdict_s5.entry_reason[lane] = judged ? lane_reason : RsnNone;
     end
   end
+
+  // Fence behind messages whose writes are taken back
+  assign header_reason_s5 = verdict_s5.msg_reason;
+
+  ptr_fence u_fence (
+      .clk_i                        (clk_i),
+      .rst_ni                       (rst_ni),
+      .acct_fence_valid_s5_i        (select_valid_s5 && !select_in_s5.discard),
+      .acct_fence_first_s5_i        (select_in_s5.first),
+      .acct_fence_end_s5_i          (select_in_s5.ends),
+      .acct_fence_frame_error_s5_i  (select_in_s5.frame_error),
+      .acct_fence_account_s5_i      (select_in_s5.account_id),
+      .acct_fence_count_s5_i        (select_in_s5.count),
+      .acct_fence_type_s5_i         (select_in_s5.msg_type),
+      .acct_fence_mode_s5_i         (verdict_s5.mode),
+      .acct_fence_header_reject_s5_i(header_reason_s5 != RsnNone),
+      .acct_fence_entry_reject_s5_i (|verdict_s5.entry_reject),
+      .fence_acct_hit_s5_o          (fence_hit_s5)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -11,3 +11,4 @@ rtl/chk/ptr_dec_chk.sv
 rtl/chk/ptr_top_chk.sv
 rtl/chk/ptr_ord_bank_chk.sv
 rtl/chk/ptr_ord_chk.sv
+rtl/chk/ptr_fence_chk.sv

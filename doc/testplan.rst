@@ -89,6 +89,9 @@ counts every prediction that was not exact.
   judged without the kill.
 * A kill abort and its extra zero-keep beat have a deadline, not an exact
   edge.
+* Open-order sets are predicted exactly from the specification's hash. Orders
+  leave the table only through execution reports, so a test that fills a set
+  knows which new order finds it full.
 * The set of a quote slot is not specified. The ``full_set`` test makes the
   scoreboard accept a neutralized entry where the model kept the quantities,
   ignores notices, and counts the CAPACITY rejections itself.
@@ -123,8 +126,10 @@ updates_back_to_back_quotes      large  commits during back-to-back one-beat mas
                                         quotes
 egress_backpressure                     valid traffic under random egress ready        egress stream equal to the ingress stream
 framing_errors                          short, long and bad ``tkeep`` on the first     drop at ``L - 6``, abort at ``L - 5``,
-                                        beat, the second beat and on both sides of     ``FRAMING_ERRORS``, FENCE right behind
-                                        the drop-or-abort boundary, in both modes      an abort
+                                        beat, the second beat and on both sides of     ``FRAMING_ERRORS``, FENCE behind every
+                                        the drop-or-abort boundary, in both modes,     framing error after the first beat, FENCE
+                                        then a framing error in a fenced message       kept over a later framing error, no fence
+                                                                                       set by a fenced message
 session_sequence                        disabled and unknown sessions, gap, duplicate, TYPE, LENGTH and ACCOUNT updating or not
                                         behind, resync and wrap-around                 updating the expected sequence
 reset_mid_traffic                       reset between edges in mid-traffic, then a     held AXI4-Lite request, SESSION after reset,
@@ -135,7 +140,9 @@ commit_after_reset                      commits accepted during init are applied
 reject_queue_behind_long                a one-beat reject-mode message behind a        order kept, M exact on a free egress
                                         256-entry one
 latency_full_load                       random mixed traffic at full load, egress      L and M exact, zero stall
-                                        ready high
+                                        ready high, order client ids drawn at random
+                                        so that orders spread over every open-order
+                                        set and bank
 mq_hot_instrument                       256-entry mass quotes on one slot at full      zero stall
                                         load
 random_traffic                          long random run with gaps, modes, limits,      every report accepted
@@ -157,6 +164,10 @@ fill_during_doom                        a fill for the quote that an undecided  
 credits_during_messages                 fills of account A during messages of A, B     credits kept across a restore, headroom
                                         and A, and during a dropped 256-entry          equal to the model's at the GROSS edge
                                         reject-mode message of A
+order_set_full                          five new orders whose keys fall in one         CAPACITY for the fifth order and again
+                                        open-order set by the specification's hash,    after the duplicates, DUPLICATE, room in
+                                        duplicates of the first four, a replace and    the next set
+                                        an order in the next set, in both modes
 ================================ ====== ============================================== ===========================================
 
 Running the tests

@@ -6,6 +6,10 @@ localparam int unsigned WordBits = 128;
 localparam int unsigned MaxEntries = 256;
 localparam int unsigned UpdateQueueDepth = 8;
 
+// Open-order table, 4 ways per set
+localparam int unsigned OrderWays = 4;
+localparam int unsigned OrderSetBits = $clog2(OrderCount / OrderWays);
+
 // Timing in edges
 localparam longint LatencyL = 12;
 localparam longint LatencyM = 6;

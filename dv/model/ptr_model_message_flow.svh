@@ -246,9 +246,7 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
     dropped = 1'b0;
 
     if (msg.header_reason != ReasonNone) begin
-      reason = msg.header_reason;
-      if (msg.late && msg.late_reason != ReasonNone && msg.late_reason < reason)
-        reason = msg.late_reason;
+      reason  = msg.header_reason;
       dropped = 1'b1;
     end else if (msg.late) begin
       reason = msg.late_reason;
@@ -272,9 +270,10 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
     else if (msg.aborted) counters[CountMsgAborted]++;
     else counters[CountMsgPassed]++;
 
-    // Fence after a mass quote dropped for its entries or after an abort. A single order dropped
-    // for its entry wrote nothing, so it fences nothing.
-    if ((dropped && reason == ReasonEntry && msg.msg_type == TypeMassQuote) || msg.aborted) begin
+    // Fence after a mass quote dropped for its entries or for a framing error past its first
+    // beat, and after any abort. A single order dropped for its entry and a message rejected at
+    // its header wrote nothing, so they fence nothing.
+    if (sets_fence(msg, reason, dropped)) begin
       fence_after[int'(msg.account)] = msg.t_first;
       fence_until[int'(msg.account)] = e + SelectDelay + FenceBase + fence_beats(msg.count);
     end
@@ -429,6 +428,15 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
     difference = int'(msg.seq_number - sequence_expected[s]);
     if (difference > 0) sequence_expected[s] = msg.seq_number + 1;
     return 1'b0;
+  endfunction
+
+  static function bit sets_fence(ptr_model_message msg, bit [7:0] reason, bit dropped);
+    bit late_framing;
+    if (msg.header_reason != ReasonNone) return 1'b0;
+    if (msg.aborted) return 1'b1;
+    if (msg.msg_type != TypeMassQuote || !dropped) return 1'b0;
+    late_framing = msg.late && msg.late_reason == ReasonLength;
+    return reason == ReasonEntry || late_framing;
   endfunction
 
   static function longint fence_beats(bit [15:0] count);

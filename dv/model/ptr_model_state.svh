@@ -248,6 +248,24 @@ virtual class ptr_model_state;
     return members >= 4;
   endfunction
 
+  // Open-order set, the low bits of client ^ (client >> S) ^ account
+  static function int unsigned order_set(bit [15:0] account, bit [31:0] client);
+    bit [31:0] mixed;
+    mixed = client ^ (client >> OrderSetBits) ^ 32'(account);
+    return int'(mixed & ((32'd1 << OrderSetBits) - 1));
+  endfunction
+
+  function bit order_set_full(bit [15:0] account, bit [31:0] client);
+    int unsigned target;
+    int members;
+    target  = order_set(account, client);
+    members = 0;
+    foreach (orders[k]) begin
+      if (order_set(16'(k >> 32), 32'(k)) == target) members++;
+    end
+    return members >= int'(OrderWays);
+  endfunction
+
   // The specification times kills only, so a message right behind an unkill is left open
   function bit unkill_pending(bit [7:0] session, bit [15:0] account);
     foreach (kill_pending_q[i]) begin

@@ -229,7 +229,25 @@ package ptr_tests_pkg;
     end
   endfunction
 
-  int unsigned next_client = 1000;
+  // Random client ids spread the orders over every open-order set, so no bank's write queue
+  // fills and holds the ingress
+  bit used_clients[int unsigned];
+  int unsigned recent_clients[$];
+
+  function automatic int unsigned fresh_client();
+    int unsigned client;
+    do client = $urandom(); while (used_clients.exists(client));
+    used_clients[client] = 1'b1;
+    recent_clients.push_back(client);
+    if (recent_clients.size() > 4) void'(recent_clients.pop_front());
+    return client;
+  endfunction
+
+  // One of the last few new orders' ids, or a fresh one when there is none
+  function automatic int unsigned recent_client();
+    if (recent_clients.size() == 0) return fresh_client();
+    return recent_clients[$urandom_range(recent_clients.size()-1)];
+  endfunction
 
   function automatic void random_message(ptr_env env, int unsigned account, int bad_percent,
                                          int max_entries);
@@ -243,7 +261,7 @@ package ptr_tests_pkg;
       msg = env.engine.new_order(
           session,
           account,
-          next_client++,
+          fresh_client(),
           $urandom_range(
               15
           ),
@@ -257,7 +275,7 @@ package ptr_tests_pkg;
               1)
       );
     end else if (pick < 9) begin
-      msg = env.engine.cancel(session, account, next_client - $urandom_range(3));
+      msg = env.engine.cancel(session, account, recent_client());
     end else begin
       msg = env.engine.mass_cancel(session, account);
     end
@@ -275,7 +293,7 @@ package ptr_tests_pkg;
       msg = env.engine.new_order(
           session,
           account,
-          next_client++,
+          fresh_client(),
           $urandom_range(
               15
           ),
@@ -618,6 +636,9 @@ package ptr_tests_pkg;
     int errors_sent;
     int boundary = int'(LatencyL) - 6;
     bit fence_open;
+    ptr_msg first;
+    ptr_msg fenced;
+    ptr_msg probe;
     env.bring_up();
     foreach (env.mode_of[account]) begin
       if (account != 0 && account != 2) continue;
@@ -636,25 +657,51 @@ package ptr_tests_pkg;
             msg.extra_beats = 1;
             msg.gap_before = 3;
           end
-          // Start clear of the fence that the previous abort set
+          // Start clear of the fence that the previous framing error set
           if (fence_open) msg.gap_before = 40;
           env.engine.send(msg, 1);
           errors_sent++;
           add_valid_quotes(good, 2);
           env.engine.send(good);
-          fence_open = account == 0 && b > boundary;
-          if (fence_open) begin
+
+          // An error after the first beat of a mass quote fences the account, dropped or aborted
+          fence_open = b > 0;
+          if (account == 0 && b > boundary) begin
             item = expect_msg(msg, OutAborted, ReasonLength);
             item.abort_beat = b;
-            void'(expect_msg(good, OutDropped, ReasonFence));
           end else begin
             void'(expect_msg(msg, OutDropped, ReasonLength));
-            void'(expect_msg(good, OutPass));
           end
+          if (fence_open) void'(expect_msg(good, OutDropped, ReasonFence));
+          else void'(expect_msg(good, OutPass));
         end
       end
     end
+
+    // A fenced message keeps FENCE over its own framing error and sets no fence. Counted from the
+    // first message's first beat, its fence ends at edge 25 (small) or 26 (large), a fence of the
+    // second would end at 30 or 31, and the mass cancel starts at 29.
+    first = framed(env, 0, 4, FrameShort, 1);
+    fenced = framed(env, 0, 4, FrameShort, 1);
+    probe = env.engine.mass_cancel(0, 0);
+    first.gap_before = 40;
+    fenced.gap_before = 3;
+    probe.gap_before = 22;
+    env.engine.send(first, 1);
+    env.engine.send(fenced, 1);
+    env.engine.send(probe, 1);
+    errors_sent += 2;
+    void'(expect_msg(first, OutDropped, ReasonLength));
+    void'(expect_msg(fenced, OutDropped, ReasonFence));
+    void'(expect_msg(probe, OutPass));
     finish_checks(env);
+    env.check(
+        fenced.first_edge == first.first_edge + 5 && probe.first_edge == first.first_edge + 29,
+        $sformatf(
+        "fence probe started at %0d and %0d edges after the first message",
+        fenced.first_edge - first.first_edge,
+        probe.first_edge - first.first_edge
+        ));
     read_expect(env, RegFramingErrors, errors_sent, "FRAMING_ERRORS");
   endtask
 
@@ -1167,6 +1214,78 @@ package ptr_tests_pkg;
     read_expect(env, RegMsgAborted, 1, "MSG_ABORTED");
   endtask
 
+  // Open-order set of the specification, the low S bits of client ^ (client >> S) ^ account
+  localparam int unsigned OrderSetBits = (LaneCount > 1) ? 12 : 9;
+
+  function automatic int unsigned order_set(int unsigned account, int unsigned client);
+    return (client ^ (client >> OrderSetBits) ^ account) & ((1 << OrderSetBits) - 1);
+  endfunction
+
+  // Client id number k of a set, with k above the set bits and the low bits chosen to match
+  function automatic int unsigned client_in_set(int unsigned account, int unsigned set_index,
+                                                int unsigned k);
+    int unsigned low = (set_index ^ k ^ account) & ((1 << OrderSetBits) - 1);
+    return (k << OrderSetBits) | low;
+  endfunction
+
+  // Five new orders in one open-order set: the fifth finds it full, the four stay open
+  task automatic test_order_set_full(ptr_env env);
+    int unsigned accounts[2] = '{0, 2};
+    ptr_msg msg;
+    ptr_expect item;
+    env.bring_up();
+    env.engine.set_gaps(0, 4);
+    foreach (accounts[i]) begin
+      int unsigned account = accounts[i];
+      bit reject = env.mode_of[account] == ModeReject;
+      int unsigned set_index = $urandom_range((1 << OrderSetBits) - 1);
+      int unsigned clients[5];
+      int unsigned other;
+      foreach (clients[k]) begin
+        clients[k] = client_in_set(account, set_index, k + 1);
+        env.check(order_set(account, clients[k]) == set_index, $sformatf(
+                  "client %0d falls in set %0d, not %0d",
+                  clients[k],
+                  order_set(
+                      account, clients[k]
+                  ),
+                  set_index
+                  ));
+      end
+
+      foreach (clients[k]) begin
+        msg = env.engine.new_order(0, account, clients[k], k, 1000, 5, k % 2);
+        env.engine.send(msg);
+        if (k < 4) void'(expect_msg(msg, OutPass));
+        else begin
+          item = expect_msg(msg, OutDropped, reject ? ReasonEntry : ReasonNone);
+          item.entry_reasons.push_back(ReasonCapacity);
+        end
+      end
+
+      // The orders stay open, so their ids are duplicates and the set stays full
+      for (int k = 0; k < 4; k++) begin
+        msg = env.engine.new_order(0, account, clients[k], 8, 1000, 5, 0);
+        env.engine.send(msg);
+        void'(expect_msg(msg, OutDropped, ReasonDuplicate));
+      end
+      msg = env.engine.new_order(0, account, clients[4], 9, 1000, 5, 1);
+      env.engine.send(msg);
+      item = expect_msg(msg, OutDropped, reject ? ReasonEntry : ReasonNone);
+      item.entry_reasons.push_back(ReasonCapacity);
+
+      // A replace needs no new way, and the next set still has room
+      msg = env.engine.replace(0, account, clients[0], 10, 1001, 3, 1);
+      env.engine.send(msg);
+      void'(expect_msg(msg, OutPass));
+      other = client_in_set(account, set_index ^ 1, 6);
+      msg   = env.engine.new_order(0, account, other, 11, 1000, 5, 0);
+      env.engine.send(msg);
+      void'(expect_msg(msg, OutPass));
+    end
+    finish_checks(env);
+  endtask
+
   // Fill report sent at once, returns the edge that took its last beat
   task automatic fill_now(ptr_env env, int unsigned account, int unsigned instrument,
                           int unsigned side, int unsigned qty, int price, int unsigned version,
@@ -1407,6 +1526,7 @@ package ptr_tests_pkg;
       "order_entry_late": test_order_entry_late(env);
       "fill_during_doom": test_fill_during_doom(env);
       "credits_during_messages": test_credits_during_messages(env);
+      "order_set_full": test_order_set_full(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask

@@ -565,6 +565,7 @@ module ptr_model_unit_tb;
     begin
       int count;
       longint headroom_start;
+      longint abort_start;
       count = 11 * LaneCount - 1;
       headroom_start = model.headroom(3);
       words = {header(4, 0, 16'(count), seq, 3, 32'h5551)};
@@ -582,21 +583,43 @@ module ptr_model_unit_tb;
       expect_quiet("abort");
       check(model.headroom(3) == headroom_start, "abort restores headroom");
 
-      // The abort fences account 3, and the fence stays clear of the cases below
+      // The abort fences account 3 through t + 39 (small) or t + 40 (large)
+      abort_start = t;
       words = {header(5, 0, 0, seq, 3, 32'h0)};
       t = send(words);
       seq++;
       notice_words(words[0], '0, reasons, 0, 8'h08, 8'h02, expected_words);
       expect_notice(t + 7, expected_words, "fence after abort");
       expect_quiet("fence after abort");
+
+      // A fenced message keeps FENCE over its own framing error and sets no fence
       words = {header(4, 0, 16'(count), seq, 3, 32'h5551)};
       for (int j = 0; j < count; j++) words.push_back(quote(7, 2000, 0, 1, 0));
-      words[0][63:32] = seq;
       t = send(words, 3);
       seq++;
+      notice_words(words[0], '0, reasons, count, 8'h08, 8'h02, expected_words);
+      expect_notice(t + 3 + 7, expected_words, "fenced framing notice");
+      expect_quiet("fenced framing");
+
+      // Past the abort's fence, before the end of one the fenced message would have set
+      idle(int'(abort_start + 41 - edge_now));
+      words = {header(4, 0, 16'(count), seq, 3, 32'h5551)};
+      for (int j = 0; j < count; j++) words.push_back(quote(7, 2000, 0, 1, 0));
+      t = send(words, 3);
+      seq++;
+      check(t == abort_start + 41, "early framing case timing");
       notice_words(words[0], bitmap, reasons, count, 8'h02, 8'h02, expected_words);
       expect_notice(t + 3 + 7, expected_words, "early framing notice");
       expect_quiet("early framing");
+
+      // A framing drop after the first beat fences the account as well
+      words = {header(5, 0, 0, seq, 3, 32'h0)};
+      t = send(words);
+      seq++;
+      notice_words(words[0], '0, reasons, 0, 8'h08, 8'h02, expected_words);
+      expect_notice(t + 7, expected_words, "fence after framing drop");
+      expect_quiet("fence after framing drop");
+      idle(32);
     end
 
     // Long framing and a bad keep end the message at the beat that shows them
@@ -633,16 +656,14 @@ module ptr_model_unit_tb;
       expect_notice(t + 1 + 7, expected_words, "keep framing notice");
       expect_quiet("keep framing");
 
-      // A reject-mode framing drop does not fence the account
+      // and so does a reject-mode framing drop
       words = {header(4, 0, 1, seq, 4, 32'h5553), quote(5, 1000, 1001, 1, 1)};
       t = send(words);
       t_last = edge_now - 1;
       seq++;
-      pack(words, beats, keeps);
-      foreach (beats[b]) begin
-        expect_egress(t_last + 6, beats[b], keeps[b], b == beats.size() - 1, 1'b0, "no fence");
-      end
-      expect_quiet("no fence");
+      notice_words(words[0], '0, reasons, 1, 8'h08, 8'h02, expected_words);
+      expect_notice(t_last + 7, expected_words, "reject-mode framing fence");
+      expect_quiet("reject-mode framing fence");
     end
 
     idle(32);
@@ -698,6 +719,48 @@ module ptr_model_unit_tb;
     pack(words, beats, keeps);
     expect_egress(t + 6, beats[0], keeps[0], 1'b1, 1'b0, "no fence after order drop");
     expect_quiet("no fence after order drop");
+
+    // Open-order set of 4: a fifth new order in one set gets CAPACITY, the four stay open
+    begin
+      int set_bits;
+      bit [31:0] clients[5];
+      set_bits = (LaneCount == 4) ? 12 : 9;
+      foreach (clients[k]) begin
+        clients[k] = (32'(k + 1) << set_bits) | ((32'h155 ^ 32'(k + 1) ^ 32'd3) & 32'h1ff);
+        check(
+            ((clients[k] ^ (clients[k] >> set_bits) ^ 32'd3) & ((32'd1 << set_bits) - 1)) ==
+                  32'h155,
+            $sformatf("client %h outside the chosen set", clients[k]));
+      end
+      foreach (clients[k]) begin
+        words = {header(1, 0, 1, seq, 3, clients[k]), order(7, 2000, 1, 1'b1)};
+        t = send(words);
+        t_last = edge_now - 1;
+        seq++;
+        if (k < 4) begin
+          pack(words, beats, keeps);
+          foreach (beats[b]) begin
+            expect_egress(t + 12 + longint'(b), beats[b], keeps[b], b == beats.size() - 1, 1'b0,
+                          "order into the set");
+          end
+        end else begin
+          clear_notice_fields();
+          bitmap[0]  = 1'b1;
+          reasons[0] = 8'h18;
+          notice_words(words[0], bitmap, reasons, 1, 8'h00, 8'h02, expected_words);
+          expect_notice(t_last + 7, expected_words, "order set full");
+        end
+        expect_quiet($sformatf("order %0d into one set", k));
+      end
+      words = {header(1, 0, 1, seq, 3, clients[3]), order(7, 2000, 1, 1'b1)};
+      t = send(words);
+      t_last = edge_now - 1;
+      seq++;
+      clear_notice_fields();
+      notice_words(words[0], bitmap, reasons, 1, 8'h09, 8'h02, expected_words);
+      expect_notice(t_last + 7, expected_words, "duplicate in a full set");
+      expect_quiet("duplicate in a full set");
+    end
 
     // Fills while a reject-mode message is undecided: the replaced quote's fill moves the
     // position only, another slot's fill credits headroom, and the drop keeps both

@@ -287,7 +287,12 @@ A new order is judged like one quote entry on its slot, except that the slot's
 live quote stays and the order adds to the open quantities. Worst-case long for
 a buy order is position plus open buys plus the live bid quantity plus the
 order quantity, and the gross check uses ``new`` with ``old`` zero. A replace
-takes the open order's quantity and notional as ``old``.
+is judged with the order it replaces taken out, so that order's open quantity
+no longer counts in the worst case of its side and its notional is ``old``.
+
+The host keeps every maximum notional and every gross limit below ``2^62``, so
+an entry that passes its static checks has a notional below ``2^63`` and
+headroom stays within a signed 64-bit value.
 
 Limits change exposure only through headroom. When an account's gross limit is
 changed, headroom moves by the difference between the new and old limits, so
@@ -505,7 +510,8 @@ counted.
   nothing. Open orders are keyed by account and client id, and an order is
   removed when it is fully filled, cancelled or rejected. An order's set is the
   low ``S`` bits of ``client_id ^ (client_id >> S) ^ account``, where ``S`` is 9
-  in the small build and 12 in the large build, and each set holds 4 orders. An
+  in the small build and 12 in the large build, and each set holds 4 orders.
+  The two lowest bits of the set choose its bank. An
   accepted replace rewrites the open order's instrument, side, price, quantity
   and multiplier. A new order that
   finds its set of the open-order table full is rejected with CAPACITY.
@@ -541,7 +547,9 @@ handshake, the second synchronizer flop, or the watchdog expiry).
   rejected with KILL and dropped whole.
 * A message open at the ingress at edge ``k`` (first beat accepted, last not
   yet) that is in scope and has not received its last beat by edge ``k + 8`` is
-  aborted as for a framing error. Its remaining beats are discarded.
+  aborted as for a framing error. Its remaining beats are discarded. This counts
+  as an abort in either mode, so its writes are taken back and it sets a fence,
+  and a held reject-mode message ended this way is never sent.
 * After that, for each affected session (the enabled sessions for the
   all-scope and for an account kill, the one session for a session kill), the
   gate injects one mass cancel into the pipeline, with ``ing_tready_o`` low for

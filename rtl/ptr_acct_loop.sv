@@ -1,0 +1,468 @@
+// Headroom loop, sum and select stages
+//
+// The sum stage adds up, for every decision vector of a beat, the exposure
+// change up to each lane, chaining lanes that share a slot. The select stage
+// walks the lanes against headroom, loads the new headroom from the candidate
+// of the chosen vector and, for a following beat of the same account, one
+// corrected start value per lane. That beat sums its first touch of a slot
+// written by this beat against zero, because our decisions arrive too late,
+// and each lane's start value adds back only what its own and earlier lanes
+// need.
+module ptr_acct_loop
+  import ptr_pkg::*;
+  import ptr_cfg_pkg::*;
+  import ptr_slot_pkg::*;
+#(
+    parameter int unsigned HeadroomDepth = AccountCount
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input slot_beat_t                   slot_loop_beat_s4_i,
+    input slot_lane_t   [LaneCount-1:0] slot_loop_lane_s4_i,
+    input lane_result_t [LaneCount-1:0] lane_loop_result_s4_i,
+
+    input loop_credit_t acct_loop_credit_i,
+
+    input  logic        [ AccountWidth-1:0] acct_loop_peek_account_i,
+    output logic signed [HeadroomWidth-1:0] loop_acct_peek_headroom_o,
+
+    output loop_verdict_t loop_acct_verdict_s6_o,
+    output loop_value_t   loop_acct_charge_s7_o
+);
+
+  localparam int unsigned VectorCount = 2 ** LaneCount;
+  localparam int unsigned CompareCount = VectorCount - 1;
+  localparam int unsigned HeadroomIndexWidth = (HeadroomDepth > 1) ? $clog2(HeadroomDepth) : 1;
+
+  typedef logic [LaneCount-1:0] vector_t;
+
+  // Sum stage inputs
+  slot_beat_t                   sum_beat_s4;
+  slot_lane_t   [LaneCount-1:0] sum_lane_s4;
+  lane_result_t [LaneCount-1:0] sum_result_s4;
+
+  assign sum_beat_s4   = slot_loop_beat_s4_i;
+  assign sum_lane_s4   = slot_loop_lane_s4_i;
+  assign sum_result_s4 = lane_loop_result_s4_i;
+
+  // Select stage registers
+  logic sel_valid_s5;
+  logic sel_first_s5;
+  acct_mode_e sel_mode_s5;
+  logic [AccountWidth-1:0] sel_account_s5;
+  logic sel_after_prev_s5;
+  loop_value_t sel_head_s5;
+  loop_value_t [CompareCount-1:0] sel_compare_s5;
+  loop_value_t [VectorCount-1:0] sel_total_s5;
+  logic [LaneCount-1:0] sel_judge_s5;
+  logic [LaneCount-1:0] sel_touch_s5;
+  logic [LaneCount-1:0] sel_quantity_prev1_valid_s5;
+  logic [LaneCount-1:0][LaneIndexWidth-1:0] sel_quantity_prev1_lane_s5;
+  logic [LaneCount-1:0][1:0][7:0] sel_reason_s5;
+  logic [LaneCount-1:0][NotionalWidth:0] sel_new_s5;
+
+  // Out stage registers
+  logic out_valid_s6;
+  logic [AccountWidth-1:0] out_account_s6;
+  loop_value_t out_head_s6;
+  loop_value_t [LaneCount-1:0] out_start_s6;
+  vector_t out_write_s6;
+  logic [LaneCount-1:0][NotionalWidth:0] out_new_s6;
+  loop_verdict_t out_verdict_s6;
+  logic out_first_s6;
+  loop_value_t out_charge_start_s6;
+
+  // Headroom flops
+  logic signed [HeadroomWidth-1:0] headroom_q[HeadroomDepth];
+
+  // Lane roles
+  logic [LaneCount-1:0] sum_first_touch_s4;
+  logic [LaneCount-1:0][LaneCount-1:0] sum_last_s4;
+  logic [LaneCount-1:0] sum_order_s4;
+  logic [LaneCount-1:0][NotionalWidth:0] sum_new_s4;
+  loop_value_t [LaneCount-1:0] sum_base_s4;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      sum_order_s4[lane] = sum_lane_s4[lane].judge && sum_lane_s4[lane].order;
+      sum_first_touch_s4[lane] = sum_lane_s4[lane].touch;
+      for (int unsigned earlier = 0; earlier < lane; earlier++) begin
+        if (sum_lane_s4[lane].same_slot[earlier]) begin
+          sum_first_touch_s4[lane] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // sum_last_s4[upto][lane]: lane holds the last write to its slot among lanes up to upto
+  always_comb begin
+    for (int unsigned upto = 0; upto < LaneCount; upto++) begin
+      for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+        sum_last_s4[upto][lane] = (lane <= upto) && sum_lane_s4[lane].touch;
+        for (int unsigned later = lane + 1; later <= upto; later++) begin
+          if (sum_lane_s4[later].touch && sum_lane_s4[later].same_slot[lane]) begin
+            sum_last_s4[upto][lane] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Entry notional and old value. The sums take both sides as separate
+  // operands, so the side add stays off their path.
+  logic [LaneCount-1:0][NotionalWidth-1:0] sum_bid_s4;
+  logic [LaneCount-1:0][NotionalWidth-1:0] sum_ask_s4;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      sum_bid_s4[lane] = sum_result_s4[lane].bid_present ? sum_result_s4[lane].bid_notional : '0;
+      sum_ask_s4[lane] = sum_result_s4[lane].ask_present ? sum_result_s4[lane].ask_notional : '0;
+      sum_new_s4[lane] = (NotionalWidth + 1)'(sum_bid_s4[lane])
+          + (NotionalWidth + 1)'(sum_ask_s4[lane]);
+
+      sum_base_s4[lane] = loop_value_t'(sum_lane_s4[lane].base);
+      if (!sum_lane_s4[lane].order && sum_lane_s4[lane].prev1_valid) begin
+        sum_base_s4[lane] = '0;
+      end else if (!sum_lane_s4[lane].order && sum_lane_s4[lane].prev2_valid) begin
+        sum_base_s4[lane] = out_write_s6[sum_lane_s4[lane].prev2_lane] ?
+            loop_value_t'(out_new_s6[sum_lane_s4[lane].prev2_lane]) : '0;
+      end
+    end
+  end
+
+  // Outcome sums
+  function automatic loop_value_t prefix_sum(
+      input int unsigned upto, input vector_t outcome, input logic [LaneCount-1:0] touch,
+      input logic [LaneCount-1:0] first_touch, input logic [LaneCount-1:0] order,
+      input logic [LaneCount-1:0][LaneCount-1:0] last,
+      input logic [LaneCount-1:0][NotionalWidth-1:0] bid,
+      input logic [LaneCount-1:0][NotionalWidth-1:0] ask, input loop_value_t [LaneCount-1:0] base);
+    loop_value_t total;
+    total = '0;
+    for (int unsigned lane = 0; lane <= upto; lane++) begin
+      if (touch[lane]) begin
+        if (first_touch[lane]) begin
+          total = total - base[lane];
+        end
+        if (last[upto][lane] && outcome[lane]) begin
+          total = total + loop_value_t'(bid[lane]) + loop_value_t'(ask[lane]);
+        end
+      end else if (order[lane] && outcome[lane]) begin
+        total = total + loop_value_t'(bid[lane]) + loop_value_t'(ask[lane]) - base[lane];
+      end
+    end
+    return total;
+  endfunction
+
+  loop_value_t [CompareCount-1:0] sum_compare_s4;
+  loop_value_t [ VectorCount-1:0] sum_total_s4;
+  logic        [   LaneCount-1:0] sum_touch_s4;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      sum_touch_s4[lane] = sum_lane_s4[lane].touch;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned vector = 0; vector < VectorCount; vector++) begin
+      sum_total_s4[vector] = prefix_sum(
+        LaneCount - 1,
+        vector_t'(vector),
+        sum_touch_s4,
+        sum_first_touch_s4,
+        sum_order_s4,
+        sum_last_s4,
+        sum_bid_s4,
+        sum_ask_s4,
+        sum_base_s4
+      );
+    end
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      for (int unsigned prefix = 0; prefix < (2 ** lane); prefix++) begin
+        sum_compare_s4[(2**lane)-1+prefix] = prefix_sum(
+          lane,
+          vector_t'(prefix + (2 ** lane)),
+          sum_touch_s4,
+          sum_first_touch_s4,
+          sum_order_s4,
+          sum_last_s4,
+          sum_bid_s4,
+          sum_ask_s4,
+          sum_base_s4
+        );
+      end
+    end
+  end
+
+  // Corrections for the beat in select
+  logic                                         sum_after_prev_s4;
+  logic        [LaneCount-1:0][  LaneCount-1:0] sum_reuse_s4;
+  loop_value_t [LaneCount-1:0][VectorCount-1:0] sum_correction_s4;
+
+  assign sum_after_prev_s4 = sum_beat_s4.valid && sel_valid_s5
+      && (sum_beat_s4.account == sel_account_s5);
+
+  // Reuse of a slot that a select lane wrote last, by a first touch up to each lane
+  always_comb begin
+    for (int unsigned upto = 0; upto < LaneCount; upto++) begin
+      for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+        sum_reuse_s4[upto][lane] = 1'b0;
+        for (int unsigned reader = 0; reader <= upto; reader++) begin
+          if (sum_first_touch_s4[reader] && sum_lane_s4[reader].prev1_valid
+              && (sum_lane_s4[reader].prev1_lane == LaneIndexWidth'(lane))) begin
+            sum_reuse_s4[upto][lane] = sum_after_prev_s4;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned upto = 0; upto < LaneCount; upto++) begin
+      for (int unsigned vector = 0; vector < VectorCount; vector++) begin
+        vector_t outcome;
+        outcome = vector_t'(vector);
+        sum_correction_s4[upto][vector] = '0;
+        for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+          if (sum_reuse_s4[upto][lane] && outcome[lane]) begin
+            sum_correction_s4[upto][vector] = sum_correction_s4[upto][vector]
+                + loop_value_t'(sel_new_s5[lane]);
+          end
+        end
+      end
+    end
+  end
+
+  // Start headroom when the beat in select belongs to another account
+  logic        [HeadroomIndexWidth-1:0] sum_index_s4;
+  logic                                 sum_forward_s4;
+  logic                                 credit_select;
+  logic                                 credit_sum;
+  logic                                 credit_store;
+  loop_value_t                          sum_head_s4;
+
+  assign sum_index_s4 = HeadroomIndexWidth'(sum_beat_s4.account);
+  assign sum_forward_s4 = out_valid_s6 && (out_account_s6 == sum_beat_s4.account);
+
+  // One live copy takes each credit, the select beat first, then the sum beat,
+  // then the flops
+  assign credit_select = acct_loop_credit_i.valid && sel_valid_s5
+      && (acct_loop_credit_i.account == sel_account_s5);
+  assign credit_sum = acct_loop_credit_i.valid && !credit_select && sum_beat_s4.valid
+      && (acct_loop_credit_i.account == sum_beat_s4.account);
+  assign credit_store = acct_loop_credit_i.valid && !credit_select && !credit_sum;
+
+  assign sum_head_s4 = (sum_forward_s4 ? out_head_s6 : loop_value_t'(headroom_q[sum_index_s4]))
+      + (credit_sum ? acct_loop_credit_i.amount : '0);
+
+  // Quantity checks of the beat two ahead are settled here
+  logic [LaneCount-1:0][1:0][7:0] sum_reason_s4;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      logic far;
+      far = sum_lane_s4[lane].quantity_prev2_valid
+          && out_write_s6[sum_lane_s4[lane].quantity_prev2_lane];
+      for (int unsigned near = 0; near < 2; near++) begin
+        if (sum_result_s4[lane].reason != RsnNone) begin
+          sum_reason_s4[lane][near] = sum_result_s4[lane].reason;
+        end else if (sum_lane_s4[lane].capacity) begin
+          sum_reason_s4[lane][near] = RsnCapacity;
+        end else begin
+          sum_reason_s4[lane][near] = sum_lane_s4[lane].quantity_reason[far][near];
+        end
+      end
+    end
+  end
+
+  // Select stage control
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sel_valid_s5 <= 1'b0;
+    end else begin
+      sel_valid_s5 <= sum_beat_s4.valid;
+    end
+  end
+
+  // Select stage data
+  always_ff @(posedge clk_i) begin
+    if (sum_beat_s4.valid) begin
+      sel_first_s5      <= sum_beat_s4.first;
+      sel_mode_s5       <= sum_beat_s4.mode;
+      sel_account_s5    <= sum_beat_s4.account;
+      sel_after_prev_s5 <= sum_after_prev_s4;
+      sel_head_s5       <= sum_head_s4;
+      sel_compare_s5    <= sum_compare_s4;
+      sel_total_s5      <= sum_total_s4;
+      sel_touch_s5      <= sum_touch_s4;
+      sel_reason_s5     <= sum_reason_s4;
+      sel_new_s5        <= sum_new_s4;
+      for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+        sel_judge_s5[lane] <= sum_lane_s4[lane].judge;
+        sel_quantity_prev1_valid_s5[lane] <= sum_lane_s4[lane].quantity_prev1_valid;
+        sel_quantity_prev1_lane_s5[lane] <= sum_lane_s4[lane].quantity_prev1_lane;
+      end
+    end
+  end
+
+  // Lane walk
+  loop_value_t [LaneCount-1:0]      sel_start_s5;
+  logic        [LaneCount-1:0][7:0] sel_entry_reason_s5;
+  logic        [LaneCount-1:0]      sel_reject_s5;
+  vector_t                          sel_write_s5;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      sel_start_s5[lane] = sel_after_prev_s5 ? out_start_s6[lane] : sel_head_s5;
+    end
+  end
+
+  always_comb begin
+    vector_t write;
+    write = '0;
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      logic [7:0] reason;
+      logic near;
+      logic fit;
+      int unsigned prefix;
+      near   = sel_quantity_prev1_valid_s5[lane] && out_write_s6[sel_quantity_prev1_lane_s5[lane]];
+      reason = sel_reason_s5[lane][near];
+      prefix = 0;
+      for (int unsigned earlier = 0; earlier < lane; earlier++) begin
+        if (write[earlier]) begin
+          prefix = prefix + (2 ** earlier);
+        end
+      end
+      fit = (sel_start_s5[lane] - sel_compare_s5[(2**lane)-1+prefix]) >= 0;
+      if (!sel_judge_s5[lane]) begin
+        reason = RsnNone;
+      end else if ((reason == RsnNone) && !fit) begin
+        reason = RsnGross;
+      end
+      sel_entry_reason_s5[lane] = reason;
+      sel_reject_s5[lane] = sel_judge_s5[lane] && (reason != RsnNone);
+      if (sel_mode_s5 == ModeRejectMessage && sel_touch_s5[lane]) begin
+        write[lane] = 1'b1;
+      end else begin
+        write[lane] = sel_judge_s5[lane] && (reason == RsnNone);
+      end
+    end
+    sel_write_s5 = write;
+  end
+
+  // Candidates, one per decision vector
+  loop_value_t                                    sel_credit_s5;
+  loop_value_t [VectorCount-1:0]                  sel_candidate_s5;
+  loop_value_t [  LaneCount-1:0][VectorCount-1:0] sel_candidate_start_s5;
+
+  assign sel_credit_s5 = credit_select ? acct_loop_credit_i.amount : '0;
+
+  always_comb begin
+    for (int unsigned vector = 0; vector < VectorCount; vector++) begin
+      sel_candidate_s5[vector] = sel_start_s5[LaneCount-1] - sel_total_s5[vector] + sel_credit_s5;
+      for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+        sel_candidate_start_s5[lane][vector] = sel_start_s5[LaneCount-1] - sel_total_s5[vector]
+            + sel_credit_s5 + sum_correction_s4[lane][vector];
+      end
+    end
+  end
+
+  loop_value_t sel_next_head_s5;
+
+  assign sel_next_head_s5 = sel_candidate_s5[sel_write_s5];
+
+  // Start headroom without corrections, for the charge of the beat
+  loop_value_t sel_plain_start_s5;
+
+  assign sel_plain_start_s5 = sel_after_prev_s5 ? out_head_s6 : sel_head_s5;
+
+  logic sel_doom_s5;
+  logic message_doom_q;
+
+  assign sel_doom_s5 = (|sel_reject_s5) || (!sel_first_s5 && message_doom_q);
+
+  // Out stage control and verdict
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      message_doom_q <= 1'b0;
+      out_verdict_s6 <= '0;
+    end else begin
+      out_verdict_s6.valid <= sel_valid_s5;
+      if (sel_valid_s5) begin
+        message_doom_q              <= sel_doom_s5;
+        out_verdict_s6.first        <= sel_first_s5;
+        out_verdict_s6.mode         <= sel_mode_s5;
+        out_verdict_s6.account      <= sel_account_s5;
+        out_verdict_s6.entry_reject <= sel_reject_s5;
+        out_verdict_s6.entry_reason <= sel_entry_reason_s5;
+        out_verdict_s6.entry_write  <= sel_write_s5;
+        out_verdict_s6.message_doom <= sel_doom_s5;
+        out_verdict_s6.headroom     <= HeadroomWidth'(sel_next_head_s5);
+      end
+    end
+  end
+
+  assign out_valid_s6 = out_verdict_s6.valid;
+  assign loop_acct_verdict_s6_o = out_verdict_s6;
+
+  // Out stage data
+  always_ff @(posedge clk_i) begin
+    if (sel_valid_s5) begin
+      out_account_s6 <= sel_account_s5;
+      out_head_s6    <= sel_next_head_s5;
+      for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+        out_start_s6[lane] <= sel_candidate_start_s5[lane][sel_write_s5];
+      end
+      out_write_s6 <= sel_write_s5;
+      out_first_s6 <= sel_first_s5;
+      out_charge_start_s6 <= sel_plain_start_s5 + sel_credit_s5;
+      out_new_s6 <= sel_new_s5;
+    end
+  end
+
+  // Headroom flops take the out stage one edge later, and credits for
+  // accounts with nothing in select or sum
+  logic [HeadroomIndexWidth-1:0] store_index;
+  logic [HeadroomIndexWidth-1:0] credit_index;
+  logic signed [HeadroomWidth-1:0] credit_old;
+
+  assign store_index = HeadroomIndexWidth'(out_account_s6);
+  assign credit_index = HeadroomIndexWidth'(acct_loop_credit_i.account);
+  assign credit_old   = (out_valid_s6 && (store_index == credit_index)) ?
+      HeadroomWidth'(out_head_s6) : headroom_q[credit_index];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned account = 0; account < HeadroomDepth; account++) begin
+        headroom_q[account] <= '0;
+      end
+    end else begin
+      for (int unsigned account = 0; account < HeadroomDepth; account++) begin
+        if (credit_store && (credit_index == HeadroomIndexWidth'(account))) begin
+          headroom_q[account] <= credit_old + HeadroomWidth'(acct_loop_credit_i.amount);
+        end else if (out_valid_s6 && (store_index == HeadroomIndexWidth'(account))) begin
+          headroom_q[account] <= HeadroomWidth'(out_head_s6);
+        end
+      end
+    end
+  end
+
+  // Headroom the message's own entries took, accumulated a cycle after select
+  // to keep the adder out of the loop. A restore gives it back as a credit.
+  loop_value_t message_charge_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      message_charge_q <= '0;
+    end else if (out_valid_s6) begin
+      message_charge_q <= (out_first_s6 ? '0 : message_charge_q) + out_charge_start_s6 - out_head_s6;
+    end
+  end
+
+  assign loop_acct_charge_s7_o = message_charge_q;
+
+  assign loop_acct_peek_headroom_o = headroom_q[HeadroomIndexWidth'(acct_loop_peek_account_i)];
+
+endmodule

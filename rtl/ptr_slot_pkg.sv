@@ -1,0 +1,175 @@
+// Exposure path types shared by the slot table and the headroom loop
+package ptr_slot_pkg;
+
+  import ptr_pkg::*;
+  import ptr_cfg_pkg::*;
+
+  localparam int unsigned LaneIndexWidth = (LaneCount > 1) ? $clog2(LaneCount) : 1;
+
+  // Headroom arithmetic inside the loop. The extra bits hold four lanes of
+  // unsigned 64-bit notional plus corrections without overflow, so the sign
+  // of every compare is exact. Proofs may narrow it together with the input
+  // values they allow.
+`ifdef PTR_LOOP_WIDTH
+  localparam int unsigned LoopWidth = `PTR_LOOP_WIDTH;
+`else
+  localparam int unsigned LoopWidth = HeadroomWidth + 6;
+`endif
+  typedef logic signed [LoopWidth-1:0] loop_value_t;
+
+  // Beat context at the sum stage
+  typedef struct packed {
+    logic valid;
+    logic first;
+    acct_mode_e mode;
+    logic [AccountWidth-1:0] account;
+  } slot_beat_t;
+
+  // Resolve result of one lane, valid in cycle 4. The prev1 and prev2 fields
+  // name the last lane on the same slot in the beat one and two stages ahead.
+  // The base is the slot's quote notional settled up to the beat three stages
+  // ahead, or the replaced order's notional for an order entry. The quantity
+  // reason is indexed by the decisions of the beats two and one ahead.
+  typedef struct packed {
+    logic judge;
+    logic order;
+    logic touch;
+    logic capacity;
+    logic [LaneCount-1:0] same_slot;
+    logic prev1_valid;
+    logic [LaneIndexWidth-1:0] prev1_lane;
+    logic prev2_valid;
+    logic [LaneIndexWidth-1:0] prev2_lane;
+    logic [NotionalWidth-1:0] base;
+    logic quantity_prev1_valid;
+    logic [LaneIndexWidth-1:0] quantity_prev1_lane;
+    logic quantity_prev2_valid;
+    logic [LaneIndexWidth-1:0] quantity_prev2_lane;
+    logic [1:0][1:0][7:0] quantity_reason;
+  } slot_lane_t;
+
+  // Quantities a slot holds for the long and short checks
+  localparam int unsigned PositionWidth = 32;
+  localparam int unsigned OpenWidth = 32;
+
+  typedef struct packed {
+    logic signed [PositionWidth-1:0] position;
+    logic [OpenWidth-1:0] open_buy;
+    logic [OpenWidth-1:0] open_sell;
+    logic [QtyWidth-1:0] live_bid;
+    logic [QtyWidth-1:0] live_ask;
+  } slot_quantity_t;
+
+  // Quantities of one entry. An order puts its quantity on bid (buy) or ask
+  // (sell) and a replace names the open quantity it takes over.
+  typedef struct packed {
+    logic order;
+    logic [QtyWidth-1:0] bid;
+    logic [QtyWidth-1:0] ask;
+    logic [QtyWidth-1:0] replaced;
+  } quantity_entry_t;
+
+  // Entry of an undecided beat that changes the slot
+  typedef struct packed {
+    logic valid;
+    quantity_entry_t entry;
+  } quantity_effect_t;
+
+  // Lane relations found at resolve, a subset of slot_lane_t
+  typedef struct packed {
+    logic [LaneCount-1:0] same_slot;
+    logic prev1_valid;
+    logic [LaneIndexWidth-1:0] prev1_lane;
+    logic prev2_valid;
+    logic [LaneIndexWidth-1:0] prev2_lane;
+    logic quantity_prev1_valid;
+    logic [LaneIndexWidth-1:0] quantity_prev1_lane;
+    logic quantity_prev2_valid;
+    logic [LaneIndexWidth-1:0] quantity_prev2_lane;
+  } slot_relation_t;
+
+  // Headroom credit from reports and limit changes
+  typedef struct packed {
+    logic valid;
+    logic [AccountWidth-1:0] account;
+    loop_value_t amount;
+  } loop_credit_t;
+
+  // Select result of one beat, valid in cycle 6
+  typedef struct packed {
+    logic valid;
+    logic first;
+    acct_mode_e mode;
+    logic [AccountWidth-1:0] account;
+    logic [LaneCount-1:0] entry_reject;
+    logic [LaneCount-1:0][7:0] entry_reason;
+    logic [LaneCount-1:0] entry_write;
+    logic message_doom;
+    logic signed [HeadroomWidth-1:0] headroom;
+  } loop_verdict_t;
+
+  // Lane relations the slot stage guarantees to the headroom loop
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The check reads only the relation fields of each record
+  function automatic logic slot_relations_valid(
+      input slot_beat_t beat, input slot_beat_t prev1_beat, input slot_beat_t prev2_beat,
+      input slot_lane_t [LaneCount-1:0] lanes, input lane_result_t [LaneCount-1:0] results);
+    logic valid;
+    valid = 1'b1;
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      slot_lane_t entry;
+      entry = lanes[lane];
+      if ((entry.touch || entry.order) && !entry.judge) valid = 1'b0;
+      if (entry.touch && entry.order) valid = 1'b0;
+      if (entry.judge && !entry.order && !entry.touch && !entry.capacity
+          && results[lane].reason != RsnInstrument) begin
+        valid = 1'b0;
+      end
+      if ((entry.prev1_valid || entry.prev2_valid) && !entry.touch) valid = 1'b0;
+      if (32'(entry.prev1_lane) >= LaneCount || 32'(entry.prev2_lane) >= LaneCount
+          || 32'(entry.quantity_prev1_lane) >= LaneCount
+          || 32'(entry.quantity_prev2_lane) >= LaneCount) begin
+        valid = 1'b0;
+      end
+      if ((entry.prev1_valid || entry.quantity_prev1_valid)
+          && !(prev1_beat.valid && prev1_beat.account == beat.account)) begin
+        valid = 1'b0;
+      end
+      if ((entry.prev2_valid || entry.quantity_prev2_valid)
+          && !(prev2_beat.valid && prev2_beat.account == beat.account)) begin
+        valid = 1'b0;
+      end
+      for (int unsigned earlier = 0; earlier < LaneCount; earlier++) begin
+        slot_lane_t other;
+        other = lanes[earlier];
+        if (entry.same_slot[earlier] && (earlier >= lane || !entry.touch || !other.touch)) begin
+          valid = 1'b0;
+        end
+        for (int unsigned middle = 0; middle < LaneCount; middle++) begin
+          if (earlier < middle && middle < lane) begin
+            if (entry.same_slot[earlier] && entry.same_slot[middle]
+                && !lanes[middle].same_slot[earlier]) begin
+              valid = 1'b0;
+            end
+            if (entry.same_slot[middle] && lanes[middle].same_slot[earlier]
+                && !entry.same_slot[earlier]) begin
+              valid = 1'b0;
+            end
+            if (entry.same_slot[earlier] && lanes[middle].same_slot[earlier]
+                && !entry.same_slot[middle]) begin
+              valid = 1'b0;
+            end
+          end
+        end
+        if (earlier < lane && entry.touch && other.touch && entry.same_slot == '0
+            && other.same_slot == '0 && entry.prev1_valid && other.prev1_valid
+            && entry.prev1_lane == other.prev1_lane) begin
+          valid = 1'b0;
+        end
+      end
+    end
+    return valid;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endpackage

@@ -1,0 +1,101 @@
+// Long and short checks for every outcome of the two undecided beats
+//
+// The slot quantities at resolve are settled only up to the beat three stages
+// ahead. The beats one and two stages ahead each hold at most one entry that
+// changes the slot (the single order, or the last quote lane on it), so we
+// apply that entry as accepted and as rejected and check the lane under all
+// four outcomes. The sum and select stages pick the result with the actual
+// decisions.
+module ptr_slot_quantity
+  import ptr_pkg::*;
+  import ptr_cfg_pkg::*;
+  import ptr_slot_pkg::*;
+(
+    input logic clk_i,
+
+    input logic                              slot_quantity_valid_s3_i,
+    input logic             [LimitWidth-1:0] slot_quantity_long_limit_s3_i,
+    input logic             [LimitWidth-1:0] slot_quantity_short_limit_s3_i,
+    input quantity_entry_t  [ LaneCount-1:0] slot_quantity_entry_s3_i,
+    input slot_quantity_t   [ LaneCount-1:0] slot_quantity_settled_s3_i,
+    input quantity_effect_t [ LaneCount-1:0] slot_quantity_far_s3_i,
+    input quantity_effect_t [ LaneCount-1:0] slot_quantity_near_s3_i,
+
+    output logic [LaneCount-1:0][1:0][1:0][7:0] quantity_slot_reason_s4_o
+);
+
+  localparam int unsigned CheckWidth = OpenWidth + 4;
+
+  typedef logic signed [CheckWidth-1:0] check_t;
+
+  function automatic slot_quantity_t apply_effect(
+      input slot_quantity_t state, input quantity_effect_t effect, input logic accepted);
+    slot_quantity_t next;
+    next = state;
+    if (effect.valid && effect.entry.order) begin
+      if (accepted && effect.entry.bid != '0) begin
+        next.open_buy = state.open_buy + OpenWidth'(effect.entry.bid)
+            - OpenWidth'(effect.entry.replaced);
+      end
+      if (accepted && effect.entry.ask != '0) begin
+        next.open_sell = state.open_sell + OpenWidth'(effect.entry.ask)
+            - OpenWidth'(effect.entry.replaced);
+      end
+    end else if (effect.valid) begin
+      // A rejected quote leaves zero quantities behind
+      next.live_bid = accepted ? effect.entry.bid : '0;
+      next.live_ask = accepted ? effect.entry.ask : '0;
+    end
+    return next;
+  endfunction
+
+  function automatic logic [7:0] check_entry(
+      input slot_quantity_t state, input quantity_entry_t entry,
+      input logic [LimitWidth-1:0] long_limit, input logic [LimitWidth-1:0] short_limit);
+    check_t long_worst;
+    check_t short_worst;
+    long_worst  = check_t'(state.position) + check_t'(state.open_buy) + check_t'(entry.bid);
+    short_worst = check_t'(state.open_sell) + check_t'(entry.ask) - check_t'(state.position);
+    if (entry.order) begin
+      long_worst = long_worst + check_t'(state.live_bid)
+          - ((entry.bid != '0) ? check_t'(entry.replaced) : '0);
+      short_worst = short_worst + check_t'(state.live_ask)
+          - ((entry.ask != '0) ? check_t'(entry.replaced) : '0);
+    end
+    if (entry.bid != '0 && long_worst > check_t'(long_limit)) begin
+      return RsnLong;
+    end
+    if (entry.ask != '0 && short_worst > check_t'(short_limit)) begin
+      return RsnShort;
+    end
+    return RsnNone;
+  endfunction
+
+  logic [LaneCount-1:0][1:0][1:0][7:0] reason_s3;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      for (int unsigned far = 0; far < 2; far++) begin
+        for (int unsigned near = 0; near < 2; near++) begin
+          slot_quantity_t state;
+          state =
+              apply_effect(slot_quantity_settled_s3_i[lane], slot_quantity_far_s3_i[lane], far[0]);
+          state = apply_effect(state, slot_quantity_near_s3_i[lane], near[0]);
+          reason_s3[lane][far][near] = check_entry(
+            state,
+            slot_quantity_entry_s3_i[lane],
+            slot_quantity_long_limit_s3_i,
+            slot_quantity_short_limit_s3_i
+          );
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (slot_quantity_valid_s3_i) begin
+      quantity_slot_reason_s4_o <= reason_s3;
+    end
+  end
+
+endmodule

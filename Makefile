@@ -123,7 +123,21 @@ mutants-draw:
 synth:
 	@$(call synth_command,$(BUILD),build/$(BUILD)/synth)
 
-coverage formal pnr:
+# Bounded proofs, one SymbiYosys run per task of every file in formal/
+SBY ?= sby
+formal:
+	@mkdir -p build/formal
+	@status=0; \
+	for proof in formal/*.sby; do \
+	  name=$$(basename $$proof .sby); \
+	  (cd formal && $(SBY) -f --prefix ../build/formal/$$name $$name.sby) \
+	    > build/formal/$$name.log 2>&1 || { tail -20 build/formal/$$name.log; status=1; }; \
+	  grep -E "DONE \((PASS|FAIL|ERROR|UNKNOWN)" build/formal/$$name.log || status=1; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "formal: FAILED (logs in build/formal)"; exit 1; fi; \
+	echo "formal: every proof passed (partial: only the headroom loop has a proof so far)"
+
+coverage pnr:
 	@echo "$@: not built yet"
 	@exit 1
 

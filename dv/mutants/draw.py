@@ -25,7 +25,7 @@ TYPED_DECLARATION = re.compile(
     r"^[A-Za-z_][\w:]*(\s*\[[^\]]*\])*\s+[A-Za-z_]\w*(\s*\[[^\]]*\])*\s*[;,]?$")
 CONTROL_NAME = re.compile(
     r"(valid|ready|req|ack|en\b|enable|state|last|first|drop|kill|hold|full|empty|"
-    r"count|level|ptr|sel|hit|busy|done|start|stall|abort|fence|pending|pend|load|"
+    r"count|level|ptr|sel\b|select|hit|busy|done|start|stall|abort|fence|pending|pend|load|"
     r"drain|accept|push|pop|grant|select)", re.IGNORECASE)
 KEYWORDS = {
     "if", "else", "assign", "begin", "end", "case", "logic", "signed", "unsigned",

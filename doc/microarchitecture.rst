@@ -33,7 +33,7 @@ ptr_aud     Audit records, host ring writer and statistics counters.
 =========== ====================================================================
 
 The library in ``rtl/lib`` holds the RAM wrappers, the synchronizers, the FIFO,
-the pipeline delay and the multiplier. Checker modules with the concurrent
+the pipeline delay, and the multiplier with its carry-save adder tree. Checker modules with the concurrent
 assertions sit in ``rtl/chk`` and are bound to the units.
 
 Check pipeline
@@ -48,10 +48,11 @@ cycle stage     work
 ===== ========= ==================================================================
 1     ingest    Ingress register and message context. RAM addresses for the
                 instrument, slot and account. First multiply stage
-                (``|price| × quantity``).
-2     lookup    RAM data. Second multiply stage (times the contract multiplier)
-                gives each side's notional. Slot tag match and way choice.
-3     resolve   Static checks and their reason. Forwarded slot values. Each
+                (``price × quantity``), kept in carry-save form.
+2     lookup    RAM data. Second multiply stage (times the contract multiplier),
+                still in carry-save form. Slot tag match and way choice.
+3     resolve   The notional add, folded into the maximum-notional compare, and
+                the static checks and their reason. Forwarded slot values. Each
                 lane's delta for both outcomes and the corrections for the
                 previous beat's decision vectors.
 4     sum       Outcome sums of the beat with same-slot chaining.

@@ -1,10 +1,10 @@
 // Static checks and notional of one lane
 //
 // Cycle 1 splits the entry into a bid and an ask side and starts one multiplier per
-// side on |price| x quantity. Cycle 2 brings the instrument record, finishes the
+// side on the signed price x quantity. Cycle 2 brings the instrument record, finishes the
 // multiply with the contract multiplier and runs the quantity and tick checks. Cycle 3
-// compares collar and notional, picks the first failing check in specification order
-// and registers the result at edge 3.
+// adds up the carry-save notional, compares collar and notional, picks the first failing
+// check in specification order and registers the result at edge 3.
 module ptr_lane
   import ptr_pkg::*;
   import ptr_cfg_pkg::*;
@@ -107,25 +107,28 @@ module ptr_lane
     end
   end
 
-  // Notional multiply, one per side
+  // Notional multiply, |price| x quantity x multiplier, one per side
   instr_rec_t                                    instr_s2;
-  logic       [SideCount-1:0][NotionalWidth-1:0] notional_s3;
+  logic       [SideCount-1:0][NotionalWidth-1:0] notional_sum_s3;
+  logic       [SideCount-1:0][NotionalWidth-1:0] notional_carry_s3;
 
   assign instr_s2 = ref_lane_instr_s2_i;
 
   for (genvar side = 0; side < SideCount; side++) begin : g_side_mul
     ptr_mul #(
-        .AWidth(PriceWidth),
-        .BWidth(QtyWidth),
-        .CWidth(MultiplierWidth)
+        .AWidth (PriceWidth),
+        .BWidth (QtyWidth),
+        .CWidth (MultiplierWidth),
+        .ASigned(1'b1)
     ) u_mul (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .en_i  ({valid_s2, ing_lane_valid_s1_i}),
-        .a_i   (magnitude_s1[side]),
-        .b_i   (side_s1[side].qty),
-        .c_i   (instr_s2.multiplier),
-        .p_o   (notional_s3[side])
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .en_i     ({valid_s2, ing_lane_valid_s1_i}),
+        .a_i      (side_s1[side].price),
+        .b_i      (side_s1[side].qty),
+        .c_i      (instr_s2.multiplier),
+        .p_sum_o  (notional_sum_s3[side]),
+        .p_carry_o(notional_carry_s3[side])
     );
   end
 
@@ -192,15 +195,17 @@ module ptr_lane
   end
 
   // Resolve, cycle 3
-  logic    [SideCount-1:0] collar_error_s3;
-  logic    [SideCount-1:0] notional_error_s3;
-  reason_e                 reason_s3;
+  logic    [SideCount-1:0][NotionalWidth-1:0] notional_s3;
+  logic    [SideCount-1:0]                    collar_error_s3;
+  logic    [SideCount-1:0]                    notional_error_s3;
+  reason_e                                    reason_s3;
 
   always_comb begin
     for (int unsigned side = 0; side < SideCount; side++) begin
       logic signed [BoundWidth-1:0] diff;
       logic signed [BoundWidth-1:0] band;
       logic signed [BoundWidth-1:0] diff_plus_band;
+      logic [NotionalWidth:0] over_limit;
 
       // |diff| > band, split into diff > band and diff + band < 0
       diff = BoundWidth'(signed'(collar_diff_s3[side]));
@@ -208,7 +213,12 @@ module ptr_lane
       diff_plus_band = diff + band;
       collar_error_s3[side] = present_s3[side] && ((diff > band) || diff_plus_band[BoundWidth-1]);
 
-      notional_error_s3[side] = present_s3[side] && (notional_s3[side] > max_notional_s3);
+      // The limit check runs beside the add rather than after it. The notional exceeds
+      // the limit exactly when sum + carry + ~limit carries out of the notional width.
+      notional_s3[side] = notional_sum_s3[side] + notional_carry_s3[side];
+      over_limit = {1'b0, notional_sum_s3[side]} + {1'b0, notional_carry_s3[side]} +
+          {1'b0, ~max_notional_s3};
+      notional_error_s3[side] = present_s3[side] && over_limit[NotionalWidth];
     end
   end
 

@@ -19,3 +19,4 @@ rtl/ptr_dec_buf.sv
 rtl/ptr_dec_ntc.sv
 rtl/ptr_ord_bank.sv
 rtl/ptr_ord.sv
+rtl/lib/ptr_csa.sv

@@ -29,6 +29,8 @@ module ptr_lane_tb;
     CornerNotionalAtMax,
     CornerNotionalAboveMax,
     CornerPriceMinimum,
+    CornerPriceMaximum,
+    CornerNotionalLargest,
     CornerInstrumentRange,
     CornerOrderSell,
     CornerOrderBuy,
@@ -138,6 +140,9 @@ module ptr_lane_tb;
       notional[side] = 128'(magnitude(price[side])) * 128'(qty[side]) * 128'(stim.instr.multiplier);
       if (!present[side]) continue;
       if (price[side] == -longint'(2.0 ** 31)) corner_hits[CornerPriceMinimum]++;
+      if (price[side] == longint'(32'h7fff_ffff)) corner_hits[CornerPriceMaximum]++;
+      // 2^31 x 65535 x 65535, the largest notional there is
+      if (notional[side] == 128'(64'h7fff_0000_8000_0000)) corner_hits[CornerNotionalLargest]++;
 
       if (qty[side] > longint'(stim.instr.max_qty)) qty_error = 1;
       if (qty[side] == longint'(stim.instr.max_qty)) corner_hits[CornerQtyAtMax]++;
@@ -213,17 +218,18 @@ module ptr_lane_tb;
     int unsigned choice;
     reference_price = longint'(signed'(instr.ref_px));
     band = longint'(instr.band);
-    choice = $urandom_range(0, 11);
+    choice = $urandom_range(0, 12);
     case (choice)
-      0: price = reference_price + band;
-      1: price = reference_price - band;
-      2: price = reference_price + band + 1;
-      3: price = reference_price - band - 1;
-      4: price = longint'(tick.threshold);
-      5: price = longint'(tick.threshold) - 1;
-      6: price = -longint'(tick.threshold);
-      7: price = -longint'(2.0 ** 31);
-      8: price = longint'(signed'($urandom));
+      0:  price = reference_price + band;
+      1:  price = reference_price - band;
+      2:  price = reference_price + band + 1;
+      3:  price = reference_price - band - 1;
+      4:  price = longint'(tick.threshold);
+      5:  price = longint'(tick.threshold) - 1;
+      6:  price = -longint'(tick.threshold);
+      7:  price = -longint'(2.0 ** 31);
+      8:  price = longint'(signed'($urandom));
+      12: price = longint'(32'h7fff_ffff);
       default: begin
         price = reference_price + longint'($urandom_range(0, 64)) - 32;
         if ($urandom_range(0, 1) == 1) begin

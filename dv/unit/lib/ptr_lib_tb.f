@@ -8,3 +8,4 @@ rtl/lib/ptr_pipe.sv
 rtl/lib/ptr_mul.sv
 rtl/lib/ptr_ram_1p.sv
 dv/unit/lib/ptr_lib_tb.sv
+rtl/lib/ptr_csa.sv

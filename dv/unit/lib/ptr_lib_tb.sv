@@ -1,4 +1,7 @@
 // Unit testbench for ptr_mul, ptr_pipe, ptr_sync, ptr_rst_sync and ptr_ram_1p
+
+// Stimulus and models use blocking assignments, in order within an edge
+/* verilator lint_off BLKSEQ */
 module ptr_lib_tb;
 
   localparam int unsigned Cycles = 20000;
@@ -26,24 +29,51 @@ module ptr_lib_tb;
     cycle <= cycle + 1;
   end
 
-  // Multiplier
+  // Multipliers, a taken unsigned and signed
   logic [1:0] mul_en;
   logic [31:0] mul_a;
   logic [15:0] mul_b;
   logic [15:0] mul_c;
-  logic [63:0] mul_p;
+  logic [63:0] mul_sum;
+  logic [63:0] mul_carry;
+  logic [63:0] mul_signed_sum;
+  logic [63:0] mul_signed_carry;
   longint unsigned mul_partial;
   longint unsigned mul_expect;
+  longint unsigned mul_signed_partial;
+  longint unsigned mul_signed_expect;
 
   ptr_mul u_mul (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (mul_en),
-      .a_i   (mul_a),
-      .b_i   (mul_b),
-      .c_i   (mul_c),
-      .p_o   (mul_p)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .en_i     (mul_en),
+      .a_i      (mul_a),
+      .b_i      (mul_b),
+      .c_i      (mul_c),
+      .p_sum_o  (mul_sum),
+      .p_carry_o(mul_carry)
   );
+
+  ptr_mul #(
+      .ASigned(1'b1)
+  ) u_mul_signed (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .en_i     (mul_en),
+      .a_i      (mul_a),
+      .b_i      (mul_b),
+      .c_i      (mul_c),
+      .p_sum_o  (mul_signed_sum),
+      .p_carry_o(mul_signed_carry)
+  );
+
+  // The carry-save pair must add up without a carry out of 64 bits
+  function automatic bit product_is(input logic [63:0] sum, input logic [63:0] carry,
+                                    input longint unsigned expected);
+    logic [64:0] total;
+    total = {1'b0, sum} + {1'b0, carry};
+    return !$isunknown(total) && total == {1'b0, expected};
+  endfunction
 
   // Delay lines
   logic pipe_en;
@@ -113,7 +143,8 @@ module ptr_lib_tb;
     check(rst_sync_n === 1'b0, "reset synchronizer output not low in reset");
     check(sync_out === SyncReset, "synchronizer not at its reset value");
     check(pipe_out === '0, "delay line not zero in reset");
-    check(mul_p === '0, "product not zero in reset");
+    check(mul_sum === '0 && mul_carry === '0, "product not zero in reset");
+    check(mul_signed_sum === '0 && mul_signed_carry === '0, "signed product not zero in reset");
     repeat (3) @(negedge clk_i);
     rst_ni = 1'b1;
     @(posedge clk_i);
@@ -131,10 +162,18 @@ module ptr_lib_tb;
 
   // Stimulus
   always @(negedge clk_i) begin
-    mul_en  = 2'($urandom());
-    mul_a   = $urandom();
-    mul_b   = 16'($urandom());
-    mul_c   = 16'($urandom());
+    mul_en = 2'($urandom());
+    case ($urandom_range(
+        0, 7
+    ))
+      0: mul_a = 32'h8000_0000;
+      1: mul_a = 32'h7fff_ffff;
+      2: mul_a = 32'hffff_ffff - $urandom_range(0, 3);
+      3: mul_a = 32'($urandom_range(0, 3));
+      default: mul_a = $urandom();
+    endcase
+    mul_b   = ($urandom_range(0, 3) == 0) ? 16'hffff : 16'($urandom());
+    mul_c   = ($urandom_range(0, 3) == 0) ? 16'hffff : 16'($urandom());
     pipe_en = ($urandom_range(3) != 0);
     pipe_in = PipeWidth'($urandom());
     sync_in = SyncWidth'($urandom());
@@ -144,14 +183,21 @@ module ptr_lib_tb;
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mul_partial = 0;
-      mul_expect  = 0;
+      mul_expect = 0;
+      mul_signed_partial = 0;
+      mul_signed_expect = 0;
       for (int unsigned stage = 0; stage < PipeStages; stage++) begin
         pipe_model[stage] = '0;
       end
       sync_model[0] = SyncReset;
       sync_model[1] = SyncReset;
     end else if (run) begin
-      check(mul_p === mul_expect, $sformatf("product %h, expected %h", mul_p, mul_expect));
+      check(product_is(mul_sum, mul_carry, mul_expect), $sformatf(
+            "product %h + %h, expected %h", mul_sum, mul_carry, mul_expect));
+      check(
+          product_is(mul_signed_sum, mul_signed_carry, mul_signed_expect), $sformatf(
+          "signed product %h + %h, expected %h", mul_signed_sum, mul_signed_carry, mul_signed_expect
+          ));
       check(pipe_out === pipe_model[PipeStages-1], "delay line output");
       check(pipe_wire_out === pipe_in, "zero-stage delay line is not a wire");
       check(sync_out === sync_model[1], "synchronizer output");
@@ -160,9 +206,13 @@ module ptr_lib_tb;
     if (rst_ni) begin
       if (mul_en[1]) begin
         mul_expect = mul_partial * longint'(mul_c);
+        mul_signed_expect = mul_signed_partial * longint'(mul_c);
       end
       if (mul_en[0]) begin
+        longint price;
         mul_partial = longint'(mul_a) * longint'(mul_b);
+        price = longint'(signed'(mul_a));
+        mul_signed_partial = ((price < 0) ? -price : price) * longint'(mul_b);
       end
       if (pipe_en) begin
         for (int unsigned stage = PipeStages - 1; stage > 0; stage--) begin
@@ -262,3 +312,5 @@ module ptr_lib_tb;
   end
 
 endmodule
+
+/* verilator lint_on BLKSEQ */

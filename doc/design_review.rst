@@ -6,8 +6,9 @@ They worked concrete cases through it and reported only faults they could
 show. A second review of the plan later added the cases marked R2. The table
 keeps each failing case, its severity, what was done about it, and the test or
 run that covers it. A cover entry in italics names a test that is planned but
-does not exist yet, or that exists and is listed as a known failure in the
-README.
+does not exist yet, or a test that exists and is listed as a known failure in
+``dv/tests/known_failures.list``. Unit tests are named after their unit
+(``ptr_acct_loop``), and the headroom proof is ``formal/ptr_acct_loop.sby``.
 
 .. list-table::
    :header-rows: 1
@@ -26,7 +27,7 @@ README.
      - A slot's value after a beat depends only on that beat's last lane on
        it. Beat n sums against a zero base and computes a correction for each
        decision vector of beat n-1, folded in carry-save form.
-     - *shared_slots_headroom_edge*, acct_loop unit test, headroom proof
+     - *shared_slots_headroom_edge*, ptr_acct_loop, headroom proof
    * - 2
      - A fill for the live version lands between a re-quote's slot read and
        its write, so the re-quote's delta uses the notional before the fill
@@ -144,7 +145,7 @@ README.
      - Each lane gets its own corrected headroom, holding only corrections for
        slots replaced by that lane or an earlier one, compared with sums that
        stop at that lane.
-     - *shared_slots_headroom_edge*, acct_loop unit test
+     - *shared_slots_headroom_edge*, ptr_acct_loop, headroom proof
    * - R2-2
      - Long and short limits are checked before earlier orders on the same
        slot are decided. Two buy orders of 60 in consecutive cycles against a
@@ -153,14 +154,14 @@ README.
      - The quantity checks are computed at resolve for every outcome of the
        undecided beats n-1 and n-2 on the slot and chosen with their actual
        decisions.
-     - *long_limit_back_to_back_orders*
+     - *long_limit_back_to_back_orders*, ptr_acct_loop
    * - R2-3
      - Undoing a message fenced behind a doomed one restores a quote the
        exchange never saw, or waits for beats that ingress no longer accepts.
      - serious
      - A fenced message makes no slot, undo-log or headroom change. The fence
        is known before its first select stage.
-     - *reject_doom_first_last*
+     - reject_doom_first_last, framing_errors
    * - R2-4
      - A small-build order whose entry beat arrives long after its header is
        due on egress before its verdict exists.

@@ -21,11 +21,11 @@ and dropped, according to the account's mode. The RTL is SystemVerilog for one
                  +-------------------------------------------------------------------+
 ```
 
-The specification is `doc/interface.rst`, the design is described in
-`doc/microarchitecture.rst`, the test plan is `doc/testplan.rst`, and the review
-of the plan is kept in `doc/design_review.rst`. Software sees the block through
-`sw/ptr_regs.h`. Which tool runs each step, and the tool versions, are in
-`tools/README.rst`.
+The documents in `doc/` are the interface specification, which decides every
+behaviour question, the microarchitecture description, the test plan and the
+design review. Software sees the block through the register header in `sw/`.
+Which tool runs each step, and the tool versions, are written down in
+`tools/`.
 
 ## Builds
 

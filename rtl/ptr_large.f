@@ -1,5 +1,6 @@
 rtl/cfg/large/ptr_cfg_pkg.sv
 rtl/ptr_pkg.sv
+rtl/ptr_slot_pkg.sv
 rtl/lib/ptr_rst_sync.sv
 rtl/lib/ptr_sync.sv
 rtl/lib/ptr_fifo.sv
@@ -20,3 +21,12 @@ rtl/ptr_dec_ntc.sv
 rtl/ptr_ord_bank.sv
 rtl/ptr_ord.sv
 rtl/lib/ptr_csa.sv
+rtl/ptr_slot_relate.sv
+rtl/ptr_slot_quantity.sv
+rtl/ptr_slot_bank.sv
+rtl/ptr_slot_account.sv
+rtl/ptr_slot.sv
+rtl/ptr_acct_loop.sv
+rtl/ptr_slot_undo.sv
+rtl/ptr_slot_store.sv
+rtl/ptr_slot_return.sv

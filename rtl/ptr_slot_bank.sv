@@ -4,12 +4,14 @@
 // other ways of its row. Writes enter a queue that merges writes to the same
 // row and way, and the oldest entry drains into its RAM in any cycle without
 // a read. A read returns, a cycle later, the RAM row with every queued or
-// same-cycle write to it laid over.
+// same-cycle write to it laid over. Several writes may arrive in one cycle,
+// and they must name different rows or ways.
 module ptr_slot_bank #(
     parameter  int unsigned Rows          = 512,
     parameter  int unsigned Ways          = 4,
     parameter  int unsigned WayWidth      = 64,
     parameter  int unsigned QueueDepth    = 8,
+    parameter  int unsigned WritePorts    = 1,
     localparam int unsigned RowWidth      = (Rows > 1) ? $clog2(Rows) : 1,
     localparam int unsigned WayIndexWidth = (Ways > 1) ? $clog2(Ways) : 1,
     localparam int unsigned LevelWidth    = $clog2(QueueDepth + 1)
@@ -21,10 +23,10 @@ module ptr_slot_bank #(
     input  logic [RowWidth-1:0]               read_row_i,
     output logic [    Ways-1:0][WayWidth-1:0] read_data_o,
 
-    input logic                     write_valid_i,
-    input logic [     RowWidth-1:0] write_row_i,
-    input logic [WayIndexWidth-1:0] write_way_i,
-    input logic [     WayWidth-1:0] write_data_i,
+    input logic [WritePorts-1:0]                    write_valid_i,
+    input logic [WritePorts-1:0][     RowWidth-1:0] write_row_i,
+    input logic [WritePorts-1:0][WayIndexWidth-1:0] write_way_i,
+    input logic [WritePorts-1:0][     WayWidth-1:0] write_data_i,
 
     output logic [LevelWidth-1:0] queue_level_o
 );
@@ -40,32 +42,41 @@ module ptr_slot_bank #(
   logic [LevelWidth-1:0] level_q;
 
   logic drain;
-  logic [QueueDepth-1:0] write_match;
-  logic merge;
-  logic [LevelWidth-1:0] merge_index;
 
   assign drain = !read_valid_i && (level_q != '0);
 
-  // A write that matches the entry draining now is queued anew, so its data
-  // is not lost with the drained entry
+  // Each write merges into a live entry of its row and way, or is appended
+  // behind the entries and the earlier appends of the cycle. A write that
+  // matches the entry draining now is appended anew, so its data is not lost
+  // with the drained entry.
+  logic [WritePorts-1:0] merge;
+  logic [WritePorts-1:0][LevelWidth-1:0] merge_index;
+  logic [WritePorts-1:0] push;
+  logic [WritePorts-1:0][LevelWidth-1:0] push_index;
+  logic [LevelWidth-1:0] push_count;
+
   always_comb begin
-    merge = 1'b0;
-    merge_index = '0;
-    for (int unsigned index = 0; index < QueueDepth; index++) begin
-      write_match[index] = (LevelWidth'(index) < level_q) && (queue_q[index].row == write_row_i)
-          && (queue_q[index].way == write_way_i);
-      if (write_valid_i && write_match[index] && !(drain && index == 0)) begin
-        merge = 1'b1;
-        merge_index = LevelWidth'(index);
+    push_count = '0;
+    for (int unsigned port = 0; port < WritePorts; port++) begin
+      merge[port] = 1'b0;
+      merge_index[port] = '0;
+      for (int unsigned index = 0; index < QueueDepth; index++) begin
+        if (write_valid_i[port] && (LevelWidth'(index) < level_q)
+            && (queue_q[index].row == write_row_i[port])
+            && (queue_q[index].way == write_way_i[port]) && !(drain && index == 0)) begin
+          merge[port] = 1'b1;
+          merge_index[port] = LevelWidth'(index);
+        end
       end
+      push[port] = write_valid_i[port] && !merge[port];
+      push_index[port] = level_q - LevelWidth'(drain) + push_count;
+      push_count = push_count + LevelWidth'(push[port]);
     end
   end
 
-  logic push;
   logic [LevelWidth-1:0] level_next;
 
-  assign push = write_valid_i && !merge;
-  assign level_next = level_q + LevelWidth'(push) - LevelWidth'(drain);
+  assign level_next = level_q + push_count - LevelWidth'(drain);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -80,11 +91,17 @@ module ptr_slot_bank #(
       if (drain && index + 1 < QueueDepth) begin
         queue_q[index] <= queue_q[index+1];
       end
-      if (merge && (merge_index - LevelWidth'(drain)) == LevelWidth'(index)) begin
-        queue_q[index].data <= write_data_i;
-      end
-      if (push && (level_q - LevelWidth'(drain)) == LevelWidth'(index)) begin
-        queue_q[index] <= '{row: write_row_i, way: write_way_i, data: write_data_i};
+      for (int unsigned port = 0; port < WritePorts; port++) begin
+        if (merge[port] && (merge_index[port] - LevelWidth'(drain)) == LevelWidth'(index)) begin
+          queue_q[index].data <= write_data_i[port];
+        end
+        if (push[port] && push_index[port] == LevelWidth'(index)) begin
+          queue_q[index] <= '{
+              row: write_row_i[port],
+              way: write_way_i[port],
+              data: write_data_i[port]
+          };
+        end
       end
     end
   end
@@ -112,7 +129,7 @@ module ptr_slot_bank #(
     );
   end
 
-  // Forwarding, the same-cycle write ahead of the queue
+  // Forwarding, the same-cycle writes ahead of the queue
   logic [Ways-1:0]               forward_hit_q;
   logic [Ways-1:0][WayWidth-1:0] forward_data_q;
 
@@ -128,8 +145,11 @@ module ptr_slot_bank #(
             forward_hit_q[way] <= 1'b1;
           end
         end
-        if (write_valid_i && write_row_i == read_row_i && write_way_i == WayIndexWidth'(way)) begin
-          forward_hit_q[way] <= 1'b1;
+        for (int unsigned port = 0; port < WritePorts; port++) begin
+          if (write_valid_i[port] && write_row_i[port] == read_row_i
+              && write_way_i[port] == WayIndexWidth'(way)) begin
+            forward_hit_q[way] <= 1'b1;
+          end
         end
       end
     end
@@ -144,8 +164,11 @@ module ptr_slot_bank #(
             forward_data_q[way] <= queue_q[index].data;
           end
         end
-        if (write_valid_i && write_row_i == read_row_i && write_way_i == WayIndexWidth'(way)) begin
-          forward_data_q[way] <= write_data_i;
+        for (int unsigned port = 0; port < WritePorts; port++) begin
+          if (write_valid_i[port] && write_row_i[port] == read_row_i
+              && write_way_i[port] == WayIndexWidth'(way)) begin
+            forward_data_q[way] <= write_data_i[port];
+          end
         end
       end
     end

@@ -113,6 +113,10 @@ module ptr_top
   instr_rec_t   [     LaneCount-1:0]                    ref_lane_instr_s2;
   lane_result_t [     LaneCount-1:0]                    lane_acct_result_s4;
   verdict_t                                             acct_dec_verdict_s6;
+  verdict_t                                             slot_verdict_s6;
+  logic                                                 slot_ing_update_ready;
+  logic                                                 slot_ing_hold;
+  logic                                                 slot_init_done;
   logic                                                 acct_ing_update_ready;
   logic                                                 acct_init_done;
   logic                                                 dec_ing_hold;
@@ -148,8 +152,8 @@ module ptr_top
   logic                                                 ntc_tvalid;
   logic         [     StatCount-1:0][StatStepWidth-1:0] top_csr_stat;
 
-  assign top_init_done = ref_init_done && acct_init_done && ord_init_done;
-  assign top_ing_hold  = dec_ing_hold || ord_ing_hold;
+  assign top_init_done = ref_init_done && acct_init_done && ord_init_done && slot_init_done;
+  assign top_ing_hold  = dec_ing_hold || ord_ing_hold || slot_ing_hold;
 
   // Statistics
   always_comb begin
@@ -223,7 +227,7 @@ module ptr_top
       .csr_ing_update_i         (csr_ing_update),
       .ing_csr_update_pop_o     (ing_csr_update_pop),
       .ref_ing_update_ready_i   (ref_ing_update_ready),
-      .acct_ing_update_ready_i  (acct_ing_update_ready),
+      .acct_ing_update_ready_i  (acct_ing_update_ready && slot_ing_update_ready),
       .kill_ing_inject_valid_i  (1'b0),
       .kill_ing_inject_session_i('0),
       .kill_ing_inject_account_i('0),
@@ -296,7 +300,7 @@ module ptr_top
       .rst_ni                (rst_n),
       .ing_ord_beat_s1_i     (ing_beat_s1),
       .ref_ord_instr_s2_i    (ref_lane_instr_s2),
-      .acct_ord_verdict_s6_i (acct_dec_verdict_s6),
+      .acct_ord_verdict_s6_i (slot_verdict_s6),
       .ord_acct_reason_s5_o  (ord_acct_reason_s5),
       .ord_acct_capacity_s5_o(ord_acct_capacity_s5),
       .ord_ing_hold_o        (ord_ing_hold),
@@ -318,6 +322,21 @@ module ptr_top
       .acct_init_done_o       (acct_init_done)
   );
 
+  // Quote slots and the headroom loop
+  ptr_slot u_slot (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_n),
+      .ing_slot_beat_s1_i     (ing_beat_s1),
+      .ing_slot_update_s1_i   (ing_update_s1),
+      .ref_slot_instr_s2_i    (ref_lane_instr_s2),
+      .lane_slot_result_s4_i  (lane_acct_result_s4),
+      .acct_slot_verdict_s6_i (acct_dec_verdict_s6),
+      .slot_verdict_s6_o      (slot_verdict_s6),
+      .slot_ing_update_ready_o(slot_ing_update_ready),
+      .slot_ing_hold_o        (slot_ing_hold),
+      .slot_init_done_o       (slot_init_done)
+  );
+
   // Decision, egress and notices
   ptr_dec u_dec (
       .clk_i                (clk_i),
@@ -325,7 +344,7 @@ module ptr_top
       .top_dec_accept_i     (ing_tvalid_i && ing_tready_o),
       .top_dec_valid_s1_i   (ing_beat_s1.valid),
       .top_dec_beat_s6_i    (top_beat_s6),
-      .acct_dec_verdict_s6_i(acct_dec_verdict_s6),
+      .acct_dec_verdict_s6_i(slot_verdict_s6),
       .egr_tvalid_o         (egr_tvalid),
       .egr_tready_i         (egr_tready_i),
       .egr_tdata_o          (egr_tdata_o),

@@ -6,14 +6,15 @@ module ptr_slot_chk #(
     input logic                  clk_i,
     input logic                  rst_ni,
     input logic                  read_valid_i,
-    input logic                  push,
+    input logic [LevelWidth-1:0] push_count,
     input logic                  drain,
     input logic [LevelWidth-1:0] level_q
 );
 
   // The ingress hold keeps every queue from overflowing
   queue_no_overflow_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) push && !drain |-> 32'(level_q) < QueueDepth);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(level_q) + 32'(push_count) - 32'(drain) <= QueueDepth);
 
   queue_level_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(level_q) <= QueueDepth);

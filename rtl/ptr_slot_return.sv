@@ -1,0 +1,157 @@
+// Headroom and slot take-back of the quote-slot table
+//
+// Two kinds of message leave the loop with headroom it should not have
+// taken. A beat that the account unit rejects at select (a fence, an
+// open-order reason or a full open-order set) is squashed and writes no slot.
+// A mass quote taken back (reject-message mode with a rejected entry, or a
+// framing error after its first beat) has its slots restored from the undo
+// log. Either way the message's whole charge goes back at its end, through
+// the loop's credit port, behind the gross-limit credits of updates.
+module ptr_slot_return
+  import ptr_pkg::*;
+  import ptr_cfg_pkg::*;
+  import ptr_slot_pkg::*;
+#(
+    parameter int unsigned EntryWidth = 64
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                           slot_return_valid_s6_i,
+    input logic                           slot_return_first_s6_i,
+    input logic                           slot_return_ends_s6_i,
+    input logic                           slot_return_frame_error_s6_i,
+    input logic                           slot_return_mass_quote_s6_i,
+    input logic        [  CountWidth-1:0] slot_return_count_s6_i,
+    input logic        [   LaneCount-1:0] slot_return_order_s6_i,
+    input reason_e                        acct_return_reason_s6_i,
+    input logic        [   LaneCount-1:0] acct_return_reject_s6_i,
+    input logic        [   LaneCount-1:0] slot_return_reject_s6_i,
+    input logic        [   LaneCount-1:0] loop_return_write_s6_i,
+    input acct_mode_e                     loop_return_mode_s6_i,
+    input logic        [AccountWidth-1:0] loop_return_account_s6_i,
+    input loop_value_t                    loop_return_charge_s7_i,
+
+    input logic [LaneCount-1:0]                 slot_return_append_s6_i,
+    input logic [LaneCount-1:0][EntryWidth-1:0] slot_return_entry_s6_i,
+    input logic                                 store_return_low_i,
+
+    input loop_credit_t account_return_credit_i,
+
+    output logic                                         return_slot_squash_s6_o,
+    output loop_credit_t                                 return_loop_credit_o,
+    output logic         [LaneCount-1:0]                 return_store_restore_o,
+    output logic         [LaneCount-1:0][EntryWidth-1:0] return_store_entry_o,
+    output logic                                         return_ing_hold_o
+);
+
+  localparam int unsigned ReturnDepth = 2;
+
+  // Squash
+  logic squash_s6;
+
+  always_comb begin
+    squash_s6 = slot_return_valid_s6_i && (acct_return_reason_s6_i != RsnNone);
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      if (slot_return_valid_s6_i && slot_return_order_s6_i[lane] && acct_return_reject_s6_i[lane]
+          && loop_return_write_s6_i[lane]) begin
+        squash_s6 = 1'b1;
+      end
+    end
+  end
+
+  assign return_slot_squash_s6_o = squash_s6;
+
+  // Take-back at the end of the message
+  logic entry_reject_seen_q;
+  logic entry_reject_seen;
+  logic doom_s6;
+
+  assign entry_reject_seen = (!slot_return_first_s6_i && entry_reject_seen_q)
+      || (|slot_return_reject_s6_i);
+  assign doom_s6 = slot_return_valid_s6_i && slot_return_ends_s6_i && slot_return_mass_quote_s6_i
+      && ((loop_return_mode_s6_i == ModeRejectMessage && entry_reject_seen)
+          || (slot_return_frame_error_s6_i && !slot_return_first_s6_i));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_reject_seen_q <= 1'b0;
+    end else if (slot_return_valid_s6_i) begin
+      entry_reject_seen_q <= entry_reject_seen;
+    end
+  end
+
+  ptr_slot_undo #(
+      .EntryWidth(EntryWidth)
+  ) u_undo (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .slot_undo_valid_s6_i (slot_return_valid_s6_i),
+      .slot_undo_first_s6_i (slot_return_first_s6_i),
+      .slot_undo_doom_s6_i  (doom_s6),
+      .slot_undo_count_s6_i (slot_return_count_s6_i),
+      .slot_undo_append_s6_i(slot_return_append_s6_i),
+      .slot_undo_entry_s6_i (slot_return_entry_s6_i),
+      .slot_undo_go_i       (store_return_low_i),
+      .undo_slot_restore_o  (return_store_restore_o),
+      .undo_slot_entry_o    (return_store_entry_o),
+      .undo_slot_hold_o     (return_ing_hold_o)
+  );
+
+  // The loop sums the charge of the message a cycle after select, and the
+  // whole sum goes back at the end of a squashed or taken-back message
+  logic                    squash_seen_q;
+  logic                    squash_seen;
+  logic                    return_s7;
+  logic [AccountWidth-1:0] account_s7;
+
+  assign squash_seen = (!slot_return_first_s6_i && squash_seen_q) || squash_s6;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      squash_seen_q <= 1'b0;
+      return_s7     <= 1'b0;
+    end else begin
+      if (slot_return_valid_s6_i) begin
+        squash_seen_q <= squash_seen;
+      end
+      return_s7 <= slot_return_valid_s6_i && slot_return_ends_s6_i && (squash_seen || doom_s6);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (slot_return_valid_s6_i) begin
+      account_s7 <= loop_return_account_s6_i;
+    end
+  end
+
+  // Credits. An update credit goes first and a returned charge waits in a
+  // short queue behind it. The port is driven without a register, because a
+  // charge returned a cycle later can reach the select stage of the next
+  // message of the account.
+  loop_credit_t [ReturnDepth-1:0] return_q;
+  loop_credit_t                   return_new;
+  loop_credit_t                   return_head;
+  logic                           return_issue;
+
+  assign return_new = '{valid: return_s7, account: account_s7, amount: loop_return_charge_s7_i};
+  assign return_head = return_q[0].valid ? return_q[0] : return_new;
+  assign return_issue = return_head.valid && !account_return_credit_i.valid;
+  assign return_loop_credit_o = return_issue ? return_head : account_return_credit_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      return_q <= '0;
+    end else if (return_q[0].valid) begin
+      if (return_issue) begin
+        return_q[0] <= return_q[1];
+        return_q[1] <= return_new;
+      end else if (!return_q[1].valid) begin
+        return_q[1] <= return_new;
+      end
+    end else if (!return_issue) begin
+      return_q[0] <= return_new;
+    end
+  end
+
+endmodule

@@ -117,7 +117,8 @@ mutants:
 mutants-draw:
 	@if [ -z "$(UNITS)" ]; then echo "mutants-draw: name the units, UNITS=\"ptr_ing ptr_lane\""; exit 1; fi
 	@$(PYTHON) dv/mutants/draw.py --units "$(UNITS)" --count $(COUNT) --table $(MUTANT_TABLE) \
-	  --random-source $(MUTANT_RANDOM) $(if $(MUTANT_TEST),--test $(MUTANT_TEST))
+	  --random-source $(MUTANT_RANDOM) $(if $(MUTANT_TEST),--test $(MUTANT_TEST)) \
+	  $(if $(KIND),--kind $(KIND))
 
 # Synthesis and timing of one build at the slow corner
 synth:

@@ -198,6 +198,8 @@ def main():
     parser.add_argument("--table", required=True)
     parser.add_argument("--random-source", required=True)
     parser.add_argument("--test", default="", help="test that runs against every row drawn")
+    parser.add_argument("--kind", default="both", choices=["both", "control", "data"],
+                        help="draw only control or only data rows, to keep the table balanced")
     args = parser.parse_args()
 
     table = Path(args.table)
@@ -232,6 +234,9 @@ def main():
 
         # Half of each unit's rows go to control logic, the rest to data
         wanted = {"control": (args.count + 1) // 2, "data": args.count // 2}
+        if args.kind != "both":
+            wanted = {"control": 0, "data": 0}
+            wanted[args.kind] = args.count
         drawn = 0
         for path, number, line in shuffled(candidates, args.random_source):
             if drawn == args.count:

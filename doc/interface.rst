@@ -258,7 +258,12 @@ A side's notional is ``|price| × quantity × multiplier`` as an unsigned 64-bit
 value, and an entry's notional is the sum over its present sides. The multiplier
 is the instrument's when the entry is judged.
 
-A quote slot is keyed by account and instrument. It holds the live quote (both
+A quote slot is keyed by account and instrument. Its set is the low ``W`` bits
+of the instrument id XOR the account id with its bits reversed into the top of
+those ``W`` bits (account bit ``i`` goes to set bit ``W − 1 − i``), where ``W``
+is 11 in the small build and 14 in the large build. Each set holds 4 slots, so
+a fifth key in a set is rejected with CAPACITY, and the low bits of the set (2
+small, 4 large) choose its bank. It holds the live quote (both
 prices, both quantities, the multiplier used, its notional and its version),
 the position (signed, long positive), and the quantities and notional of the
 account's open single orders on that instrument. Slot exposure is the quote
@@ -461,8 +466,10 @@ that starts it:
 * an open-order bank's write queue holds 8 of its 16 entries (a queue drains
   only in cycles its bank is not read, so this needs many order messages whose
   keys fall in one bank);
-* a quote-slot write queue or the undo log cannot take the writes that the
-  pipeline may still issue, or a restore is still running when its fence ends.
+* a quote-slot bank write queue holds more than ``2 × LaneCount + 4`` entries
+  (6 small, 12 large), which needs several beats in a row whose entries fall
+  in one bank while that bank is read;
+* a restore has not finished 4 cycles before its fence ends.
 
 A dropped beat is discarded at its due edge. With ``egr_tready_i`` and
 ``ntc_tready_i`` high and no kill, ``ing_tready_o`` stays high at full ingress

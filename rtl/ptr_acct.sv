@@ -20,10 +20,12 @@ module ptr_acct
     input lane_result_t [LaneCount-1:0] lane_acct_result_s4_i,
     input reason_e                      ord_acct_reason_s5_i,
     input logic         [LaneCount-1:0] ord_acct_capacity_s5_i,
+    input logic         [LaneCount-1:0] loop_acct_reject_s5_i,
 
-    output verdict_t acct_dec_verdict_s6_o,
-    output logic     acct_ing_update_ready_o,
-    output logic     acct_init_done_o
+    output logic     [LaneCount-1:0] acct_loop_squash_s5_o,
+    output verdict_t                 acct_dec_verdict_s6_o,
+    output logic                     acct_ing_update_ready_o,
+    output logic                     acct_init_done_o
 );
 
   localparam int unsigned RecordWidth = $bits(acct_rec_t);
@@ -460,7 +462,17 @@ module ptr_acct
     end
   end
 
-  // Fence behind messages whose writes are taken back
+  // Squash of the loop. A message-level reason or a full open-order set keeps the loop from
+  // charging the entry at all.
+  always_comb begin
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      acct_loop_squash_s5_o[lane] = select_valid_s5
+          && ((verdict_s5.msg_reason != RsnNone) || ord_acct_capacity_s5_i[lane]);
+    end
+  end
+
+  // Fence behind messages whose writes are taken back. The loop's GROSS, LONG, SHORT and
+  // CAPACITY rejects doom a reject-mode mass quote just as the lane reasons do.
   assign header_reason_s5 = verdict_s5.msg_reason;
 
   ptr_fence u_fence (
@@ -475,7 +487,7 @@ module ptr_acct
       .acct_fence_type_s5_i         (select_in_s5.msg_type),
       .acct_fence_mode_s5_i         (verdict_s5.mode),
       .acct_fence_header_reject_s5_i(header_reason_s5 != RsnNone),
-      .acct_fence_entry_reject_s5_i (|verdict_s5.entry_reject),
+      .acct_fence_entry_reject_s5_i ((|verdict_s5.entry_reject) || (|loop_acct_reject_s5_i)),
       .fence_acct_hit_s5_o          (fence_hit_s5)
   );
 

@@ -7,7 +7,8 @@
 // corrected start value per lane. That beat sums its first touch of a slot
 // written by this beat against zero, because our decisions arrive too late,
 // and each lane's start value adds back only what its own and earlier lanes
-// need.
+// need. A beat that the account unit squashes at select is held, so its
+// account keeps its headroom and its slots keep their values.
 module ptr_acct_loop
   import ptr_pkg::*;
   import ptr_cfg_pkg::*;
@@ -24,11 +25,14 @@ module ptr_acct_loop
 
     input loop_credit_t acct_loop_credit_i,
 
+    input logic [LaneCount-1:0] acct_loop_squash_s5_i,
+
     input  logic        [ AccountWidth-1:0] acct_loop_peek_account_i,
     output logic signed [HeadroomWidth-1:0] loop_acct_peek_headroom_o,
 
-    output loop_verdict_t loop_acct_verdict_s6_o,
-    output loop_value_t   loop_acct_charge_s7_o
+    output logic          [LaneCount-1:0] loop_acct_reject_s5_o,
+    output loop_verdict_t                 loop_acct_verdict_s6_o,
+    output loop_value_t                   loop_acct_charge_s7_o
 );
 
   localparam int unsigned VectorCount = 2 ** LaneCount;
@@ -61,6 +65,7 @@ module ptr_acct_loop
   logic [LaneCount-1:0][LaneIndexWidth-1:0] sel_quantity_prev1_lane_s5;
   logic [LaneCount-1:0][1:0][7:0] sel_reason_s5;
   logic [LaneCount-1:0][NotionalWidth:0] sel_new_s5;
+  logic [LaneCount-1:0][NotionalWidth:0] sel_before_s5;
 
   // Out stage registers
   logic out_valid_s6;
@@ -68,7 +73,7 @@ module ptr_acct_loop
   loop_value_t out_head_s6;
   loop_value_t [LaneCount-1:0] out_start_s6;
   vector_t out_write_s6;
-  logic [LaneCount-1:0][NotionalWidth:0] out_new_s6;
+  logic [LaneCount-1:0][NotionalWidth:0] out_after_s6;
   loop_verdict_t out_verdict_s6;
   logic out_first_s6;
   loop_value_t out_charge_start_s6;
@@ -125,8 +130,33 @@ module ptr_acct_loop
       if (!sum_lane_s4[lane].order && sum_lane_s4[lane].prev1_valid) begin
         sum_base_s4[lane] = '0;
       end else if (!sum_lane_s4[lane].order && sum_lane_s4[lane].prev2_valid) begin
-        sum_base_s4[lane] = out_write_s6[sum_lane_s4[lane].prev2_lane] ?
-            loop_value_t'(out_new_s6[sum_lane_s4[lane].prev2_lane]) : '0;
+        sum_base_s4[lane] = loop_value_t'(out_after_s6[sum_lane_s4[lane].prev2_lane]);
+      end
+    end
+  end
+
+  // Slot value ahead of the beat, kept for a beat that select will hold
+  logic [LaneCount-1:0][NotionalWidth:0] sum_before_s4;
+  logic [LaneCount-1:0][NotionalWidth:0] sel_after_s5;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      sum_before_s4[lane] = (NotionalWidth + 1)'(sum_lane_s4[lane].base);
+      for (int unsigned other = 0; other < LaneCount; other++) begin
+        if (!sum_lane_s4[lane].order && sum_lane_s4[lane].prev1_valid) begin
+          if (sum_lane_s4[lane].prev1_lane == LaneIndexWidth'(other)) begin
+            sum_before_s4[lane] = sel_after_s5[other];
+          end
+        end else if (!sum_lane_s4[lane].order && sum_lane_s4[lane].prev2_valid) begin
+          if (sum_lane_s4[lane].prev2_lane == LaneIndexWidth'(other)) begin
+            sum_before_s4[lane] = out_after_s6[other];
+          end
+        end
+      end
+      for (int unsigned earlier = lane; earlier > 0; earlier--) begin
+        if (sum_lane_s4[lane].same_slot[earlier-1]) begin
+          sum_before_s4[lane] = sum_before_s4[earlier-1];
+        end
       end
     end
   end
@@ -235,6 +265,21 @@ module ptr_acct_loop
     end
   end
 
+  // A held beat in select leaves its slots as they were, so a reader adds back the old value
+  loop_value_t [LaneCount-1:0] sum_hold_correction_s4;
+
+  always_comb begin
+    for (int unsigned upto = 0; upto < LaneCount; upto++) begin
+      sum_hold_correction_s4[upto] = '0;
+      for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+        if (sum_reuse_s4[upto][lane]) begin
+          sum_hold_correction_s4[upto] = sum_hold_correction_s4[upto]
+              + loop_value_t'(sel_before_s5[lane]);
+        end
+      end
+    end
+  end
+
   // Start headroom when the beat in select belongs to another account
   logic        [HeadroomIndexWidth-1:0] sum_index_s4;
   logic                                 sum_forward_s4;
@@ -299,6 +344,7 @@ module ptr_acct_loop
       sel_touch_s5      <= sum_touch_s4;
       sel_reason_s5     <= sum_reason_s4;
       sel_new_s5        <= sum_new_s4;
+      sel_before_s5     <= sum_before_s4;
       for (int unsigned lane = 0; lane < LaneCount; lane++) begin
         sel_judge_s5[lane] <= sum_lane_s4[lane].judge;
         sel_quantity_prev1_valid_s5[lane] <= sum_lane_s4[lane].quantity_prev1_valid;
@@ -306,6 +352,15 @@ module ptr_acct_loop
       end
     end
   end
+
+  // Squash. A lane rejected by the account unit at select is never judged. Only message-level
+  // reasons squash a lane that touches a slot, and they squash every lane of the beat, so such a
+  // beat leaves headroom where it found it.
+  logic [LaneCount-1:0] sel_live_s5;
+  logic                 sel_hold_s5;
+
+  assign sel_live_s5 = sel_judge_s5 & ~acct_loop_squash_s5_i;
+  assign sel_hold_s5 = |(acct_loop_squash_s5_i & sel_touch_s5);
 
   // Lane walk
   loop_value_t [LaneCount-1:0]      sel_start_s5;
@@ -336,28 +391,39 @@ module ptr_acct_loop
         end
       end
       fit = (sel_start_s5[lane] - sel_compare_s5[(2**lane)-1+prefix]) >= 0;
-      if (!sel_judge_s5[lane]) begin
+      if (!sel_live_s5[lane]) begin
         reason = RsnNone;
       end else if ((reason == RsnNone) && !fit) begin
         reason = RsnGross;
       end
       sel_entry_reason_s5[lane] = reason;
-      sel_reject_s5[lane] = sel_judge_s5[lane] && (reason != RsnNone);
-      if (sel_mode_s5 == ModeRejectMessage && sel_touch_s5[lane]) begin
+      sel_reject_s5[lane] = sel_live_s5[lane] && (reason != RsnNone);
+      if (acct_loop_squash_s5_i[lane]) begin
+        write[lane] = 1'b0;
+      end else if (sel_mode_s5 == ModeRejectMessage && sel_touch_s5[lane]) begin
         write[lane] = 1'b1;
       end else begin
-        write[lane] = sel_judge_s5[lane] && (reason == RsnNone);
+        write[lane] = sel_live_s5[lane] && (reason == RsnNone);
       end
     end
     sel_write_s5 = write;
   end
 
-  // Candidates, one per decision vector
-  loop_value_t                                    sel_credit_s5;
-  loop_value_t [VectorCount-1:0]                  sel_candidate_s5;
-  loop_value_t [  LaneCount-1:0][VectorCount-1:0] sel_candidate_start_s5;
+  assign loop_acct_reject_s5_o = sel_reject_s5;
+
+  // Start headroom without corrections, for a held beat and for the charge of the beat
+  loop_value_t sel_credit_s5;
+  loop_value_t sel_plain_start_s5;
+  loop_value_t sel_held_head_s5;
 
   assign sel_credit_s5 = credit_select ? acct_loop_credit_i.amount : '0;
+  assign sel_plain_start_s5 = sel_after_prev_s5 ? out_head_s6 : sel_head_s5;
+  assign sel_held_head_s5 = sel_plain_start_s5 + sel_credit_s5;
+
+  // Candidates, one per decision vector. The hold is folded in ahead of the vector mux, so it
+  // stays off the path from the lane walk.
+  loop_value_t [VectorCount-1:0]                  sel_candidate_s5;
+  loop_value_t [  LaneCount-1:0][VectorCount-1:0] sel_candidate_start_s5;
 
   always_comb begin
     for (int unsigned vector = 0; vector < VectorCount; vector++) begin
@@ -366,17 +432,31 @@ module ptr_acct_loop
         sel_candidate_start_s5[lane][vector] = sel_start_s5[LaneCount-1] - sel_total_s5[vector]
             + sel_credit_s5 + sum_correction_s4[lane][vector];
       end
+      if (sel_hold_s5) begin
+        sel_candidate_s5[vector] = sel_held_head_s5;
+        for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+          sel_candidate_start_s5[lane][vector] = sel_held_head_s5 + sum_hold_correction_s4[lane];
+        end
+      end
+    end
+  end
+
+  // Slot value each lane leaves behind
+  always_comb begin
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      if (sel_hold_s5) begin
+        sel_after_s5[lane] = sel_before_s5[lane];
+      end else if (sel_write_s5[lane]) begin
+        sel_after_s5[lane] = sel_new_s5[lane];
+      end else begin
+        sel_after_s5[lane] = '0;
+      end
     end
   end
 
   loop_value_t sel_next_head_s5;
 
   assign sel_next_head_s5 = sel_candidate_s5[sel_write_s5];
-
-  // Start headroom without corrections, for the charge of the beat
-  loop_value_t sel_plain_start_s5;
-
-  assign sel_plain_start_s5 = sel_after_prev_s5 ? out_head_s6 : sel_head_s5;
 
   logic sel_doom_s5;
   logic message_doom_q;
@@ -417,8 +497,8 @@ module ptr_acct_loop
       end
       out_write_s6 <= sel_write_s5;
       out_first_s6 <= sel_first_s5;
-      out_charge_start_s6 <= sel_plain_start_s5 + sel_credit_s5;
-      out_new_s6 <= sel_new_s5;
+      out_charge_start_s6 <= sel_held_head_s5;
+      out_after_s6 <= sel_after_s5;
     end
   end
 

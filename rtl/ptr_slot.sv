@@ -22,12 +22,14 @@ module ptr_slot
     input update_t                      ing_slot_update_s1_i,
     input instr_rec_t   [LaneCount-1:0] ref_slot_instr_s2_i,
     input lane_result_t [LaneCount-1:0] lane_slot_result_s4_i,
+    input logic         [LaneCount-1:0] acct_slot_squash_s5_i,
     input verdict_t                     acct_slot_verdict_s6_i,
 
-    output verdict_t slot_verdict_s6_o,
-    output logic     slot_ing_update_ready_o,
-    output logic     slot_ing_hold_o,
-    output logic     slot_init_done_o
+    output logic     [LaneCount-1:0] slot_acct_reject_s5_o,
+    output verdict_t                 slot_verdict_s6_o,
+    output logic                     slot_ing_update_ready_o,
+    output logic                     slot_ing_hold_o,
+    output logic                     slot_init_done_o
 );
 
   localparam int unsigned WayCount = 4;
@@ -627,8 +629,10 @@ module ptr_slot
       .slot_loop_lane_s4_i      (slot_loop_lane_s4),
       .lane_loop_result_s4_i    (lane_slot_result_s4_i),
       .acct_loop_credit_i       (slot_loop_credit),
+      .acct_loop_squash_s5_i    (acct_slot_squash_s5_i),
       .acct_loop_peek_account_i ('0),
       .loop_acct_peek_headroom_o(loop_peek_headroom),
+      .loop_acct_reject_s5_o    (slot_acct_reject_s5_o),
       .loop_acct_verdict_s6_o   (loop_verdict_s6),
       .loop_acct_charge_s7_o    (loop_charge_s7)
   );

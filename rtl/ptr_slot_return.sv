@@ -1,12 +1,12 @@
 // Headroom and slot take-back of the quote-slot table
 //
-// Two kinds of message leave the loop with headroom it should not have
-// taken. A beat that the account unit rejects at select (a fence, an
-// open-order reason or a full open-order set) is squashed and writes no slot.
-// A mass quote taken back (reject-message mode with a rejected entry, or a
-// framing error after its first beat) has its slots restored from the undo
-// log. Either way the message's whole charge goes back at its end, through
-// the loop's credit port, behind the gross-limit credits of updates.
+// A beat that the account unit rejects at select (a fence, an open-order
+// reason or a full open-order set) is squashed and writes no slot. The loop
+// sees the same squash and charges nothing for it. A mass quote taken back
+// (reject-message mode with a rejected entry, or a framing error after its
+// first beat) has its slots restored from the undo log. At the end of either
+// kind the message's charge goes back through the loop's credit port, behind
+// the gross-limit credits of updates.
 module ptr_slot_return
   import ptr_pkg::*;
   import ptr_cfg_pkg::*;

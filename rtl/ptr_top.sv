@@ -113,6 +113,8 @@ module ptr_top
   instr_rec_t   [     LaneCount-1:0]                    ref_lane_instr_s2;
   lane_result_t [     LaneCount-1:0]                    lane_acct_result_s4;
   verdict_t                                             acct_dec_verdict_s6;
+  logic         [     LaneCount-1:0]                    acct_slot_squash_s5;
+  logic         [     LaneCount-1:0]                    slot_acct_reject_s5;
   verdict_t                                             slot_verdict_s6;
   logic                                                 slot_ing_update_ready;
   logic                                                 slot_ing_hold;
@@ -317,6 +319,8 @@ module ptr_top
       .lane_acct_result_s4_i  (lane_acct_result_s4),
       .ord_acct_reason_s5_i   (ord_acct_reason_s5),
       .ord_acct_capacity_s5_i (ord_acct_capacity_s5),
+      .loop_acct_reject_s5_i  (slot_acct_reject_s5),
+      .acct_loop_squash_s5_o  (acct_slot_squash_s5),
       .acct_dec_verdict_s6_o  (acct_dec_verdict_s6),
       .acct_ing_update_ready_o(acct_ing_update_ready),
       .acct_init_done_o       (acct_init_done)
@@ -330,7 +334,9 @@ module ptr_top
       .ing_slot_update_s1_i   (ing_update_s1),
       .ref_slot_instr_s2_i    (ref_lane_instr_s2),
       .lane_slot_result_s4_i  (lane_acct_result_s4),
+      .acct_slot_squash_s5_i  (acct_slot_squash_s5),
       .acct_slot_verdict_s6_i (acct_dec_verdict_s6),
+      .slot_acct_reject_s5_o  (slot_acct_reject_s5),
       .slot_verdict_s6_o      (slot_verdict_s6),
       .slot_ing_update_ready_o(slot_ing_update_ready),
       .slot_ing_hold_o        (slot_ing_hold),

@@ -23,9 +23,10 @@ module ptr_acct_loop_chk
     input logic        [LaneCount-1:0][            7:0] sel_entry_reason_s5,
     input loop_value_t                                  sel_next_head_s5,
     input loop_value_t                                  sel_credit_s5,
+    input logic        [LaneCount-1:0]                  acct_loop_squash_s5_i,
     input loop_value_t                                  out_head_s6,
     input logic        [LaneCount-1:0]                  out_write_s6,
-    input logic        [LaneCount-1:0][NotionalWidth:0] out_new_s6
+    input logic        [LaneCount-1:0][NotionalWidth:0] out_after_s6
 );
 
   // Own copy of the sum stage
@@ -60,8 +61,7 @@ module ptr_acct_loop_chk
         chk_new_s5[lane] <= (result.bid_present ? loop_value_t'(result.bid_notional) : '0)
             + (result.ask_present ? loop_value_t'(result.ask_notional) : '0);
         if (entry.touch && entry.prev2_valid) begin
-          chk_base_s5[lane] <= out_write_s6[entry.prev2_lane] ?
-              loop_value_t'(out_new_s6[entry.prev2_lane]) : '0;
+          chk_base_s5[lane] <= loop_value_t'(out_after_s6[entry.prev2_lane]);
         end else begin
           chk_base_s5[lane] <= loop_value_t'(entry.base);
         end
@@ -109,8 +109,12 @@ module ptr_acct_loop_chk
         end
       end
       if (!chained && chk_prev1_valid_s5[lane]) begin
-        old = out_write_s6[chk_prev1_lane_s5[lane]] ?
-            loop_value_t'(out_new_s6[chk_prev1_lane_s5[lane]]) : '0;
+        old = loop_value_t'(out_after_s6[chk_prev1_lane_s5[lane]]);
+      end
+      // A squashed lane is not judged and leaves its slot as it was
+      if (acct_loop_squash_s5_i[lane]) begin
+        value[lane] = old;
+        continue;
       end
       fit = (head - (chk_new_s5[lane] - old)) >= 0;
       if (chk_judge_s5[lane] && (reason == RsnNone) && !fit) begin

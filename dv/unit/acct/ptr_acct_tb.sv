@@ -48,6 +48,7 @@ module ptr_acct_tb;
   lane_result_t [LaneCount-1:0] lane_result_s3;
   lane_result_t [LaneCount-1:0] lane_result_s4;
   verdict_t                     verdict_s6;
+  logic         [LaneCount-1:0] loop_squash_s5;
   logic                         update_ready;
   logic                         init_done;
 
@@ -60,6 +61,8 @@ module ptr_acct_tb;
       .lane_acct_result_s4_i  (lane_result_s4),
       .ord_acct_reason_s5_i   (RsnNone),
       .ord_acct_capacity_s5_i ('0),
+      .loop_acct_reject_s5_i  ('0),
+      .acct_loop_squash_s5_o  (loop_squash_s5),
       .acct_dec_verdict_s6_o  (verdict_s6),
       .acct_ing_update_ready_o(update_ready),
       .acct_init_done_o       (init_done)

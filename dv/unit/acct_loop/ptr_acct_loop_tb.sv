@@ -11,6 +11,9 @@ module ptr_acct_loop_tb;
   localparam int unsigned SlotsPerAccount = 5;
   localparam int unsigned SlotTotal = 8 * SlotsPerAccount;
   localparam int unsigned HistoryMax = 64;
+  // Whole messages are squashed only on this account. Its limits are out of reach, because the
+  // long and short checks of a beat right behind a squashed quote are not covered by the loop.
+  localparam int unsigned SquashAccount = RandomAccounts - 1;
 
   logic                                                          clk;
   logic                                                          rst_n;
@@ -22,6 +25,8 @@ module ptr_acct_loop_tb;
   logic             [ AccountWidth-1:0]                          peek_account;
   logic signed      [HeadroomWidth-1:0]                          peek_headroom;
   loop_verdict_t                                                 dut_verdict;
+  logic             [    LaneCount-1:0]                          dut_squash;
+  logic             [    LaneCount-1:0]                          dut_reject;
   loop_value_t                                                   dut_charge;
 
   logic                                                          quantity_valid;
@@ -93,8 +98,10 @@ module ptr_acct_loop_tb;
       .slot_loop_lane_s4_i      (loop_lane),
       .lane_loop_result_s4_i    (dut_result),
       .acct_loop_credit_i       (dut_credit),
+      .acct_loop_squash_s5_i    (dut_squash),
       .acct_loop_peek_account_i (peek_account),
       .loop_acct_peek_headroom_o(peek_headroom),
+      .loop_acct_reject_s5_o    (dut_reject),
       .loop_acct_verdict_s6_o   (dut_verdict),
       .loop_acct_charge_s7_o    (dut_charge)
   );
@@ -106,6 +113,7 @@ module ptr_acct_loop_tb;
   int unsigned                       stim_slot        [  BeatMax] [ LaneCount];
   loop_credit_t                      stim_credit      [ CycleMax];
   loop_verdict_t                     expect_verdict   [  BeatMax];
+  logic             [ LaneCount-1:0] stim_squash      [  BeatMax];
   quantity_entry_t                   stim_quantity    [  BeatMax] [ LaneCount];
   quantity_effect_t                  stim_far         [  BeatMax] [ LaneCount];
   quantity_effect_t                  stim_near        [  BeatMax] [ LaneCount];
@@ -138,10 +146,12 @@ module ptr_acct_loop_tb;
   int unsigned                       gross_rejects;
   int unsigned                       chained_lanes;
   int unsigned                       prev1_lanes;
+  int unsigned                       squashed_lanes;
   int unsigned                       quantity_rejects;
 
   function automatic void clear_beat(int unsigned beat);
-    stim_beat[beat] = '0;
+    stim_beat[beat]   = '0;
+    stim_squash[beat] = '0;
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
       stim_lane[beat][lane] = '0;
       stim_result[beat][lane] = '0;
@@ -387,6 +397,10 @@ module ptr_acct_loop_tb;
       account_mode[account] = acct_mode_e'($urandom % 2);
       long_limit[account]   = LimitWidth'(30 + ($urandom % 60));
       short_limit[account]  = LimitWidth'(30 + ($urandom % 60));
+      if (account == SquashAccount) begin
+        long_limit[account]  = '1;
+        short_limit[account] = '1;
+      end
       for (int unsigned index = 0; index < SlotsPerAccount; index++) begin
         slot_position[account*SlotsPerAccount+index] = int'($urandom % 21) - 10;
       end
@@ -399,10 +413,12 @@ module ptr_acct_loop_tb;
     while (edge_index < total) begin
       int unsigned account;
       logic        order;
+      logic        squash;
       int unsigned count;
       int unsigned beats;
       account = $urandom % RandomAccounts;
       order   = ($urandom % 4) == 0;
+      squash  = (account == SquashAccount) && (($urandom % 4) == 0);
       count   = order ? 1 : 1 + ($urandom % (3 * LaneCount + 2));
       beats   = (count + LaneCount) / LaneCount;
       for (int unsigned beat = 0; beat < beats && edge_index < total; beat++) begin
@@ -449,6 +465,10 @@ module ptr_acct_loop_tb;
             if (order || stim_lane[edge_index][lane].capacity
                 || stim_result[edge_index][lane].reason == RsnInstrument) begin
               stim_lane[edge_index][lane].touch = 1'b0;
+            end
+            if (squash || (order && (($urandom % 8) == 0))) begin
+              stim_squash[edge_index][lane] = 1'b1;
+              squashed_lanes++;
             end
 
           end
@@ -657,7 +677,7 @@ module ptr_acct_loop_tb;
           end else if (!entry.order) begin
             stim_lane[beat][lane].base = NotionalWidth'($urandom);
           end
-          if (!entry.judge) begin
+          if (!entry.judge || stim_squash[beat][lane]) begin
             continue;
           end
           stim_settled[beat][lane] = settled_quantity(stim_slot[beat][lane], int'(beat) - 3);
@@ -772,6 +792,7 @@ module ptr_acct_loop_tb;
     dut_lane <= '0;
     dut_result <= '0;
     dut_credit <= '0;
+    dut_squash <= '0;
     quantity_valid <= 1'b0;
     relate_valid <= 1'b0;
     relate_judge <= '0;
@@ -811,6 +832,10 @@ module ptr_acct_loop_tb;
       if (cycle < CycleMax) begin
         dut_credit <= stim_credit[cycle];
       end
+      beat = int'(cycle) - 5;
+      if (beat >= 0 && beat < int'(beat_total)) begin
+        dut_squash <= stim_squash[beat];
+      end
       beat = int'(cycle) - 6;
       if (beat >= 0 && beat < int'(beat_total)) begin
         check_beat(beat);
@@ -823,6 +848,18 @@ module ptr_acct_loop_tb;
           error_count++;
         end
       end
+    end
+  end
+
+  // The select stage reject, just ahead of the edge that registers it
+  always @(posedge clk) begin
+    int signed beat;
+    beat = int'(cycle) - 5;
+    if (running && beat >= 0 && beat < int'(beat_total) && expect_verdict[beat].valid
+        && dut_reject !== expect_verdict[beat].entry_reject) begin
+      $error("beat %0d: select reject %b, expected %b", beat, dut_reject,
+             expect_verdict[beat].entry_reject);
+      error_count++;
     end
   end
 
@@ -883,6 +920,7 @@ module ptr_acct_loop_tb;
     gross_rejects = 0;
     chained_lanes = 0;
     prev1_lanes = 0;
+    squashed_lanes = 0;
     quantity_rejects = 0;
     for (int unsigned index = 0; index < CycleMax; index++) begin
       stim_credit[index] = '0;
@@ -934,7 +972,9 @@ module ptr_acct_loop_tb;
         "acct_loop %s: %0d beats, %0d entries, %0d gross rejects, %0d chained, %0d after previous beat, %0d errors",
         BuildName, checked_beats, checked_entries, gross_rejects, chained_lanes, prev1_lanes,
         error_count);
-    if (checked_beats == 0 || gross_rejects == 0 || prev1_lanes == 0 || quantity_rejects == 0) begin
+    $display("acct_loop %s: %0d squashed lanes", BuildName, squashed_lanes);
+    if (checked_beats == 0 || gross_rejects == 0 || prev1_lanes == 0 || quantity_rejects == 0
+        || squashed_lanes == 0) begin
       $error("stimulus did not reach the cases it targets");
     end
     if (error_count != 0) begin

@@ -123,6 +123,17 @@ and none before it does.
 Quote slots and the headroom loop
 ---------------------------------
 
+A quote slot is found by a hash of account and instrument into a set of four
+ways. Every lane reads its own copy of the table at ingest, and the lookup
+stage matches the key against the row and against the slots that the four
+beats ahead have claimed, so a key that is still on its way to the table is
+found too, and picks a way. A key that finds its set full is rejected with
+CAPACITY. The resolve stage lays the writes of the beats three and four ahead
+over the RAM data, so the loop sees every slot settled up to beat n-3. Once
+the loop has decided, the write stage builds each new slot record and sends it
+to every copy, where a per-bank queue holds it until the bank has a cycle
+without a read.
+
 Headroom is the gross limit minus account exposure, a signed 64-bit value per
 account, kept in flops. An entry's accept delta is its notional minus the
 slot's quote notional at that point in message order. Its reject delta in
@@ -143,14 +154,22 @@ The long and short checks depend on the decisions of the two beats before, so
 the resolve stage computes them for every outcome of those beats on the slot,
 and the select stage picks the result with the actual decisions.
 
+The loop sits in ptr_slot for now, next to the slot state it needs, and its
+verdicts join the account unit's at cycle 6. A beat that the account unit
+rejects at select (a fence, an open-order reason or a full order set) is
+squashed: its lanes are not judged and it writes nothing. A gross-limit update
+reaches the loop as a credit of the difference between the new and old limits.
+
 Restore
 -------
 
-In reject-message mode a message writes its slots as it goes, as if every
-entry had passed, and logs each slot's previous quote fields. When an entry is
-rejected the message is doomed. Its records are replayed newest first, writing
-quote fields only, so positions moved by fills meanwhile stay. Headroom gets
-back the message's own deltas rather than a checkpoint, so credits that
-arrived meanwhile stay too. Later messages of the same account that start
-within the fence are rejected before their first select stage and change
-nothing.
+Every beat that writes quote slots appends one row to the undo log, holding
+the previous record of each slot it writes. The log is a ring deep enough for
+four of the longest messages. When a message has to be taken back (a reject-mode
+mass quote with a rejected entry, or a mass quote with a framing error after
+its first beat), its rows are replayed newest first, one row per cycle, so
+each slot ends with the record it had before the message. The message's whole
+charge goes back to headroom through the loop's credit port. Later messages
+of the same account that start within the fence are rejected before their
+first select stage and change nothing. A replay that is not done four cycles
+before its fence ends holds the ingress until it is.

@@ -149,8 +149,20 @@ def classify(kind, code):
     return "data"
 
 
+def unit_names():
+    units = Path("dv/unit/units.list")
+    if not units.exists():
+        return set()
+    return {line.split()[0] for line in units.read_text().splitlines()
+            if line.split() and not line.startswith("#")}
+
+
 def unit_files(unit):
-    files = sorted(Path("rtl").glob(f"{unit}.sv")) + sorted(Path("rtl").glob(f"{unit}_*.sv"))
+    # A file that belongs to a longer unit name with tests of its own is that unit's
+    others = {name for name in unit_names() if name != unit and name.startswith(unit + "_")}
+    files = sorted(Path("rtl").glob(f"{unit}.sv")) + sorted(
+        path for path in Path("rtl").glob(f"{unit}_*.sv")
+        if not any(path.stem == name or path.stem.startswith(name + "_") for name in others))
     files += sorted(Path("rtl/lib").glob(f"{unit}.sv"))
     return [path for path in files if path.is_file()]
 
@@ -198,6 +210,8 @@ def main():
     parser.add_argument("--table", required=True)
     parser.add_argument("--random-source", required=True)
     parser.add_argument("--test", default="", help="test that runs against every row drawn")
+    parser.add_argument("--first-id", type=int, default=33,
+                        help="lowest identifier for new rows, past every row ever drawn")
     parser.add_argument("--kind", default="both", choices=["both", "control", "data"],
                         help="draw only control or only data rows, to keep the table balanced")
     args = parser.parse_args()
@@ -205,7 +219,8 @@ def main():
     table = Path(args.table)
     rows = read_table(table)
     taken = {(row["file"], row["line"]) for row in rows}
-    next_id = 1 + max([int(row["id"].lstrip("M")) for row in rows] or [0])
+    # Identifiers are never reused, also not those of rows that left the table
+    next_id = 1 + max([int(row["id"].lstrip("M")) for row in rows] + [args.first_id - 1])
     new_rows = []
     problems = []
 

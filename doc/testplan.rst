@@ -64,9 +64,8 @@ Checks made in every test
   ingress stall cycles after init and prints all three figures.
 * Once the traffic has drained, ``ENTRY_IN`` and ``ENTRY_REJECTED`` are read
   and compared with the model's counts. The large build counts several
-  entries per cycle, so a lost increment shows here. After a kill, or in a
-  test whose slot sets overflow without the model knowing them, the model has
-  no count and the log says that the counters were not checked.
+  entries per cycle, so a lost increment shows here. After a kill the model
+  has no count and the log says that the counters were not checked.
 * A watchdog fails the test when it runs past its cycle budget.
 
 What the model does not predict
@@ -89,12 +88,10 @@ counts every prediction that was not exact.
   judged without the kill.
 * A kill abort and its extra zero-keep beat have a deadline, not an exact
   edge.
-* Open-order sets are predicted exactly from the specification's hash. Orders
-  leave the table only through execution reports, so a test that fills a set
-  knows which new order finds it full.
-* The set of a quote slot is not specified. The ``full_set`` test makes the
-  scoreboard accept a neutralized entry where the model kept the quantities,
-  ignores notices, and counts the CAPACITY rejections itself.
+* Open-order sets and quote-slot sets are predicted exactly from the
+  specification's hashes. Orders and slots leave their tables only through
+  execution reports (and a restore frees the slots its message created), so a
+  test that fills a set knows which entry finds it full.
 * A direct register written while a message is open applies in a free order
   to that message's entries.
 
@@ -155,7 +152,9 @@ long_limit_back_to_back_orders   large  two buy orders of 60 against a long limi
                                         100 in consecutive cycles                      no fence behind a dropped single order
 reject_doom_first_last                  a reject-mode entry rejection in the first     FENCE at ``d + F`` and not at ``d + F + 1``,
                                         and in the last beat, with messages behind     another account not fenced
-full_set                                more quote keys than slots                     at least the excess rejected with CAPACITY
+full_set                                more quote keys than slots, every verdict      CAPACITY exactly for the keys past the
+                                        checked by the scoreboard and the CAPACITY     fourth of their set, at least the excess
+                                        count recomputed from the slot-set hash        over the slot count
 order_entry_late                 small  a new order whose entry arrives 30 cycles      abort with no state change, FENCE behind
                                         after its header                               the abort, reject-mode drop with no fence
 fill_during_doom                        a fill for the quote that an undecided         position moved, old quote back whole,
@@ -168,6 +167,11 @@ order_set_full                          five new orders whose keys fall in one  
                                         open-order set by the specification's hash,    after the duplicates, DUPLICATE, room in
                                         duplicates of the first four, a replace and    the next set
                                         an order in the next set, in both modes
+slot_set_full                           five one-entry mass quotes whose keys          CAPACITY neutralized and dropped with
+                                        (account, instrument) fall in one quote-slot   ENTRY, no way taken by a rejected key,
+                                        set by the specification's hash, requotes of   account bits reversed into the set, room
+                                        the first four and the fifth, and the fifth    in the next set
+                                        account in the next set, in both modes
 ================================ ====== ============================================== ===========================================
 
 Running the tests

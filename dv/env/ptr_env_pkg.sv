@@ -1018,8 +1018,6 @@ package ptr_env_pkg;
 
     ptr_model_pkg::ptr_model model;
     bit mode_of[int];
-    // Slot sets overflow without the model knowing their mapping
-    bit capacity_unpredictable;
     int test_errors;
     int csr_errors;
     longint watchdog;

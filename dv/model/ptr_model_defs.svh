@@ -6,6 +6,10 @@ localparam int unsigned WordBits = 128;
 localparam int unsigned MaxEntries = 256;
 localparam int unsigned UpdateQueueDepth = 8;
 
+// Quote-slot table, 4 ways per set
+localparam int unsigned SlotWays = 4;
+localparam int unsigned SlotSetBits = $clog2(SlotCount / SlotWays);
+
 // Open-order table, 4 ways per set
 localparam int unsigned OrderWays = 4;
 localparam int unsigned OrderSetBits = $clog2(OrderCount / OrderWays);

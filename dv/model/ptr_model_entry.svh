@@ -154,7 +154,7 @@ virtual class ptr_model_entry extends ptr_model_state;
       slot.notional = new_notional;
       slot.version = {current.seq_number[23:0], 8'(j)};
       slot.version_closed = 1'b0;
-      slots[key] = slot;
+      put_slot(key, slot);
       change_headroom(-(wide_t'(new_notional) - wide_t'(old_notional)));
     end else if (slot_exists) begin
       log_slot(key);
@@ -166,7 +166,7 @@ virtual class ptr_model_entry extends ptr_model_state;
       slot.notional = '0;
       slot.version = {current.seq_number[23:0], 8'(j)};
       slot.version_closed = 1'b0;
-      slots[key] = slot;
+      put_slot(key, slot);
       change_headroom(wide_t'(old_notional));
     end
     return reason;
@@ -204,7 +204,7 @@ virtual class ptr_model_entry extends ptr_model_state;
         if (old_order.sell) slot.open_sell -= longint'(old_order.quantity);
         else slot.open_buy -= longint'(old_order.quantity);
         slot.open_notional -= old_order.notional;
-        slots[old_key] = slot;
+        put_slot(old_key, slot);
       end
       change_headroom(wide_t'(old_order.notional));
     end
@@ -220,7 +220,7 @@ virtual class ptr_model_entry extends ptr_model_state;
     if (order.sell) slot.open_sell += longint'(order.quantity);
     else slot.open_buy += longint'(order.quantity);
     slot.open_notional += new_notional;
-    slots[key] = slot;
+    put_slot(key, slot);
     change_headroom(-wide_t'(new_notional));
     current.undo_headroom = '0;
   endfunction
@@ -243,9 +243,9 @@ virtual class ptr_model_entry extends ptr_model_state;
       slot.version_closed = prior.version_closed;
       if (!msg.undo_existed[key] && slot.position == 0 && slot.open_buy == 0 &&
           slot.open_sell == 0) begin
-        slots.delete(key);
+        drop_slot(key);
       end else begin
-        slots[key] = slot;
+        put_slot(key, slot);
       end
     end
     msg.undo_slot.delete();
@@ -288,7 +288,7 @@ virtual class ptr_model_entry extends ptr_model_state;
     slot = slots[key];
     if (slot.bid_quantity == 0 && slot.ask_quantity == 0 && slot.open_buy == 0 &&
         slot.open_sell == 0 && slot.position == 0 && slot.version_closed) begin
-      slots.delete(key);
+      drop_slot(key);
     end
   endfunction
 
@@ -360,7 +360,7 @@ virtual class ptr_model_entry extends ptr_model_state;
       end else if (kind_type == ReportAck) begin
         if (report_reference == slot.version) slot.version_closed = 1'b1;
       end
-      slots[key] = slot;
+      put_slot(key, slot);
       free_slot_if_idle(key);
     end else begin
       longint okey;
@@ -395,7 +395,7 @@ virtual class ptr_model_entry extends ptr_model_state;
         credit(account, order.notional);
         orders.delete(okey);
       end
-      slots[key] = slot;
+      put_slot(key, slot);
       free_slot_if_idle(key);
     end
   endfunction

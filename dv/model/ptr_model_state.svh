@@ -16,8 +16,8 @@ virtual class ptr_model_state;
   bucket_t account_message_buckets[int];
   bucket_t account_entry_buckets[int];
 
-  // Slot sets named by a test, keys without a set never run out of ways
-  int slot_set[longint];
+  // Slots in use per quote-slot set
+  int slot_set_used[int];
 
   // Sequence state per session
   bit sequence_known[SessionCount];
@@ -108,6 +108,7 @@ virtual class ptr_model_state;
     instruments.delete();
     accounts.delete();
     slots.delete();
+    slot_set_used.delete();
     orders.delete();
     session_message_buckets.delete();
     session_entry_buckets.delete();
@@ -233,19 +234,43 @@ virtual class ptr_model_state;
     return empty_slot();
   endfunction
 
-  // Tell the model which keys share a 4-way set, so that CAPACITY can be predicted
-  function void set_slot_set(int account, int instrument, int set_id);
-    slot_set[slot_key(16'(account), 32'(instrument))] = set_id;
+  // Quote-slot set, the low W bits of instrument ^ (account reversed into the top of W bits)
+  static function int unsigned slot_set(bit [15:0] account, bit [31:0] instrument);
+    bit [31:0] reversed;
+    reversed = '0;
+    for (int i = 0; i < 16 && i < SlotSetBits; i++) reversed[SlotSetBits-1-i] = account[i];
+    return int'((instrument ^ reversed) & ((32'd1 << SlotSetBits) - 1));
+  endfunction
+
+  static function int unsigned slot_key_set(longint key);
+    return slot_set(key[47:32], key[31:0]);
   endfunction
 
   function bit set_full(longint key);
-    int members;
-    if (!slot_set.exists(key)) return 1'b0;
-    members = 0;
-    foreach (slots[k]) begin
-      if (slot_set.exists(k) && slot_set[k] == slot_set[key]) members++;
+    int unsigned target;
+    target = slot_key_set(key);
+    if (!slot_set_used.exists(target)) return 1'b0;
+    return slot_set_used[target] >= SlotWays;
+  endfunction
+
+  // Every slot write and free goes through these two, so the set counts stay right
+  function void put_slot(longint key, slot_t slot);
+    int unsigned target;
+    if (!slots.exists(key)) begin
+      target = slot_key_set(key);
+      if (!slot_set_used.exists(target)) slot_set_used[target] = 0;
+      slot_set_used[target]++;
     end
-    return members >= 4;
+    slots[key] = slot;
+  endfunction
+
+  function void drop_slot(longint key);
+    int unsigned target;
+    if (!slots.exists(key)) return;
+    target = slot_key_set(key);
+    slots.delete(key);
+    slot_set_used[target]--;
+    if (slot_set_used[target] == 0) slot_set_used.delete(target);
   endfunction
 
   // Open-order set, the low bits of client ^ (client >> S) ^ account

@@ -10,16 +10,10 @@ package ptr_scoreboard_pkg;
     localparam int Egress = 0;
     localparam int Notice = 1;
     localparam int Lookahead = 64;
-    localparam int LaneTotal = int'(DataWidth / 128);
     localparam int ByteTotal = int'(DataWidth / 8);
 
     ptr_model model;
     int errors;
-
-    // Set by a test that overflows quote-slot sets without naming them to the model. Egress then
-    // accepts a quote entry whose quantities are zero where the model kept them, and notices are
-    // left to the test.
-    bit capacity_unpredictable;
 
     // Measured figures
     longint stall_cycles;
@@ -41,7 +35,6 @@ package ptr_scoreboard_pkg;
     function new(ptr_model reference_model);
       model = reference_model;
       errors = 0;
-      capacity_unpredictable = 1'b0;
       stall_cycles = 0;
       latency_l_min = 0;
       latency_l_max = 0;
@@ -92,21 +85,8 @@ package ptr_scoreboard_pkg;
       flagged_late[stream]  = 1'b0;
     endfunction
 
-    // Expected beat with the quantities of any entry taken as seen when the seen ones are zero
-    static function exp_beat_t capacity_view(exp_beat_t expected, bit [DataWidth-1:0] data);
-      exp_beat_t view;
-      view = expected;
-      for (int lane = 0; lane < LaneTotal; lane++) begin
-        if (!(expected.first && lane == 0) && data[128*lane+96+:32] == '0) begin
-          view.data[128*lane+96+:32] = '0;
-        end
-      end
-      return view;
-    endfunction
-
     function bit beat_matches(int stream, exp_beat_t expected, bit [DataWidth-1:0] data,
                               bit [DataWidth/8-1:0] keep, bit last, bit user);
-      if (stream == Egress && capacity_unpredictable) expected = capacity_view(expected, data);
       if (keep != expected.keep || last != expected.last) return 1'b0;
       if (stream == Egress && user != expected.user) return 1'b0;
       for (int i = 0; i < ByteTotal; i++) begin
@@ -283,10 +263,6 @@ package ptr_scoreboard_pkg;
     function void notice_edge(longint e, bit tvalid, bit tready, bit [DataWidth-1:0] data,
                               bit [DataWidth/8-1:0] keep, bit last);
       if (!after_reset(e)) return;
-      if (capacity_unpredictable) begin
-        model.notice_q.delete();
-        return;
-      end
       stream_edge(Notice, "notice", e, tvalid, tready, data, keep, last, 1'b0);
     endfunction
 

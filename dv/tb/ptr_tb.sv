@@ -132,8 +132,6 @@ module ptr_tb;
     if (!rst_n) model.reset();
     model.tick(e, is_high(ing.tready));
     model.kill_pin(e, is_high(ctrl.kill));
-    scoreboard.capacity_unpredictable = env.capacity_unpredictable;
-    if (env.capacity_unpredictable) model.counters_exact = 1'b0;
 
     if (ar_hs) begin
       csr_expect_t expect_read;

@@ -1125,16 +1125,31 @@ package ptr_tests_pkg;
     finish_checks(env);
   endtask
 
-  // More keys than quote slots: some set must fill, whatever the set mapping
+  // Quote-slot set of the specification, instrument ^ (account reversed into the top W bits)
+  localparam int unsigned SlotSetBits = (LaneCount > 1) ? 14 : 11;
+
+  function automatic int unsigned slot_set(int unsigned account, int unsigned instrument);
+    int unsigned reversed = 0;
+    for (int i = 0; i < SlotSetBits; i++) begin
+      if (account[i]) reversed |= 1 << (SlotSetBits - 1 - i);
+    end
+    return (instrument ^ reversed) & ((1 << SlotSetBits) - 1);
+  endfunction
+
+  // The instrument that puts an account's quote in a given set
+  function automatic int unsigned instrument_in_set(int unsigned account, int unsigned set_index);
+    return slot_set(account, set_index);
+  endfunction
+
+  // More keys than quote slots, so some sets overflow
   task automatic test_full_set(ptr_env env);
     int accounts = (AccountCount > 1024) ? 1024 : AccountCount;
     int instruments = (SlotCount + accounts - 1) / accounts + 2;
     int capacity_rejects;
     int other_rejects;
+    int keys_in_set[int];
+    int overflow;
 
-    // The slot set mapping is not specified, so the model cannot say which entries find their set
-    // full. The test counts CAPACITY rejections itself instead.
-    env.capacity_unpredictable = 1'b1;
     env.watchdog = 400000;
     env.bring_up(instruments);
     for (int a = 0; a < accounts; a++) begin
@@ -1165,6 +1180,82 @@ package ptr_tests_pkg;
               ));
     env.check(other_rejects == 0, $sformatf("%0d entries rejected for another reason", other_rejects
               ));
+
+    // Every key is new and every entry fits its limits, so a set keeps its first 4 keys
+    for (int a = 0; a < accounts; a++) begin
+      for (int i = 0; i < instruments; i++) begin
+        int unsigned set_index = slot_set(a, i);
+        if (!keys_in_set.exists(set_index)) keys_in_set[set_index] = 0;
+        keys_in_set[set_index]++;
+      end
+    end
+    overflow = 0;
+    foreach (keys_in_set[set_index]) begin
+      if (keys_in_set[set_index] > 4) overflow += keys_in_set[set_index] - 4;
+    end
+    env.check(capacity_rejects == overflow, $sformatf(
+              "%0d CAPACITY rejections, %0d keys find their set full", capacity_rejects, overflow));
+  endtask
+
+  // One single-entry mass quote, quantities 1 and 1
+  function automatic ptr_expect send_key(ptr_env env, int unsigned account, int unsigned instrument,
+                                         int price, int reason);
+    quote_case_t cases[$];
+    cases = '{quote_case(instrument, price, price + 10, 1, 1, reason)};
+    return send_cases(env, account % SessionCount, account, cases);
+  endfunction
+
+  // Five quote keys in one slot set: the fifth finds the set full, the four stay and requote
+  task automatic test_slot_set_full(ptr_env env);
+    int unsigned neutralize_accounts[5] = '{5, 6, 17, 40, 63};
+    int unsigned reject_accounts[5] = '{9, 18, 33, 50, 62};
+    int unsigned first_set = $urandom_range((1 << SlotSetBits) - 1);
+    env.bring_up();
+    env.engine.set_gaps(0, 4);
+    for (int pass = 0; pass < 2; pass++) begin
+      bit reject = pass == 1;
+      int unsigned accounts[5] = reject ? reject_accounts : neutralize_accounts;
+      int unsigned set_index = reject ? (first_set ^ 2) : first_set;
+      int unsigned instruments[5];
+      int unsigned neighbor;
+
+      foreach (accounts[k]) begin
+        instruments[k] = instrument_in_set(accounts[k], set_index);
+        env.check(slot_set(accounts[k], instruments[k]) == set_index, $sformatf(
+                  "account %0d instrument %0d falls in set %0d, not %0d",
+                  accounts[k],
+                  instruments[k],
+                  slot_set(
+                      accounts[k], instruments[k]
+                  ),
+                  set_index
+                  ));
+        env.host.cfg_instr(instruments[k], 1000, 100, 1, 1000, 64'd1_000_000_000, 3, 1'b0);
+        env.cfg_acct(accounts[k], 64'd1 << 40, 32'h7fff_ffff, 32'h7fff_ffff,
+                     reject ? ModeReject : ModeNeutralize);
+      end
+      neighbor = instrument_in_set(accounts[4], set_index ^ 1);
+      env.host.cfg_instr(neighbor, 1000, 100, 1, 1000, 64'd1_000_000_000, 3, 1'b0);
+      env.cycles(16);
+
+      foreach (accounts[k]) begin
+        void'(send_key(env, accounts[k], instruments[k], 990, (k < 4) ? 0 : ReasonCapacity));
+      end
+
+      // A dropped reject-mode quote fences its account, so let the fence pass before its next one
+      env.drain();
+
+      // A requote needs no new way, and a rejected fifth key took none
+      void'(send_key(env, accounts[1], instruments[1], 995, 0));
+      void'(send_key(env, accounts[4], instruments[4], 995, ReasonCapacity));
+      void'(send_key(env, accounts[0], instruments[0], 980, 0));
+      env.drain();
+
+      // The same account has room in the next set
+      void'(send_key(env, accounts[4], neighbor, 990, 0));
+      env.drain();
+    end
+    finish_checks(env);
   endtask
 
   // A new order whose order entry arrives 30 cycles after its header
@@ -1527,6 +1618,7 @@ package ptr_tests_pkg;
       "fill_during_doom": test_fill_during_doom(env);
       "credits_during_messages": test_credits_during_messages(env);
       "order_set_full": test_order_set_full(env);
+      "slot_set_full": test_slot_set_full(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask

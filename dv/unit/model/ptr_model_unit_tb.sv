@@ -890,6 +890,36 @@ module ptr_model_unit_tb;
       expect_quiet("unkill");
     end
 
+    // Quote-slot sets by the hash, worked by hand for each build
+    begin
+      ptr_model scratch;
+      longint keys[5];
+      bit wide_build;
+      scratch = new();
+      wide_build = LaneCount == 4;
+      check(scratch.slot_set(16'd1, 32'd0) == (wide_build ? 32'h2000 : 32'h400),
+            "slot set of account 1");
+      check(scratch.slot_set(16'h21, wide_build ? 32'h3fff : 32'h7ff
+            ) == (wide_build ? 32'h1eff : 32'h3df), "slot set of account 0x21");
+      check(scratch.slot_set(16'd0, wide_build ? 32'h4005 : 32'h805) == 32'd5,
+            "instrument bits above the set");
+      check(scratch.slot_set(16'h3f, 32'd0) == (wide_build ? 32'h3f00 : 32'h7e0),
+            "slot set of account 0x3f");
+      foreach (keys[k]) begin
+        keys[k] = longint'({16'(k), 32'(scratch.slot_set(16'(k), 32'd9))});
+        check(scratch.slot_set(16'(k), keys[k][31:0]) == 32'd9, "key in set 9");
+      end
+      for (int k = 0; k < 4; k++) begin
+        check(!scratch.set_full(keys[4]), $sformatf("set 9 full after %0d slots", k));
+        scratch.put_slot(keys[k], scratch.empty_slot());
+      end
+      check(scratch.set_full(keys[4]), "set 9 full after 4 slots");
+      scratch.put_slot(keys[0], scratch.empty_slot());
+      check(scratch.set_full(keys[4]), "rewrite keeps set 9 full");
+      scratch.drop_slot(keys[2]);
+      check(!scratch.set_full(keys[4]), "freed slot makes room in set 9");
+    end
+
     $display("model unit: %0d checks, %0d failures", checks, failures);
     if (failures == 0) $display("TEST PASSED");
     else $fatal(1, "model unit: %0d failures", failures);

@@ -262,7 +262,9 @@ A quote slot is keyed by account and instrument. Its set is the low ``W`` bits
 of the instrument id XOR the account id with its bits reversed into the top of
 those ``W`` bits (account bit ``i`` goes to set bit ``W − 1 − i``), where ``W``
 is 11 in the small build and 14 in the large build. Each set holds 4 slots, so
-a fifth key in a set is rejected with CAPACITY, and the low bits of the set (2
+a fifth key in a set is rejected with CAPACITY (an entry whose key has no slot
+needs one, also with both quantities zero, and CAPACITY comes before LONG,
+SHORT and GROSS), and the low bits of the set (2
 small, 4 large) choose its bank. It holds the live quote (both
 prices, both quantities, the multiplier used, its notional and its version),
 the position (signed, long positive), and the quantities and notional of the
@@ -378,7 +380,8 @@ slot or headroom change at all and sets no fence itself. Since the fence is
 known before a fenced message's first select stage, nothing of it ever needs
 undoing. A single order dropped for its entry, and any message rejected at its
 header, has written nothing, so it sets no fence. A slot that the restored
-message created is freed by the restore.
+message created is freed by the restore, unless a report has moved its
+position meanwhile.
 
 Reject notices
 --------------

@@ -63,6 +63,10 @@ both builds and the enabled mutants.
   notional from the two-stage multiply.
 - Account records with mode, the account fence behind a restored message, and
   the open-order table with DUPLICATE, UNKNOWN_ID and a full order set.
+- The quote-slot table (4-way hashed, one copy per lane, write queues per
+  bank, forwarding across lanes and beats, CAPACITY on a full set) and the
+  one-cycle headroom loop with per-lane corrected headroom, LONG, SHORT and
+  GROSS, and the undo log that takes back a dropped reject-mode mass quote.
 - Neutralize mode with exact latency L, reject-message mode with exact M, drops
   whole, the late-rejection abort, reject notices, egress backpressure, and the
   ingress credit.
@@ -76,8 +80,17 @@ both builds and the enabled mutants.
 | L, neutralize mode | at most 24, fixed | 12 in every message, both builds | `make test TEST=latency_full_load` |
 | M, reject-message mode | at most 6, fixed | 6 in every message, both builds | `make test TEST=latency_full_load` |
 | ingress stall at full load, egress ready | 0 cycles | 0, both builds | `make test TEST=latency_full_load`, `TEST=mq_hot_instrument` |
-| worst setup slack at 320 MHz, slow corner, large | 0 or more | see below | `make synth BUILD=large` |
-| worst setup slack at 320 MHz, slow corner, small | 0 or more | see below | `make synth BUILD=small` |
+| worst setup slack at 320 MHz, slow corner, small | 0 or more | +60 ps by the layout estimate, −256 ps on the netlist as written | `make synth BUILD=small` |
+| worst setup slack at 320 MHz, slow corner, large | 0 or more | −425 ps by the layout estimate, −657 ps on the netlist as written | `make synth BUILD=large` |
+| size, small | | 280,628 cells (56,112 registers, 210 macros), 0.21 mm² | `make synth BUILD=small` |
+| size, large | | 8,288,545 cells (815,370 registers, 1,456 macros), 4.59 mm² | `make synth BUILD=large` |
+
+Synthesis reads the whole design at full size with the RAMs as ASAP7 macros.
+Its layout estimate counts wires, the clock tree and port buffers, and the
+netlist figure times the unbuffered netlist with an ideal clock. The worst path
+of both builds runs from the account unit's select-stage registers through the
+squash of message-level rejects into the headroom loop. Place and route has not
+been run.
 
 Message rates follow from one message start per beat. In the large build a
 cancel carries 41 Gb/s of payload, a single order 82 Gb/s and a mass quote of
@@ -86,27 +99,43 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
 
 ## Known issues
 
+- The large build misses 320 MHz by 425 ps (layout estimate, `make synth
+  BUILD=large`) and the small build's unbuffered netlist by 256 ps. The worst
+  path is the squash of message-level rejects into the headroom loop, which
+  must move a stage earlier. The lane multiplier paths were fixed in RTL once.
+- The large build has 815,370 registers because the quote-slot write queues
+  and copies keep much of their state in flops. They must move into macros
+  before place and route.
 - The execution-report path is not built, so `rpt_tready_o` stays low and no
-  report moves a position or returns exposure.
+  report moves a position or returns exposure. The quote-slot table has no
+  report copy and never frees a slot.
 - The audit writer is not built, so the audit master stays idle. The statistics
   counters sit in the register file for now.
 - The kill unit is not built. The kill pin only reaches `STATUS`, and the `KILL`,
   `WATCHDOG_PERIOD` and `HEARTBEAT` registers have no effect yet.
 - The throttle is not built, so no message is rejected with THROTTLE.
-- Restore after a dropped reject-mode message or an abort is not built. The
-  fence is, so later messages of the account are rejected as specified.
-- Tests listed in `dv/tests/known_failures.list` fail for the missing parts
-  above, each with its reason there.
+- A restore writes back whole slot records, positions included, which is right
+  only while no report can move a position.
+- A replace is judged like a new order: the order it replaces is not taken out
+  of the worst case and its notional is not `old`.
+- The slot path keeps its own copy of account modes and limits, because the
+  account unit has no spare read port for the old gross limit.
+- LONG and SHORT of the next two beats of an account on the slot of a squashed
+  quote beat (fenced or rejected at message level) assume that beat wrote the
+  slot, so they can be wrong in that case.
+- Tests listed in `dv/tests/known_failures.list` fail for the missing report
+  and audit paths, each with its reason there.
 - An instrument update can be applied later than the marker rule says when
   eight instrument updates wait for banks read in nearly every cycle. The
   specification states the case and the reference model does not predict it.
+  The slot and restore ingress holds are not modelled or tested yet either.
 - A stream of one-beat messages that are all rejected needs more notice beats
   than ingress beats, so the notice queue stalls the ingress. The
   specification states the condition.
 - Mutants M0020 and M0021 are waived: they clear the side stored in an open
   order, which only the report path will read, so no test can see them yet.
+  The other 28 rows are killed (`make mutants`).
 - Coverage and place and route (`make coverage`, `make pnr`) are not built and
   fail with a message. `make formal` proves only the headroom loop, bounded
-  at depth 4 (four lanes) and 6 (two lanes) on arithmetic narrowed to 8 bits.
-- The mutant table holds 20 rows of the 30 the flow aims at. The remaining
-  units get their share when their own tests pass.
+  at depth 4 (four lanes) and 6 (two lanes) on arithmetic narrowed to 8 bits,
+  and takes about 11 minutes, so CI does not run it yet.

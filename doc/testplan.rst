@@ -174,6 +174,37 @@ slot_set_full                           five one-entry mass quotes whose keys   
                                         account in the next set, in both modes
 ================================ ====== ============================================== ===========================================
 
+Planned tests
+-------------
+
+These cases wait for parts of the design that are not built yet. Each is
+written from the specification once its part lands.
+
+============================== ==================================================================
+test                           what it will check
+============================== ==================================================================
+multiplier_change_fill         a fill after the instrument's multiplier changed returns the
+                               notional charged at acceptance
+slot_release                   a slot is freed only when empty, flat and its live version is
+                               acknowledged, and a late fill for an older version still moves
+                               the position
+fill_at_every_offset           a fill for the live version at every cycle offset of an
+                               in-flight requote, with the exposure invariant at quiescence
+kill_mid_message               kill while the trading engine pauses inside a message, the abort
+                               and the mass cancels within their bound
+throttle_idle_burst            a long idle time, then a burst, with the level capped at one
+                               millisecond's worth
+watchdog_time_step             a forward time step longer than the watchdog period fires nothing
+audit_sustained                one-beat messages at full rate, the drop counter against the model
+restore_concentrated_bank      a dropped 256-entry reject-mode message concentrated in one slot
+                               bank while other accounts stream, with the ingress holds
+alternating_accounts_credits   one-beat messages of alternating accounts with report credits
+============================== ==================================================================
+
+The exposure invariant (account exposure equals the sum of its live slot
+exposures at every quiescent point) is checked through headroom once the
+report path makes headroom visible in the audit records.
+
 Running the tests
 -----------------
 

@@ -202,8 +202,8 @@ alternating_accounts_credits   one-beat messages of alternating accounts with re
 ============================== ==================================================================
 
 The exposure invariant (account exposure equals the sum of its live slot
-exposures at every quiescent point) is checked through headroom once the
-report path makes headroom visible in the audit records.
+exposures at every quiescent point) is not checked yet. The ports do not show
+slot or headroom state, so it is planned as a bound checker.
 
 Running the tests
 -----------------

@@ -83,8 +83,8 @@ egr_tlast_o           out    1
 egr_tuser_o           out    1                 abort flag, only with ``egr_tlast_o``
 rpt_tvalid_i          in     1                 execution reports, AXI4-Stream slave
 rpt_tready_o          out    1
-rpt_tdata_i           in     128
-rpt_tkeep_i           in     16
+rpt_tdata_i           in     DataWidth
+rpt_tkeep_i           in     DataWidth/8
 rpt_tlast_i           in     1
 ntc_tvalid_o          out    1                 reject notices, AXI4-Stream master
 ntc_tready_i          in     1
@@ -407,13 +407,21 @@ offset bytes field        meaning
 12     4     client id    the message's client id
 ====== ===== ============ ===================================================
 
-Words 1 and 2 are the rejected-entry bitmap, bit ``j`` (bit ``j mod 8`` of byte
-``j / 8``) set when entry ``j`` was rejected. Words 3 and on hold one reason
-byte per entry, entry ``j`` at byte ``j``, 0 for an accepted or unjudged entry,
-for ``ceil(min(count, 256) / 16)`` words. A message rejected at message level before its
-entries were judged has an all-zero bitmap and reasons. In reject-message mode
-the reasons are those found when each entry was judged as if the earlier ones
-had passed, and the bitmap marks every entry with a reason.
+Let ``n`` be the number of entries that were judged, which is the number of
+entry positions that arrived before the message ended, and 0 for a message
+rejected at message level before its entries were judged. Word 0 is followed by
+``ceil((ceil(n / 8) + n) / 16)`` words that hold one byte string. Its first
+``ceil(n / 8)`` bytes are the rejected-entry bitmap, bit ``j mod 8`` of byte
+``j / 8`` set when entry ``j`` was rejected. The next ``n`` bytes are the reason
+bytes, entry ``j`` at byte ``ceil(n / 8) + j``, 0 for an accepted entry. The
+rest of the last word is zero. For example, a mass quote of 3 entries with
+entry 1 rejected for its collar has words 0 and 1, and word 1 starts with the
+bytes ``0x02 0x00 0x15 0x00``. In reject-message mode the reasons are those
+found when each entry was judged as if the earlier ones had passed, and the
+bitmap marks every entry with a reason.
+
+A notice never takes more words than its message took positions at the
+ingress, so notices keep pace with the ingress.
 
 The first beat of a notice is due at edge ``t_last + 7``, where ``t_last`` is
 the edge at which the message's last beat was accepted. That is its ``tlast``
@@ -476,17 +484,17 @@ that starts it:
 
 A dropped beat is discarded at its due edge. With ``egr_tready_i`` and
 ``ntc_tready_i`` high and no kill, ``ing_tready_o`` stays high at full ingress
-load, including every entry on one slot, as long as rejected messages do not
-need more notice beats than the ingress carries. A notice of ``w`` words takes
-``ceil(w / LaneCount)`` beats, so a stream of one-beat messages that are all
-rejected (three notice words each) fills the notice queue and stalls the
-ingress.
+load, including every entry on one slot and every message rejected.
 
 Execution reports
 -----------------
 
-A report is 32 bytes in two 128-bit beats, ``tkeep`` all ones and ``tlast`` on
-the second.
+A report is 32 bytes and travels as a packet of its own on the report stream,
+which has the build's stream width. In the small build it takes two beats with
+``tkeep`` all ones and ``tlast`` on the second. In the large build it takes one
+beat with ``tkeep`` set for bytes 0 to 31 only and ``tlast`` set. A packet of
+any other shape is discarded up to its ``tlast`` and counted in
+``REPORTS_UNKNOWN``.
 
 ====== ===== ============ ===================================================
 offset bytes field        meaning
@@ -503,9 +511,11 @@ offset bytes field        meaning
 20     12    reserved     ignored
 ====== ===== ============ ===================================================
 
-The gate accepts one report every two cycles, so ``rpt_tready_o`` is high after
-init. A report whose ``tlast`` is not on its second beat is discarded and
-counted.
+The gate takes one report every two cycles. In the small build
+``rpt_tready_o`` is high from the end of init. In the large build it is low in
+the cycle after each edge at which a report beat was accepted, and high
+otherwise from the end of init. The report path never waits for the order
+path, and the order path never waits for reports.
 
 * A quote fill always moves the position (bid fill up, ask fill down). When its
   version is the slot's live version it also lowers that side's live quantity
@@ -526,12 +536,28 @@ counted.
   and multiplier. A new order that
   finds its set of the open-order table full is rejected with CAPACITY.
 
-A slot is freed when its live quantities, open quantities and position are all
-zero and its live version has been acknowledged, cancelled or rejected.
+A report whose last beat is accepted at edge ``r`` is applied between the beats
+accepted at edges ``r + 8`` and ``r + 9``. Every entry of a beat accepted at or
+before ``r + 8`` is judged without it, and every entry of a later beat with it,
+for the gross, long and short checks alike. Two reports are applied in arrival
+order.
 
-A report whose last beat is accepted at edge ``r`` is applied after every entry
-whose beat was accepted at or before ``r`` and before every entry accepted
-after ``r``.
+In-flight rule. A quote report acts on the live quote only when no quote entry
+of a beat accepted at edge ``r + 7`` or ``r + 8`` touches the same slot. An
+entry touches a slot when its message passed the framer's checks, its account
+and instrument are configured, and it was not rejected with CAPACITY, whatever
+its later outcome. When such an entry exists, the report moves only the
+position, exactly as if that entry had replaced the quote. This is
+conservative, because an entry that is later rejected at message level leaves
+the old quote live with its full quantity until the slot is next quoted,
+cancelled or filled. The reference model applies the same rule.
+
+A quote version is closed when an ack, a cancel or an exchange reject for that
+version is applied while it is the live version, and a new quote written to the
+slot opens its own version. A slot is freed when the report that makes its
+live quantities, open quantities and position all zero with a closed version is
+applied, and a freed slot's way can be taken by a new key from the next beat
+on.
 
 Kill
 ----
@@ -609,13 +635,8 @@ any, and to every later message. At most one update is applied per such edge.
 While the framer is discarding beats up to a ``tlast``, a message counts as
 open.
 
-The instrument table writes each update into its copies in order, a bank at a
-time, and a write waits while the lanes served by that copy read the same bank
-(instrument id mod 4). When eight instrument updates are still waiting this
-way, no further update is applied until one has been written. This needs a
-stream of updates faster than one every second edge, or reads that hit the
-bank of a waiting update in nearly every cycle, and is the one case in which an
-update is applied later than the rule above says.
+Every update takes effect exactly by this rule, whatever the read load on the
+tables.
 
 ========== =========== ==================================================================
 kind       index       data
@@ -726,9 +747,37 @@ offset  name               access reset        fields
 0x224   FRAMING_ERRORS     RO     0            framing errors
 0x228   STALL_CYCLES       RO     0            cycles with ``ing_tvalid_i`` high and
                                                ``ing_tready_o`` low
+0x300   PEEK_ACCOUNT       RW     0            [15:0] account
+0x304   PEEK_INSTRUMENT    RW     0            instrument id
+0x308   PEEK_START         WO     0            any write starts a peek
+0x30c   PEEK_STATUS        RO     0            [0] busy, [1] slot found
+0x310   PEEK_HEADROOM_LOW  RO     0            account headroom, signed, low word
+0x314   PEEK_HEADROOM_HIGH RO     0            high word
+0x318   PEEK_NOTIONAL_LOW  RO     0            slot quote notional, low word
+0x31c   PEEK_NOTIONAL_HIGH RO     0            high word
+0x320   PEEK_OPEN_LOW      RO     0            slot open-order notional, low word
+0x324   PEEK_OPEN_HIGH     RO     0            high word
+0x328   PEEK_POSITION      RO     0            slot position, signed
+0x32c   PEEK_LIVE          RO     0            [15:0] live bid quantity, [31:16] live ask
+0x330   PEEK_OPEN_BUY      RO     0            open buy quantity
+0x334   PEEK_OPEN_SELL     RO     0            open sell quantity
+0x338   PEEK_VERSION       RO     0            live version
+0x33c   PEEK_FLAGS         RO     0            [0] version closed
 ======= ================== ====== ============ ==================================================
 
-The counters are 32 bits and wrap. The AXI4-Lite read and write channels are
+The counters are 32 bits and wrap.
+
+A peek reads one account's headroom and the slot of one account and
+instrument. A write of ``PEEK_START`` sets ``PEEK_STATUS.busy``. The block then
+looks the slot up, loads the ``PEEK_*`` result registers and clears busy within
+64 cycles. When no slot holds the key, ``found`` is clear and the slot fields
+read 0. The result is exact when no message, report or restore is in flight
+from the write until busy clears. Otherwise the order is free, so software
+peeks at quiet points. At such a point the headroom equals the gross limit
+minus the sum, over the account's slots, of quote notional plus open-order
+notional. A write of ``PEEK_START`` while busy is ignored.
+
+The AXI4-Lite read and write channels are
 independent, with one transaction of each outstanding. The write address and
 data are taken in the same cycle. A read accepted in the same cycle as a write
 to the same register returns the value before the write.

@@ -21,6 +21,10 @@ module ptr_acct
     input reason_e                      ord_acct_reason_s5_i,
     input logic         [LaneCount-1:0] ord_acct_capacity_s5_i,
     input logic         [LaneCount-1:0] loop_acct_reject_s5_i,
+    input logic                         kill_acct_hit_s4_i,
+    input logic                         thr_acct_reject_s4_i,
+
+    output logic acct_thr_configured_s3_o,
 
     output logic     [LaneCount-1:0] acct_loop_squash_s5_o,
     output verdict_t                 acct_dec_verdict_s6_o,
@@ -337,6 +341,8 @@ module ptr_acct
   acct_info_t info_s3;
   acct_info_t info_s4;
 
+  assign acct_thr_configured_s3_o = info_s3.configured;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_s3 <= 1'b0;
@@ -372,6 +378,8 @@ module ptr_acct
     acct_info_t account;
     logic [LaneCount-1:0] entry_valid;
     reason_e [LaneCount-1:0] lane_reason;
+    logic killed;
+    logic throttled;
   } select_in_t;
 
   // Only the flags and reasons of the beat are used here
@@ -396,6 +404,8 @@ module ptr_acct
     select_in_s4.msg_reason  = beat_s4.msg_reason;
     select_in_s4.account     = info_s4;
     select_in_s4.entry_valid = beat_s4.entry_valid;
+    select_in_s4.killed      = kill_acct_hit_s4_i;
+    select_in_s4.throttled   = thr_acct_reject_s4_i;
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
       select_in_s4.lane_reason[lane] = lane_acct_result_s4_i[lane].reason;
     end
@@ -420,16 +430,26 @@ module ptr_acct
   logic     fence_hit_s5;
   logic     fenced_s5;
   logic     fenced_q;
+  logic     killed_s5;
+  logic     killed_q;
+  logic     throttled_s5;
+  logic     throttled_q;
   reason_e  header_reason_s5;
 
-  // A fenced header fences the whole message
-  assign fenced_s5 = select_in_s5.first ? fence_hit_s5 : fenced_q;
+  // The header's fence, kill and throttle verdicts hold for the whole message
+  assign fenced_s5    = select_in_s5.first ? fence_hit_s5 : fenced_q;
+  assign killed_s5    = select_in_s5.first ? select_in_s5.killed : killed_q;
+  assign throttled_s5 = select_in_s5.first ? select_in_s5.throttled : throttled_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fenced_q <= 1'b0;
+      fenced_q    <= 1'b0;
+      killed_q    <= 1'b0;
+      throttled_q <= 1'b0;
     end else if (select_valid_s5 && select_in_s5.first) begin
-      fenced_q <= fence_hit_s5;
+      fenced_q    <= fence_hit_s5;
+      killed_q    <= select_in_s5.killed;
+      throttled_q <= select_in_s5.throttled;
     end
   end
 
@@ -442,6 +462,10 @@ module ptr_acct
       verdict_s5.msg_reason = select_in_s5.msg_reason;
     end else if (!select_in_s5.account.configured && !select_in_s5.inject) begin
       verdict_s5.msg_reason = RsnAccount;
+    end else if (killed_s5 && !select_in_s5.inject) begin
+      verdict_s5.msg_reason = RsnKill;
+    end else if (throttled_s5 && !select_in_s5.inject) begin
+      verdict_s5.msg_reason = RsnThrottle;
     end else if (fenced_s5 && !select_in_s5.inject) begin
       verdict_s5.msg_reason = RsnFence;
     end else begin

@@ -47,9 +47,12 @@ package ptr_pkg;
   localparam int unsigned UpdateQueueDepth = 8;
   localparam int unsigned UpdateDelay = 2;
 
-  // Report stream
-  localparam int unsigned ReportWidth = 128;
-  localparam int unsigned ReportBeats = 2;
+  // Report stream, as wide as the order streams. A report is 32 bytes, two
+  // beats in the small build and the low half of one beat in the large build.
+  localparam int unsigned ReportWidth = DataWidth;
+  localparam int unsigned ReportRecordBytes = 32;
+  localparam int unsigned ReportBeats = (ReportRecordBytes * 8 + DataWidth - 1) / DataWidth;
+  localparam int unsigned ReportApplyDelay = 8;
 
   // Audit master
   localparam int unsigned AuditDataWidth = 128;
@@ -252,6 +255,16 @@ package ptr_pkg;
     logic [LaneCount-1:0][7:0] entry_reason;
   } verdict_t;
 
+  // Open order taken over by a replace, passed from the open-order table to the
+  // slot path with the lane that carries the order entry
+  typedef struct packed {
+    logic valid;
+    logic sell;
+    logic [InstrumentWidth-1:0] instrument;
+    logic [QtyWidth-1:0] quantity;
+    logic [NotionalWidth-1:0] notional;
+  } ord_replace_t;
+
   // Register offsets
   localparam logic [CsrAddrWidth-1:0] RegId = 12'h000;
   localparam logic [CsrAddrWidth-1:0] RegBuild = 12'h004;
@@ -280,6 +293,12 @@ package ptr_pkg;
   localparam logic [CsrAddrWidth-1:0] RegAuditTail = 12'h114;
   localparam logic [CsrAddrWidth-1:0] RegAuditDrops = 12'h118;
   localparam logic [CsrAddrWidth-1:0] RegStatBase = 12'h200;
+  localparam logic [CsrAddrWidth-1:0] RegPeekAccount = 12'h300;
+  localparam logic [CsrAddrWidth-1:0] RegPeekInstrument = 12'h304;
+  localparam logic [CsrAddrWidth-1:0] RegPeekStart = 12'h308;
+  localparam logic [CsrAddrWidth-1:0] RegPeekStatus = 12'h30c;
+  localparam logic [CsrAddrWidth-1:0] RegPeekResult = 12'h310;
+  localparam int unsigned PeekResultWords = 12;
 
   localparam logic [31:0] IdValue = 32'h5054_5231;
 

@@ -88,6 +88,105 @@ package ptr_slot_pkg;
     logic [LaneIndexWidth-1:0] quantity_prev2_lane;
   } slot_relation_t;
 
+  // Stored slot record. A quote entry writes the quote part, orders and
+  // reports move the holding part, and a restore puts back the quote part
+  // alone, so positions moved meanwhile stay.
+  localparam int unsigned SlotWayCount = 4;
+  localparam int unsigned SlotWayWidth = $clog2(SlotWayCount);
+  localparam int unsigned SlotSetWidth = $clog2(SlotCount / SlotWayCount);
+
+  typedef struct packed {
+    logic signed [PriceWidth-1:0] bid_px;
+    logic signed [PriceWidth-1:0] ask_px;
+    logic [QtyWidth-1:0] live_bid;
+    logic [QtyWidth-1:0] live_ask;
+    logic [MultiplierWidth-1:0] multiplier;
+    logic [NotionalWidth-1:0] notional;
+    logic [VersionWidth-1:0] version;
+    logic closed;
+  } slot_quote_t;
+
+  typedef struct packed {
+    logic signed [PositionWidth-1:0] position;
+    logic [OpenWidth-1:0] open_buy;
+    logic [OpenWidth-1:0] open_sell;
+    logic [NotionalWidth-1:0] open_notional;
+  } slot_holding_t;
+
+  // Key and valid travel with the quote part
+  typedef struct packed {
+    logic valid;
+    logic [AccountWidth-1:0] account;
+    logic [InstrumentWidth-1:0] instrument;
+    slot_quote_t quote;
+    slot_holding_t holding;
+  } slot_record_t;
+
+  // The fields a lane copy keeps
+  typedef struct packed {
+    logic valid;
+    logic [AccountWidth-1:0] account;
+    logic [InstrumentWidth-1:0] instrument;
+    logic [QtyWidth-1:0] live_bid;
+    logic [QtyWidth-1:0] live_ask;
+    logic [NotionalWidth-1:0] notional;
+    slot_holding_t holding;
+  } slot_lane_view_t;
+
+  function automatic slot_lane_view_t slot_lane_view(input slot_record_t record);
+    slot_lane_view_t view;
+    view.valid = record.valid;
+    view.account = record.account;
+    view.instrument = record.instrument;
+    view.live_bid = record.quote.live_bid;
+    view.live_ask = record.quote.live_ask;
+    view.notional = record.quote.notional;
+    view.holding = record.holding;
+    return view;
+  endfunction
+
+  typedef struct packed {
+    logic quote;
+    logic holding;
+  } slot_parts_t;
+
+  // One write into every copy of the table
+  typedef struct packed {
+    logic valid;
+    slot_parts_t parts;
+    logic [SlotSetWidth-1:0] set;
+    logic [SlotWayWidth-1:0] way;
+    slot_record_t record;
+  } slot_write_t;
+
+  // Execution report handed to the slot path, valid in the cycle that ends
+  // at edge r + 5 for a report whose last beat was accepted at edge r. For a
+  // single-order report the open-order table has already found the order, and
+  // quantity and notional are what leaves it.
+  typedef struct packed {
+    logic valid;
+    logic order;
+    report_type_e rpt_type;
+    logic [AccountWidth-1:0] account;
+    logic [InstrumentWidth-1:0] instrument;
+    logic sell;
+    logic [QtyWidth-1:0] quantity;
+    logic [VersionWidth-1:0] version;
+    logic [NotionalWidth-1:0] notional;
+  } slot_report_t;
+
+  // Host peek at one account's headroom and one slot
+  typedef struct packed {
+    logic [15:0] account;
+    logic [31:0] instrument;
+  } peek_request_t;
+
+  typedef struct packed {
+    logic found;
+    logic signed [HeadroomWidth-1:0] headroom;
+    slot_record_t record;
+  } peek_result_t;
+
   // Headroom credit from reports and limit changes
   typedef struct packed {
     logic valid;

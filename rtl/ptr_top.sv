@@ -126,6 +126,9 @@ module ptr_top
   logic         [     LaneCount-1:0]                    ord_acct_capacity_s5;
   logic                                                 ord_ing_hold;
   logic                                                 ord_init_done;
+  logic                                                 kill_acct_hit_s4;
+  logic                                                 thr_acct_reject_s4;
+  logic                                                 acct_thr_configured_s3;
   logic                                                 top_ing_hold;
   logic         [     StatCount-1:0][StatStepWidth-1:0] dec_csr_stat;
   logic         [  SessionCount-1:0]                    csr_ing_session_enable;
@@ -320,6 +323,9 @@ module ptr_top
       .ord_acct_reason_s5_i   (ord_acct_reason_s5),
       .ord_acct_capacity_s5_i (ord_acct_capacity_s5),
       .loop_acct_reject_s5_i  (slot_acct_reject_s5),
+      .kill_acct_hit_s4_i     (kill_acct_hit_s4),
+      .thr_acct_reject_s4_i   (thr_acct_reject_s4),
+      .acct_thr_configured_s3_o(acct_thr_configured_s3),
       .acct_loop_squash_s5_o  (acct_slot_squash_s5),
       .acct_dec_verdict_s6_o  (acct_dec_verdict_s6),
       .acct_ing_update_ready_o(acct_ing_update_ready),
@@ -377,6 +383,10 @@ module ptr_top
   assign csr_arready_o = rst_n && csr_arready;
   assign csr_rvalid_o  = rst_n && csr_rvalid;
 
+  // Kill and throttle have no unit yet
+  assign kill_acct_hit_s4   = 1'b0;
+  assign thr_acct_reject_s4 = 1'b0;
+
   // Execution reports and audit have no unit yet, so the report ingress stays closed and the
   // audit master stays idle
   assign rpt_tready_o  = 1'b0;
@@ -417,7 +427,8 @@ module ptr_top
     csr_aud_enable,
     csr_aud_base,
     csr_aud_size,
-    csr_aud_tail
+    csr_aud_tail,
+    acct_thr_configured_s3
   };
 
 endmodule

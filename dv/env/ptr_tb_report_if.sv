@@ -9,8 +9,8 @@ interface ptr_tb_report_if (
 
   logic         tvalid;
   logic         tready;
-  logic [127:0] tdata;
-  logic [ 15:0] tkeep;
+  logic [ptr_cfg_pkg::DataWidth-1:0] tdata;
+  logic [ptr_cfg_pkg::DataWidth/8-1:0] tkeep;
   logic         tlast;
 
 endinterface

@@ -18,6 +18,7 @@ module ptr_ord
 
     output reason_e                 ord_acct_reason_s5_o,
     output logic    [LaneCount-1:0] ord_acct_capacity_s5_o,
+    output ord_replace_t [LaneCount-1:0] ord_slot_replace_s3_o,
     output logic                    ord_ing_hold_o,
     output logic                    ord_init_done_o
 );
@@ -414,6 +415,9 @@ module ptr_ord
       ord_acct_reason_s5_o = RsnUnknownId;
     end
   end
+
+  // The replaced order is not handed to the slot path yet
+  assign ord_slot_replace_s3_o = '0;
 
   assign ord_acct_capacity_s5_o = (valid_s5 && ctx_s5.new_order && !view_s5.found && set_full_s5)
       ? ctx_s5.entry_valid : '0;

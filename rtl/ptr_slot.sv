@@ -24,12 +24,19 @@ module ptr_slot
     input lane_result_t [LaneCount-1:0] lane_slot_result_s4_i,
     input logic         [LaneCount-1:0] acct_slot_squash_s5_i,
     input verdict_t                     acct_slot_verdict_s6_i,
+    input ord_replace_t [LaneCount-1:0] ord_slot_replace_s3_i,
+    input slot_report_t                 xrp_slot_report_i,
+    input logic                         csr_slot_peek_valid_i,
+    input peek_request_t                csr_slot_peek_i,
 
     output logic     [LaneCount-1:0] slot_acct_reject_s5_o,
     output verdict_t                 slot_verdict_s6_o,
     output logic                     slot_ing_update_ready_o,
     output logic                     slot_ing_hold_o,
-    output logic                     slot_init_done_o
+    output logic                     slot_init_done_o,
+    output logic                     slot_csr_peek_done_o,
+    output peek_result_t             slot_csr_peek_o,
+    output logic                     slot_stat_report_unknown_o
 );
 
   localparam int unsigned WayCount = 4;
@@ -655,7 +662,13 @@ module ptr_slot
   // Headroom is not read back here
   logic unused_loop;
 
-  assign unused_loop = ^loop_peek_headroom;
+  assign unused_loop = ^{loop_peek_headroom, ord_slot_replace_s3_i, xrp_slot_report_i,
+      csr_slot_peek_valid_i, csr_slot_peek_i};
+
+  // Reports and peeks have no path here yet
+  assign slot_csr_peek_done_o = 1'b0;
+  assign slot_csr_peek_o = '0;
+  assign slot_stat_report_unknown_o = 1'b0;
 
 
   // Entry notional down to the write stage

@@ -2,6 +2,7 @@
 module ptr_top
   import ptr_pkg::*;
   import ptr_cfg_pkg::*;
+  import ptr_slot_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -129,6 +130,13 @@ module ptr_top
   logic                                                 kill_acct_hit_s4;
   logic                                                 thr_acct_reject_s4;
   logic                                                 acct_thr_configured_s3;
+  ord_replace_t [     LaneCount-1:0]                    ord_slot_replace_s3;
+  slot_report_t                                         xrp_slot_report;
+  logic                                                 slot_stat_report_unknown;
+  logic                                                 csr_slot_peek_valid;
+  peek_request_t                                        csr_slot_peek;
+  logic                                                 slot_csr_peek_done;
+  peek_result_t                                         slot_csr_peek;
   logic                                                 top_ing_hold;
   logic         [     StatCount-1:0][StatStepWidth-1:0] dec_csr_stat;
   logic         [  SessionCount-1:0]                    csr_ing_session_enable;
@@ -308,6 +316,7 @@ module ptr_top
       .acct_ord_verdict_s6_i (slot_verdict_s6),
       .ord_acct_reason_s5_o  (ord_acct_reason_s5),
       .ord_acct_capacity_s5_o(ord_acct_capacity_s5),
+      .ord_slot_replace_s3_o (ord_slot_replace_s3),
       .ord_ing_hold_o        (ord_ing_hold),
       .ord_init_done_o       (ord_init_done)
   );
@@ -342,11 +351,18 @@ module ptr_top
       .lane_slot_result_s4_i  (lane_acct_result_s4),
       .acct_slot_squash_s5_i  (acct_slot_squash_s5),
       .acct_slot_verdict_s6_i (acct_dec_verdict_s6),
+      .ord_slot_replace_s3_i  (ord_slot_replace_s3),
+      .xrp_slot_report_i      (xrp_slot_report),
+      .csr_slot_peek_valid_i  (csr_slot_peek_valid),
+      .csr_slot_peek_i        (csr_slot_peek),
       .slot_acct_reject_s5_o  (slot_acct_reject_s5),
       .slot_verdict_s6_o      (slot_verdict_s6),
       .slot_ing_update_ready_o(slot_ing_update_ready),
       .slot_ing_hold_o        (slot_ing_hold),
-      .slot_init_done_o       (slot_init_done)
+      .slot_init_done_o       (slot_init_done),
+      .slot_csr_peek_done_o   (slot_csr_peek_done),
+      .slot_csr_peek_o        (slot_csr_peek),
+      .slot_stat_report_unknown_o(slot_stat_report_unknown)
   );
 
   // Decision, egress and notices
@@ -386,6 +402,11 @@ module ptr_top
   // Kill and throttle have no unit yet
   assign kill_acct_hit_s4   = 1'b0;
   assign thr_acct_reject_s4 = 1'b0;
+
+  // Reports and peeks have no source yet
+  assign xrp_slot_report     = '0;
+  assign csr_slot_peek_valid = 1'b0;
+  assign csr_slot_peek       = '0;
 
   // Execution reports and audit have no unit yet, so the report ingress stays closed and the
   // audit master stays idle
@@ -428,7 +449,10 @@ module ptr_top
     csr_aud_base,
     csr_aud_size,
     csr_aud_tail,
-    acct_thr_configured_s3
+    acct_thr_configured_s3,
+    slot_stat_report_unknown,
+    slot_csr_peek_done,
+    slot_csr_peek
   };
 
 endmodule

@@ -44,6 +44,7 @@ module ptr_ord_tb;
       .acct_ord_verdict_s6_i (verdict_s6),
       .ord_acct_reason_s5_o  (reason_s5),
       .ord_acct_capacity_s5_o(capacity_s5),
+      .ord_slot_replace_s3_o (),
       .ord_ing_hold_o        (hold),
       .ord_init_done_o       (init_done)
   );

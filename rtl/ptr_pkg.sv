@@ -57,6 +57,8 @@ package ptr_pkg;
   // Audit master
   localparam int unsigned AuditDataWidth = 128;
   localparam int unsigned AuditAddrWidth = 64;
+  localparam int unsigned AuditRecordBeats = 4;
+  localparam int unsigned AuditRecordDepth = 8;
 
   // AXI4-Lite
   localparam int unsigned CsrAddrWidth = 12;

@@ -8,6 +8,7 @@
 module ptr_csr
   import ptr_pkg::*;
   import ptr_cfg_pkg::*;
+  import ptr_slot_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -33,9 +34,8 @@ module ptr_csr
     output logic [  CsrDataWidth-1:0] csr_rdata_o,
     output logic [               1:0] csr_rresp_o,
 
-    input logic                                    top_csr_init_done_i,
-    input logic [StatCount-1:0][StatStepWidth-1:0] top_csr_stat_i,
-    input logic                                    top_csr_kill_pin_i,
+    input logic top_csr_init_done_i,
+    input logic top_csr_kill_pin_i,
 
     output logic        [  SessionCount-1:0] csr_ing_session_enable_o,
     output logic        [  SessionCount-1:0] csr_ing_seq_resync_o,
@@ -60,8 +60,20 @@ module ptr_csr
     output logic [AuditAddrWidth-1:0] csr_aud_base_o,
     output logic [  CsrDataWidth-1:0] csr_aud_size_o,
     output logic [  CsrDataWidth-1:0] csr_aud_tail_o,
+    output logic                      csr_aud_size_write_o,
+    output logic                      csr_aud_control_write_o,
     input  logic [  CsrDataWidth-1:0] aud_csr_head_i,
-    input  logic [  CsrDataWidth-1:0] aud_csr_drops_i
+    input  logic [  CsrDataWidth-1:0] aud_csr_drops_i,
+    input  logic                      aud_csr_error_i,
+
+    // Statistics counters, kept by the audit unit
+    input logic [StatCount-1:0][CsrDataWidth-1:0] aud_csr_stat_i,
+
+    // Peek at one account and slot
+    output logic          csr_slot_peek_valid_o,
+    output peek_request_t csr_slot_peek_o,
+    input  logic          slot_csr_peek_done_i,
+    input  peek_result_t  slot_csr_peek_i
 );
 
   localparam int unsigned StageWordCount = 8;
@@ -85,6 +97,10 @@ module ptr_csr
   localparam int unsigned StageIndexWidth = 16;
   localparam int unsigned KillQueryWidth = 16;
   localparam int unsigned UpdateKindWidth = $bits(update_kind_e);
+  localparam int unsigned AuditControlError = 1;
+  localparam int unsigned PeekStatusBusy = 0;
+  localparam int unsigned PeekStatusFound = 1;
+  localparam int unsigned PeekAccountWidth = 16;
 
   localparam logic [CsrDataWidth-1:0] BuildValue = {
     16'(DataWidth), 8'(SessionCount), 8'(LaneCount)
@@ -96,9 +112,10 @@ module ptr_csr
   localparam logic [CsrAddrWidth-1:0] RegTickLast = RegTickBase + 12'((TickClassCount * 2 - 1) * 4);
   localparam logic [CsrAddrWidth-1:0] RegStageLast = RegStageData + 12'((StageWordCount - 1) * 4);
   localparam logic [CsrAddrWidth-1:0] RegStatLast = RegStatBase + 12'((StatCount - 1) * 4);
+  localparam logic [CsrAddrWidth-1:0] RegPeekLast = RegPeekResult + 12'((PeekResultWords - 1) * 4);
 
   // Address decode, shared by both channels
-  typedef enum logic [4:0] {
+  typedef enum logic [5:0] {
     SelNone,
     SelId,
     SelBuild,
@@ -127,10 +144,16 @@ module ptr_csr
     SelAuditHead,
     SelAuditTail,
     SelAuditDrops,
-    SelStat
+    SelStat,
+    SelPeekAccount,
+    SelPeekInstrument,
+    SelPeekStart,
+    SelPeekStatus,
+    SelPeekResult
   } select_e;
 
-  localparam int unsigned OffsetWidth = $clog2(StatCount);
+  localparam int unsigned OffsetWidth = $clog2((StatCount > PeekResultWords) ? StatCount
+                                                                               : PeekResultWords);
 
   typedef struct packed {
     select_e select;
@@ -144,11 +167,13 @@ module ptr_csr
     logic [OffsetWidth-1:0] tick_distance;
     logic [OffsetWidth-1:0] stage_distance;
     logic [OffsetWidth-1:0] stat_distance;
+    logic [OffsetWidth-1:0] peek_distance;
 
     word = addr[CsrAddrWidth-1:WordShift];
     tick_distance = OffsetWidth'((word - RegTickBase[CsrAddrWidth-1:WordShift]) >> 1);
     stage_distance = OffsetWidth'(word - RegStageData[CsrAddrWidth-1:WordShift]);
     stat_distance = OffsetWidth'(word - RegStatBase[CsrAddrWidth-1:WordShift]);
+    peek_distance = OffsetWidth'(word - RegPeekResult[CsrAddrWidth-1:WordShift]);
     result.offset = '0;
     unique case (addr)
       RegId: result.select = SelId;
@@ -175,6 +200,10 @@ module ptr_csr
       RegAuditHead: result.select = SelAuditHead;
       RegAuditTail: result.select = SelAuditTail;
       RegAuditDrops: result.select = SelAuditDrops;
+      RegPeekAccount: result.select = SelPeekAccount;
+      RegPeekInstrument: result.select = SelPeekInstrument;
+      RegPeekStart: result.select = SelPeekStart;
+      RegPeekStatus: result.select = SelPeekStatus;
       default: result.select = SelNone;
     endcase
 
@@ -190,6 +219,10 @@ module ptr_csr
       if (addr >= RegStatBase && addr <= RegStatLast) begin
         result.select = SelStat;
         result.offset = stat_distance;
+      end
+      if (addr >= RegPeekResult && addr <= RegPeekLast) begin
+        result.select = SelPeekResult;
+        result.offset = peek_distance;
       end
     end
     return result;
@@ -258,6 +291,9 @@ module ptr_csr
   logic write_audit_base_high;
   logic write_audit_size;
   logic write_audit_tail;
+  logic write_peek_account;
+  logic write_peek_instrument;
+  logic write_peek_start;
   logic [TickClassCount-1:0] write_tick_threshold;
   logic [TickClassCount-1:0] write_tick_shift;
   logic [StageWordCount-1:0] write_stage_data;
@@ -276,6 +312,9 @@ module ptr_csr
     write_audit_base_high = write_fire && (write_decoded.select == SelAuditBaseHigh);
     write_audit_size      = write_fire && (write_decoded.select == SelAuditSize);
     write_audit_tail      = write_fire && (write_decoded.select == SelAuditTail);
+    write_peek_account    = write_fire && (write_decoded.select == SelPeekAccount);
+    write_peek_instrument = write_fire && (write_decoded.select == SelPeekInstrument);
+    write_peek_start      = write_fire && (write_decoded.select == SelPeekStart);
     for (int unsigned index = 0; index < TickClassCount; index++) begin
       write_tick_threshold[index] = write_fire && (write_decoded.select == SelTickThreshold) &&
           (write_decoded.offset == OffsetWidth'(index));
@@ -441,6 +480,96 @@ module ptr_csr
   assign csr_aud_base_o   = {audit_base_high_q, audit_base_low_q};
   assign csr_aud_size_o   = audit_size_q;
   assign csr_aud_tail_o   = audit_tail_q;
+  assign csr_aud_size_write_o = write_audit_size;
+  assign csr_aud_control_write_o = write_audit_control;
+
+  // Peek registers. The request goes out one edge after the PEEK_START write, and a write
+  // while busy is ignored.
+  logic [PeekAccountWidth-1:0] peek_account_q;
+  logic [    CsrDataWidth-1:0] peek_instrument_q;
+  logic                        peek_busy_q;
+  logic                        peek_valid_q;
+  logic                        peek_found_q;
+  logic                        peek_start;
+
+  assign peek_start = write_peek_start && !peek_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peek_account_q <= '0;
+    end else if (write_peek_account) begin
+      peek_account_q <= csr_wdata_i[PeekAccountWidth-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peek_instrument_q <= '0;
+    end else if (write_peek_instrument) begin
+      peek_instrument_q <= csr_wdata_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peek_busy_q  <= 1'b0;
+      peek_valid_q <= 1'b0;
+    end else begin
+      peek_valid_q <= peek_start;
+      if (peek_start) begin
+        peek_busy_q <= 1'b1;
+      end else if (slot_csr_peek_done_i) begin
+        peek_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  assign csr_slot_peek_valid_o = peek_valid_q;
+  assign csr_slot_peek_o.account = peek_account_q;
+  assign csr_slot_peek_o.instrument = peek_instrument_q;
+
+  // Result words in register order. The slot fields read 0 when no slot holds the key.
+  logic [PeekResultWords-1:0][CsrDataWidth-1:0] peek_words_d;
+  logic [PeekResultWords-1:0][CsrDataWidth-1:0] peek_words_q;
+  slot_record_t                                 peek_record;
+
+  always_comb begin
+    peek_record = slot_csr_peek_i.found ? slot_csr_peek_i.record : '0;
+    peek_words_d = '0;
+    peek_words_d[0] = slot_csr_peek_i.headroom[31:0];
+    peek_words_d[1] = slot_csr_peek_i.headroom[63:32];
+    peek_words_d[2] = peek_record.quote.notional[31:0];
+    peek_words_d[3] = peek_record.quote.notional[63:32];
+    peek_words_d[4] = peek_record.holding.open_notional[31:0];
+    peek_words_d[5] = peek_record.holding.open_notional[63:32];
+    peek_words_d[6] = CsrDataWidth'(peek_record.holding.position);
+    peek_words_d[7] = {peek_record.quote.live_ask, peek_record.quote.live_bid};
+    peek_words_d[8] = CsrDataWidth'(peek_record.holding.open_buy);
+    peek_words_d[9] = CsrDataWidth'(peek_record.holding.open_sell);
+    peek_words_d[10] = peek_record.quote.version;
+    peek_words_d[11][0] = peek_record.quote.closed;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peek_found_q <= 1'b0;
+      peek_words_q <= '0;
+    end else if (slot_csr_peek_done_i && peek_busy_q) begin
+      peek_found_q <= slot_csr_peek_i.found;
+      peek_words_q <= peek_words_d;
+    end
+  end
+
+  // The key and prices of the slot record are not shown
+  logic unused_peek;
+  assign unused_peek = ^{
+    peek_record.valid,
+    peek_record.account,
+    peek_record.instrument,
+    peek_record.quote.bid_px,
+    peek_record.quote.ask_px,
+    peek_record.quote.multiplier
+  };
 
   // Staging registers
   logic [StageIndexWidth-1:0]                   stage_index_q;
@@ -534,25 +663,14 @@ module ptr_csr
     end
   end
 
-  // Updates applied and statistics
-  logic [CsrDataWidth-1:0]                   updates_applied_q;
-  logic [   StatCount-1:0][CsrDataWidth-1:0] stat_q;
+  // Updates applied
+  logic [CsrDataWidth-1:0] updates_applied_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       updates_applied_q <= '0;
     end else if (queue_pop) begin
       updates_applied_q <= updates_applied_q + 1'b1;
-    end
-  end
-
-  for (genvar index = 0; index < StatCount; index++) begin : g_stat
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        stat_q[index] <= '0;
-      end else if (top_csr_stat_i[index] != '0) begin
-        stat_q[index] <= stat_q[index] + CsrDataWidth'(top_csr_stat_i[index]);
-      end
     end
   end
 
@@ -604,7 +722,10 @@ module ptr_csr
       SelStageIndex: read_data[StageIndexWidth-1:0] = stage_index_q;
       SelStageData: read_data = stage_data_q[read_decoded.offset[StageIndexBits-1:0]];
       SelUpdatesApplied: read_data = updates_applied_q;
-      SelAuditControl: read_data[0] = audit_enable_q;
+      SelAuditControl: begin
+        read_data[0] = audit_enable_q;
+        read_data[AuditControlError] = aud_csr_error_i;
+      end
       SelAuditBaseLow: read_data = audit_base_low_q;
       SelAuditBaseHigh: read_data = audit_base_high_q;
       SelAuditSize: read_data = audit_size_q;
@@ -614,10 +735,21 @@ module ptr_csr
       SelStat: begin
         // The decoder only selects existing counters, the guard keeps the index in range
         if (32'(read_decoded.offset) < StatCount) begin
-          read_data = stat_q[read_decoded.offset];
+          read_data = aud_csr_stat_i[read_decoded.offset];
         end
       end
-      SelSeqResync, SelKill, SelHeartbeat, SelCommit: read_data = '0;
+      SelPeekAccount: read_data[PeekAccountWidth-1:0] = peek_account_q;
+      SelPeekInstrument: read_data = peek_instrument_q;
+      SelPeekStatus: begin
+        read_data[PeekStatusBusy]  = peek_busy_q;
+        read_data[PeekStatusFound] = peek_found_q;
+      end
+      SelPeekResult: begin
+        if (32'(read_decoded.offset) < PeekResultWords) begin
+          read_data = peek_words_q[read_decoded.offset];
+        end
+      end
+      SelSeqResync, SelKill, SelHeartbeat, SelCommit, SelPeekStart: read_data = '0;
       default: read_error = 1'b1;
     endcase
   end

@@ -30,8 +30,11 @@ module ptr_dec
     output logic [NoticeWidth/8-1:0] ntc_tkeep_o,
     output logic                     ntc_tlast_o,
 
-    output logic                 dec_ing_hold_o,
-    output logic [StatCount-1:0][StatStepWidth-1:0] dec_csr_stat_o
+    output logic dec_ing_hold_o,
+
+    output logic                                       dec_aud_valid_o,
+    output logic [AuditRecordBeats*AuditDataWidth-1:0] dec_aud_record_o,
+    output logic [       StatCount-1:0][StatStepWidth-1:0] dec_aud_stat_o
 );
 
   localparam int unsigned DueStages = LatencyNeutralize - (StageSelect + 1);
@@ -39,7 +42,11 @@ module ptr_dec
   localparam int unsigned AgeWidth = $clog2(LateDropAge + 2);
   localparam int unsigned PosWidth = $clog2(EgressDepth) + 1;
   localparam int unsigned CreditWidth = $clog2(EgressDepth) + 2;
-  localparam int unsigned NoticeCountWidth = $clog2(NoticeDepth + 1);
+  localparam int unsigned NoticeQueueDepth = 32;
+  localparam int unsigned NoticeHoldLevel = 24;
+  localparam int unsigned NoticeCountWidth = $clog2(NoticeQueueDepth + 1);
+  localparam int unsigned JudgedWidth = $clog2(MaxEntries + 1);
+  localparam int unsigned ReasonSetWidth = 16;
   localparam int unsigned RewriteOffset = 96;
   localparam int unsigned RewriteWidth = 32;
 
@@ -364,6 +371,42 @@ module ptr_dec
     end
   end
 
+  // Entries judged, accepted entries and the reasons seen, for the notice and the audit record
+  logic [     JudgedWidth-1:0] judged_q;
+  logic [     JudgedWidth-1:0] judged_d;
+  logic [      MaxEntries-1:0] accept_q;
+  logic [      MaxEntries-1:0] accept_d;
+  logic [  ReasonSetWidth-1:0] reason_set_q;
+  logic [  ReasonSetWidth-1:0] reason_set_d;
+
+  always_comb begin
+    judged_d = beat.first ? '0 : judged_q;
+    accept_d = beat.first ? '0 : accept_q;
+    reason_set_d = beat.first ? '0 : reason_set_q;
+    for (int lane = 0; lane < LaneCount; lane++) begin
+      if (judged && beat.entry_valid[lane]) begin
+        judged_d = judged_d + JudgedWidth'(1);
+        if (lane_reject[lane]) begin
+          reason_set_d[verdict.entry_reason[lane][3:0]] = 1'b1;
+        end else begin
+          accept_d[beat.entry_index[lane]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      judged_q <= '0;
+      accept_q <= '0;
+      reason_set_q <= '0;
+    end else if (message_beat) begin
+      judged_q <= judged_d;
+      accept_q <= accept_d;
+      reason_set_q <= reason_set_d;
+    end
+  end
+
   // Notices
   logic                                  notice_now;
   logic                                  notice_done;
@@ -398,7 +441,9 @@ module ptr_dec
     notice_header.flags[NoticeFlagAborted] = abort_now;
   end
 
-  ptr_dec_ntc u_ntc (
+  ptr_dec_ntc #(
+      .Depth(NoticeQueueDepth)
+  ) u_ntc (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .dec_ntc_clear_i (message_beat && beat.first),
@@ -407,6 +452,7 @@ module ptr_dec
       .dec_ntc_reason_i(verdict.entry_reason),
       .dec_ntc_push_i  (notice_now),
       .dec_ntc_header_i(notice_header),
+      .dec_ntc_judged_i(judged_d),
       .ntc_tvalid_o    (ntc_tvalid_o),
       .ntc_tready_i    (ntc_tready_i),
       .ntc_tdata_o     (ntc_tdata_o),
@@ -432,7 +478,7 @@ module ptr_dec
 
   assign egress_full = (credit_d + CreditWidth'(top_dec_accept_i))
       >= CreditWidth'(EgressCreditLimit);
-  assign notice_full = notice_count_d >= NoticeCountWidth'(NoticeCreditLimit);
+  assign notice_full = notice_count_d >= NoticeCountWidth'(NoticeHoldLevel);
   assign dec_ing_hold_o = egress_full || notice_full;
 
   // Statistics
@@ -449,18 +495,36 @@ module ptr_dec
   end
 
   always_comb begin
-    dec_csr_stat_o = '0;
-    dec_csr_stat_o[StatMsgIn] = StatStepWidth'(ends);
-    dec_csr_stat_o[StatMsgPassed] = StatStepWidth'(ends && !dead_d && !abort_now);
-    dec_csr_stat_o[StatMsgDropped] = StatStepWidth'(ends && dead_d);
-    dec_csr_stat_o[StatMsgAborted] = StatStepWidth'(abort_now);
-    dec_csr_stat_o[StatEntryIn] = entries_judged;
-    dec_csr_stat_o[StatEntryReject] = entries_rejected;
-    dec_csr_stat_o[StatNotices] = StatStepWidth'(notice_done);
+    dec_aud_stat_o = '0;
+    dec_aud_stat_o[StatMsgIn] = StatStepWidth'(ends);
+    dec_aud_stat_o[StatMsgPassed] = StatStepWidth'(ends && !dead_d && !abort_now);
+    dec_aud_stat_o[StatMsgDropped] = StatStepWidth'(ends && dead_d);
+    dec_aud_stat_o[StatMsgAborted] = StatStepWidth'(abort_now);
+    dec_aud_stat_o[StatEntryIn] = entries_judged;
+    dec_aud_stat_o[StatEntryReject] = entries_rejected;
+    dec_aud_stat_o[StatNotices] = StatStepWidth'(notice_done);
   end
 
-  // The tag, time and beat index serve other units, and the verdict valid mirrors the beat's
+  // Audit record of every message, laid out byte for byte as it goes to the host
+  always_comb begin
+    dec_aud_record_o = '0;
+    dec_aud_record_o[0+:64] = beat.msg.sof_time;
+    dec_aud_record_o[64+:8] = beat.msg.header.msg_type;
+    dec_aud_record_o[72+:8] = beat.msg.header.session;
+    dec_aud_record_o[80+:16] = beat.msg.header.count;
+    dec_aud_record_o[96+:32] = beat.msg.header.seq_num;
+    dec_aud_record_o[128+:16] = beat.msg.header.account;
+    dec_aud_record_o[144+:8] = notice_header.reason;
+    dec_aud_record_o[152+:8] = notice_header.flags;
+    dec_aud_record_o[160+:32] = beat.msg.header.client_id;
+    dec_aud_record_o[192+:16] = reason_set_d;
+    dec_aud_record_o[208+:MaxEntries] = accept_d;
+  end
+
+  assign dec_aud_valid_o = ends;
+
+  // The tag and beat index serve other units, and the verdict valid mirrors the beat's
   logic unused_fields;
-  assign unused_fields = ^{verdict.valid, beat.inject, beat.index, beat.msg.tag, beat.msg.sof_time};
+  assign unused_fields = ^{verdict.valid, beat.inject, beat.index, beat.msg.tag};
 
 endmodule

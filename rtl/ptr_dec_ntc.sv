@@ -1,14 +1,19 @@
 // Reject notice builder, queue and beat formatter
 //
 // The reasons of the open message are kept as one nibble per entry, since entry reasons are
-// the twelve codes 0x10 to 0x1b. When the message ends its header word and nibbles go into a
-// notice buffer that puts a pushed notice at its head in the next cycle, so a notice can leave
-// at t_last + 7. The formatter cuts the head notice into beats and derives the bitmap from the
-// nibbles. Reason words cover at most 256 entries, however large the count field is.
+// the twelve codes 0x10 to 0x1b. When the message ends its header word, its nibbles and the
+// number of entries judged go into a notice buffer that puts a pushed notice at its head in
+// the next cycle, so a notice can leave at t_last + 7. The formatter cuts the head notice into
+// beats. After the header word comes one byte string, the bitmap bytes and then one reason
+// byte per entry judged, so each word is a bitmap word ORed with a window of two reason words
+// shifted by the bitmap length.
 module ptr_dec_ntc
   import ptr_pkg::*;
   import ptr_cfg_pkg::*;
-(
+#(
+    parameter int unsigned Depth = 32,
+    localparam int unsigned JudgedWidth = $clog2(MaxEntries + 1)
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -18,6 +23,7 @@ module ptr_dec_ntc
     input logic           [LaneCount-1:0][                7:0] dec_ntc_reason_i,
     input logic                                                dec_ntc_push_i,
     input notice_header_t                                      dec_ntc_header_i,
+    input logic           [JudgedWidth-1:0]                    dec_ntc_judged_i,
 
     output logic                     ntc_tvalid_o,
     input  logic                     ntc_tready_i,
@@ -29,17 +35,22 @@ module ptr_dec_ntc
 
   localparam int unsigned NibbleWidth = 4;
   localparam int unsigned ReasonWords = MaxEntries / LaneBytes;
-  localparam int unsigned HeadWords = 3;
-  localparam int unsigned StoredWords = HeadWords + ReasonWords;
+  localparam int unsigned BitmapWords = MaxEntries / LaneWidth;
+  localparam int unsigned BitmapBytes = MaxEntries / 8;
+  localparam int unsigned StringBytes = BitmapBytes + MaxEntries;
+  localparam int unsigned NoticeWords = 1 + (StringBytes + LaneBytes - 1) / LaneBytes;
   localparam int unsigned LaneShift = $clog2(LaneCount);
-  localparam int unsigned WordWidth = CountWidth + 2;
-  localparam int unsigned ReasonShift = $clog2(LaneBytes);
+  localparam int unsigned WordWidth = $clog2(NoticeWords + LaneCount) + 1;
+  localparam int unsigned ByteShift = $clog2(LaneBytes);
+  localparam int unsigned OffsetWidth = $clog2(StringBytes + LaneBytes) + 2;
+  localparam int unsigned WindowWidth = 2 * LaneBytes * NibbleWidth;
   localparam logic [3:0] EntryReasonHigh = 4'h1;
 
   typedef logic [MaxEntries-1:0][NibbleWidth-1:0] nibbles_t;
 
   typedef struct packed {
-    nibbles_t       nibbles;
+    logic [JudgedWidth-1:0] judged;
+    nibbles_t nibbles;
     notice_header_t header;
   } notice_rec_t;
 
@@ -69,16 +80,17 @@ module ptr_dec_ntc
   notice_rec_t                         head_rec;
   logic                                head_valid;
   logic                                head_pop;
-  logic        [$clog2(NoticeDepth):0] unused_head_pos;
-  logic        [$clog2(NoticeDepth):0] unused_tail_pos;
+  logic        [$clog2(Depth):0]       unused_head_pos;
+  logic        [$clog2(Depth):0]       unused_tail_pos;
   logic                                unused_empty;
 
+  assign push_rec.judged  = dec_ntc_judged_i;
   assign push_rec.nibbles = nibbles_d;
   assign push_rec.header  = dec_ntc_header_i;
 
   ptr_dec_buf #(
       .Width($bits(notice_rec_t)),
-      .Depth(NoticeDepth)
+      .Depth(Depth)
   ) u_notice_buf (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -94,31 +106,67 @@ module ptr_dec_ntc
       .empty_o     (unused_empty)
   );
 
-  // Words of the head notice
-  logic [StoredWords-1:0][LaneWidth-1:0] words;
-  logic [CountWidth-1:0] reason_count;
+  // Bitmap and reason words of the head notice. Entries past the judged ones hold no nibble,
+  // so their bits and bytes are already zero.
+  logic [BitmapWords-1:0][LaneWidth-1:0] bitmap_words;
+  logic [ReasonWords-1:0][LaneBytes*NibbleWidth-1:0] reason_words;
+  logic [OffsetWidth-1:0] bitmap_bytes;
+  logic [OffsetWidth-1:0] string_bytes;
   logic [WordWidth-1:0] word_count;
   logic [WordWidth-1:0] last_beat;
 
   always_comb begin
-    words = '0;
-    words[0] = head_rec.header;
     for (int entry = 0; entry < MaxEntries; entry++) begin
-      logic [NibbleWidth-1:0] nibble;
-      nibble = head_rec.nibbles[entry];
-      words[1+entry/LaneWidth][entry%LaneWidth] = nibble != '0;
-      if (nibble != '0) begin
-        words[HeadWords+entry/LaneBytes][(entry%LaneBytes)*8+:8] = {EntryReasonHigh, nibble - 4'd1};
-      end
+      bitmap_words[entry/LaneWidth][entry%LaneWidth] = head_rec.nibbles[entry] != '0;
+      reason_words[entry/LaneBytes][(entry%LaneBytes)*NibbleWidth+:NibbleWidth] =
+          head_rec.nibbles[entry];
     end
   end
 
-  // One reason word per 16 entries, counting no entry past the 256th
-  assign reason_count = (head_rec.header.count > CountWidth'(MaxEntries))
-      ? CountWidth'(MaxEntries) : head_rec.header.count;
-  assign word_count = WordWidth'(HeadWords)
-      + ((WordWidth'(reason_count) + WordWidth'(LaneBytes - 1)) >> ReasonShift);
+  assign bitmap_bytes = (OffsetWidth'(head_rec.judged) + OffsetWidth'(7)) >> 3;
+  assign string_bytes = bitmap_bytes + OffsetWidth'(head_rec.judged);
+  assign word_count = WordWidth'(1)
+      + WordWidth'((string_bytes + OffsetWidth'(LaneBytes - 1)) >> ByteShift);
   assign last_beat = (word_count - WordWidth'(1)) >> LaneShift;
+
+  // One word of the byte string. Byte s is bitmap byte s below the bitmap length and reason
+  // byte s minus that length above it.
+  function automatic logic [LaneWidth-1:0] string_word(
+      input logic [WordWidth-1:0] index, input logic [OffsetWidth-1:0] shift,
+      input logic [BitmapWords-1:0][LaneWidth-1:0] bitmap,
+      input logic [ReasonWords-1:0][LaneBytes*NibbleWidth-1:0] reasons);
+    logic [LaneWidth-1:0] word;
+    logic signed [OffsetWidth:0] offset;
+    logic signed [OffsetWidth:0] low_word;
+    logic [ByteShift-1:0] skew;
+    logic [WindowWidth-1:0] window;
+    word = '0;
+    if (index < WordWidth'(BitmapWords)) begin
+      word = bitmap[index];
+    end
+
+    // The reason bytes start shift bytes into the string
+    offset = $signed({1'b0, OffsetWidth'(index) << ByteShift}) - $signed({1'b0, shift});
+    low_word = offset >>> ByteShift;
+    skew = offset[ByteShift-1:0];
+    window = '0;
+    for (int half = 0; half < 2; half++) begin
+      logic signed [OffsetWidth:0] source;
+      source = low_word + (OffsetWidth + 1)'(half);
+      if (source >= 0 && source < (OffsetWidth + 1)'(ReasonWords)) begin
+        window[half*LaneBytes*NibbleWidth+:LaneBytes*NibbleWidth] = reasons[source];
+      end
+    end
+    window = window >> (skew * NibbleWidth);
+    for (int index_byte = 0; index_byte < LaneBytes; index_byte++) begin
+      logic [NibbleWidth-1:0] nibble;
+      nibble = window[index_byte*NibbleWidth+:NibbleWidth];
+      if (nibble != '0) begin
+        word[index_byte*8+:8] = {EntryReasonHigh, nibble - 4'd1};
+      end
+    end
+    return word;
+  endfunction
 
   // Beat formatter
   logic [WordWidth-1:0] beat_q;
@@ -127,8 +175,11 @@ module ptr_dec_ntc
     for (int lane = 0; lane < LaneCount; lane++) begin
       logic [WordWidth-1:0] word;
       word = (beat_q << LaneShift) | WordWidth'(lane);
-      if (word < WordWidth'(StoredWords)) begin
-        ntc_tdata_o[lane*LaneWidth+:LaneWidth] = words[word];
+      if (word == '0) begin
+        ntc_tdata_o[lane*LaneWidth+:LaneWidth] = head_rec.header;
+      end else if (word < word_count) begin
+        ntc_tdata_o[lane*LaneWidth+:LaneWidth] =
+            string_word(word - WordWidth'(1), bitmap_bytes, bitmap_words, reason_words);
       end else begin
         ntc_tdata_o[lane*LaneWidth+:LaneWidth] = '0;
       end

@@ -18,6 +18,7 @@ rtl/ptr_csr.sv
 rtl/ptr_top.sv
 rtl/ptr_dec_buf.sv
 rtl/ptr_dec_ntc.sv
+rtl/ptr_aud.sv
 rtl/ptr_ord_bank.sv
 rtl/ptr_ord.sv
 rtl/lib/ptr_csa.sv

@@ -138,7 +138,20 @@ module ptr_top
   logic                                                 slot_csr_peek_done;
   peek_result_t                                         slot_csr_peek;
   logic                                                 top_ing_hold;
-  logic         [     StatCount-1:0][StatStepWidth-1:0] dec_csr_stat;
+  logic         [     StatCount-1:0][StatStepWidth-1:0] dec_aud_stat;
+  logic                                                 dec_aud_valid;
+  logic         [AuditRecordBeats*AuditDataWidth-1:0]   dec_aud_record;
+  logic         [     StatCount-1:0][ CsrDataWidth-1:0] aud_csr_stat;
+  logic                                                 csr_aud_size_write;
+  logic                                                 csr_aud_control_write;
+  logic         [  CsrDataWidth-1:0]                    aud_csr_head;
+  logic         [  CsrDataWidth-1:0]                    aud_csr_drops;
+  logic                                                 aud_csr_error;
+  logic                                                 xrp_stat_reports_in;
+  logic                                                 xrp_stat_reports_unknown;
+  logic                                                 aud_awvalid;
+  logic                                                 aud_wvalid;
+  logic                                                 aud_bready;
   logic         [  SessionCount-1:0]                    csr_ing_session_enable;
   logic         [  SessionCount-1:0]                    csr_ing_seq_resync;
   logic                                                 csr_ing_update_valid;
@@ -163,17 +176,9 @@ module ptr_top
   logic                                                 ing_tready;
   logic                                                 egr_tvalid;
   logic                                                 ntc_tvalid;
-  logic         [     StatCount-1:0][StatStepWidth-1:0] top_csr_stat;
 
   assign top_init_done = ref_init_done && acct_init_done && ord_init_done && slot_init_done;
   assign top_ing_hold  = dec_ing_hold || ord_ing_hold || slot_ing_hold;
-
-  // Statistics
-  always_comb begin
-    top_csr_stat = dec_csr_stat;
-    top_csr_stat[StatFrameErrors] = StatStepWidth'(ing_stat_frame_error);
-    top_csr_stat[StatStallCycles] = StatStepWidth'(ing_stat_stall);
-  end
 
   // Register file
   ptr_csr u_csr (
@@ -197,7 +202,6 @@ module ptr_top
       .csr_rdata_o               (csr_rdata_o),
       .csr_rresp_o               (csr_rresp_o),
       .top_csr_init_done_i       (top_init_done),
-      .top_csr_stat_i            (top_csr_stat),
       .top_csr_kill_pin_i        (kill_sync),
       .csr_ing_session_enable_o  (csr_ing_session_enable),
       .csr_ing_seq_resync_o      (csr_ing_seq_resync),
@@ -218,8 +222,16 @@ module ptr_top
       .csr_aud_base_o            (csr_aud_base),
       .csr_aud_size_o            (csr_aud_size),
       .csr_aud_tail_o            (csr_aud_tail),
-      .aud_csr_head_i            ('0),
-      .aud_csr_drops_i           ('0)
+      .csr_aud_size_write_o      (csr_aud_size_write),
+      .csr_aud_control_write_o   (csr_aud_control_write),
+      .aud_csr_head_i            (aud_csr_head),
+      .aud_csr_drops_i           (aud_csr_drops),
+      .aud_csr_error_i           (aud_csr_error),
+      .aud_csr_stat_i            (aud_csr_stat),
+      .csr_slot_peek_valid_o     (csr_slot_peek_valid),
+      .csr_slot_peek_o           (csr_slot_peek),
+      .slot_csr_peek_done_i      (slot_csr_peek_done),
+      .slot_csr_peek_i           (slot_csr_peek)
   );
 
   // Framer
@@ -385,7 +397,49 @@ module ptr_top
       .ntc_tkeep_o          (ntc_tkeep_o),
       .ntc_tlast_o          (ntc_tlast_o),
       .dec_ing_hold_o       (dec_ing_hold),
-      .dec_csr_stat_o       (dec_csr_stat)
+      .dec_aud_valid_o      (dec_aud_valid),
+      .dec_aud_record_o     (dec_aud_record),
+      .dec_aud_stat_o       (dec_aud_stat)
+  );
+
+  // Audit records and statistics
+  ptr_aud u_aud (
+      .clk_i                    (clk_i),
+      .rst_ni                   (rst_n),
+      .dec_aud_valid_i          (dec_aud_valid),
+      .dec_aud_record_i         (dec_aud_record),
+      .csr_aud_enable_i         (csr_aud_enable),
+      .csr_aud_base_i           (csr_aud_base),
+      .csr_aud_size_i           (csr_aud_size),
+      .csr_aud_tail_i           (csr_aud_tail),
+      .csr_aud_size_write_i     (csr_aud_size_write),
+      .csr_aud_control_write_i  (csr_aud_control_write),
+      .aud_csr_head_o           (aud_csr_head),
+      .aud_csr_drops_o          (aud_csr_drops),
+      .aud_csr_error_o          (aud_csr_error),
+      .dec_aud_stat_i           (dec_aud_stat),
+      .ing_aud_frame_error_i    (ing_stat_frame_error),
+      .ing_aud_stall_i          (ing_stat_stall),
+      .xrp_aud_reports_in_i     (xrp_stat_reports_in),
+      .xrp_aud_reports_unknown_i(xrp_stat_reports_unknown),
+      .slot_aud_report_unknown_i(slot_stat_report_unknown),
+      .aud_csr_stat_o           (aud_csr_stat),
+      .aud_awvalid_o            (aud_awvalid),
+      .aud_awready_i            (aud_awready_i),
+      .aud_awaddr_o             (aud_awaddr_o),
+      .aud_awlen_o              (aud_awlen_o),
+      .aud_awsize_o             (aud_awsize_o),
+      .aud_awburst_o            (aud_awburst_o),
+      .aud_awcache_o            (aud_awcache_o),
+      .aud_awprot_o             (aud_awprot_o),
+      .aud_wvalid_o             (aud_wvalid),
+      .aud_wready_i             (aud_wready_i),
+      .aud_wdata_o              (aud_wdata_o),
+      .aud_wstrb_o              (aud_wstrb_o),
+      .aud_wlast_o              (aud_wlast_o),
+      .aud_bvalid_i             (aud_bvalid_i),
+      .aud_bready_o             (aud_bready),
+      .aud_bresp_i              (aud_bresp_i)
   );
 
   // Handshake outputs are gated with the internal reset. A synchronizer that starts low in
@@ -398,31 +452,19 @@ module ptr_top
   assign csr_bvalid_o  = rst_n && csr_bvalid;
   assign csr_arready_o = rst_n && csr_arready;
   assign csr_rvalid_o  = rst_n && csr_rvalid;
+  assign aud_awvalid_o = rst_n && aud_awvalid;
+  assign aud_wvalid_o  = rst_n && aud_wvalid;
+  assign aud_bready_o  = rst_n && aud_bready;
 
   // Kill and throttle have no unit yet
   assign kill_acct_hit_s4   = 1'b0;
   assign thr_acct_reject_s4 = 1'b0;
 
-  // Reports and peeks have no source yet
-  assign xrp_slot_report     = '0;
-  assign csr_slot_peek_valid = 1'b0;
-  assign csr_slot_peek       = '0;
-
-  // Execution reports and audit have no unit yet, so the report ingress stays closed and the
-  // audit master stays idle
-  assign rpt_tready_o  = 1'b0;
-  assign aud_awvalid_o = 1'b0;
-  assign aud_awaddr_o  = '0;
-  assign aud_awlen_o   = '0;
-  assign aud_awsize_o  = '0;
-  assign aud_awburst_o = '0;
-  assign aud_awcache_o = '0;
-  assign aud_awprot_o  = '0;
-  assign aud_wvalid_o  = 1'b0;
-  assign aud_wdata_o   = '0;
-  assign aud_wstrb_o   = '0;
-  assign aud_wlast_o   = 1'b0;
-  assign aud_bready_o  = 1'b0;
+  // Reports have no source yet, so the report ingress stays closed
+  assign xrp_slot_report          = '0;
+  assign xrp_stat_reports_in      = 1'b0;
+  assign xrp_stat_reports_unknown = 1'b0;
+  assign rpt_tready_o             = 1'b0;
 
   // Inputs and outputs without a consumer until the report, kill and audit units land
   logic unused_ports;
@@ -432,10 +474,6 @@ module ptr_top
     rpt_tdata_i,
     rpt_tkeep_i,
     rpt_tlast_i,
-    aud_awready_i,
-    aud_wready_i,
-    aud_bvalid_i,
-    aud_bresp_i,
     csr_awprot_i,
     csr_arprot_i,
     ing_kill_inject_ready,
@@ -445,14 +483,7 @@ module ptr_top
     csr_kill_heartbeat,
     csr_kill_watchdog_period,
     csr_kill_query_account,
-    csr_aud_enable,
-    csr_aud_base,
-    csr_aud_size,
-    csr_aud_tail,
-    acct_thr_configured_s3,
-    slot_stat_report_unknown,
-    slot_csr_peek_done,
-    slot_csr_peek
+    acct_thr_configured_s3
   };
 
 endmodule

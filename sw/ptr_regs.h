@@ -118,6 +118,7 @@
 /* Audit ring */
 #define PTR_AUDIT_CONTROL              0x100u
 #define PTR_AUDIT_CONTROL_ENABLE       0x00000001u
+#define PTR_AUDIT_CONTROL_ERROR        0x00000002u /* read only, any write clears it */
 #define PTR_AUDIT_BASE_LOW             0x104u /* 16-byte aligned */
 #define PTR_AUDIT_BASE_HIGH            0x108u
 #define PTR_AUDIT_SIZE                 0x10cu /* power of two, at least 256 */
@@ -137,6 +138,29 @@
 #define PTR_REPORTS_UNKNOWN            0x220u
 #define PTR_FRAMING_ERRORS             0x224u
 #define PTR_STALL_CYCLES               0x228u
+
+/* Peek at one account and slot */
+#define PTR_PEEK_ACCOUNT               0x300u
+#define PTR_PEEK_INSTRUMENT            0x304u
+#define PTR_PEEK_START                 0x308u
+#define PTR_PEEK_STATUS                0x30cu
+#define PTR_PEEK_STATUS_BUSY           0x00000001u
+#define PTR_PEEK_STATUS_FOUND          0x00000002u
+#define PTR_PEEK_HEADROOM_LOW          0x310u
+#define PTR_PEEK_HEADROOM_HIGH         0x314u
+#define PTR_PEEK_NOTIONAL_LOW          0x318u
+#define PTR_PEEK_NOTIONAL_HIGH         0x31cu
+#define PTR_PEEK_OPEN_LOW              0x320u
+#define PTR_PEEK_OPEN_HIGH             0x324u
+#define PTR_PEEK_POSITION              0x328u
+#define PTR_PEEK_LIVE                  0x32cu
+#define PTR_PEEK_LIVE_BID_MASK         0x0000ffffu
+#define PTR_PEEK_LIVE_ASK_SHIFT        16
+#define PTR_PEEK_OPEN_BUY              0x330u
+#define PTR_PEEK_OPEN_SELL             0x334u
+#define PTR_PEEK_VERSION               0x338u
+#define PTR_PEEK_FLAGS                 0x33cu
+#define PTR_PEEK_FLAGS_CLOSED          0x00000001u
 
 /* Reason codes, message level */
 #define PTR_REASON_NONE                0x00u

@@ -4,7 +4,8 @@ module ptr_dec_chk
   import ptr_cfg_pkg::*;
 #(
     localparam int unsigned CreditWidth = $clog2(EgressDepth) + 2,
-    localparam int unsigned NoticeCountWidth = $clog2(NoticeDepth + 1)
+    parameter int unsigned NoticeQueueDepth = 32,
+    localparam int unsigned NoticeCountWidth = $clog2(NoticeQueueDepth + 1)
 ) (
     input logic                            clk_i,
     input logic                            rst_ni,
@@ -21,7 +22,8 @@ module ptr_dec_chk
     input logic     [     NoticeWidth-1:0] ntc_tdata_o,
     input logic     [   NoticeWidth/8-1:0] ntc_tkeep_o,
     input logic                            ntc_tlast_o,
-    input logic     [StatCount-1:0][StatStepWidth-1:0] dec_csr_stat_o,
+    input logic     [StatCount-1:0][StatStepWidth-1:0] dec_aud_stat_o,
+    input logic                            dec_aud_valid_o,
     input logic                            open_q,
     input logic                            ends,
     input logic                            cut_now,
@@ -42,7 +44,7 @@ module ptr_dec_chk
 
   assign beat = top_dec_beat_s6_i;
   assign verdict = acct_dec_verdict_s6_i;
-  assign stat = dec_csr_stat_o;
+  assign stat = dec_aud_stat_o;
 
   // Cycle 6 inputs
   verdict_with_beat_a :
@@ -105,7 +107,11 @@ module ptr_dec_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(credit_q) < EgressDepth);
 
   notice_count_in_range_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(notice_count_q) <= NoticeDepth);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(notice_count_q) <= NoticeQueueDepth);
+
+  // One audit record per message
+  record_per_message_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dec_aud_valid_o == ends);
 
   // Statistics
   outcome_once_a :
@@ -115,7 +121,9 @@ module ptr_dec_chk
 
 endmodule
 
-bind ptr_dec ptr_dec_chk u_ptr_dec_chk (
+bind ptr_dec ptr_dec_chk #(
+    .NoticeQueueDepth(NoticeQueueDepth)
+) u_ptr_dec_chk (
     .clk_i                (clk_i),
     .rst_ni               (rst_ni),
     .top_dec_beat_s6_i    (top_dec_beat_s6_i),
@@ -131,7 +139,8 @@ bind ptr_dec ptr_dec_chk u_ptr_dec_chk (
     .ntc_tdata_o          (ntc_tdata_o),
     .ntc_tkeep_o          (ntc_tkeep_o),
     .ntc_tlast_o          (ntc_tlast_o),
-    .dec_csr_stat_o       (dec_csr_stat_o),
+    .dec_aud_stat_o       (dec_aud_stat_o),
+    .dec_aud_valid_o      (dec_aud_valid_o),
     .open_q               (open_q),
     .ends                 (ends),
     .cut_now              (cut_now),

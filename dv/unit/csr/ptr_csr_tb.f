@@ -1,4 +1,5 @@
 rtl/ptr_pkg.sv
+rtl/ptr_slot_pkg.sv
 rtl/ptr_csr.sv
 rtl/chk/ptr_csr_chk.sv
 dv/unit/csr/ptr_csr_tb.sv

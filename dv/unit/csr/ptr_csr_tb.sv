@@ -10,6 +10,7 @@
 module ptr_csr_tb;
   import ptr_pkg::*;
   import ptr_cfg_pkg::*;
+  import ptr_slot_pkg::*;
 
   localparam int unsigned RandomOperations = 4000;
   localparam int unsigned InitCycles = 40;
@@ -40,7 +41,7 @@ module ptr_csr_tb;
   logic        [              31:0] rdata;
   logic        [               1:0] rresp;
   logic                             init_done = 1'b0;
-  logic [StatCount-1:0][StatStepWidth-1:0] stat_pulse = '0;
+  logic [StatCount-1:0][31:0] stat_value = '0;
   logic                             kill_pin = 1'b0;
   logic        [  SessionCount-1:0] session_enable;
   logic        [  SessionCount-1:0] seq_resync;
@@ -64,6 +65,13 @@ module ptr_csr_tb;
   logic        [              31:0] audit_tail;
   logic        [              31:0] audit_head = '0;
   logic        [              31:0] audit_drops = '0;
+  logic                             audit_error = 1'b0;
+  logic                             audit_size_write;
+  logic                             audit_control_write;
+  logic                             peek_valid;
+  peek_request_t                    peek_request;
+  logic                             peek_done = 1'b0;
+  peek_result_t                     peek_result = '0;
 
   logic                             pop_random = 1'b0;
 
@@ -90,7 +98,6 @@ module ptr_csr_tb;
       .csr_rdata_o               (rdata),
       .csr_rresp_o               (rresp),
       .top_csr_init_done_i       (init_done),
-      .top_csr_stat_i            (stat_pulse),
       .top_csr_kill_pin_i        (kill_pin),
       .csr_ing_session_enable_o  (session_enable),
       .csr_ing_seq_resync_o      (seq_resync),
@@ -111,8 +118,16 @@ module ptr_csr_tb;
       .csr_aud_base_o            (audit_base),
       .csr_aud_size_o            (audit_size),
       .csr_aud_tail_o            (audit_tail),
+      .csr_aud_size_write_o      (audit_size_write),
+      .csr_aud_control_write_o   (audit_control_write),
       .aud_csr_head_i            (audit_head),
-      .aud_csr_drops_i           (audit_drops)
+      .aud_csr_drops_i           (audit_drops),
+      .aud_csr_error_i           (audit_error),
+      .aud_csr_stat_i            (stat_value),
+      .csr_slot_peek_valid_o     (peek_valid),
+      .csr_slot_peek_o           (peek_request),
+      .slot_csr_peek_done_i      (peek_done),
+      .slot_csr_peek_i           (peek_result)
   );
 
   // Register map of the specification
@@ -147,22 +162,31 @@ module ptr_csr_tb;
   localparam logic [11:0] AddrAuditHead = 12'h110;
   localparam logic [11:0] AddrAuditTail = 12'h114;
   localparam logic [11:0] AddrAuditDrops = 12'h118;
+  localparam logic [11:0] AddrPeekAccount = 12'h300;
+  localparam logic [11:0] AddrPeekInstrument = 12'h304;
+  localparam logic [11:0] AddrPeekStart = 12'h308;
+  localparam logic [11:0] AddrPeekStatus = 12'h30c;
+  localparam logic [11:0] AddrPeekFirst = 12'h310;
+  localparam logic [11:0] AddrPeekLast = 12'h33c;
 
   function automatic access_e access (input logic [11:0] addr);
     if (addr inside {AddrId, AddrBuild, AddrSize0, AddrSize1, AddrStatus, AddrKillState,
                      AddrKillQueryResult, AddrUpdatesApplied, AddrAuditHead,
-                     AddrAuditDrops}) begin
+                     AddrAuditDrops, AddrPeekStatus}) begin
       return AccessRead;
     end
-    if (addr inside {AddrSeqResync, AddrKill, AddrHeartbeat, AddrCommit}) return AccessWrite;
+    if (addr inside {AddrSeqResync, AddrKill, AddrHeartbeat, AddrCommit, AddrPeekStart}) begin
+      return AccessWrite;
+    end
     if (addr inside {AddrControl, AddrSessionEnable, AddrWatchdogPeriod, AddrKillQuery,
                      AddrStageIndex, AddrAuditControl, AddrAuditBaseLow, AddrAuditBaseHigh,
-                     AddrAuditSize, AddrAuditTail}) begin
+                     AddrAuditSize, AddrAuditTail, AddrPeekAccount, AddrPeekInstrument}) begin
       return AccessReadWrite;
     end
     if (addr >= 12'h040 && addr <= 12'h05c && addr[1:0] == 2'b00) return AccessReadWrite;
     if (addr >= 12'h084 && addr <= 12'h0a0 && addr[1:0] == 2'b00) return AccessReadWrite;
     if (addr >= 12'h200 && addr <= 12'h228 && addr[1:0] == 2'b00) return AccessRead;
+    if (addr >= AddrPeekFirst && addr <= AddrPeekLast && addr[1:0] == 2'b00) return AccessRead;
     return AccessNone;
   endfunction
 
@@ -173,6 +197,7 @@ module ptr_csr_tb;
       AddrKillQuery: return 32'hffff;
       AddrStageIndex: return 32'hffff;
       AddrAuditControl: return 32'h1;
+      AddrPeekAccount: return 32'hffff;
       default: begin
         if (addr >= 12'h040 && addr <= 12'h05c && addr[2]) return 32'h1f1f;
         return 32'hffff_ffff;
@@ -182,7 +207,15 @@ module ptr_csr_tb;
 
   // Model state
   logic [31:0] model_reg[logic [11:0]];
-  logic [31:0] model_stat[StatCount];
+  bit model_peek_busy;
+  bit model_peek_found;
+  logic [31:0] model_peek_words[12];
+  bit expected_peek_valid;
+  bit expected_size_write;
+  bit expected_control_write;
+  int unsigned peeks_started;
+  int unsigned peeks_done;
+  int unsigned peeks_ignored;
   logic [31:0] model_applied;
 
   typedef struct packed {
@@ -223,7 +256,10 @@ module ptr_csr_tb;
     for (int unsigned addr = 0; addr < 4096; addr += 4) begin
       if (access (12'(addr)) == AccessReadWrite) model_reg[12'(addr)] = '0;
     end
-    for (int unsigned index = 0; index < StatCount; index++) model_stat[index] = '0;
+    model_peek_busy = 0;
+    model_peek_found = 0;
+    for (int index = 0; index < 12; index++) model_peek_words[index] = '0;
+    expected_peek_valid = 0;
     model_applied = '0;
     model_queue.delete();
     expected_resync = '0;
@@ -238,7 +274,10 @@ module ptr_csr_tb;
     case (access (
         addr
     ))
-      AccessReadWrite: value = model_reg[addr];
+      AccessReadWrite: begin
+        value = model_reg[addr];
+        if (addr == AddrAuditControl) value[1] = audit_error;
+      end
       AccessRead: begin
         case (addr)
           AddrId: value = 32'h5054_5231;
@@ -257,7 +296,11 @@ module ptr_csr_tb;
           AddrUpdatesApplied: value = model_applied;
           AddrAuditHead: value = audit_head;
           AddrAuditDrops: value = audit_drops;
-          default: value = model_stat[4'((addr-12'h200)>>2)];
+          AddrPeekStatus: value = {30'd0, model_peek_found, model_peek_busy};
+          default: begin
+            if (addr >= AddrPeekFirst) value = model_peek_words[(addr-AddrPeekFirst)>>2];
+            else value = stat_value[4'((addr-12'h200)>>2)];
+          end
         endcase
       end
       default: value = '0;
@@ -301,6 +344,12 @@ module ptr_csr_tb;
         fail("kill command differs");
       end
       if (heartbeat !== expected_heartbeat) fail("heartbeat pulse differs");
+      if (peek_valid !== expected_peek_valid) fail("peek request pulse differs");
+      if (peek_valid && (peek_request.account !== model_reg[AddrPeekAccount][15:0]
+          || peek_request.instrument !== model_reg[AddrPeekInstrument])) begin
+        fail("peek request differs");
+      end
+      expected_peek_valid = 0;
       expected_resync = '0;
       expected_kill_valid = 1'b0;
       expected_heartbeat = 1'b0;
@@ -329,6 +378,33 @@ module ptr_csr_tb;
         end
       end
 
+      // Peek results, taken while busy
+      if (peek_done && model_peek_busy) begin
+        slot_record_t record;
+        record = peek_result.found ? peek_result.record : '0;
+        model_peek_found = peek_result.found;
+        model_peek_words[0] = peek_result.headroom[31:0];
+        model_peek_words[1] = peek_result.headroom[63:32];
+        model_peek_words[2] = record.quote.notional[31:0];
+        model_peek_words[3] = record.quote.notional[63:32];
+        model_peek_words[4] = record.holding.open_notional[31:0];
+        model_peek_words[5] = record.holding.open_notional[63:32];
+        model_peek_words[6] = record.holding.position;
+        model_peek_words[7] = {record.quote.live_ask, record.quote.live_bid};
+        model_peek_words[8] = record.holding.open_buy;
+        model_peek_words[9] = record.holding.open_sell;
+        model_peek_words[10] = record.quote.version;
+        model_peek_words[11] = {31'd0, record.quote.closed};
+        peeks_done++;
+      end
+
+      // Audit strobes follow the write handshake in the same cycle
+      expected_size_write = awvalid && wvalid && awready && wready && awaddr == AddrAuditSize;
+      expected_control_write = awvalid && wvalid && awready && wready
+          && awaddr == AddrAuditControl;
+      if (audit_size_write !== expected_size_write) fail("audit size strobe differs");
+      if (audit_control_write !== expected_control_write) fail("audit control strobe differs");
+
       // Write handshake
       if (awvalid && wvalid && awready && wready) begin
         response_t response;
@@ -348,6 +424,14 @@ module ptr_csr_tb;
                 expected_kill_command = wdata;
               end
               AddrHeartbeat: expected_heartbeat = 1'b1;
+              AddrPeekStart: begin
+                if (!model_peek_busy) begin
+                  expected_peek_valid = 1;
+                  peeks_started++;
+                end else begin
+                  peeks_ignored++;
+                end
+              end
               AddrCommit: begin
                 if (wdata[1:0] == 2'd0 || model_queue.size() == UpdateQueueDepth) begin
                   response.resp = AxiRespSlverr;
@@ -371,9 +455,9 @@ module ptr_csr_tb;
         expected_b.push_back(response);
       end
 
-      for (int index = 0; index < StatCount; index++) begin
-        model_stat[index] += 32'(stat_pulse[index]);
-      end
+      // Busy as it stands after this edge
+      if (expected_peek_valid) model_peek_busy = 1;
+      else if (peek_done) model_peek_busy = 0;
 
       // Responses
       if (bvalid && bready) begin
@@ -450,7 +534,7 @@ module ptr_csr_tb;
 
   function automatic logic [11:0] random_listed_addr();
     logic [11:0] addr;
-    do addr = 12'($urandom_range(0, 12'h22c / 4) * 4); while (access (addr) == AccessNone);
+    do addr = 12'($urandom_range(0, 12'h33c / 4) * 4); while (access (addr) == AccessNone);
     return addr;
   endfunction
 
@@ -459,7 +543,7 @@ module ptr_csr_tb;
         0, 3
     ))
       0: return 12'($urandom);
-      1: return 12'($urandom_range(0, 12'h230));
+      1: return 12'($urandom_range(0, 12'h340));
       default: return random_listed_addr();
     endcase
   endfunction
@@ -469,19 +553,62 @@ module ptr_csr_tb;
 
   always @(posedge clk_i) begin
     if (drive_inputs) begin
-      stat_pulse <= (StatCount * StatStepWidth)'({$urandom, $urandom});
+      for (int index = 0; index < StatCount; index++) begin
+        if ($urandom_range(0, 3) == 0) stat_value[index] <= $urandom;
+      end
+      if ($urandom_range(0, 15) == 0) audit_error <= !audit_error;
       if ($urandom_range(0, 15) == 0) kill_pin <= !kill_pin;
       if ($urandom_range(0, 15) == 0) kill_active <= !kill_active;
       if ($urandom_range(0, 7) == 0) kill_state <= $urandom;
       if ($urandom_range(0, 7) == 0) kill_query_result <= !kill_query_result;
       if ($urandom_range(0, 7) == 0) audit_head <= $urandom;
       if ($urandom_range(0, 7) == 0) audit_drops <= $urandom;
-    end else begin
-      stat_pulse <= '0;
     end
   end
 
   logic random_pops = 1'b0;
+
+  // Slot side of a peek, answering after a random delay, and now and then without a request
+  logic peek_answering = 1'b0;
+  int   peek_delay = -1;
+
+  function automatic peek_result_t random_peek();
+    peek_result_t result;
+    logic [$bits(peek_result_t)-1:0] bits;
+    for (int word = 0; word < ($bits(peek_result_t) + 31) / 32; word++) begin
+      bits = (bits << 32) | $bits(peek_result_t)'($urandom);
+    end
+    result = peek_result_t'(bits);
+    result.found = $urandom_range(0, 3) != 0;
+    return result;
+  endfunction
+
+  always @(posedge clk_i) begin
+    peek_done <= 1'b0;
+    if (!rst_ni) begin
+      peek_delay = -1;
+    end else if (peek_answering) begin
+      if (peek_valid) peek_delay = $urandom_range(0, 12);
+      if (peek_delay == 0 || (peek_delay < 0 && $urandom_range(0, 200) == 0)) begin
+        peek_done   <= 1'b1;
+        peek_result <= random_peek();
+      end
+      if (peek_delay >= 0) peek_delay--;
+    end
+  end
+
+  task automatic peeks();
+    peek_answering <= 1'b1;
+    for (int round = 0; round < 60; round++) begin
+      axi_write(AddrPeekAccount, $urandom);
+      axi_write(AddrPeekInstrument, $urandom);
+      axi_write(AddrPeekStart, $urandom);
+      if ($urandom_range(0, 1) == 0) axi_write(AddrPeekStart, $urandom);
+      axi_read(AddrPeekStatus);
+      repeat ($urandom_range(0, 16)) @(posedge clk_i);
+      for (int unsigned addr = 32'h30c; addr <= 32'h33c; addr += 4) axi_read(12'(addr));
+    end
+  endtask
 
   always @(posedge clk_i) begin
     pop_random <= random_pops && ($urandom_range(0, 2) == 0);
@@ -522,13 +649,13 @@ module ptr_csr_tb;
   task automatic every_register();
     // Write each register with random data and with all ones, then read all back
     for (int pass = 0; pass < 3; pass++) begin
-      for (int unsigned addr = 0; addr < 12'h230; addr += 4) begin
+      for (int unsigned addr = 0; addr < 12'h340; addr += 4) begin
         if (access (12'(addr)) inside {AccessReadWrite, AccessRead}) begin
           axi_write(12'(addr), (pass == 1) ? 32'hffff_ffff : $urandom);
           if (last_bresp !== AxiRespOkay) fail($sformatf("write %h refused", addr));
         end
       end
-      for (int unsigned addr = 0; addr < 12'h230; addr += 4) begin
+      for (int unsigned addr = 0; addr < 12'h340; addr += 4) begin
         if (access (12'(addr)) != AccessNone) axi_read(12'(addr));
       end
     end
@@ -555,6 +682,9 @@ module ptr_csr_tb;
         12'h1fc,
         12'h22c,
         12'h230,
+        12'h2fc,
+        12'h340,
+        12'h30a,
         12'hffc,
         12'h001,
         12'h042,
@@ -674,6 +804,7 @@ module ptr_csr_tb;
     pop_wanted <= 1'b0;
     repeat (4) @(posedge clk_i);
     for (int unsigned addr = 32'h200; addr <= 32'h228; addr += 4) axi_read(12'(addr));
+    for (int unsigned addr = 32'h300; addr <= 32'h33c; addr += 4) axi_read(12'(addr));
     axi_read(AddrUpdatesApplied);
     axi_read(AddrStatus);
   endtask
@@ -719,6 +850,7 @@ module ptr_csr_tb;
     queue_full();
     update_delay();
     init_gate();
+    peeks();
     random_traffic();
     reset_again();
     commit_after_reset();
@@ -728,8 +860,9 @@ module ptr_csr_tb;
     if (expected_b.size() != 0 || expected_r.size() != 0) fail("responses missing");
     if (presented_on_time == 0) fail("no update presented at the UpdateDelay edge");
     if (commits_refused == 0) fail("no commit refused");
-    $display("csr %s: %0d reads, %0d writes, %0d pops, %0d refused commits", BuildName,
-             reads_checked, writes_checked, pops, commits_refused);
+    if (peeks_done < 20 || peeks_ignored == 0) fail("peek corners not reached");
+    $display("csr %s: %0d reads, %0d writes, %0d pops, %0d refused commits, %0d peeks", BuildName,
+             reads_checked, writes_checked, pops, commits_refused, peeks_done);
     if (errors != 0) $error("%0d errors", errors);
     else $display("TEST PASSED");
     $finish;

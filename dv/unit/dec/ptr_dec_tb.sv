@@ -22,6 +22,7 @@ module ptr_dec_tb;
   localparam int unsigned SidePosWidth = $clog2(SideDepth) + 1;
   localparam int unsigned SideCycles = 60000;
   localparam int unsigned SideChunk = 400;
+  localparam int NoticeHoldLevel = 24;
 
   // Corner counters, every one must be hit
   typedef enum int unsigned {
@@ -87,6 +88,8 @@ module ptr_dec_tb;
   logic ntc_tlast;
   logic hold;
   logic [StatCount-1:0][StatStepWidth-1:0] stat;
+  logic aud_valid;
+  logic [AuditRecordBeats*AuditDataWidth-1:0] aud_record;
 
   ptr_dec u_dut (
       .clk_i                (clk),
@@ -107,7 +110,9 @@ module ptr_dec_tb;
       .ntc_tkeep_o          (ntc_tkeep),
       .ntc_tlast_o          (ntc_tlast),
       .dec_ing_hold_o       (hold),
-      .dec_csr_stat_o       (stat)
+      .dec_aud_valid_o      (aud_valid),
+      .dec_aud_record_o     (aud_record),
+      .dec_aud_stat_o       (stat)
   );
 
   initial clk = 1'b0;
@@ -205,6 +210,12 @@ module ptr_dec_tb;
   longint m_beat_edges[$];
   egr_exp_t m_held[$];
   logic [7:0] m_reasons[MaxEntries];
+  int m_judged;
+  bit m_accepted[MaxEntries];
+
+  // Audit records expected in message order
+  logic [AuditRecordBeats*AuditDataWidth-1:0] aud_queue[$];
+  int records_checked;
 
   // Accepted beats by edge, for the delayed drive of cycles 1 and 6
   offer_t accepted_at[longint];
@@ -232,8 +243,10 @@ module ptr_dec_tb;
     int words;
     int beats;
     int entries;
-    entries = (int'(header.count) > MaxEntries) ? MaxEntries : int'(header.count);
-    words   = 3 + (entries + 15) / 16;
+    int bitmap_bytes;
+    entries = m_judged;
+    bitmap_bytes = (entries + 7) / 8;
+    words = 1 + (bitmap_bytes + entries + 15) / 16;
     if (int'(header.count) > MaxEntries) corners[CornerNoticeCountClamp]++;
     for (int word = 0; word < words; word++) begin
       for (int index = 0; index < WordBytes; index++) begin
@@ -252,10 +265,10 @@ module ptr_dec_tb;
     bytes[9]  = header.account[15:8];
     bytes[10] = reason;
     bytes[11] = flags;
-    for (int entry = 0; entry < MaxEntries; entry++) begin
+    for (int entry = 0; entry < entries; entry++) begin
       if (m_reasons[entry] != 0) begin
         bytes[WordBytes+entry/8][entry%8] = 1'b1;
-        bytes[3*WordBytes+entry] = m_reasons[entry];
+        bytes[WordBytes+bitmap_bytes+entry] = m_reasons[entry];
       end
     end
     beats = (words + LaneCount - 1) / LaneCount;
@@ -281,6 +294,32 @@ module ptr_dec_tb;
     notice_add_at[due-1]++;
   endtask
   // verilator lint_on UNUSEDSIGNAL
+
+  // Audit record of the finished message, byte by byte from the Audit table
+  task automatic add_record(input beat_t beat, input logic [7:0] reason, input logic [7:0] flags);
+    logic [AuditRecordBeats*AuditDataWidth-1:0] record;
+    logic [7:0] bytes[AuditRecordBeats*16];
+    foreach (bytes[index]) bytes[index] = 8'h00;
+    for (int index = 0; index < 8; index++) bytes[index] = beat.msg.sof_time[index*8+:8];
+    bytes[8] = beat.msg.header.msg_type;
+    bytes[9] = beat.msg.header.session;
+    bytes[10] = beat.msg.header.count[7:0];
+    bytes[11] = beat.msg.header.count[15:8];
+    for (int index = 0; index < 4; index++) begin
+      bytes[12+index] = beat.msg.header.seq_num[index*8+:8];
+      bytes[20+index] = beat.msg.header.client_id[index*8+:8];
+    end
+    bytes[16] = beat.msg.header.account[7:0];
+    bytes[17] = beat.msg.header.account[15:8];
+    bytes[18] = reason;
+    bytes[19] = flags;
+    for (int entry = 0; entry < MaxEntries; entry++) begin
+      if (m_reasons[entry] != 0) bytes[24+(m_reasons[entry]-8'h10)/8][(m_reasons[entry]-8'h10)%8] = 1'b1;
+      if (m_accepted[entry]) bytes[26+entry/8][entry%8] = 1'b1;
+    end
+    foreach (bytes[index]) record[index*8+:8] = bytes[index];
+    aud_queue.push_back(record);
+  endtask
 
   // Model of one accepted beat, following the Verdicts and egress and Reject notices rules.
   // The beat index, tag, time and inject flag serve other units, and the verdict valid mirrors
@@ -316,7 +355,11 @@ module ptr_dec_tb;
       m_beat_edges.delete();
       m_held.delete();
       m_id++;
-      for (int entry = 0; entry < MaxEntries; entry++) m_reasons[entry] = 0;
+      for (int entry = 0; entry < MaxEntries; entry++) begin
+        m_reasons[entry] = 0;
+        m_accepted[entry] = 0;
+      end
+      m_judged = 0;
     end
 
     reason = min_reason(beat.msg_reason, verdict.msg_reason);
@@ -326,7 +369,11 @@ module ptr_dec_tb;
     is_order = beat.msg.header.msg_type == MsgNewOrder || beat.msg.header.msg_type == MsgReplace;
     if (judged) begin
       for (int lane = 0; lane < LaneCount; lane++) begin
-        if (beat.entry_valid[lane]) exp_entry_in++;
+        if (beat.entry_valid[lane]) begin
+          exp_entry_in++;
+          m_judged++;
+          if (!rejected[lane]) m_accepted[beat.entry_index[lane]] = 1;
+        end
         if (rejected[lane]) begin
           exp_entry_reject++;
           m_reasons[beat.entry_index[lane]] = verdict.entry_reason[lane];
@@ -444,6 +491,7 @@ module ptr_dec_tb;
         exp_notices++;
         add_notice(beat.msg.header, notice_reason, flags, edge_now + ReleaseDelay + 1);
       end
+      add_record(beat, notice_reason, flags);
     end
   endtask
   // verilator lint_on UNUSEDSIGNAL
@@ -762,7 +810,7 @@ module ptr_dec_tb;
 
       // Hold, the counts after this edge decide the ready of the next cycle
       expect_hold = (held_count >= int'(EgressCreditLimit))
-          || (notice_count >= int'(NoticeCreditLimit));
+          || (notice_count >= NoticeHoldLevel);
       if (hold !== expect_hold) begin
         $error("edge %0d: hold %b, model %b (held %0d, notices %0d)", edge_now, hold, expect_hold,
                held_count, notice_count);
@@ -770,7 +818,24 @@ module ptr_dec_tb;
       end
       if (hold && phase == PhaseFullLoad) hold_in_full_load++;
       if (held_count >= int'(EgressCreditLimit)) corners[CornerHoldEgress]++;
-      if (notice_count >= int'(NoticeCreditLimit)) corners[CornerHoldNotice]++;
+      if (notice_count >= NoticeHoldLevel) corners[CornerHoldNotice]++;
+
+      // Audit records leave with the message end in cycle 6
+      if (aud_valid) begin
+        if (aud_queue.size() == 0) begin
+          $error("edge %0d: audit record without a message", edge_now);
+          errors++;
+        end else begin
+          logic [AuditRecordBeats*AuditDataWidth-1:0] expect_record;
+          expect_record = aud_queue.pop_front();
+          records_checked++;
+          if (aud_record !== expect_record) begin
+            $error("edge %0d: audit record differs:\n %h\n %h", edge_now, aud_record,
+                   expect_record);
+            errors++;
+          end
+        end
+      end
       ready = !hold;
 
       for (int index = 0; index < StatCount; index++) begin
@@ -1046,6 +1111,11 @@ module ptr_dec_tb;
       $error("entry and notice statistics %0d/%0d/%0d, expected %0d/%0d/%0d",
              got_stat[StatEntryIn], got_stat[StatEntryReject], got_stat[StatNotices], exp_entry_in,
              exp_entry_reject, exp_notices);
+      errors++;
+    end
+    if (aud_queue.size() != 0 || records_checked != exp_msg_in) begin
+      $error("%0d audit records checked for %0d messages, %0d left", records_checked, exp_msg_in,
+             aud_queue.size());
       errors++;
     end
     for (int corner = 0; corner < CornerCount; corner++) begin

@@ -1,11 +1,13 @@
 // Instrument table, one read per lane per cycle
 //
-// The table is held in InstrumentCopyCount copies, each serving its own group of lanes. Updates go
-// into a pending FIFO, and its head is offered to every copy that still needs it. A copy refuses a
-// write only while the target bank still holds an earlier write and is being read, so the FIFO lets
-// further updates in behind such a head. Every lane read compares its row with the update arriving
-// in that cycle and with every pending entry, and the newest match replaces the RAM data, so the
-// new record is seen from the beat that carries the update marker on.
+// Every lane reads its own copy of the table, split into four single-port banks by the low bits
+// of the instrument id. An update is applied with its marker: it goes into its bank's store, and
+// every read compares its row with the store and with the update arriving in that cycle, so the
+// newest record is seen from the marker's beat on. A lane writes the oldest store entry it still
+// lacks into a bank in any cycle it does not read a new row there. A lane that reads the row it
+// read in the cycle before takes the previous data again and leaves the bank free, so a hot
+// instrument never blocks its bank. When a store gets close to full we hold the ingress for a
+// cycle, which frees every bank.
 module ptr_ref
   import ptr_pkg::*;
   import ptr_cfg_pkg::*;
@@ -18,34 +20,39 @@ module ptr_ref
 
     output instr_rec_t [LaneCount-1:0] ref_lane_instr_s2_o,
     output logic                       ref_ing_update_ready_o,
+    output logic                       ref_ing_hold_o,
     output logic                       ref_init_done_o
 );
 
-  localparam int unsigned ReadPorts = LaneCount / InstrumentCopyCount;
   localparam int unsigned RecordWidth = $bits(instr_rec_t);
   localparam int unsigned AddrWidth = InstrumentWidth;
   localparam int unsigned TableBanks = 4;
-  localparam logic [AddrWidth-1:0] LastRow = AddrWidth'(InstrumentCount - 1);
-  localparam int unsigned PendingDepth = UpdateQueueDepth;
-  localparam int unsigned PendingIndexWidth = $clog2(PendingDepth);
-  localparam int unsigned PendingLevelWidth = $clog2(PendingDepth + 1);
+  localparam int unsigned BankBits = $clog2(TableBanks);
+  localparam int unsigned BankDepth = InstrumentCount / TableBanks;
+  localparam int unsigned RowWidth = $clog2(BankDepth);
+  localparam logic [RowWidth-1:0] LastRow = RowWidth'(BankDepth - 1);
+  localparam int unsigned StoreDepth = UpdateQueueDepth;
+  localparam int unsigned StoreIndexWidth = $clog2(StoreDepth);
+  localparam int unsigned StorePtrWidth = StoreIndexWidth + 1;
+  localparam int unsigned StoreHoldLevel = StoreDepth - 1;
 
-  if (InstrumentCopyCount * ReadPorts != LaneCount) begin : g_bad_copies
-    $error("ptr_ref needs InstrumentCopyCount to divide LaneCount");
-  end
-
-  if ((PendingDepth & (PendingDepth - 1)) != 0 || PendingDepth < 2) begin : g_bad_pending_depth
-    $error("ptr_ref needs a power-of-two pending FIFO of at least two entries");
+  if ((StoreDepth & (StoreDepth - 1)) != 0 || StoreDepth < 4) begin : g_bad_store_depth
+    $error("ptr_ref needs a power-of-two store of at least four entries");
   end
 
   typedef struct packed {
-    logic [AddrWidth-1:0] row;
+    logic [AddrWidth-1:0] addr;
     instr_rec_t record;
   } instr_write_t;
 
-  // Lane addresses
+  // Lane reads. A lane that reads the row of its last cycle again reuses that data.
   logic [LaneCount-1:0]                lane_read;
   logic [LaneCount-1:0][AddrWidth-1:0] lane_addr;
+  logic [LaneCount-1:0][ BankBits-1:0] lane_bank;
+  logic [LaneCount-1:0][ RowWidth-1:0] lane_row;
+  logic [LaneCount-1:0]                lane_reuse;
+  logic [LaneCount-1:0]                lane_read_q;
+  logic [LaneCount-1:0][AddrWidth-1:0] lane_addr_q;
 
   always_comb begin
     for (int lane = 0; lane < LaneCount; lane++) begin
@@ -54,6 +61,19 @@ module ptr_ref
       lane_read[lane] = ing_ref_beat_s1_i.valid && ing_ref_beat_s1_i.entry_valid[lane]
           && instrument < 32'(InstrumentCount);
       lane_addr[lane] = instrument[AddrWidth-1:0];
+      lane_bank[lane] = lane_addr[lane][BankBits-1:0];
+      lane_row[lane] = lane_addr[lane][AddrWidth-1:BankBits];
+      lane_reuse[lane] = lane_read[lane] && lane_read_q[lane] && lane_addr_q[lane] == lane_addr[lane];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_read_q <= '0;
+      lane_addr_q <= '0;
+    end else begin
+      lane_read_q <= lane_read;
+      lane_addr_q <= lane_addr;
     end
   end
 
@@ -62,208 +82,231 @@ module ptr_ref
 
   assign unused_beat = ^ing_ref_beat_s1_i;
 
-  // Init engine
-  logic                           init_done_q;
-  logic [          AddrWidth-1:0] init_row_q;
-  logic                           init_step;
-  logic [InstrumentCopyCount-1:0] copy_wr_valid;
-  logic [InstrumentCopyCount-1:0] copy_wr_ready;
-
-  assign init_step = !init_done_q && &copy_wr_ready;
+  // Init engine, one row of every bank per cycle
+  logic                init_done_q;
+  logic [RowWidth-1:0] init_row_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       init_done_q <= 1'b0;
       init_row_q  <= '0;
-    end else if (init_step) begin
-      init_row_q  <= init_row_q + AddrWidth'(1);
+    end else if (!init_done_q) begin
+      init_row_q  <= init_row_q + RowWidth'(1);
       init_done_q <= init_row_q == LastRow;
     end
   end
 
-  // New update
+  assign ref_init_done_o = init_done_q;
+  assign ref_ing_update_ready_o = init_done_q;
+
+  // New update. An index beyond the table has no row to write, so the update is dropped.
   logic                update_take;
   logic         [15:0] update_index;
   instr_write_t        update_write;
+  logic [BankBits-1:0] update_bank;
 
-  // An index beyond the table has no row to write, so the update is dropped.
   assign update_index = ing_ref_update_s1_i.index;
   assign update_take = init_done_q && ing_ref_update_s1_i.kind == UpdInstrument
       && update_index < 16'(InstrumentCount);
-  assign update_write.row = update_index[AddrWidth-1:0];
+  assign update_write.addr = update_index[AddrWidth-1:0];
   assign update_write.record = decode_instr(ing_ref_update_s1_i);
+  assign update_bank = update_write.addr[BankBits-1:0];
 
-  // Pending FIFO. An entry is live while some copy still needs it.
-  instr_write_t                                                    pending_q       [PendingDepth];
-  logic         [       PendingDepth-1:0][InstrumentCopyCount-1:0] pending_need_q;
-  logic         [  PendingIndexWidth-1:0]                          pending_head_q;
-  logic         [  PendingIndexWidth-1:0]                          pending_tail_q;
-  logic         [  PendingLevelWidth-1:0]                          pending_level_q;
-  logic         [InstrumentCopyCount-1:0]                          head_need;
-  logic         [InstrumentCopyCount-1:0]                          copy_accept;
-  logic                                                            pending_push;
-  logic                                                            pending_pop;
-
-  assign head_need = pending_need_q[pending_head_q];
-  assign copy_accept = copy_wr_valid & copy_wr_ready;
-  assign pending_push = update_take;
-  assign pending_pop = init_done_q && (head_need != '0) && ((head_need & ~copy_accept) == '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pending_head_q <= '0;
-    end else if (pending_pop) begin
-      pending_head_q <= pending_head_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pending_tail_q <= '0;
-    end else if (pending_push) begin
-      pending_tail_q <= pending_tail_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pending_level_q <= '0;
-    end else if (pending_push != pending_pop) begin
-      pending_level_q <= pending_push ? pending_level_q + 1'b1 : pending_level_q - 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pending_need_q <= '0;
-    end else begin
-      if (init_done_q) begin
-        pending_need_q[pending_head_q] <= head_need & ~copy_accept;
-      end
-      if (pending_push) begin
-        pending_need_q[pending_tail_q] <= '1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (pending_push) begin
-      pending_q[pending_tail_q] <= update_write;
-    end
-  end
-
-  // The framer pops on this cycle's ready, so we keep room for the update arriving now and for one
-  // more on the next edge. A pop in this cycle is not counted, because it depends on the reads.
-  assign ref_ing_update_ready_o = init_done_q
-      && (32'(pending_level_q) + 32'(update_take) < PendingDepth);
-  assign ref_init_done_o = init_done_q;
-
-  // Write port, the init rows first, then the FIFO head
-  logic       [AddrWidth-1:0] wr_addr;
-  instr_rec_t                 wr_rec;
-
-  always_comb begin
-    if (!init_done_q) begin
-      wr_addr = init_row_q;
-      wr_rec  = '0;
-    end else begin
-      wr_addr = pending_q[pending_head_q].row;
-      wr_rec  = pending_q[pending_head_q].record;
-    end
-  end
-
-  // Copies
-  logic [LaneCount-1:0][RecordWidth-1:0] lane_rdata;
-
-  for (genvar copy = 0; copy < InstrumentCopyCount; copy++) begin : g_copy
-    assign copy_wr_valid[copy] = !init_done_q || head_need[copy];
-
-    ptr_ram_nr1w #(
-        .Depth    (InstrumentCount),
-        .Width    (RecordWidth),
-        .ReadPorts(ReadPorts),
-        .Banks    (TableBanks)
-    ) u_table (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
-        .rd_req_i  (lane_read[copy*ReadPorts+:ReadPorts]),
-        .rd_addr_i (lane_addr[copy*ReadPorts+:ReadPorts]),
-        .rd_data_o (lane_rdata[copy*ReadPorts+:ReadPorts]),
-        .wr_valid_i(copy_wr_valid[copy]),
-        .wr_ready_o(copy_wr_ready[copy]),
-        .wr_addr_i (wr_addr),
-        .wr_data_i (wr_rec)
-    );
-  end
-
-  // Bypass. A copy returns the old row when it is read in the cycle it takes a write, and before
-  // that cycle, so a read takes the newest pending record of its row instead. The new update is
-  // newer than every entry and lands at the tail. Only the entry index is registered, because a
-  // matched entry stays in place for the next cycle.
-  logic [LaneCount-1:0]                        lane_hit;
-  logic [LaneCount-1:0][PendingIndexWidth-1:0] lane_hit_index;
-  logic [LaneCount-1:0]                        lane_read_q;
-  logic [LaneCount-1:0]                        lane_hit_q;
-  logic [LaneCount-1:0][PendingIndexWidth-1:0] lane_hit_index_q;
+  // Stores, one ring per bank. An entry lives from head to tail, and each lane keeps its own
+  // write pointer between them.
+  instr_write_t [TableBanks-1:0][StoreDepth-1:0]                    store_q;
+  logic         [TableBanks-1:0][StorePtrWidth-1:0]                 store_head_q;
+  logic         [TableBanks-1:0][StorePtrWidth-1:0]                 store_tail_q;
+  logic         [ LaneCount-1:0][TableBanks-1:0][StorePtrWidth-1:0] write_ptr_q;
+  logic         [ LaneCount-1:0][TableBanks-1:0]                    bank_busy;
+  logic         [ LaneCount-1:0][TableBanks-1:0]                    bank_drain;
+  logic         [TableBanks-1:0][StorePtrWidth-1:0]                 store_head_d;
+  logic         [TableBanks-1:0][StorePtrWidth-1:0]                 store_tail_d;
+  logic         [TableBanks-1:0]                                    store_retire;
 
   always_comb begin
     for (int lane = 0; lane < LaneCount; lane++) begin
-      logic [PendingDepth-1:0] match;
-      logic                    update_match;
-      logic                    found_below;
-
-      for (int entry = 0; entry < PendingDepth; entry++) begin
-        match[entry] = (pending_need_q[entry] != '0) && (pending_q[entry].row == lane_addr[lane]);
+      for (int bank = 0; bank < TableBanks; bank++) begin
+        bank_busy[lane][bank] = lane_read[lane] && !lane_reuse[lane]
+            && lane_bank[lane] == BankBits'(bank);
+        bank_drain[lane][bank] = init_done_q && write_ptr_q[lane][bank] != store_tail_q[bank]
+            && !bank_busy[lane][bank];
       end
-      update_match = update_take && (update_write.row == lane_addr[lane]);
+    end
+  end
 
-      // Live entries run from the head up to the tail, so the newest match is the highest one
-      // below the tail, or failing that the highest one above it
-      found_below = 1'b0;
-      lane_hit_index[lane] = pending_tail_q;
-      if (!update_match) begin
-        for (int entry = 0; entry < PendingDepth; entry++) begin
-          if (match[entry]) begin
-            if (PendingIndexWidth'(entry) < pending_tail_q) begin
-              lane_hit_index[lane] = PendingIndexWidth'(entry);
-              found_below = 1'b1;
-            end else if (!found_below) begin
-              lane_hit_index[lane] = PendingIndexWidth'(entry);
-            end
+  // The head entry leaves once every lane has written it, counting this cycle's writes
+  always_comb begin
+    for (int bank = 0; bank < TableBanks; bank++) begin
+      store_retire[bank] = store_head_q[bank] != store_tail_q[bank];
+      for (int lane = 0; lane < LaneCount; lane++) begin
+        if (write_ptr_q[lane][bank] == store_head_q[bank] && !bank_drain[lane][bank]) begin
+          store_retire[bank] = 1'b0;
+        end
+      end
+      store_head_d[bank] = store_head_q[bank] + StorePtrWidth'(store_retire[bank]);
+      store_tail_d[bank] = store_tail_q[bank]
+          + StorePtrWidth'(update_take && update_bank == BankBits'(bank));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_head_q <= '0;
+      store_tail_q <= '0;
+      write_ptr_q  <= '0;
+    end else begin
+      store_head_q <= store_head_d;
+      store_tail_q <= store_tail_d;
+      for (int lane = 0; lane < LaneCount; lane++) begin
+        for (int bank = 0; bank < TableBanks; bank++) begin
+          if (bank_drain[lane][bank]) begin
+            write_ptr_q[lane][bank] <= write_ptr_q[lane][bank] + StorePtrWidth'(1);
           end
         end
       end
-      lane_hit[lane] = lane_read[lane] && (update_match || (match != '0));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int bank = 0; bank < TableBanks; bank++) begin
+      if (update_take && update_bank == BankBits'(bank)) begin
+        store_q[bank][store_tail_q[bank][StoreIndexWidth-1:0]] <= update_write;
+      end
+    end
+  end
+
+  // Ingress hold on the levels after this edge. Two more updates can arrive before the hold
+  // takes effect, and a held cycle frees every bank.
+  logic [TableBanks-1:0][StorePtrWidth-1:0] store_level_d;
+
+  always_comb begin
+    ref_ing_hold_o = 1'b0;
+    for (int bank = 0; bank < TableBanks; bank++) begin
+      store_level_d[bank] = store_tail_d[bank] - store_head_d[bank];
+      if (store_level_d[bank] >= StorePtrWidth'(StoreHoldLevel)) begin
+        ref_ing_hold_o = 1'b1;
+      end
+    end
+  end
+
+  // Lane copies
+  logic [LaneCount-1:0][TableBanks-1:0][RecordWidth-1:0] bank_rdata;
+  logic [LaneCount-1:0][ BankBits-1:0]                   lane_bank_q;
+
+  for (genvar lane = 0; lane < LaneCount; lane++) begin : g_lane
+    for (genvar bank = 0; bank < TableBanks; bank++) begin : g_bank
+      logic                 bank_req;
+      logic                 bank_we;
+      logic [RowWidth-1:0]  bank_row;
+      instr_write_t         drain_entry;
+
+      assign drain_entry = store_q[bank][write_ptr_q[lane][bank][StoreIndexWidth-1:0]];
+      assign bank_we = !init_done_q || bank_drain[lane][bank];
+      assign bank_req = bank_we || bank_busy[lane][bank];
+
+      always_comb begin
+        if (!init_done_q) begin
+          bank_row = init_row_q;
+        end else if (bank_drain[lane][bank]) begin
+          bank_row = drain_entry.addr[AddrWidth-1:BankBits];
+        end else begin
+          bank_row = lane_row[lane];
+        end
+      end
+
+      ptr_ram_1p #(
+          .Depth(BankDepth),
+          .Width(RecordWidth)
+      ) u_bank (
+          .clk_i  (clk_i),
+          .req_i  (bank_req),
+          .we_i   (bank_we),
+          .addr_i (bank_row),
+          .wdata_i(init_done_q ? drain_entry.record : '0),
+          .rdata_o(bank_rdata[lane][bank])
+      );
+    end
+  end
+
+  // Bypass. A read takes the newest store entry of its row, or the update arriving now, and a
+  // reused row takes the data the lane returned in this cycle. The choice is registered with
+  // its record, since a store entry can leave and be replaced before the data is used.
+  logic       [LaneCount-1:0] lane_capture;
+  instr_rec_t [LaneCount-1:0] lane_capture_rec;
+  logic       [LaneCount-1:0] lane_capture_q;
+  instr_rec_t [LaneCount-1:0] lane_capture_rec_q;
+  instr_rec_t [LaneCount-1:0] lane_data;
+
+  logic [LaneCount-1:0] lane_store_hit;
+  instr_rec_t [LaneCount-1:0] lane_store_rec;
+
+  always_comb begin
+    lane_store_hit = '0;
+    lane_store_rec = '0;
+    for (int lane = 0; lane < LaneCount; lane++) begin
+      for (int bank = 0; bank < TableBanks; bank++) begin
+        for (int age = 0; age < StoreDepth; age++) begin
+          logic [StoreIndexWidth-1:0] slot;
+          slot = store_head_q[bank][StoreIndexWidth-1:0] + StoreIndexWidth'(age);
+          if (lane_bank[lane] == BankBits'(bank)
+              && StorePtrWidth'(age) < store_tail_q[bank] - store_head_q[bank]
+              && store_q[bank][slot].addr == lane_addr[lane]) begin
+            lane_store_hit[lane] = 1'b1;
+            lane_store_rec[lane] = store_q[bank][slot].record;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    lane_capture = '0;
+    lane_capture_rec = '0;
+    for (int lane = 0; lane < LaneCount; lane++) begin
+      if (update_take && update_write.addr == lane_addr[lane]) begin
+        lane_capture[lane] = lane_read[lane];
+        lane_capture_rec[lane] = update_write.record;
+      end else if (lane_store_hit[lane]) begin
+        lane_capture[lane] = lane_read[lane];
+        lane_capture_rec[lane] = lane_store_rec[lane];
+      end else begin
+        lane_capture[lane] = lane_reuse[lane];
+        lane_capture_rec[lane] = lane_data[lane];
+      end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lane_read_q <= '0;
-      lane_hit_q  <= '0;
+      lane_capture_q <= '0;
+      lane_bank_q <= '0;
     end else begin
-      lane_read_q <= lane_read;
-      lane_hit_q  <= lane_hit;
+      lane_capture_q <= lane_capture;
+      for (int lane = 0; lane < LaneCount; lane++) begin
+        if (lane_read[lane]) begin
+          lane_bank_q[lane] <= lane_bank[lane];
+        end
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int lane = 0; lane < LaneCount; lane++) begin
-      if (lane_hit[lane]) begin
-        lane_hit_index_q[lane] <= lane_hit_index[lane];
+      if (lane_capture[lane]) begin
+        lane_capture_rec_q[lane] <= lane_capture_rec[lane];
       end
     end
   end
 
   always_comb begin
     for (int lane = 0; lane < LaneCount; lane++) begin
-      if (!lane_read_q[lane]) begin
-        ref_lane_instr_s2_o[lane] = '0;
-      end else if (lane_hit_q[lane]) begin
-        ref_lane_instr_s2_o[lane] = pending_q[lane_hit_index_q[lane]].record;
+      if (lane_capture_q[lane]) begin
+        lane_data[lane] = lane_capture_rec_q[lane];
       end else begin
-        ref_lane_instr_s2_o[lane] = instr_rec_t'(lane_rdata[lane]);
+        lane_data[lane] = instr_rec_t'(bank_rdata[lane][lane_bank_q[lane]]);
       end
+      ref_lane_instr_s2_o[lane] = lane_read_q[lane] ? lane_data[lane] : '0;
     end
   end
 

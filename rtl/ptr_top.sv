@@ -111,6 +111,7 @@ module ptr_top
   logic                                                 ing_stat_stall;
   logic                                                 ref_ing_update_ready;
   logic                                                 ref_init_done;
+  logic                                                 ref_ing_hold;
   instr_rec_t   [     LaneCount-1:0]                    ref_lane_instr_s2;
   lane_result_t [     LaneCount-1:0]                    lane_acct_result_s4;
   verdict_t                                             acct_dec_verdict_s6;
@@ -178,7 +179,7 @@ module ptr_top
   logic                                                 ntc_tvalid;
 
   assign top_init_done = ref_init_done && acct_init_done && ord_init_done && slot_init_done;
-  assign top_ing_hold  = dec_ing_hold || ord_ing_hold || slot_ing_hold;
+  assign top_ing_hold  = dec_ing_hold || ord_ing_hold || slot_ing_hold || ref_ing_hold;
 
   // Register file
   ptr_csr u_csr (
@@ -273,6 +274,7 @@ module ptr_top
       .ing_ref_update_s1_i   (ing_update_s1),
       .ref_lane_instr_s2_o   (ref_lane_instr_s2),
       .ref_ing_update_ready_o(ref_ing_update_ready),
+      .ref_ing_hold_o        (ref_ing_hold),
       .ref_init_done_o       (ref_init_done)
   );
 

@@ -17,6 +17,9 @@ module ptr_ref_tb;
   localparam int unsigned RecentCount = 4;
   localparam int unsigned TableBanks = 4;
   localparam int unsigned RecoverLimit = 2 * UpdateQueueDepth + 8;
+  localparam int unsigned StoreDepth = 8;
+  localparam int unsigned StoreHoldLevel = StoreDepth - 1;
+  localparam int unsigned HeaderPeriod = 17;
   localparam int unsigned ReadPorts = LaneCount / InstrumentCopyCount;
   localparam int unsigned HotPeriod = 64;
 
@@ -26,6 +29,8 @@ module ptr_ref_tb;
     PhasePaced,
     PhaseFullRate,
     PhaseHotBank,
+    PhaseHotInstrument,
+    PhaseAlternate,
     PhaseRecover,
     PhaseSweep,
     PhaseCount
@@ -42,6 +47,7 @@ module ptr_ref_tb;
   update_t                    update;
   instr_rec_t [LaneCount-1:0] lane_instr;
   logic                       update_ready;
+  logic                       hold;
   logic                       init_done;
 
   ptr_ref u_dut (
@@ -51,6 +57,7 @@ module ptr_ref_tb;
       .ing_ref_update_s1_i   (update),
       .ref_lane_instr_s2_o   (lane_instr),
       .ref_ing_update_ready_o(update_ready),
+      .ref_ing_hold_o        (hold),
       .ref_init_done_o       (init_done)
   );
 
@@ -59,6 +66,10 @@ module ptr_ref_tb;
   int unsigned paced_cycles = 20000;
   int unsigned full_rate_cycles = 20000;
   int unsigned hot_cycles = 6000;
+  int unsigned hot_instrument_cycles = 6000;
+  int unsigned alternate_cycles = 4000;
+  int unsigned seen_hold[PhaseCount];
+  logic [31:0] hot_instrument;
   int unsigned error_count = 0;
   int unsigned cycle = 0;
   phase_e      phase = PhaseIdle;
@@ -73,7 +84,7 @@ module ptr_ref_tb;
   int unsigned seen_outside_read = 0;
   int unsigned seen_valid_read = 0;
   int unsigned seen_back_to_back = 0;
-  int unsigned seen_ready_low           [PhaseCount];
+
   int unsigned seen_updates_in          [PhaseCount];
   int unsigned seen_hot_update = 0;
   int unsigned seen_cold_update = 0;
@@ -148,6 +159,12 @@ module ptr_ref_tb;
         if (pick < 20) item.index = 16'(recent_id[$urandom_range(RecentCount-1)]);
         else item.index = 16'($urandom_range(InstrumentCount - 1));
       end
+      PhaseHotInstrument: begin
+        if (pick < 10) item.index = 16'(hot_instrument);
+        else item.index = 16'(hot_instrument % TableBanks
+            + TableBanks * $urandom_range(InstrumentCount / TableBanks - 1));
+      end
+      PhaseAlternate: item.index = 16'(TableBanks * $urandom_range(InstrumentCount / TableBanks - 1));
       default: begin
         if (pick < 50) item.index = 16'(hot_bank_id());
         else item.index = 16'(cold_bank_id());
@@ -159,99 +176,78 @@ module ptr_ref_tb;
     return item;
   endfunction
 
-  // Write drain model. Instrument updates are written in order, one at a time, to each copy that
-  // has not taken them yet. Each lane has its own copy of every bank, which holds the last write
-  // until the first cycle the lane does not read that bank. A copy refuses a write to a bank while
-  // one of its lanes holds an earlier write there and reads that bank in the same cycle. Ready is
-  // low exactly when the waiting writes and the one arriving leave no room for one more.
-  typedef struct {
-    int unsigned row;
-    bit [InstrumentCopyCount-1:0] need;
-  } waiting_t;
-
-  waiting_t    waiting                [        $];
-  bit          held                   [LaneCount] [TableBanks];
+  // Store model from the Updates section. Each lane has a copy of every bank. An update joins its
+  // bank's list at the end of the cycle it arrives in. In each cycle a lane writes the oldest
+  // update of a bank it has not written yet, unless it reads a new row of that bank, which is any
+  // row but the one it read in the cycle before. An update leaves the list once every lane has
+  // written it, and the hold is high while some list holds StoreHoldLevel or more.
+  int unsigned store_rows[TableBanks][$];
+  int unsigned written[LaneCount][TableBanks];
+  bit          last_read[LaneCount];
+  logic [31:0] last_id[LaneCount];
   int unsigned init_rows = 0;
-  int unsigned seen_write_refused = 0;
+  int unsigned peak_store = 0;
 
-  function automatic void drain_cycle();
-    bit [LaneCount-1:0] lane_reads;
-    int unsigned read_bank[LaneCount];
-    bit [InstrumentCopyCount-1:0] need;
-    bit [InstrumentCopyCount-1:0] accepted;
-    int unsigned write_bank;
+  function automatic void store_cycle();
+    bit reads[LaneCount];
+    bit fresh[LaneCount];
+    int unsigned bank_of[LaneCount];
     bit take;
-    bit expect_ready;
+    bit expect_hold;
 
+    if (update_ready !== init_done) fail("update ready is not init done");
     take = init_done && update.kind == UpdInstrument && 32'(update.index) < InstrumentCount;
-    expect_ready = init_done && (waiting.size() + int'(take) < UpdateQueueDepth);
-    if (update_ready !== expect_ready) begin
-      fail($sformatf(
-           "update ready %b, expected %b with %0d updates waiting",
-           update_ready,
-           expect_ready,
-           waiting.size()
-           ));
-    end
 
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
       logic [31:0] id;
       id = beat.data[lane*LaneWidth+:32];
-      lane_reads[lane] = beat.valid && beat.entry_valid[lane] && id < InstrumentCount;
-      read_bank[lane] = id % TableBanks;
+      reads[lane] = beat.valid && beat.entry_valid[lane] && id < InstrumentCount;
+      fresh[lane] = reads[lane] && !(last_read[lane] && last_id[lane] == id);
+      bank_of[lane] = id % TableBanks;
+      last_read[lane] = reads[lane];
+      last_id[lane] = id;
     end
 
-    need = '0;
-    write_bank = 0;
-    if (!init_done) begin
-      need = '1;
-      write_bank = init_rows % TableBanks;
-    end else if (waiting.size() != 0) begin
-      need = waiting[0].need;
-      write_bank = waiting[0].row % TableBanks;
-    end
-
-    accepted = '0;
-    for (int unsigned copy = 0; copy < InstrumentCopyCount; copy++) begin
-      if (need[copy]) begin
-        accepted[copy] = 1'b1;
-        for (int unsigned port = 0; port < ReadPorts; port++) begin
-          int unsigned lane;
-          lane = copy * ReadPorts + port;
-          if (held[lane][write_bank] && lane_reads[lane] && read_bank[lane] == write_bank) begin
-            accepted[copy] = 1'b0;
-          end
-        end
-        if (!accepted[copy]) seen_write_refused++;
-      end
-    end
-
-    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-      for (int unsigned bank = 0; bank < TableBanks; bank++) begin
-        if (!(lane_reads[lane] && read_bank[lane] == bank)) held[lane][bank] = 1'b0;
-      end
-    end
-    for (int unsigned copy = 0; copy < InstrumentCopyCount; copy++) begin
-      if (accepted[copy]) begin
-        for (int unsigned port = 0; port < ReadPorts; port++) begin
-          held[copy*ReadPorts+port][write_bank] = 1'b1;
+    for (int unsigned bank = 0; bank < TableBanks; bank++) begin
+      bit all_written;
+      for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+        if (written[lane][bank] < store_rows[bank].size()
+            && !(fresh[lane] && bank_of[lane] == bank)) begin
+          written[lane][bank]++;
         end
       end
+      all_written = store_rows[bank].size() != 0;
+      for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+        if (written[lane][bank] == 0) all_written = 0;
+      end
+      if (all_written) begin
+        void'(store_rows[bank].pop_front());
+        for (int unsigned lane = 0; lane < LaneCount; lane++) written[lane][bank]--;
+      end
     end
+    if (take) store_rows[32'(update.index)%TableBanks].push_back(32'(update.index));
 
-    if (!init_done) begin
-      if (accepted == need) init_rows++;
-    end else if (waiting.size() != 0) begin
-      waiting[0].need = need & ~accepted;
-      if (waiting[0].need == '0) void'(waiting.pop_front());
+    expect_hold = 0;
+    for (int unsigned bank = 0; bank < TableBanks; bank++) begin
+      if (store_rows[bank].size() >= StoreHoldLevel) expect_hold = 1;
+      if (store_rows[bank].size() > peak_store) peak_store = store_rows[bank].size();
     end
-    if (take) begin
-      waiting_t item;
-      item.row  = 32'(update.index);
-      item.need = '1;
-      waiting.push_back(item);
+    if (init_done && hold !== expect_hold) begin
+      fail($sformatf("hold %b, expected %b", hold, expect_hold));
     end
   endfunction
+
+  function automatic int unsigned stored_updates();
+    int unsigned total;
+    total = 0;
+    for (int unsigned bank = 0; bank < TableBanks; bank++) total += store_rows[bank].size();
+    return total;
+  endfunction
+
+  // The framer's ready follows the hold one cycle later, and a beat or update accepted with it
+  // reaches the table in the cycle after that
+  bit allow_q1 = 1'b1;
+  bit allow_q2 = 1'b1;
 
   // Stimulus, driven on the falling edge
   bit send_update;
@@ -263,7 +259,7 @@ module ptr_ref_tb;
     send_update = 1'b0;
     sent_last = 1'b0;
     for (int unsigned i = 0; i < PhaseCount; i++) begin
-      seen_ready_low[i]  = 0;
+      seen_hold[i] = 0;
       seen_updates_in[i] = 0;
     end
     for (int unsigned i = 0; i < InstrumentCount; i++) begin
@@ -330,6 +326,23 @@ module ptr_ref_tb;
           end
         end
       end
+      // Every lane quotes one instrument back to back, with a header now and then
+      PhaseHotInstrument: begin
+        next.valid = 1'b1;
+        for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+          next.entry_valid[lane] = !(lane == 0 && cycle % HeaderPeriod == 0);
+          next.data[lane*LaneWidth+:32] = hot_instrument;
+        end
+      end
+      // Lane 0 alternates between two rows of one bank in every cycle, which only a hold frees
+      PhaseAlternate: begin
+        next.valid = 1'b1;
+        for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+          next.entry_valid[lane] = 1'b1;
+          next.data[lane*LaneWidth+:32] = (lane == 0) ? 32'((cycle % 2) * TableBanks)
+              : 32'($urandom_range(InstrumentCount - 1));
+        end
+      end
       PhaseSweep: begin
         next.valid = 1'b1;
         for (int unsigned lane = 0; lane < LaneCount; lane++) begin
@@ -342,8 +355,9 @@ module ptr_ref_tb;
       end
       default: ;
     endcase
+    if (!allow_q2) next = '0;
     beat <= next;
-    if (send_update) begin
+    if (send_update && allow_q2) begin
       update <= random_update(phase);
     end
   end
@@ -365,26 +379,32 @@ module ptr_ref_tb;
                  "lane %0d record %h, expected %h", lane, lane_instr[lane], expect_instr[lane]));
           end
         end
-        if (!update_ready) seen_ready_low[phase]++;
+        if (hold) seen_hold[phase]++;
       end
       // Bypass cases, from the writes the model still holds
       for (int unsigned lane = 0; lane < LaneCount; lane++) begin
         int unsigned live_matches;
         live_matches = 0;
         if (beat.valid && beat.entry_valid[lane]) begin
-          foreach (waiting[entry]) begin
-            if (32'(waiting[entry].row) == beat.data[lane*LaneWidth+:32]) live_matches++;
+          logic [31:0] id;
+          id = beat.data[lane*LaneWidth+:32];
+          if (id < InstrumentCount) begin
+            for (int entry = 0; entry < store_rows[id%TableBanks].size(); entry++) begin
+              if (32'(store_rows[id%TableBanks][entry]) == id) live_matches++;
+            end
           end
         end
         if (live_matches != 0) seen_pending_hit++;
         if (live_matches > 1) seen_stacked_hit++;
       end
 
-      drain_cycle();
-      if (waiting.size() > peak_level) peak_level = waiting.size();
-      if (phase == PhasePaced && waiting.size() > peak_level_paced) begin
-        peak_level_paced = waiting.size();
+      store_cycle();
+      if (stored_updates() > peak_level) peak_level = stored_updates();
+      if (phase == PhasePaced && stored_updates() > peak_level_paced) begin
+        peak_level_paced = stored_updates();
       end
+      allow_q2 = allow_q1;
+      allow_q1 = !hold;
 
       // The update of this cycle is seen by the reads of this cycle
       if (update.kind == UpdInstrument) begin
@@ -432,18 +452,21 @@ module ptr_ref_tb;
       // phase gets what the register file can deliver at most, a commit at every second edge into
       // a queue of UpdateQueueDepth, and holds the queue now and then as a long message would, so
       // that a full queue follows. The full-rate and hot phases pop at every edge they may.
-      if (phase == PhasePaced && cycle % 2 == 0 && queued_commits < UpdateQueueDepth) begin
+      if ((phase == PhasePaced || phase == PhaseHotInstrument) && cycle % 2 == 0
+          && queued_commits < UpdateQueueDepth) begin
         queued_commits++;
       end
       if (hold_cycles != 0) hold_cycles--;
-      else if (phase == PhasePaced && $urandom_range(99) < 3) hold_cycles = $urandom_range(64, 16);
+      else if ((phase == PhasePaced || phase == PhaseHotInstrument) && $urandom_range(99) < 3) begin
+        hold_cycles = $urandom_range(64, 16);
+      end
       case (phase)
-        PhaseRandom: send_update = update_ready && $urandom_range(99) < 40;
-        PhasePaced: begin
-          send_update = update_ready && hold_cycles == 0 && queued_commits != 0;
+        PhaseRandom: send_update = $urandom_range(99) < 40;
+        PhasePaced, PhaseHotInstrument: begin
+          send_update = allow_q2 && hold_cycles == 0 && queued_commits != 0;
           if (send_update) queued_commits--;
         end
-        PhaseFullRate, PhaseHotBank: send_update = update_ready;
+        PhaseFullRate, PhaseHotBank, PhaseAlternate: send_update = 1'b1;
         default: send_update = 1'b0;
       endcase
     end
@@ -481,11 +504,27 @@ module ptr_ref_tb;
     phase = PhaseHotBank;
     repeat (hot_cycles) @(posedge clk);
 
+    // One instrument quoted on every lane with updates for its bank as fast as the register
+    // file commits them, in bursts of a full queue, which must never hold the ingress
+    @(negedge clk);
+    phase = PhaseRecover;
+    while (hold || stored_updates() != 0) @(posedge clk);
+    @(negedge clk);
+    queued_commits = 0;
+    hot_instrument = 32'($urandom_range(InstrumentCount - 1));
+    phase = PhaseHotInstrument;
+    repeat (hot_instrument_cycles) @(posedge clk);
+
+    // Two rows of one bank in turn on a lane, with updates for that bank at every edge
+    @(negedge clk);
+    phase = PhaseAlternate;
+    repeat (alternate_cycles) @(posedge clk);
+
     // Without reads the pending writes drain and ready comes back
     @(negedge clk);
     phase = PhaseRecover;
     recover_cycles = 0;
-    while (!update_ready || waiting.size() != 0) begin
+    while (hold || stored_updates() != 0) begin
       @(posedge clk);
       recover_cycles++;
       if (recover_cycles > RecoverLimit) begin
@@ -507,15 +546,18 @@ module ptr_ref_tb;
     $display("bypass: same cycle %0d pending %0d stacked %0d, pending peak %0d",
              seen_same_cycle_hit, seen_pending_hit, seen_stacked_hit, peak_level);
     $display("reads: in range %0d outside %0d", seen_valid_read, seen_outside_read);
-    $display("paced: %0d updates, ready low %0d cycles, pending peak %0d",
-             seen_updates_in[PhasePaced], seen_ready_low[PhasePaced], peak_level_paced);
-    $display("full rate: %0d updates, ready low %0d cycles", seen_updates_in[PhaseFullRate],
-             seen_ready_low[PhaseFullRate]);
-    $display("hot bank: %0d updates (%0d to the read bank, %0d elsewhere), ready low %0d cycles",
+    $display("paced: %0d updates, hold %0d cycles, stored peak %0d",
+             seen_updates_in[PhasePaced], seen_hold[PhasePaced], peak_level_paced);
+    $display("full rate: %0d updates, hold %0d cycles", seen_updates_in[PhaseFullRate],
+             seen_hold[PhaseFullRate]);
+    $display("hot bank: %0d updates (%0d to the read bank, %0d elsewhere), hold %0d cycles",
              seen_updates_in[PhaseHotBank], seen_hot_update, seen_cold_update,
-             seen_ready_low[PhaseHotBank]);
-    $display("recovered after %0d cycles, writes refused %0d times", recover_cycles,
-             seen_write_refused);
+             seen_hold[PhaseHotBank]);
+    $display("hot instrument: %0d updates, hold %0d cycles", seen_updates_in[PhaseHotInstrument],
+             seen_hold[PhaseHotInstrument]);
+    $display("alternate: %0d updates, hold %0d cycles", seen_updates_in[PhaseAlternate],
+             seen_hold[PhaseAlternate]);
+    $display("recovered after %0d cycles, bank store peak %0d", recover_cycles, peak_store);
 
     if (seen_update == 0 || seen_update_outside == 0 || seen_update_ignored == 0) begin
       fail("an update case was never produced");
@@ -538,7 +580,11 @@ module ptr_ref_tb;
            ));
     end
     if (seen_hot_update == 0 || seen_cold_update == 0) fail("hot phase missed a bank kind");
-    if (seen_ready_low[PhaseHotBank] == 0) fail("hot bank never filled the pending FIFO");
+    if (seen_hold[PhaseHotInstrument] != 0) fail("ingress held with one instrument quoted");
+    if (seen_hold[PhaseAlternate] == 0) fail("alternating rows never filled a bank store");
+    if (seen_updates_in[PhaseHotInstrument] < hot_instrument_cycles / 4) begin
+      fail("hot instrument phase took too few updates");
+    end
 
     if (error_count != 0) begin
       $fatal(1, "FAIL: %0d mismatches", error_count);

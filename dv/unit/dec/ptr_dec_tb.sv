@@ -705,6 +705,50 @@ module ptr_dec_tb;
     offers[start].gap = 0;
   endtask
 
+  // One rejected message of the given count, every entry rejected, or rejected at its header
+  task automatic gen_rejected(input int count, input bit at_header);
+    msg_header_t header;
+    int beats;
+    header = '0;
+    header.msg_type = (count == 0) ? MsgCancel : MsgMassQuote;
+    header.count = 16'(count);
+    header.seq_num = next_seq++;
+    header.account = 16'($urandom_range(0, AccountCount - 1));
+    header.client_id = $urandom;
+    beats = (count + LaneCount) / LaneCount;
+    for (int index = 0; index < beats; index++) begin
+      offer_t offer;
+      offer = blank_offer(header, ModeNeutralize);
+      offer.beat.first = index == 0;
+      offer.beat.last = index == beats - 1;
+      offer.beat.index = BeatIndexWidth'(index);
+      offer.beat.data = random_data();
+      if (index == 0) offer.beat.data[127:0] = header;
+      offer.beat.keep = '1;
+      if (at_header) offer.verdict.msg_reason = RsnUnknownId;
+      for (int lane = 0; lane < LaneCount; lane++) begin
+        int position;
+        position = index * LaneCount + lane;
+        if (position != 0 && position <= count) begin
+          offer.beat.entry_valid[lane] = 1'b1;
+          offer.beat.entry_index[lane] = EntryIndexWidth'(position - 1);
+          offer.verdict.entry_reject[lane] = 1'b1;
+          offer.verdict.entry_reason[lane] = 8'($urandom_range(8'h10, 8'h1b));
+        end
+      end
+      offers.push_back(offer);
+    end
+  endtask
+
+  // A long rejected message and then one-beat messages that are all rejected, at full load
+  task automatic gen_reject_stream();
+    gen_rejected(MaxEntries, 0);
+    for (int message = 0; message < 300; message++) begin
+      if (LaneCount > 1 && $urandom_range(0, 1) == 0) gen_rejected(LaneCount - 1, 0);
+      else gen_rejected(0, 1);
+    end
+  endtask
+
   task automatic gen_messages(input int count);
     for (int message = 0; message < count; message++) begin
       int pick;
@@ -1062,6 +1106,22 @@ module ptr_dec_tb;
       @(posedge clk);
       cycles++;
       if (cycles > MaxCycles) $fatal(1, "directed stimulus stuck");
+    end
+
+    // One-beat messages, all rejected, behind a long rejected one must not hold the ingress
+    phase = PhaseRandomReady;
+    cycles = 0;
+    while ((egr_queue.size() != 0 || ntc_queue.size() != 0 || hold) && cycles < DrainCycles) begin
+      @(posedge clk);
+      cycles++;
+    end
+    phase = PhaseFullLoad;
+    for (int round = 0; round < 3; round++) gen_reject_stream();
+    cycles = 0;
+    while (offers.size() != 0 || offer_valid) begin
+      @(posedge clk);
+      cycles++;
+      if (cycles > MaxCycles) $fatal(1, "reject stream stuck");
     end
 
     // Let the backlog leave before ready goes high for the final drain

@@ -407,9 +407,11 @@ offset bytes field        meaning
 12     4     client id    the message's client id
 ====== ===== ============ ===================================================
 
-Let ``n`` be the number of entries that were judged, which is the number of
-entry positions that arrived before the message ended, and 0 for a message
-rejected at message level before its entries were judged. Word 0 is followed by
+Let ``n`` be the number of entries that were judged. Every entry of a message
+is judged unless a message-level reason is found. Then only the entries of the
+beats before the one that revealed the reason are judged, which are none when
+it was found at the header. For example, a mass quote whose third beat brings a
+framing error has ``n`` equal to the entries of its first two beats. Word 0 is followed by
 ``ceil((ceil(n / 8) + n) / 16)`` words that hold one byte string. Its first
 ``ceil(n / 8)`` bytes are the rejected-entry bitmap, bit ``j mod 8`` of byte
 ``j / 8`` set when entry ``j`` was rejected. The next ``n`` bytes are the reason
@@ -471,7 +473,8 @@ that starts it:
   accepted until they are transferred or discarded, number at least
   ``EgressDepth − 32`` (224 large, 992 small);
 * the notices not yet fully transferred, counted from edge ``t_last + 6``,
-  number at least 8;
+  number at least 24 (with ``ntc_tready_i`` high this never happens, because a
+  notice takes no more beats than its message, so at most 19 notices wait);
 * the kill unit is injecting mass cancels, which happens only between
   messages;
 * an open-order bank's write queue holds 8 of its 16 entries (a queue drains
@@ -480,7 +483,10 @@ that starts it:
 * a quote-slot bank write queue holds more than ``2 × LaneCount + 4`` entries
   (6 small, 12 large), which needs several beats in a row whose entries fall
   in one bank while that bank is read;
-* a restore has not finished 4 cycles before its fence ends.
+* a restore has not finished 4 cycles before its fence ends;
+* some bank store of the instrument table holds 7 or more updates (see
+  Updates), which needs updates for one bank while a lane reads changing rows
+  of that bank in nearly every cycle.
 
 A dropped beat is discarded at its due edge. With ``egr_tready_i`` and
 ``ntc_tready_i`` high and no kill, ``ing_tready_o`` stays high at full ingress
@@ -636,7 +642,28 @@ While the framer is discarding beats up to a ``tlast``, a message counts as
 open.
 
 Every update takes effect exactly by this rule, whatever the read load on the
-tables.
+tables. To keep that promise the instrument table may hold the ingress for a
+cycle now and then (see Ingress ready), and its writes follow a rule the
+testbench can predict. The table has one copy per lane, each in four banks by
+instrument id mod 4, and a store of 8 updates per bank. In cycle ``n`` (from
+edge ``n − 1`` to edge ``n``) lane ``l`` reads the instrument of the entry that
+lane ``l`` carries in the beat accepted at edge ``n − 1``. It reads when the
+beat holds an entry position there that the framer did not discard (a position
+up to the entry count, in a message whose type and count passed and on a beat
+without a framing error) and the instrument id is below the instrument count.
+The read is of a new row unless lane ``l`` read the same instrument in cycle
+``n − 1``.
+
+* An instrument update applied at edge ``e`` joins its bank's store at edge
+  ``e + 1``.
+* In every cycle, each lane writes the oldest update of each bank that it has
+  not written yet, unless it reads a new row of that bank in that cycle.
+* An update leaves the store at the edge at which the last lane has written
+  it.
+
+For example, back-to-back quotes on one instrument read a new row only after a
+beat without an entry in that lane, so every bank is written in nearly every
+cycle and the stores stay nearly empty.
 
 ========== =========== ==================================================================
 kind       index       data
@@ -682,15 +709,51 @@ offset bytes field        meaning
 48     16    bitmap       entries 176 to 255, when count > 176
 ====== ===== ============ ===================================================
 
+The record is made when the message ends at the decision stage, at edge
+``t_last + 6``, with the message reason and flags that its notice has (both 0
+when it has no notice). Bit ``j`` of the accept bitmap is set when entry ``j``
+was judged and not rejected, so it is clear for every entry of a message
+rejected at its header. Unused bytes of the last word are zero.
+
 The ring starts at ``AUDIT_BASE`` and is ``AUDIT_SIZE`` bytes long, a power of
 two of at least 256. The gate owns ``AUDIT_HEAD`` and the host owns
 ``AUDIT_TAIL``, both byte offsets. The ring is empty when they are equal, and a
-record is written only when it leaves at least 16 bytes free. Each record is
-written as INCR bursts of 16-byte beats, split at the ring end, and the head
-moves past it once its last response is OKAY. A record that does not fit, or
-that finds the internal record FIFO full, is dropped and counted in
-``AUDIT_DROPS``. Audit never stalls the order path. The master sustains one
-32-byte record every two cycles.
+record is written only when it leaves at least 16 bytes free. Records are made
+only while ``AUDIT_CONTROL.enable`` is set. A write of ``AUDIT_SIZE`` sets
+``AUDIT_HEAD`` to 0, so the host changes the base and size while audit is off
+and idle, and then sets ``AUDIT_TAIL`` to 0 as well.
+
+A record enters an internal FIFO of 8 records at edge ``t_last + 6``. A record
+that finds 8 records in the FIFO before that edge is dropped. The writer takes
+the records from the FIFO in order and, when it takes one, compares it with the
+room between its own write offset and ``AUDIT_TAIL``. The write offset is the
+end of the last record written, so records still in flight take their room. A
+record that does not fit then is dropped, and a later smaller record can still
+fit. Each record is written as INCR bursts of 16-byte beats (``awsize`` 4,
+``awburst`` INCR, ``awcache`` 0b0011, ``awprot`` 0, all write strobes set),
+split at the ring end and wherever a burst would cross a 4 KiB boundary. The
+head moves past a record once every response of its bursts has come back
+OKAY. Audit never stalls the order path. The master sustains one 32-byte
+record every two cycles when ``aud_awready_i`` and ``aud_wready_i`` are high,
+and issues address and data independently.
+
+An error response (SLVERR or DECERR) halts the writer. ``AUDIT_CONTROL.error``
+is set, the head stays at the start of the failed record, and that record,
+every record whose responses are still outstanding, and every record taken
+while halted are dropped. A write of ``AUDIT_CONTROL`` clears the error. Once
+every outstanding response has arrived the writer starts again at the head,
+so the host never reads a record that was not written whole.
+
+``AUDIT_DROPS`` counts every record that was made and will never be behind the
+head, whatever the cause, so the records the host reads plus ``AUDIT_DROPS``
+equal the messages that ended while audit was enabled.
+
+A reset drops ``aud_awvalid_o`` and ``aud_wvalid_o`` at once and abandons every
+burst in flight, whose data may have been written in part. ``aud_bready_o`` is
+low during the internal reset and high from the first cycle after it. The
+memory side is expected to be reset with the gate, as AXI requires, and a write
+response that arrives after the reset with no burst outstanding is taken and
+ignored. The head is 0 after a reset, so the host never reads a cut record.
 
 Register map
 ------------
@@ -728,13 +791,14 @@ offset  name               access reset        fields
 0x084   STAGE_DATA0..7     RW     0            staged words at 0x084 to 0x0a0
 0x0a4   COMMIT             WO     0            [1:0] kind, SLVERR when the queue is full
 0x0a8   UPDATES_APPLIED    RO     0            updates applied, wraps
-0x100   AUDIT_CONTROL      RW     0            [0] enable
+0x100   AUDIT_CONTROL      RW     0            [0] enable, [1] error (read only, any
+                                               write of the register clears it)
 0x104   AUDIT_BASE_LOW     RW     0            ring base, 16-byte aligned
 0x108   AUDIT_BASE_HIGH    RW     0
 0x10c   AUDIT_SIZE         RW     0            ring bytes
-0x110   AUDIT_HEAD         RO     0            byte offset
+0x110   AUDIT_HEAD         RO     0            byte offset, 0 after a write of AUDIT_SIZE
 0x114   AUDIT_TAIL         RW     0            byte offset
-0x118   AUDIT_DROPS        RO     0            records dropped
+0x118   AUDIT_DROPS        RO     0            records dropped, wraps
 0x200   MSG_IN             RO     0            messages whose last beat was accepted
 0x204   MSG_PASSED         RO     0            messages sent whole, without abort
 0x208   MSG_DROPPED        RO     0            messages dropped whole

@@ -86,13 +86,11 @@ copies and banks. Arrays of 4,096 bits or fewer stay in flops.
 ============ ================================ ===================================================
 table        needs per cycle                  organization
 ============ ================================ ===================================================
-instrument   one read per lane, updates       Two dual-port copies in the large build, one copy
-                                              in the small build. Each read port is its own copy,
-                                              split into banks, and each bank holds one pending
-                                              write that drains when its bank is not read. Reads
-                                              of a pending row see the new data. Updates wait in
-                                              an 8-entry FIFO whose head is offered to every copy
-                                              that still needs it.
+instrument   one read per lane, updates       One copy per lane in four single-port banks. Each
+                                              bank has an 8-entry store of updates shared by the
+                                              lanes, and every lane writes it into its own copy
+                                              when it leaves that bank free. Reads of a stored
+                                              row see the new data.
 account      one read per message             Records in two single-port copies read by cycle
                                               parity, so the other copy is free for a write, with
                                               a 16-entry pending store. Headroom in flops.
@@ -119,6 +117,19 @@ Each table unit applies the marker when it reaches the unit's own stage, and
 compares its address with every later read until the write has landed in every
 copy, so the message behind the marker and every later one see the new row,
 and none before it does.
+
+The instrument table applies an update exactly at its marker, so it never
+refuses one. The update goes into its bank's store in the marker's cycle, and
+every lane read compares its row with the store and with the update arriving
+in that cycle. A lane copy is written from the store whenever the lane does not
+read a new row of that bank. A lane that reads the same row as in the cycle
+before takes the record it returned then, so back-to-back quotes on one
+instrument leave every bank free for writes. The bypassed or reused record is
+registered with the read, because the store entry can leave before the data is
+used. What remains is a lane that reads changing rows of one bank in nearly
+every cycle. When a store reaches 7 entries we hold the ingress, and the held
+cycle frees every bank. Two more updates can arrive before the hold takes
+effect, so a store never overflows.
 
 Quote slots and the headroom loop
 ---------------------------------
@@ -173,3 +184,29 @@ charge goes back to headroom through the loop's credit port. Later messages
 of the same account that start within the fence are rejected before their
 first select stage and change nothing. A replay that is not done four cycles
 before its fence ends holds the ingress until it is.
+
+Notices and audit
+-----------------
+
+The decision unit keeps, for the open message, one reason nibble per entry
+(the notice), an accept bit per entry and the set of entry reasons seen (the
+audit record), and the number of entries judged. At the message's end the
+notice goes into a 32-entry queue and the record to the audit writer.
+
+The notice formatter builds each word of the byte string from a bitmap word
+and a window of two reason words, shifted by the bitmap length. A notice never
+takes more beats than its message took at the ingress, so with the notice port
+ready the backlog never exceeds the longest notice (19 beats small, 5 large).
+The worst case is one long notice followed by one-beat notices, which keeps up
+to 19 notices waiting, so the queue holds 32 and the ingress hold starts at
+24, leaving room for the notices of the messages already in the pipeline.
+
+The audit writer keeps an 8-record FIFO. Its planner takes the head record,
+checks the ring room against its own write offset, and emits one 16-byte beat
+per cycle into a data queue. It pushes an address at every burst start (the
+record start, the ring end or a 4 KiB boundary) and remembers each burst in a
+response queue until its response. A 32-byte record takes two cycles, which is
+the specified rate. An error response halts the planner, and a control write
+restarts it at the head once every response is in. The statistics counters
+sit in the audit writer, one per event, and the register file reads them.
+

@@ -22,7 +22,10 @@ module ptr_csr_chk
     input update_kind_e                    csr_ing_update_kind,
     input logic                            ing_csr_update_pop_i,
     input logic         [             3:0] level_q,
-    input logic                            commit_fire
+    input logic                            commit_fire,
+    input logic                            peek_start,
+    input logic                            peek_busy_q,
+    input logic                            csr_slot_peek_valid_o
 );
 
   // Readies in reset
@@ -82,6 +85,18 @@ module ptr_csr_chk
       csr_ing_update_valid_o && !ing_csr_update_pop_i |=> csr_ing_update_valid_o)
   else $error("presented update withdrawn");
 
+  // Peeks, one request per start and none while busy
+  assert property (@(posedge clk_i) disable iff (!rst_ni) peek_start |-> !peek_busy_q)
+  else $error("peek started while busy");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      peek_start |=> csr_slot_peek_valid_o && peek_busy_q)
+  else $error("peek start without its request");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      csr_slot_peek_valid_o |-> $past(peek_start))
+  else $error("peek request without a start");
+
 endmodule
 
 bind ptr_csr ptr_csr_chk u_csr_chk (
@@ -105,5 +120,8 @@ bind ptr_csr ptr_csr_chk u_csr_chk (
     .csr_ing_update_kind   (csr_ing_update_o.kind),
     .ing_csr_update_pop_i  (ing_csr_update_pop_i),
     .level_q               (level_q),
-    .commit_fire           (commit_fire)
+    .commit_fire           (commit_fire),
+    .peek_start            (peek_start),
+    .peek_busy_q           (peek_busy_q),
+    .csr_slot_peek_valid_o (csr_slot_peek_valid_o)
 );

@@ -10,4 +10,5 @@ rtl/ptr_aud.sv
 rtl/chk/ptr_fifo_chk.sv
 rtl/chk/ptr_ram_nr1w_chk.sv
 rtl/chk/ptr_lib_bind.sv
+rtl/chk/ptr_aud_chk.sv
 dv/unit/aud/ptr_aud_tb.sv

@@ -1,0 +1,124 @@
+// Assertions for the audit writer
+module ptr_aud_chk
+  import ptr_pkg::*;
+#(
+    parameter int unsigned ResponseDepth = 16
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                        aud_awvalid_o,
+    input logic                        aud_awready_i,
+    input logic [  AuditAddrWidth-1:0] aud_awaddr_o,
+    input logic [                 7:0] aud_awlen_o,
+    input logic                        aud_wvalid_o,
+    input logic                        aud_wready_i,
+    input logic [  AuditDataWidth-1:0] aud_wdata_o,
+    input logic                        aud_wlast_o,
+    input logic [    CsrDataWidth-1:0] aud_csr_head_o,
+    input logic [    CsrDataWidth-1:0] aud_csr_drops_o,
+    input logic [    CsrDataWidth-1:0] csr_aud_size_i,
+    input logic                        csr_aud_size_write_i,
+    input logic                        ring_valid,
+    input logic                        emit,
+    input logic                        drop_ring,
+    input logic                        halted_q,
+    input logic                        restart,
+    input logic [$clog2(ResponseDepth+1)-1:0] response_level
+);
+
+  localparam int unsigned PageBytes = 4096;
+  localparam int unsigned BeatBytes = AuditDataWidth / 8;
+
+  // Address and data hold until taken
+  aw_stable_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      aud_awvalid_o && !aud_awready_i |=> aud_awvalid_o && $stable(aud_awaddr_o)
+      && $stable(aud_awlen_o));
+
+  w_stable_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      aud_wvalid_o && !aud_wready_i |=> aud_wvalid_o && $stable(aud_wdata_o)
+      && $stable(aud_wlast_o));
+
+  // Bursts are 16-byte aligned and stay inside a 4 KiB page
+  aw_page_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      aud_awvalid_o |-> aud_awaddr_o[3:0] == '0
+      && 32'(aud_awaddr_o[11:0]) + (32'(aud_awlen_o) + 1) * BeatBytes <= PageBytes);
+
+  // Data beats match the burst lengths, counted on both channels
+  int unsigned beats_promised;
+  int unsigned beats_sent;
+  int unsigned bursts_closed;
+  int unsigned bursts_opened;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beats_promised <= 0;
+      beats_sent <= 0;
+      bursts_closed <= 0;
+      bursts_opened <= 0;
+    end else begin
+      if (aud_awvalid_o && aud_awready_i) begin
+        beats_promised <= beats_promised + 32'(aud_awlen_o) + 1;
+        bursts_opened <= bursts_opened + 1;
+      end
+      if (aud_wvalid_o && aud_wready_i) begin
+        beats_sent <= beats_sent + 1;
+        bursts_closed <= bursts_closed + 32'(aud_wlast_o);
+      end
+    end
+  end
+
+  // Each burst's address is queued with its first beat, so neither channel gets far ahead
+  channels_close_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      beats_sent <= beats_promised + 8 && beats_promised <= beats_sent + 8
+      && bursts_closed <= bursts_opened + 8 && bursts_opened <= bursts_closed + 8);
+
+  // The head stays inside a valid ring
+  head_in_ring_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ring_valid && !$past(csr_aud_size_write_i) && $stable(csr_aud_size_i)
+      |-> aud_csr_head_o < csr_aud_size_i);
+
+  // Drops only grow, and a record is either written or dropped at the head of the FIFO
+  drops_grow_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      1'b1 |=> aud_csr_drops_o - $past(aud_csr_drops_o) <= 3);
+
+  emit_or_drop_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(emit && drop_ring));
+
+  // A restart waits for every response
+  restart_idle_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      restart |-> halted_q && response_level == '0);
+
+endmodule
+
+bind ptr_aud ptr_aud_chk #(
+    .ResponseDepth(ResponseDepth)
+) u_ptr_aud_chk (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .aud_awvalid_o       (aud_awvalid_o),
+    .aud_awready_i       (aud_awready_i),
+    .aud_awaddr_o        (aud_awaddr_o),
+    .aud_awlen_o         (aud_awlen_o),
+    .aud_wvalid_o        (aud_wvalid_o),
+    .aud_wready_i        (aud_wready_i),
+    .aud_wdata_o         (aud_wdata_o),
+    .aud_wlast_o         (aud_wlast_o),
+    .aud_csr_head_o      (aud_csr_head_o),
+    .aud_csr_drops_o     (aud_csr_drops_o),
+    .csr_aud_size_i      (csr_aud_size_i),
+    .csr_aud_size_write_i(csr_aud_size_write_i),
+    .ring_valid          (ring_valid),
+    .emit                (emit),
+    .drop_ring           (drop_ring),
+    .halted_q            (halted_q),
+    .restart             (restart),
+    .response_level      (response_level)
+);

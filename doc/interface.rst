@@ -556,8 +556,9 @@ A quote version is closed when an ack, a cancel or an exchange reject for that
 version is applied while it is the live version, and a new quote written to the
 slot opens its own version. A slot is freed when the report that makes its
 live quantities, open quantities and position all zero with a closed version is
-applied, and a freed slot's way can be taken by a new key from the next beat
-on.
+applied. The freed way can be taken by a new key in a beat accepted at or after
+edge ``r + 11``, and a beat accepted at ``r + 9`` or ``r + 10`` still finds the
+way taken, although for its checks the slot holds nothing.
 
 Kill
 ----

@@ -477,9 +477,37 @@ that starts it:
 * an open-order bank's write queue holds 8 of its 16 entries (a queue drains
   only in cycles its bank is not read, so this needs many order messages whose
   keys fall in one bank);
-* a quote-slot bank write queue holds more than ``2 × LaneCount + 4`` entries
-  (6 small, 12 large), which needs several beats in a row whose entries fall
-  in one bank while that bank is read;
+* the quote-slot write pool count after the edge before (edge ``e − 1`` for
+  the cycle that starts at edge ``e``) is above ``9 × LaneCount`` (9 small, 36
+  large). The count after edge ``x`` is the number of reads plus the number of
+  live pool entries:
+
+  - An entry is read at ingest when its message passed the framer's header
+    checks, is a mass quote, new order or replace, and the entry's instrument
+    is below ``InstrumentCount``. The entries of the beat accepted at edge
+    ``t`` are read in the cycle that ends at edge ``t + 1``, from lane copy
+    ``j`` for lane ``j``, in the bank given by the low bits of their set. The
+    reads counted after edge ``x`` are those of the beats accepted at edges
+    ``x − 5`` to ``x − 1``.
+  - Every slot write (an entry's write at edge ``t + 6``, a report's write, a
+    restore's write) goes to the live entry of its slot (set and way) if there
+    is one, else to the entry that an earlier write of the same edge opened for
+    that slot, else it opens an entry at the lowest index (of 64 large, 22
+    small) not live after the edge before, the writes of one edge taken in
+    the order entry writes by lane, report write, restore writes by lane. It
+    makes the entry pending in every copy (the lane copies and the report
+    copy).
+  - A copy is free for a bank in a cycle in which it does not read that bank.
+    In each cycle each bank drains the first entry, in index order from its
+    pointer and wrapping, that is live, lies in the bank and is pending in a
+    copy that is free for the bank. The entry stops being pending in those
+    free copies, unless a write goes to it in the same cycle, and the bank's
+    pointer (0 after reset) moves to the index after it. An entry is live while
+    it is pending in some copy.
+
+  With every entry on one slot the count stays at ``5 × LaneCount + 1``, so
+  this needs many distinct slots written in banks that their lanes keep
+  reading;
 * a restore has not finished 4 cycles before its fence ends.
 
 A dropped beat is discarded at its due edge. With ``egr_tready_i`` and

@@ -97,8 +97,10 @@ account      one read per message             Records in two single-port copies 
                                               parity, so the other copy is free for a write, with
                                               a 16-entry pending store. Headroom in flops.
 slot         one read and write per lane,     Banked by set index, one copy of the lane fields
-             one report read-modify-write     per lane and one for reports, each draining its
-                                              own write queue.
+             one report read-modify-write     per lane and one of whole records for reports,
+                                              each way a pair of single-port RAMs (quote part,
+                                              holding part). One write pool in flops, shared by
+                                              every copy and bank (see Quote-slot storage).
 order        one read per order message       4 banks by set, each of 4 single-port way RAMs
                                               with a 16-entry write queue that drains when the
                                               bank is not read. Reads see the queue laid over.
@@ -159,6 +161,132 @@ verdicts join the account unit's at cycle 6. A beat that the account unit
 rejects at select (a fence, an open-order reason or a full order set) is
 squashed: its lanes are not judged and it writes nothing. A gross-limit update
 reaches the loop as a credit of the difference between the new and old limits.
+
+Quote-slot storage
+------------------
+
+The table is kept in ``LaneCount + 1`` copies: one per lane, holding the lane
+fields (``slot_lane_view_t``), and one report copy holding whole records
+(``slot_record_t``). Every copy takes every write. Each copy is split into
+``SlotBankCount`` banks by the low set bits, so a bank holds ``rows = sets /
+banks`` rows (1,024 large, 512 small). Each bank has four ways, and each way
+is two single-port RAMs, one for the quote part (valid, key and the quote
+fields the copy keeps) and one for the holding part, so a write of one part
+never needs the other and never reads before it writes.
+
+=================== ===================================== ============= ==========
+structure           size                                  large         small
+=================== ===================================== ============= ==========
+lane copy RAM       copies × banks × ways × 2 RAMs of     4×16×4×2,     1×4×4×2,
+                    ``rows`` words (quote, holding part)  121 + 160 b   115 + 160 b
+report copy RAM     banks × ways × 2 RAMs of ``rows``     16×4×2,       4×4×2,
+                    words                                 234 + 160 b   228 + 160 b
+write pool          ``PoolDepth`` entries of set, way,    64 × 417 b    22 × 405 b
+                    parts, whole record, pending bit per
+                    copy
+reservation line    ``WriteDelay × LaneCount`` read flags 20 b          5 b
+drain pointers      one per bank, ``log2 PoolDepth`` b    16 × 6 b      4 × 5 b
+=================== ===================================== ============= ==========
+
+Write pool. The writes wait in one pool of ``PoolDepth`` entries shared by
+every bank and every copy, so a write's payload is stored once. An entry holds
+the slot (set and way), the parts written, the whole record and one pending
+bit per copy, and it is live while any pending bit is set. There is no
+shifting: an entry stays at its index from the write that opens it until the
+last copy has drained it.
+
+Merge rule. In a cycle the writes are taken in port order: ``write_i`` lanes 0
+up, then ``report_write_i``, then ``restore_i`` lanes 0 up. A write to slot
+(set, way) goes into the live entry of that slot if there is one, else into
+the entry that an earlier write of the same cycle opened for the slot, else it
+opens a new entry at the lowest index that was not live after the previous
+edge (several new entries of one cycle take the free indices in port order).
+It copies the parts it names (valid and key go with the quote part) into the
+entry's record, adds them to the entry's parts and sets every pending bit, so
+a later port wins on the parts it writes, and a restore of the quote part over
+a queued whole record keeps the queued holding part. A slot therefore has at
+most one live entry, and the latest value of each part of a slot is in its
+live entry when the entry names that part and in every copy's RAM otherwise.
+Writes to one slot merge however often they come, so every entry on one slot
+uses one entry.
+
+Drain rule. A copy is free for a bank in a cycle in which it does not read
+that bank: a lane copy is read only by its lane at ingest, the report copy only
+by ``report_read_valid_i``. Each bank has a drain pointer. In each cycle after
+init each bank takes the first entry, in index order from its pointer and
+wrapping, that is live, lies in the bank and is pending in a copy that is free
+for the bank. Every free copy with that pending bit writes the parts the entry
+names into the two RAMs of the entry's way and clears its bit (a write merged
+in the same cycle sets it again), and the pointer moves to the next index. A
+bank thus drains one entry per cycle into all its free copies at once; the
+rotating pointer keeps a slot rewritten in every cycle from starving the others
+of its bank.
+
+Reads. A read of set ``s`` in cycle ``k`` reads the four ways of both parts at
+edge ``k`` and returns in cycle ``k + 1`` that row with the pool after edge
+``k`` laid over: for each way, the parts named by the live entry of
+(``s``, way). The copy being read cannot drain that bank in cycle ``k``, so
+everything it has not drained is still live after edge ``k``, and the pool
+after edge ``k`` holds the writes of cycle ``k`` too. A read made while init
+runs returns zero.
+
+Reservations and occupancy. A lane that reads at ingest (cycle 1) writes, if
+at all, one slot of the same set at the write stage, ``WriteDelay = 5`` cycles
+later. Its read reserves one pool entry from the edge that ends the read cycle
+through the four edges after it, and at the next edge the reservation is
+replaced by the write (which opens at most one entry) or lapses. The occupancy
+``O`` after an edge is the live entries plus the reservations, the lane reads
+of that cycle and the four before. An order write never raises ``O``; lane
+reads, report writes and restore writes do, and every drain that clears an
+entry's last pending bit and every reservation that lapses lowers it.
+
+Hold condition. ``store_hold_o`` is high in the cycle after edge ``e`` exactly
+when ``O`` after edge ``e`` is above ``HoldMark``, and ``store_low_o`` (room for
+the restore path) is its inverse. Both are decoded from registers. The ingress
+registers the hold, so the lane reads of two more beats can follow after the
+pool passes the mark, and the undo walk, which reads a row while
+``store_low_o`` is high and writes it a cycle later, can add two more rows.
+
+=============== ================================================== ========= =======
+constant        value and bound                                    large     small
+=============== ================================================== ========= =======
+``HoldMark``    ``(WriteDelay + 4) × LaneCount``: the reservations 36        9
+                of five beats plus four live entries per lane, so
+                every entry on one slot (``5 × LaneCount + 1``)
+                and four slots in one bank read in every cycle by
+                every lane (``5 × LaneCount + 4``) never hold
+``PoolDepth``   ``HoldMark + 5 × LaneCount + 8``. When ``O`` first 64        22
+                passes the mark it can grow by ``2 × LaneCount +
+                1`` at that edge, ``2 × LaneCount + 1`` at the next
+                and ``LaneCount + 1`` at the one after (two more
+                beats' reads, two restore rows, three report
+                writes), so ``O`` stays below ``HoldMark + 5 ×
+                LaneCount + 4``. The last 5 entries cover report
+                writes while the pool is above the mark.
+=============== ================================================== ========= =======
+
+The report room rests on the report path's rate: it writes at most once in two
+cycles, and, peeks aside, reads at most once in two cycles, so above the mark
+(where the lanes no longer read) every bank has a cycle free in every copy at
+least once in two cycles and drains at least as fast as reports write. Each
+peek read above the mark can cost one entry of that room. The checker asserts
+that the pool never overflows.
+
+Reset and init. The reset empties the pool, clears the reservation line and
+the drain pointers and restarts the init engine, so every queued write is
+dropped and ``O`` is zero. The init engine clears every row of both RAMs of
+every way of every bank of every copy at once, one row per cycle, in ``rows``
+cycles (1,024 large, 512 small), well inside the bounds of Clock, reset and
+initialization. No read, write or drain happens during init except reads,
+which return zero, so a read in the first cycle after the reset ends sees an
+empty table, as does every read after init.
+
+Checks. The bound checkers assert that an opened entry always finds a free
+index, that a slot never has two live entries, that every write lands in
+exactly one entry, that an order write of lane ``l`` to set ``s`` follows a
+read of ``s`` by lane ``l`` exactly ``WriteDelay`` cycles before, that drain
+pointers stay in range, that drains go only into free copies and never during
+init, and that no write comes during init.
 
 Restore
 -------

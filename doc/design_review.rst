@@ -3,7 +3,8 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported only faults they could
-show. A second review of the plan later added the cases marked R2. The table
+show. A second review of the plan later added the cases marked R2, and the
+review of the quote-slot write pool added the cases marked W. The table
 keeps each failing case, its severity, what was done about it, and the test or
 run that covers it. A cover entry in italics names a test that is planned but
 does not exist yet, or a test that exists and is listed as a known failure in
@@ -185,3 +186,65 @@ does not exist yet, or a test that exists and is listed as a known failure in
        acknowledged. Versions come from sequence and entry index, which both
        sides see.
      - *slot_release*
+   * - W-1
+     - A replace whose entry names another instrument than its open order
+       (order on instrument 5 replaced by one on instrument 9, large build,
+       one replace per beat). The order must leave slot (A, 5) and join slot
+       (A, 9), but the pool takes one lane write per lane, in the set that lane
+       read at ingest, and the report port takes one write in two cycles. Slot
+       (A, 5) keeps the old open quantity, so a later buy of 50 on instrument 5
+       against a long limit of 100 is rejected with LONG, and account exposure
+       no longer equals the sum of its slot exposures. The specification says
+       both that a replace changes price and quantity and that it rewrites the
+       instrument and side.
+     - serious
+     - Open. Either the specification keeps the open order's instrument on a
+       replace (so both orders share one slot and one lane write), or the pool
+       gets a port for the old slot, read from the report copy and counted in
+       the growth bound and ``PoolDepth``.
+     - *replace_other_instrument*
+   * - W-2
+     - A cancel for live version V1 empties and frees slot S, last beat at
+       edge ``r``, and beat ``r + 6`` requotes S with V2. In serial order the
+       requote comes first, so the cancel finds V2 live and frees nothing. The
+       report can only know that after the select stage of beat ``r + 6`` (edge
+       ``r + 11``), yet the changed specification gives the freed way to "the
+       next beat", which read as the beat accepted at ``r + 9`` needs the free
+       in the pool by edge ``r + 10``. A new key of S's set in beat ``r + 9``
+       is then either wrongly given CAPACITY or given a way that V2 is still
+       written into.
+     - serious
+     - Open. The plan must fix the report's read and write edges (read after
+       every write of beats up to ``r + 6`` has landed), and the specification
+       must give the first beat that can take a freed way as an edge from
+       ``r``, as it did before.
+     - *slot_release*, a freed way tried by beats ``r + 9`` to ``r + 15``
+   * - W-3
+     - The specification defines ``ing_tready_o`` from the pool count, which
+       falls when a bank drains into a free report copy. When the report copy
+       reads a bank (a report's read, a peek) is not specified, nor which
+       header checks the "framer's header checks" that start lane reads are.
+       With the count at ``9 × LaneCount`` and an entry of bank B pending only
+       in the report copy, a report on bank B decides whether the count drops
+       at one edge or the next, and so whether the ingress is ready in that
+       cycle. A testbench cannot predict it.
+     - minor
+     - Specify the edge and bank of a report's read and of a peek's read
+       relative to their accepting edges, and list the header checks that stop
+       the lane reads.
+     - *restore_concentrated_bank* with reports streaming
+   * - W-4
+     - Small build, a mass quote of account 0 cycling over instruments 0, 4,
+       8, 12 and 16 at full load. Every entry falls in bank 0 and the one lane
+       reads bank 0 in every cycle, so its copy never drains the five live
+       entries. After the write of the fifth entry (edge ``t + 10``) the count
+       is 5 live plus 5 reads, above the mark of 9, and the ingress is held. A
+       held cycle drains one entry, which is rewritten within five beats, so
+       the ingress stalls about one cycle in six. The plan's bound covers four
+       slots in one bank.
+     - minor
+     - None in the plan. The specification names the condition, but it falls
+       short of zero stall at full load in the requirements. Two lane copies
+       read by beat parity in the small build would remove it at twice the
+       lane RAM.
+     - *slot_bank_hot_five*

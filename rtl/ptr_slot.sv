@@ -2,8 +2,7 @@
 //
 // A slot is keyed by account and instrument and lives in one of four ways of
 // a set picked by a hash of the key. Every lane reads its own copy of the
-// lane fields at ingest. The lookup stage matches the key against the row and
-// against the slots that the four beats ahead have claimed, and picks a way.
+// lane fields at ingest, and the lookup stage (ptr_slot_lookup) picks a way.
 // The resolve stage lays the writes of the beats three and four ahead over
 // the RAM data, so the headroom loop and the long and short checks see each
 // slot settled up to the beat three ahead. The loop sits here too, and its
@@ -39,16 +38,9 @@ module ptr_slot
     output logic                     slot_stat_report_unknown_o
 );
 
-  localparam int unsigned WayCount = 4;
-  localparam int unsigned WayWidth = $clog2(WayCount);
-  localparam int unsigned SetCount = SlotCount / WayCount;
-  localparam int unsigned SetWidth = $clog2(SetCount);
-  localparam int unsigned AheadCount = 4;
-
-  typedef struct packed {
-    logic [AccountWidth-1:0]    account;
-    logic [InstrumentWidth-1:0] instrument;
-  } slot_key_t;
+  localparam int unsigned WayCount = SlotWayCount;
+  localparam int unsigned WayWidth = SlotWayWidth;
+  localparam int unsigned SetWidth = SlotSetWidth;
 
   typedef struct packed {
     logic valid;
@@ -58,11 +50,6 @@ module ptr_slot
   } slot_record_t;
 
   localparam int unsigned RecordWidth = $bits(slot_record_t);
-
-  typedef struct packed {
-    logic [SetWidth-1:0] set;
-    logic [WayWidth-1:0] way;
-  } slot_id_t;
 
   typedef struct packed {
     logic valid;
@@ -77,26 +64,7 @@ module ptr_slot
 
   localparam int unsigned UndoEntryWidth = $bits(undo_entry_t);
 
-  // Lane state from ingest to the write stage
-  typedef struct packed {
-    logic candidate;
-    logic order;
-    logic instrument_ok;
-    slot_key_t key;
-    logic [SetWidth-1:0] set;
-    quantity_entry_t quantity;
-  } lane_ingest_t;
-
-  typedef struct packed {
-    logic judge;
-    logic need;
-    logic slot_ok;
-    logic capacity;
-    slot_key_t key;
-    slot_id_t id;
-    quantity_entry_t quantity;
-  } lane_lookup_t;
-
+  // Lane state from resolve to the write stage
   typedef struct packed {
     logic touch;
     logic order;
@@ -157,7 +125,7 @@ module ptr_slot
   /* verilator lint_on UNUSEDSIGNAL */
   logic                         beat_order_s1;
   logic                         beat_judged_s1;
-  lane_ingest_t [LaneCount-1:0] ingest_s1;
+  slot_ingest_t [LaneCount-1:0] ingest_s1;
 
   assign beat_s1 = ing_slot_beat_s1_i;
   assign beat_order_s1 = (beat_s1.msg.header.msg_type == MsgNewOrder)
@@ -299,7 +267,7 @@ module ptr_slot
   logic                         valid_s2;
   logic                         first_s2;
   logic                         account_range_ok_s2;
-  lane_ingest_t [LaneCount-1:0] ingest_s2;
+  slot_ingest_t [LaneCount-1:0] ingest_s2;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -360,84 +328,39 @@ module ptr_slot
     end
   end
 
-  // Way choice. A key claimed by a beat ahead or an earlier lane keeps that
-  // way, a key in the row keeps its way, and a new key takes the lowest way
-  // that is free in the row and claimed by nobody in flight.
-  lane_lookup_t [LaneCount-1:0] lookup_s2;
-  slot_record_t [LaneCount-1:0] row_record_s2;
-  lane_lookup_t [AheadCount-1:0][LaneCount-1:0] ahead_q;
+  // Way choice
+  slot_tag_t    [LaneCount-1:0][WayCount-1:0] row_tag_s2;
+  logic         [LaneCount-1:0]               instr_valid_s2;
+  slot_lookup_t [LaneCount-1:0]               lookup_s2;
+  slot_lookup_t [LaneCount-1:0]               lookup_s3;
+  slot_record_t [LaneCount-1:0]               row_record_s2;
 
   always_comb begin
-    lane_lookup_t [LaneCount-1:0] lookup;
-    lookup = '0;
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-      slot_record_t [WayCount-1:0] row;
-      logic [WayCount-1:0] taken;
-      logic claimed;
-      logic [WayWidth-1:0] claimed_way;
-      logic in_row;
-      logic [WayWidth-1:0] row_way;
-      logic found_free;
-      logic [WayWidth-1:0] free_way;
-      logic [SetWidth-1:0] set;
-
-      set = ingest_s2[lane].set;
+      instr_valid_s2[lane] = ref_slot_instr_s2_i[lane].valid;
       for (int unsigned way = 0; way < WayCount; way++) begin
-        row[way] = slot_record_t'(read_data_s2[lane][way]);
+        // Only valid and key of every way take part in the choice
+        /* verilator lint_off UNUSEDSIGNAL */
+        slot_record_t record;
+        /* verilator lint_on UNUSEDSIGNAL */
+        record = slot_record_t'(read_data_s2[lane][way]);
+        row_tag_s2[lane][way] = '{valid: record.valid, key: record.key};
       end
-
-      claimed = 1'b0;
-      claimed_way = '0;
-      taken = '0;
-      for (int unsigned ahead = AheadCount; ahead > 0; ahead--) begin
-        for (int unsigned other = 0; other < LaneCount; other++) begin
-          if (ahead_q[ahead-1][other].slot_ok && ahead_q[ahead-1][other].id.set == set) begin
-            taken[ahead_q[ahead-1][other].id.way] = 1'b1;
-            if (ahead_q[ahead-1][other].key == ingest_s2[lane].key) begin
-              claimed = 1'b1;
-              claimed_way = ahead_q[ahead-1][other].id.way;
-            end
-          end
-        end
-      end
-      for (int unsigned other = 0; other < lane; other++) begin
-        if (lookup[other].slot_ok && lookup[other].id.set == set) begin
-          taken[lookup[other].id.way] = 1'b1;
-          if (lookup[other].key == ingest_s2[lane].key) begin
-            claimed = 1'b1;
-            claimed_way = lookup[other].id.way;
-          end
-        end
-      end
-
-      in_row = 1'b0;
-      row_way = '0;
-      found_free = 1'b0;
-      free_way = '0;
-      for (int unsigned way = WayCount; way > 0; way--) begin
-        if (row[way-1].valid && row[way-1].key == ingest_s2[lane].key) begin
-          in_row  = 1'b1;
-          row_way = WayWidth'(way - 1);
-        end
-        if (!row[way-1].valid && !taken[way-1]) begin
-          found_free = 1'b1;
-          free_way   = WayWidth'(way - 1);
-        end
-      end
-
-      lookup[lane].judge = ingest_s2[lane].candidate && configured_s2;
-      lookup[lane].need = lookup[lane].judge && ingest_s2[lane].instrument_ok
-          && ref_slot_instr_s2_i[lane].valid;
-      lookup[lane].slot_ok = lookup[lane].need && (claimed || in_row || found_free);
-      lookup[lane].capacity = lookup[lane].need && !(claimed || in_row || found_free);
-      lookup[lane].key = ingest_s2[lane].key;
-      lookup[lane].id.set = set;
-      lookup[lane].id.way = claimed ? claimed_way : (in_row ? row_way : free_way);
-      lookup[lane].quantity = ingest_s2[lane].quantity;
-      row_record_s2[lane] = row[lookup[lane].id.way];
+      row_record_s2[lane] = slot_record_t'(read_data_s2[lane][lookup_s2[lane].id.way]);
     end
-    lookup_s2 = lookup;
   end
+
+  ptr_slot_lookup u_lookup (
+      .clk_i                      (clk_i),
+      .rst_ni                     (rst_ni),
+      .slot_lookup_valid_s2_i     (valid_s2),
+      .slot_lookup_configured_s2_i(configured_s2),
+      .slot_lookup_ingest_s2_i    (ingest_s2),
+      .ref_lookup_instr_valid_s2_i(instr_valid_s2),
+      .store_lookup_row_s2_i      (row_tag_s2),
+      .lookup_slot_result_s2_o    (lookup_s2),
+      .lookup_slot_result_s3_o    (lookup_s3)
+  );
 
   // Lookup registers
   logic                           valid_s3;
@@ -450,13 +373,8 @@ module ptr_slot
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_s3 <= 1'b0;
-      ahead_q  <= '0;
     end else begin
-      valid_s3   <= valid_s2;
-      ahead_q[0] <= valid_s2 ? lookup_s2 : '0;
-      for (int unsigned ahead = 1; ahead < AheadCount; ahead++) begin
-        ahead_q[ahead] <= ahead_q[ahead-1];
-      end
+      valid_s3 <= valid_s2;
     end
   end
 
@@ -475,7 +393,6 @@ module ptr_slot
   // Resolve, cycle 3. The row data holds the writes up to the beat five
   // ahead, the previous cycle's writes are the beat four ahead and this
   // cycle's are the beat three ahead.
-  lane_lookup_t    [LaneCount-1:0]                lookup_s3;
   lane_write_t     [LaneCount-1:0]                write_info_s3;
   logic            [LaneCount-1:0]                judge_s3;
   logic            [LaneCount-1:0]                touch_s3;
@@ -484,8 +401,6 @@ module ptr_slot
   logic            [LaneCount-1:0][SlotWidth-1:0] slot_s3;
   quantity_entry_t [LaneCount-1:0]                quantity_s3;
   slot_quantity_t  [LaneCount-1:0]                settled_quantity_s3;
-
-  assign lookup_s3 = ahead_q[0];
 
   always_comb begin
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin

@@ -88,13 +88,50 @@ package ptr_slot_pkg;
     logic [LaneIndexWidth-1:0] quantity_prev2_lane;
   } slot_relation_t;
 
-  // Stored slot record. A quote entry writes the quote part, orders and
-  // reports move the holding part, and a restore puts back the quote part
-  // alone, so positions moved meanwhile stay.
+  // Slot table shape
   localparam int unsigned SlotWayCount = 4;
   localparam int unsigned SlotWayWidth = $clog2(SlotWayCount);
   localparam int unsigned SlotSetWidth = $clog2(SlotCount / SlotWayCount);
 
+  // Slot key, place and the lane state of the lookup stage
+  typedef struct packed {
+    logic [AccountWidth-1:0] account;
+    logic [InstrumentWidth-1:0] instrument;
+  } slot_key_t;
+
+  typedef struct packed {
+    logic [SlotSetWidth-1:0] set;
+    logic [SlotWayWidth-1:0] way;
+  } slot_id_t;
+
+  // What the lookup needs of one way of a row
+  typedef struct packed {
+    logic valid;
+    slot_key_t key;
+  } slot_tag_t;
+
+  typedef struct packed {
+    logic candidate;
+    logic order;
+    logic instrument_ok;
+    slot_key_t key;
+    logic [SlotSetWidth-1:0] set;
+    quantity_entry_t quantity;
+  } slot_ingest_t;
+
+  typedef struct packed {
+    logic judge;
+    logic need;
+    logic slot_ok;
+    logic capacity;
+    slot_key_t key;
+    slot_id_t id;
+    quantity_entry_t quantity;
+  } slot_lookup_t;
+
+  // Stored slot record. A quote entry writes the quote part, orders and
+  // reports move the holding part, and a restore puts back the quote part
+  // alone, so positions moved meanwhile stay.
   typedef struct packed {
     logic signed [PriceWidth-1:0] bid_px;
     logic signed [PriceWidth-1:0] ask_px;

@@ -753,12 +753,18 @@ only while ``AUDIT_CONTROL.enable`` is set. A write of ``AUDIT_SIZE`` sets
 and idle, and then sets ``AUDIT_TAIL`` to 0 as well.
 
 A record enters an internal FIFO of 8 records at edge ``t_last + 6``. A record
-that finds 8 records in the FIFO before that edge is dropped. The writer takes
-the records from the FIFO in order and, when it takes one, compares it with the
-room between its own write offset and ``AUDIT_TAIL``. The write offset is the
-end of the last record written, so records still in flight take their room. A
-record that does not fit then is dropped, and a later smaller record can still
-fit. Each record is written as INCR bursts of 16-byte beats (``awsize`` 4,
+that finds 8 records in the FIFO before that edge (the one being written
+included) is dropped. The writer handles the records in order, one at a time.
+It starts a record in the cycle after the later of the edge at which the record
+entered the FIFO and the edge at which the previous record left it. In that
+cycle it compares the record with the room between its own write offset and
+``AUDIT_TAIL``. The write offset is the end of the last record written, so
+records still in flight take their room. A record that does not fit is
+dropped and leaves the FIFO at the end of that cycle, and a later smaller
+record can still fit. A record that fits sends one beat per cycle from that
+cycle on and leaves the FIFO at the edge that ends the cycle of its last beat,
+as long as ``aud_awready_i`` and ``aud_wready_i`` are high and fewer than 16
+bursts wait for their responses. Otherwise its beats wait. Each record is written as INCR bursts of 16-byte beats (``awsize`` 4,
 ``awburst`` INCR, ``awcache`` 0b0011, ``awprot`` 0, all write strobes set),
 split at the ring end and wherever a burst would cross a 4 KiB boundary. The
 head moves past a record once every response of its bursts has come back

@@ -437,6 +437,68 @@ module ptr_aud_tb;
     $display("sustained: %0d records in %0d edges", records_read - read_before, stop - start);
   endtask
 
+  // A record every cycle with the master ready: which records the FIFO keeps follows from the
+  // writer's schedule in the Audit section, counted in edges from the first push
+  task automatic fifo_schedule();
+    int enter_edge[$];
+    int leave_edge[$];
+    bit expect_kept[$];
+    int last_leave;
+    int made_before;
+    int read_before;
+    int drops_before;
+    int kept_count;
+    new_ring(64'h8_0000_0000, 1 << 20);
+    ready_percent = 100;
+    response_delay_max = 4;
+    host_reading = 0;
+    made_before = made.size();
+    read_before = records_read;
+    drops_before = drops_expected;
+    last_leave = -1000;
+    kept_count = 0;
+    for (int index = 0; index < 80; index++) begin
+      logic [RecordBits-1:0] record;
+      int occupancy;
+      int start;
+      record = random_record(random_count());
+      occupancy = 0;
+      foreach (enter_edge[kept]) begin
+        if (enter_edge[kept] <= index - 1 && leave_edge[kept] >= index) occupancy++;
+      end
+      expect_kept.push_back(occupancy < AuditRecordDepth);
+      if (occupancy < AuditRecordDepth) begin
+        start = (index > last_leave) ? index : last_leave;
+        last_leave = start + record_bytes(record) / 16;
+        enter_edge.push_back(index);
+        leave_edge.push_back(last_leave);
+        kept_count++;
+      end
+      push(record);
+    end
+    account("FIFO schedule");
+    if (records_read - read_before != kept_count) begin
+      fail($sformatf("FIFO schedule kept %0d records, expected %0d", records_read - read_before,
+                     kept_count));
+    end
+    begin
+      int offset;
+      int kept;
+      offset = 0;
+      kept = 0;
+      foreach (expect_kept[index]) begin
+        if (expect_kept[index]) begin
+          logic [RecordBits-1:0] record;
+          record = read_record(offset);
+          if (record[96+:32] !== made[made_before+index][96+:32]) begin
+            fail($sformatf("FIFO schedule: record %0d not where expected", index));
+          end
+          offset += record_bytes(record);
+        end
+      end
+    end
+  endtask
+
   task automatic error_response();
     int restart_offset;
     new_ring(64'h5_0000_0000, 1024);
@@ -524,6 +586,7 @@ module ptr_aud_tb;
     full_ring();
     full_fifo();
     sustained();
+    fifo_schedule();
     error_response();
     disabled();
     reset_with_burst();

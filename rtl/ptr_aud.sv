@@ -1,11 +1,10 @@
 // Audit record writer and statistics counters
 //
-// The decision unit hands us one record per message at its end. Records wait in a small FIFO,
-// and the planner takes the head, checks that it fits in the host ring, and cuts it into INCR
-// bursts of 16-byte beats, split at the ring end and at 4 KiB boundaries. Address and data go
-// out through their own queues, and a third queue remembers each burst until its response, so
-// the head moves past a record once all of its responses are OKAY. An error response halts the
-// writer until the host clears the error and every outstanding response is in.
+// Records from the decision unit wait in a small FIFO, and the planner cuts the head record into
+// INCR bursts of 16-byte beats that fit the host ring, split at the ring end and at 4 KiB
+// boundaries. Address, data and the bursts awaiting responses each have their own queue, and the
+// head moves past a record once all its responses are OKAY. An error response halts the writer
+// until the host clears the error and every outstanding response is in.
 module ptr_aud
   import ptr_pkg::*;
   import ptr_cfg_pkg::*;
@@ -92,8 +91,8 @@ module ptr_aud
   } response_t;
 
   // Ring shape
-  logic                   ring_valid;
-  logic [OffsetWidth-1:0] ring_mask;
+  logic                      ring_valid;
+  logic [   OffsetWidth-1:0] ring_mask;
   logic [AuditAddrWidth-1:0] ring_base;
 
   assign ring_valid = (csr_aud_size_i >= CsrDataWidth'(MinRingBytes))
@@ -102,12 +101,12 @@ module ptr_aud
   assign ring_base = {csr_aud_base_i[AuditAddrWidth-1:BeatShift], BeatShift'(0)};
 
   // Record FIFO
-  logic                   record_push;
-  logic                   record_push_ready;
-  logic                   record_valid;
-  logic                   record_pop;
-  logic [RecordWidth-1:0] record;
-  logic                   drop_full;
+  logic                                  record_push;
+  logic                                  record_push_ready;
+  logic                                  record_valid;
+  logic                                  record_pop;
+  logic [               RecordWidth-1:0] record;
+  logic                                  drop_full;
   logic [$clog2(AuditRecordDepth+1)-1:0] record_level;
 
   assign record_push = dec_aud_valid_i && csr_aud_enable_i;
@@ -146,15 +145,15 @@ module ptr_aud
 
   // Planner state
   logic [BeatSelWidth-1:0] beat_q;
-  logic [   OffsetWidth-1:0] write_q;
-  logic [   OffsetWidth-1:0] head_q;
-  logic                      halted_q;
-  logic                      error_q;
+  logic [ OffsetWidth-1:0] write_q;
+  logic [ OffsetWidth-1:0] head_q;
+  logic                    halted_q;
+  logic                    error_q;
 
   // Fit, counted from the write pointer so that records in flight take their room
-  logic [OffsetWidth:0] used;
-  logic [OffsetWidth:0] needed;
-  logic                 fits;
+  logic [   OffsetWidth:0] used;
+  logic [   OffsetWidth:0] needed;
+  logic                    fits;
 
   assign used = {1'b0, (write_q - csr_aud_tail_i) & ring_mask};
   assign needed = used + (OffsetWidth + 1)'(record_beats) * (OffsetWidth + 1)'(BeatBytes)
@@ -211,7 +210,7 @@ module ptr_aud
   end
 
   assign record_last = BeatCountWidth'(beat_q) == record_beats - BeatCountWidth'(1);
-  assign beat_last = record_last || next_start;
+  assign beat_last   = record_last || next_start;
 
   // Queues
   logic      address_ready;
@@ -225,9 +224,9 @@ module ptr_aud
   response_t response_entry;
 
   // A record is dropped at its first beat, while halted or when it does not fit
-  logic start;
-  logic drop_ring;
-  logic emit;
+  logic      start;
+  logic      drop_ring;
+  logic      emit;
 
   assign start = record_valid && beat_q == '0;
   assign drop_ring = start && (halted_q || !fits);
@@ -256,12 +255,12 @@ module ptr_aud
   end
 
   // The address queue holds bursts whose first beat has been planned
-  address_t address_head;
-  logic     address_valid;
-  data_t    data_head;
-  logic     data_valid;
-  logic [$clog2(AddressDepth+1)-1:0] address_level;
-  logic [$clog2(DataDepth+1)-1:0] data_level;
+  address_t                              address_head;
+  logic                                  address_valid;
+  data_t                                 data_head;
+  logic                                  data_valid;
+  logic     [$clog2(AddressDepth+1)-1:0] address_level;
+  logic     [   $clog2(DataDepth+1)-1:0] data_level;
 
   ptr_fifo #(
       .Width($bits(address_t)),
@@ -306,17 +305,17 @@ module ptr_aud
   assign aud_wlast_o   = data_head.last;
 
   // Responses. A response that matches no burst is left from before a reset and is ignored.
-  response_t response_head;
-  logic      response_valid;
-  logic      response_pop;
-  logic      response_bad;
-  logic      record_error_q;
-  logic      record_error_d;
-  logic [$clog2(ResponseDepth+1)-1:0] response_level;
+  response_t                               response_head;
+  logic                                    response_valid;
+  logic                                    response_pop;
+  logic                                    response_bad;
+  logic                                    record_error_q;
+  logic                                    record_error_d;
+  logic      [$clog2(ResponseDepth+1)-1:0] response_level;
 
-  assign aud_bready_o = 1'b1;
-  assign response_pop = aud_bvalid_i && response_valid;
-  assign response_bad = aud_bresp_i != AxiRespOkay;
+  assign aud_bready_o   = 1'b1;
+  assign response_pop   = aud_bvalid_i && response_valid;
+  assign response_bad   = aud_bresp_i != AxiRespOkay;
   assign record_error_d = record_error_q || response_bad;
 
   ptr_fifo #(
@@ -416,7 +415,7 @@ module ptr_aud
   // Statistics, one counter per event. Two sources of unknown reports can fire together.
   localparam int unsigned EventWidth = StatStepWidth + 1;
 
-  logic [StatCount-1:0][EventWidth-1:0] stat_step;
+  logic [StatCount-1:0][  EventWidth-1:0] stat_step;
   logic [StatCount-1:0][CsrDataWidth-1:0] stat_q;
 
   always_comb begin

@@ -152,8 +152,9 @@ module ptr_csr
     SelPeekResult
   } select_e;
 
-  localparam int unsigned OffsetWidth = $clog2((StatCount > PeekResultWords) ? StatCount
-                                                                               : PeekResultWords);
+  localparam int unsigned OffsetWidth = $clog2(
+      (StatCount > PeekResultWords) ? StatCount : PeekResultWords
+  );
 
   typedef struct packed {
     select_e select;
@@ -477,9 +478,9 @@ module ptr_csr
   end
 
   assign csr_aud_enable_o = audit_enable_q;
-  assign csr_aud_base_o   = {audit_base_high_q, audit_base_low_q};
-  assign csr_aud_size_o   = audit_size_q;
-  assign csr_aud_tail_o   = audit_tail_q;
+  assign csr_aud_base_o = {audit_base_high_q, audit_base_low_q};
+  assign csr_aud_size_o = audit_size_q;
+  assign csr_aud_tail_o = audit_tail_q;
   assign csr_aud_size_write_o = write_audit_size;
   assign csr_aud_control_write_o = write_audit_control;
 
@@ -529,9 +530,9 @@ module ptr_csr
   assign csr_slot_peek_o.instrument = peek_instrument_q;
 
   // Result words in register order. The slot fields read 0 when no slot holds the key.
-  logic [PeekResultWords-1:0][CsrDataWidth-1:0] peek_words_d;
-  logic [PeekResultWords-1:0][CsrDataWidth-1:0] peek_words_q;
-  slot_record_t                                 peek_record;
+  logic         [PeekResultWords-1:0][CsrDataWidth-1:0] peek_words_d;
+  logic         [PeekResultWords-1:0][CsrDataWidth-1:0] peek_words_q;
+  slot_record_t                                         peek_record;
 
   always_comb begin
     peek_record = slot_csr_peek_i.found ? slot_csr_peek_i.record : '0;

@@ -32,9 +32,9 @@ module ptr_dec
 
     output logic dec_ing_hold_o,
 
-    output logic                                       dec_aud_valid_o,
-    output logic [AuditRecordBeats*AuditDataWidth-1:0] dec_aud_record_o,
-    output logic [       StatCount-1:0][StatStepWidth-1:0] dec_aud_stat_o
+    output logic                                                          dec_aud_valid_o,
+    output logic [AuditRecordBeats*AuditDataWidth-1:0]                    dec_aud_record_o,
+    output logic [                      StatCount-1:0][StatStepWidth-1:0] dec_aud_stat_o
 );
 
   localparam int unsigned DueStages = LatencyNeutralize - (StageSelect + 1);
@@ -372,12 +372,12 @@ module ptr_dec
   end
 
   // Entries judged, accepted entries and the reasons seen, for the notice and the audit record
-  logic [     JudgedWidth-1:0] judged_q;
-  logic [     JudgedWidth-1:0] judged_d;
-  logic [      MaxEntries-1:0] accept_q;
-  logic [      MaxEntries-1:0] accept_d;
-  logic [  ReasonSetWidth-1:0] reason_set_q;
-  logic [  ReasonSetWidth-1:0] reason_set_d;
+  logic [   JudgedWidth-1:0] judged_q;
+  logic [   JudgedWidth-1:0] judged_d;
+  logic [    MaxEntries-1:0] accept_q;
+  logic [    MaxEntries-1:0] accept_d;
+  logic [ReasonSetWidth-1:0] reason_set_q;
+  logic [ReasonSetWidth-1:0] reason_set_d;
 
   always_comb begin
     judged_d = beat.first ? '0 : judged_q;

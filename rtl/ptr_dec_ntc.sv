@@ -17,13 +17,13 @@ module ptr_dec_ntc
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                                                dec_ntc_clear_i,
-    input logic           [LaneCount-1:0]                      dec_ntc_write_i,
-    input logic           [LaneCount-1:0][EntryIndexWidth-1:0] dec_ntc_index_i,
-    input logic           [LaneCount-1:0][                7:0] dec_ntc_reason_i,
-    input logic                                                dec_ntc_push_i,
-    input notice_header_t                                      dec_ntc_header_i,
-    input logic           [JudgedWidth-1:0]                    dec_ntc_judged_i,
+    input logic                                                  dec_ntc_clear_i,
+    input logic           [  LaneCount-1:0]                      dec_ntc_write_i,
+    input logic           [  LaneCount-1:0][EntryIndexWidth-1:0] dec_ntc_index_i,
+    input logic           [  LaneCount-1:0][                7:0] dec_ntc_reason_i,
+    input logic                                                  dec_ntc_push_i,
+    input notice_header_t                                        dec_ntc_header_i,
+    input logic           [JudgedWidth-1:0]                      dec_ntc_judged_i,
 
     output logic                     ntc_tvalid_o,
     input  logic                     ntc_tready_i,
@@ -76,13 +76,13 @@ module ptr_dec_ntc
   end
 
   // Notice queue
-  notice_rec_t                         push_rec;
-  notice_rec_t                         head_rec;
-  logic                                head_valid;
-  logic                                head_pop;
-  logic        [$clog2(Depth):0]       unused_head_pos;
-  logic        [$clog2(Depth):0]       unused_tail_pos;
-  logic                                unused_empty;
+  notice_rec_t                   push_rec;
+  notice_rec_t                   head_rec;
+  logic                          head_valid;
+  logic                          head_pop;
+  logic        [$clog2(Depth):0] unused_head_pos;
+  logic        [$clog2(Depth):0] unused_tail_pos;
+  logic                          unused_empty;
 
   assign push_rec.judged  = dec_ntc_judged_i;
   assign push_rec.nibbles = nibbles_d;

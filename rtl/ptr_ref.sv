@@ -1,13 +1,11 @@
 // Instrument table, one read per lane per cycle
 //
-// Every lane reads its own copy of the table, split into four single-port banks by the low bits
-// of the instrument id. An update is applied with its marker: it goes into its bank's store, and
-// every read compares its row with the store and with the update arriving in that cycle, so the
-// newest record is seen from the marker's beat on. A lane writes the oldest store entry it still
-// lacks into a bank in any cycle it does not read a new row there. A lane that reads the row it
-// read in the cycle before takes the previous data again and leaves the bank free, so a hot
-// instrument never blocks its bank. When a store gets close to full we hold the ingress for a
-// cycle, which frees every bank.
+// Every lane reads its own copy of the table, split into four single-port banks, and an update
+// waits in its bank's store until every lane has written it, while reads take the newest stored
+// record of their row. A lane writes a bank in any cycle it does not read a new row there, and a
+// lane that reads the row of the cycle before reuses that data, so a hot instrument leaves its
+// bank free. When a store gets close to full we hold the ingress for a cycle, which frees every
+// bank.
 module ptr_ref
   import ptr_pkg::*;
   import ptr_cfg_pkg::*;
@@ -100,10 +98,10 @@ module ptr_ref
   assign ref_ing_update_ready_o = init_done_q;
 
   // New update. An index beyond the table has no row to write, so the update is dropped.
-  logic                update_take;
-  logic         [15:0] update_index;
-  instr_write_t        update_write;
-  logic [BankBits-1:0] update_bank;
+  logic                        update_take;
+  logic         [        15:0] update_index;
+  instr_write_t                update_write;
+  logic         [BankBits-1:0] update_bank;
 
   assign update_index = ing_ref_update_s1_i.index;
   assign update_take = init_done_q && ing_ref_update_s1_i.kind == UpdInstrument
@@ -114,15 +112,15 @@ module ptr_ref
 
   // Stores, one ring per bank. An entry lives from head to tail, and each lane keeps its own
   // write pointer between them.
-  instr_write_t [TableBanks-1:0][StoreDepth-1:0]                    store_q;
-  logic         [TableBanks-1:0][StorePtrWidth-1:0]                 store_head_q;
-  logic         [TableBanks-1:0][StorePtrWidth-1:0]                 store_tail_q;
-  logic         [ LaneCount-1:0][TableBanks-1:0][StorePtrWidth-1:0] write_ptr_q;
-  logic         [ LaneCount-1:0][TableBanks-1:0]                    bank_busy;
-  logic         [ LaneCount-1:0][TableBanks-1:0]                    bank_drain;
-  logic         [TableBanks-1:0][StorePtrWidth-1:0]                 store_head_d;
-  logic         [TableBanks-1:0][StorePtrWidth-1:0]                 store_tail_d;
-  logic         [TableBanks-1:0]                                    store_retire;
+  instr_write_t [TableBanks-1:0][   StoreDepth-1:0]                    store_q;
+  logic         [TableBanks-1:0][StorePtrWidth-1:0]                    store_head_q;
+  logic         [TableBanks-1:0][StorePtrWidth-1:0]                    store_tail_q;
+  logic         [ LaneCount-1:0][   TableBanks-1:0][StorePtrWidth-1:0] write_ptr_q;
+  logic         [ LaneCount-1:0][   TableBanks-1:0]                    bank_busy;
+  logic         [ LaneCount-1:0][   TableBanks-1:0]                    bank_drain;
+  logic         [TableBanks-1:0][StorePtrWidth-1:0]                    store_head_d;
+  logic         [TableBanks-1:0][StorePtrWidth-1:0]                    store_tail_d;
+  logic         [TableBanks-1:0]                                       store_retire;
 
   always_comb begin
     for (int lane = 0; lane < LaneCount; lane++) begin
@@ -192,14 +190,14 @@ module ptr_ref
 
   // Lane copies
   logic [LaneCount-1:0][TableBanks-1:0][RecordWidth-1:0] bank_rdata;
-  logic [LaneCount-1:0][ BankBits-1:0]                   lane_bank_q;
+  logic [LaneCount-1:0][  BankBits-1:0]                  lane_bank_q;
 
   for (genvar lane = 0; lane < LaneCount; lane++) begin : g_lane
     for (genvar bank = 0; bank < TableBanks; bank++) begin : g_bank
-      logic                 bank_req;
-      logic                 bank_we;
-      logic [RowWidth-1:0]  bank_row;
-      instr_write_t         drain_entry;
+      logic                        bank_req;
+      logic                        bank_we;
+      logic         [RowWidth-1:0] bank_row;
+      instr_write_t                drain_entry;
 
       assign drain_entry = store_q[bank][write_ptr_q[lane][bank][StoreIndexWidth-1:0]];
       assign bank_we = !init_done_q || bank_drain[lane][bank];
@@ -238,7 +236,7 @@ module ptr_ref
   instr_rec_t [LaneCount-1:0] lane_capture_rec_q;
   instr_rec_t [LaneCount-1:0] lane_data;
 
-  logic [LaneCount-1:0] lane_store_hit;
+  logic       [LaneCount-1:0] lane_store_hit;
   instr_rec_t [LaneCount-1:0] lane_store_rec;
 
   always_comb begin

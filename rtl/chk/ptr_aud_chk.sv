@@ -7,23 +7,23 @@ module ptr_aud_chk
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                        aud_awvalid_o,
-    input logic                        aud_awready_i,
-    input logic [  AuditAddrWidth-1:0] aud_awaddr_o,
-    input logic [                 7:0] aud_awlen_o,
-    input logic                        aud_wvalid_o,
-    input logic                        aud_wready_i,
-    input logic [  AuditDataWidth-1:0] aud_wdata_o,
-    input logic                        aud_wlast_o,
-    input logic [    CsrDataWidth-1:0] aud_csr_head_o,
-    input logic [    CsrDataWidth-1:0] aud_csr_drops_o,
-    input logic [    CsrDataWidth-1:0] csr_aud_size_i,
-    input logic                        csr_aud_size_write_i,
-    input logic                        ring_valid,
-    input logic                        emit,
-    input logic                        drop_ring,
-    input logic                        halted_q,
-    input logic                        restart,
+    input logic                               aud_awvalid_o,
+    input logic                               aud_awready_i,
+    input logic [         AuditAddrWidth-1:0] aud_awaddr_o,
+    input logic [                        7:0] aud_awlen_o,
+    input logic                               aud_wvalid_o,
+    input logic                               aud_wready_i,
+    input logic [         AuditDataWidth-1:0] aud_wdata_o,
+    input logic                               aud_wlast_o,
+    input logic [           CsrDataWidth-1:0] aud_csr_head_o,
+    input logic [           CsrDataWidth-1:0] aud_csr_drops_o,
+    input logic [           CsrDataWidth-1:0] csr_aud_size_i,
+    input logic                               csr_aud_size_write_i,
+    input logic                               ring_valid,
+    input logic                               emit,
+    input logic                               drop_ring,
+    input logic                               halted_q,
+    input logic                               restart,
     input logic [$clog2(ResponseDepth+1)-1:0] response_level
 );
 
@@ -33,13 +33,19 @@ module ptr_aud_chk
   // Address and data hold until taken
   aw_stable_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      aud_awvalid_o && !aud_awready_i |=> aud_awvalid_o && $stable(aud_awaddr_o)
-      && $stable(aud_awlen_o));
+      aud_awvalid_o && !aud_awready_i |=> aud_awvalid_o && $stable(
+      aud_awaddr_o
+  ) && $stable(
+      aud_awlen_o
+  ));
 
   w_stable_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      aud_wvalid_o && !aud_wready_i |=> aud_wvalid_o && $stable(aud_wdata_o)
-      && $stable(aud_wlast_o));
+      aud_wvalid_o && !aud_wready_i |=> aud_wvalid_o && $stable(
+      aud_wdata_o
+  ) && $stable(
+      aud_wlast_o
+  ));
 
   // Bursts are 16-byte aligned and stay inside a 4 KiB page
   aw_page_a :
@@ -62,7 +68,7 @@ module ptr_aud_chk
     end else begin
       if (aud_awvalid_o && aud_awready_i) begin
         beats_promised <= beats_promised + 32'(aud_awlen_o) + 1;
-        bursts_opened <= bursts_opened + 1;
+        bursts_opened  <= bursts_opened + 1;
       end
       if (aud_wvalid_o && aud_wready_i) begin
         beats_sent <= beats_sent + 1;
@@ -79,14 +85,17 @@ module ptr_aud_chk
 
   // The head stays inside a valid ring
   head_in_ring_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ring_valid && !$past(csr_aud_size_write_i) && $stable(csr_aud_size_i)
-      |-> aud_csr_head_o < csr_aud_size_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ring_valid && !$past(
+      csr_aud_size_write_i
+  ) && $stable(
+      csr_aud_size_i
+  ) |-> aud_csr_head_o < csr_aud_size_i);
 
   // Drops only grow, and a record is either written or dropped at the head of the FIFO
   drops_grow_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      1'b1 |=> aud_csr_drops_o - $past(aud_csr_drops_o) <= 3);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> aud_csr_drops_o - $past(
+      aud_csr_drops_o
+  ) <= 3);
 
   emit_or_drop_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(emit && drop_ring));

@@ -93,8 +93,9 @@ module ptr_csr_chk
       peek_start |=> csr_slot_peek_valid_o && peek_busy_q)
   else $error("peek start without its request");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      csr_slot_peek_valid_o |-> $past(peek_start))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) csr_slot_peek_valid_o |-> $past(
+      peek_start
+  ))
   else $error("peek request without a start");
 
 endmodule

@@ -80,7 +80,9 @@ module ptr_ref_chk
 
     hold_level_a :
     assert property (@(posedge clk_i) disable iff (reset_active)
-      32'(level) >= StoreDepth - 1 |-> $past(ref_ing_hold_o));
+      32'(level) >= StoreDepth - 1 |-> $past(
+        ref_ing_hold_o
+    ));
 
     for (genvar lane = 0; lane < LaneCount; lane++) begin : g_lane
       logic [StorePtrWidth-1:0] written;
@@ -117,7 +119,9 @@ module ptr_ref_chk
 
     reuse_after_read_a :
     assert property (@(posedge clk_i) disable iff (reset_active)
-      lane_reuse[lane] |-> lane_read[lane] && $past(lane_read[lane]));
+      lane_reuse[lane] |-> lane_read[lane] && $past(
+        lane_read[lane]
+    ));
   end
 
 endmodule

@@ -758,7 +758,7 @@ included) is dropped. The writer handles the records in order, one at a time.
 It starts a record in the cycle after the later of the edge at which the record
 entered the FIFO and the edge at which the previous record left it. In that
 cycle it compares the record with the room between its own write offset and
-``AUDIT_TAIL``. The write offset is the end of the last record written, so
+the value ``AUDIT_TAIL`` held in the cycle before. The write offset is the end of the last record written, so
 records still in flight take their room. A record that does not fit is
 dropped and leaves the FIFO at the end of that cycle, and a later smaller
 record can still fit. A record that fits sends one beat per cycle from that

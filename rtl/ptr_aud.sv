@@ -150,15 +150,31 @@ module ptr_aud
   logic                    halted_q;
   logic                    error_q;
 
-  // Fit, counted from the write pointer so that records in flight take their room
-  logic [   OffsetWidth:0] used;
-  logic [   OffsetWidth:0] needed;
+  // Fit, counted from the write pointer so that records in flight take their room. The room is
+  // registered from the next write pointer and the tail of this cycle, which keeps the 32-bit
+  // arithmetic off the path into the queues. A tail that moves only adds room, so a tail one
+  // cycle old is safe.
+  logic [ OffsetWidth-1:0] write_d;
+  logic [   OffsetWidth:0] room_d;
+  logic [   OffsetWidth:0] room_q;
+  logic                    ring_valid_q;
   logic                    fits;
 
-  assign used = {1'b0, (write_q - csr_aud_tail_i) & ring_mask};
-  assign needed = used + (OffsetWidth + 1)'(record_beats) * (OffsetWidth + 1)'(BeatBytes)
-      + (OffsetWidth + 1)'(BeatBytes);
-  assign fits = ring_valid && (needed <= {1'b0, csr_aud_size_i});
+  assign room_d = {1'b0, csr_aud_size_i} - (OffsetWidth + 1)'(BeatBytes)
+      - {1'b0, (write_d - csr_aud_tail_i) & ring_mask};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_q <= '0;
+      ring_valid_q <= 1'b0;
+    end else begin
+      room_q <= room_d;
+      ring_valid_q <= ring_valid;
+    end
+  end
+
+  assign fits = ring_valid_q && !room_q[OffsetWidth]
+      && ((OffsetWidth + 1)'(record_beats) << BeatShift) <= room_q;
 
   // Beat addresses and burst starts of the head record
   logic [AuditRecordBeats-1:0][   OffsetWidth-1:0] beat_offset;
@@ -360,15 +376,22 @@ module ptr_aud
     end
   end
 
+  always_comb begin
+    write_d = write_q;
+    if (csr_aud_size_write_i) begin
+      write_d = '0;
+    end else if (restart) begin
+      write_d = head_q;
+    end else if (emit && record_last) begin
+      write_d = response_entry.record_end;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_q <= '0;
-    end else if (csr_aud_size_write_i) begin
-      write_q <= '0;
-    end else if (restart) begin
-      write_q <= head_q;
-    end else if (emit && record_last) begin
-      write_q <= response_entry.record_end;
+    end else begin
+      write_q <= write_d;
     end
   end
 

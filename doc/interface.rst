@@ -904,5 +904,9 @@ direct register write during a     order free for that message's entries
 message
 audit record and a full ring       the record is dropped and counted
 or FIFO
+audit error response and records   those records are dropped and counted and the head
+in flight                          stays, by the rules in Audit
+instrument update and reads of its the update applies at its marker, the write waits
+bank                               by the store rule in Updates
 notice backlog                     ingress ready drops, by the rule in Ingress ready
 ================================== ===============================================================

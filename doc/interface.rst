@@ -756,7 +756,8 @@ A record enters an internal FIFO of 8 records at edge ``t_last + 6``. A record
 that finds 8 records in the FIFO before that edge (the one being written
 included) is dropped. The writer handles the records in order, one at a time.
 It starts a record in the cycle after the later of the edge at which the record
-entered the FIFO and the edge at which the previous record left it. In that
+entered the FIFO and the edge at which the previous record left it, but not in
+the cycle after a write of ``AUDIT_SIZE``. In that
 cycle it compares the record with the room between its own write offset and
 the value ``AUDIT_TAIL`` held in the cycle before. The write offset is the end of the last record written, so
 records still in flight take their room. A record that does not fit is

@@ -153,23 +153,28 @@ module ptr_aud
   // Fit, counted from the write pointer so that records in flight take their room. The room is
   // registered from the next write pointer and the tail of this cycle, which keeps the 32-bit
   // arithmetic off the path into the queues. A tail that moves only adds room, so a tail one
-  // cycle old is safe.
+  // cycle old is safe. The size write reaches us straight from the bus decode, so the room
+  // ignores it and no record starts in the cycle after it.
   logic [ OffsetWidth-1:0] write_d;
+  logic [ OffsetWidth-1:0] write_room_d;
   logic [   OffsetWidth:0] room_d;
   logic [   OffsetWidth:0] room_q;
   logic                    ring_valid_q;
+  logic                    size_write_q;
   logic                    fits;
 
   assign room_d = {1'b0, csr_aud_size_i} - (OffsetWidth + 1)'(BeatBytes)
-      - {1'b0, (write_d - csr_aud_tail_i) & ring_mask};
+      - {1'b0, (write_room_d - csr_aud_tail_i) & ring_mask};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       room_q <= '0;
       ring_valid_q <= 1'b0;
+      size_write_q <= 1'b0;
     end else begin
       room_q <= room_d;
       ring_valid_q <= ring_valid;
+      size_write_q <= csr_aud_size_write_i;
     end
   end
 
@@ -244,9 +249,9 @@ module ptr_aud
   logic      drop_ring;
   logic      emit;
 
-  assign start = record_valid && beat_q == '0;
+  assign start = record_valid && beat_q == '0 && !size_write_q;
   assign drop_ring = start && (halted_q || !fits);
-  assign emit = record_valid && !drop_ring && data_ready
+  assign emit = record_valid && !(beat_q == '0 && size_write_q) && !drop_ring && data_ready
       && (!burst_start[beat_q] || (address_ready && response_ready));
 
   assign record_pop = drop_ring || (emit && record_last);
@@ -377,14 +382,13 @@ module ptr_aud
   end
 
   always_comb begin
-    write_d = write_q;
-    if (csr_aud_size_write_i) begin
-      write_d = '0;
-    end else if (restart) begin
-      write_d = head_q;
+    write_room_d = write_q;
+    if (restart) begin
+      write_room_d = head_q;
     end else if (emit && record_last) begin
-      write_d = response_entry.record_end;
+      write_room_d = response_entry.record_end;
     end
+    write_d = csr_aud_size_write_i ? '0 : write_room_d;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -156,15 +156,11 @@ module ptr_aud
   // cycle old is safe. The size write reaches us straight from the bus decode, so the room
   // ignores it and no record starts in the cycle after it.
   logic [ OffsetWidth-1:0] write_d;
-  logic [ OffsetWidth-1:0] write_room_d;
   logic [   OffsetWidth:0] room_d;
   logic [   OffsetWidth:0] room_q;
   logic                    ring_valid_q;
   logic                    size_write_q;
   logic                    fits;
-
-  assign room_d = {1'b0, csr_aud_size_i} - (OffsetWidth + 1)'(BeatBytes)
-      - {1'b0, (write_room_d - csr_aud_tail_i) & ring_mask};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -382,13 +378,31 @@ module ptr_aud
   end
 
   always_comb begin
-    write_room_d = write_q;
-    if (restart) begin
-      write_room_d = head_q;
+    if (csr_aud_size_write_i) begin
+      write_d = '0;
+    end else if (restart) begin
+      write_d = head_q;
     end else if (emit && record_last) begin
-      write_room_d = response_entry.record_end;
+      write_d = response_entry.record_end;
+    end else begin
+      write_d = write_q;
     end
-    write_d = csr_aud_size_write_i ? '0 : write_room_d;
+  end
+
+  // Room for each next write pointer, chosen last so that the choice stays off the subtract
+  function automatic logic [OffsetWidth:0] room_after(input logic [OffsetWidth-1:0] write);
+    return {1'b0, csr_aud_size_i} - (OffsetWidth + 1)'(BeatBytes)
+        - {1'b0, (write - csr_aud_tail_i) & ring_mask};
+  endfunction
+
+  always_comb begin
+    if (restart) begin
+      room_d = room_after(head_q);
+    end else if (emit && record_last) begin
+      room_d = room_after(response_entry.record_end);
+    end else begin
+      room_d = room_after(write_q);
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -25,6 +25,7 @@ module ptr_acct_loop_fv
       .slot_loop_lane_s4_i      (slot_loop_lane_s4_i),
       .lane_loop_result_s4_i    (lane_loop_result_s4_i),
       .acct_loop_credit_i       (acct_loop_credit_i),
+      .acct_loop_report_credit_i('0),
       .acct_loop_peek_account_i (acct_loop_peek_account_i),
       .loop_acct_peek_headroom_o(peek_headroom),
       .loop_acct_verdict_s6_o   (verdict),

@@ -24,6 +24,7 @@ module ptr_acct_loop
     input lane_result_t [LaneCount-1:0] lane_loop_result_s4_i,
 
     input loop_credit_t acct_loop_credit_i,
+    input loop_credit_t acct_loop_report_credit_i,
 
     input logic [LaneCount-1:0] acct_loop_squash_s5_i,
 
@@ -299,8 +300,20 @@ module ptr_acct_loop
       && (acct_loop_credit_i.account == sum_beat_s4.account);
   assign credit_store = acct_loop_credit_i.valid && !credit_select && !credit_sum;
 
+  // Report credits take the same way on their own port
+  logic report_select;
+  logic report_sum;
+  logic report_store;
+
+  assign report_select = acct_loop_report_credit_i.valid && sel_valid_s5
+      && (acct_loop_report_credit_i.account == sel_account_s5);
+  assign report_sum = acct_loop_report_credit_i.valid && !report_select && sum_beat_s4.valid
+      && (acct_loop_report_credit_i.account == sum_beat_s4.account);
+  assign report_store = acct_loop_report_credit_i.valid && !report_select && !report_sum;
+
   assign sum_head_s4 = (sum_forward_s4 ? out_head_s6 : loop_value_t'(headroom_q[sum_index_s4]))
-      + (credit_sum ? acct_loop_credit_i.amount : '0);
+      + (credit_sum ? acct_loop_credit_i.amount : '0)
+      + (report_sum ? acct_loop_report_credit_i.amount : '0);
 
   // Quantity checks of the beat two ahead are settled here
   logic [LaneCount-1:0][1:0][7:0] sum_reason_s4;
@@ -416,7 +429,8 @@ module ptr_acct_loop
   loop_value_t sel_plain_start_s5;
   loop_value_t sel_held_head_s5;
 
-  assign sel_credit_s5 = credit_select ? acct_loop_credit_i.amount : '0;
+  assign sel_credit_s5 = (credit_select ? acct_loop_credit_i.amount : '0)
+      + (report_select ? acct_loop_report_credit_i.amount : '0);
   assign sel_plain_start_s5 = sel_after_prev_s5 ? out_head_s6 : sel_head_s5;
   assign sel_held_head_s5 = sel_plain_start_s5 + sel_credit_s5;
 
@@ -507,11 +521,24 @@ module ptr_acct_loop
   logic [HeadroomIndexWidth-1:0] store_index;
   logic [HeadroomIndexWidth-1:0] credit_index;
   logic signed [HeadroomWidth-1:0] credit_old;
+  logic signed [HeadroomWidth-1:0] credit_new;
+  logic [HeadroomIndexWidth-1:0] report_index;
+  logic signed [HeadroomWidth-1:0] report_old;
+  logic signed [HeadroomWidth-1:0] report_new;
 
   assign store_index = HeadroomIndexWidth'(out_account_s6);
   assign credit_index = HeadroomIndexWidth'(acct_loop_credit_i.account);
   assign credit_old   = (out_valid_s6 && (store_index == credit_index)) ?
       HeadroomWidth'(out_head_s6) : headroom_q[credit_index];
+  assign report_index = HeadroomIndexWidth'(acct_loop_report_credit_i.account);
+  assign report_old   = (out_valid_s6 && (store_index == report_index)) ?
+      HeadroomWidth'(out_head_s6) : headroom_q[report_index];
+
+  // Two stored credits of one account land together
+  assign credit_new = credit_old + HeadroomWidth'(acct_loop_credit_i.amount)
+      + ((report_store && report_index == credit_index) ?
+         HeadroomWidth'(acct_loop_report_credit_i.amount) : '0);
+  assign report_new = report_old + HeadroomWidth'(acct_loop_report_credit_i.amount);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -521,7 +548,9 @@ module ptr_acct_loop
     end else begin
       for (int unsigned account = 0; account < HeadroomDepth; account++) begin
         if (credit_store && (credit_index == HeadroomIndexWidth'(account))) begin
-          headroom_q[account] <= credit_old + HeadroomWidth'(acct_loop_credit_i.amount);
+          headroom_q[account] <= credit_new;
+        end else if (report_store && (report_index == HeadroomIndexWidth'(account))) begin
+          headroom_q[account] <= report_new;
         end else if (out_valid_s6 && (store_index == HeadroomIndexWidth'(account))) begin
           headroom_q[account] <= HeadroomWidth'(out_head_s6);
         end

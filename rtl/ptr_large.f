@@ -26,6 +26,7 @@ rtl/ptr_slot_quantity.sv
 rtl/ptr_slot_bank.sv
 rtl/ptr_slot_account.sv
 rtl/ptr_slot_lookup.sv
+rtl/ptr_slot_report.sv
 rtl/ptr_slot.sv
 rtl/ptr_acct_loop.sv
 rtl/ptr_slot_undo.sv

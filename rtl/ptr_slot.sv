@@ -17,45 +17,35 @@ module ptr_slot
     input logic clk_i,
     input logic rst_ni,
 
-    input beat_t                        ing_slot_beat_s1_i,
-    input update_t                      ing_slot_update_s1_i,
-    input instr_rec_t   [LaneCount-1:0] ref_slot_instr_s2_i,
-    input lane_result_t [LaneCount-1:0] lane_slot_result_s4_i,
-    input logic         [LaneCount-1:0] acct_slot_squash_s5_i,
-    input verdict_t                     acct_slot_verdict_s6_i,
-    input ord_replace_t [LaneCount-1:0] ord_slot_replace_s3_i,
-    input slot_report_t                 xrp_slot_report_i,
-    input logic                         csr_slot_peek_valid_i,
-    input peek_request_t                csr_slot_peek_i,
+    input beat_t                         ing_slot_beat_s1_i,
+    input update_t                       ing_slot_update_s1_i,
+    input instr_rec_t    [LaneCount-1:0] ref_slot_instr_s2_i,
+    input lane_result_t  [LaneCount-1:0] lane_slot_result_s4_i,
+    input logic          [LaneCount-1:0] acct_slot_squash_s5_i,
+    input verdict_t                      acct_slot_verdict_s6_i,
+    input ord_replace_t  [LaneCount-1:0] ord_slot_replace_s3_i,
+    input slot_report_t                  xrp_slot_report_i,
+    input logic                          csr_slot_peek_valid_i,
+    input peek_request_t                 csr_slot_peek_i,
 
-    output logic     [LaneCount-1:0] slot_acct_reject_s5_o,
-    output verdict_t                 slot_verdict_s6_o,
-    output logic                     slot_ing_update_ready_o,
-    output logic                     slot_ing_hold_o,
-    output logic                     slot_init_done_o,
-    output logic                     slot_csr_peek_done_o,
-    output peek_result_t             slot_csr_peek_o,
-    output logic                     slot_stat_report_unknown_o
+    output logic         [LaneCount-1:0] slot_acct_reject_s5_o,
+    output verdict_t                     slot_verdict_s6_o,
+    output logic                         slot_ing_update_ready_o,
+    output logic                         slot_ing_hold_o,
+    output logic                         slot_init_done_o,
+    output logic                         slot_csr_peek_done_o,
+    output peek_result_t                 slot_csr_peek_o,
+    output logic                         slot_stat_report_unknown_o
 );
 
   localparam int unsigned WayCount = SlotWayCount;
   localparam int unsigned WayWidth = SlotWayWidth;
   localparam int unsigned SetWidth = SlotSetWidth;
 
-  typedef struct packed {
-    logic valid;
-    slot_key_t key;
-    logic [NotionalWidth-1:0] notional;
-    slot_quantity_t quantity;
-  } slot_record_t;
-
   localparam int unsigned RecordWidth = $bits(slot_record_t);
 
-  typedef struct packed {
-    logic valid;
-    slot_id_t id;
-    slot_record_t record;
-  } slot_write_t;
+  // The lanes' writes of a cycle, then the report's
+  localparam int unsigned WriteCount = LaneCount + 1;
 
   typedef struct packed {
     slot_id_t id;
@@ -63,6 +53,13 @@ module ptr_slot
   } undo_entry_t;
 
   localparam int unsigned UndoEntryWidth = $bits(undo_entry_t);
+
+  // Quote fields an entry writes besides its quantities
+  typedef struct packed {
+    logic signed [PriceWidth-1:0] bid_px;
+    logic signed [PriceWidth-1:0] ask_px;
+    logic [VersionWidth-1:0] version;
+  } entry_quote_t;
 
   // Lane state from resolve to the write stage
   typedef struct packed {
@@ -73,6 +70,9 @@ module ptr_slot
     slot_key_t key;
     slot_id_t id;
     quantity_entry_t quantity;
+    entry_quote_t quote;
+    logic [MultiplierWidth-1:0] multiplier;
+    ord_replace_t replace;
     slot_record_t settled;
   } lane_write_t;
 
@@ -90,30 +90,24 @@ module ptr_slot
     logic [CountWidth-1:0] count;
   } beat_end_t;
 
-  function automatic logic [SetWidth-1:0] slot_set(input slot_key_t key);
-    logic [SetWidth-1:0] account_bits;
-    account_bits = '0;
-    for (
-        int unsigned bit_index = 0; bit_index < AccountWidth && bit_index < SetWidth; bit_index++
-    ) begin
-      account_bits[SetWidth-1-bit_index] = key.account[bit_index];
-    end
-    return SetWidth'(key.instrument) ^ account_bits;
+  // Only valid and key take part
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic same_key(input slot_record_t record, input slot_key_t key);
+    return record.valid && record.account == key.account && record.instrument == key.instrument;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Writes of the current cycle and of the two before, laid over older data
-  slot_write_t [LaneCount-1:0] write_now;
-  slot_write_t [LaneCount-1:0] write_prev1_q;
-  slot_write_t [LaneCount-1:0] write_prev2_q;
+  slot_write_t [WriteCount-1:0] write_now;
+  slot_write_t [WriteCount-1:0] write_prev1_q;
+  slot_write_t [WriteCount-1:0] write_prev2_q;
 
   function automatic slot_record_t lay_over(input slot_record_t record, input slot_id_t id,
-                                            input slot_write_t [LaneCount-1:0] writes);
+                                            input slot_write_t [WriteCount-1:0] writes);
     slot_record_t result;
     result = record;
-    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-      if (writes[lane].valid && writes[lane].id == id) begin
-        result = writes[lane].record;
-      end
+    for (int unsigned index = 0; index < WriteCount; index++) begin
+      result = slot_write_over(result, id, writes[index]);
     end
     return result;
   endfunction
@@ -126,6 +120,7 @@ module ptr_slot
   logic                         beat_order_s1;
   logic                         beat_judged_s1;
   slot_ingest_t [LaneCount-1:0] ingest_s1;
+  entry_quote_t [LaneCount-1:0] entry_quote_s1;
 
   assign beat_s1 = ing_slot_beat_s1_i;
   assign beat_order_s1 = (beat_s1.msg.header.msg_type == MsgNewOrder)
@@ -150,6 +145,13 @@ module ptr_slot
       ingest_s1[lane].key.instrument = InstrumentWidth'(quote.instrument);
       ingest_s1[lane].set = slot_set(ingest_s1[lane].key);
       ingest_s1[lane].quantity = '0;
+      entry_quote_s1[lane] = '{
+          bid_px: quote.bid_px,
+          ask_px: quote.ask_px,
+          version: {
+            beat_s1.msg.header.seq_num[VersionWidth-EntryIndexWidth-1:0], beat_s1.entry_index[lane]
+          }
+      };
       if (beat_order_s1) begin
         ingest_s1[lane].quantity.order = 1'b1;
         if (order.side != '0) begin
@@ -207,35 +209,96 @@ module ptr_slot
       .account_init_done_o       (account_init_done)
   );
 
-  // Lane copies
-  logic                                                          store_init_done;
-  logic                                                          store_hold;
-  logic                                                          store_low;
-  logic                                                          return_hold;
-  logic        [LaneCount-1:0]                                   read_valid_s1;
-  logic        [LaneCount-1:0][   SetWidth-1:0]                  read_set_s1;
-  logic        [LaneCount-1:0][   WayCount-1:0][RecordWidth-1:0] read_data_s2;
-  logic        [LaneCount-1:0]                                   restore_valid;
-  undo_entry_t [LaneCount-1:0]                                   restore_entry;
-  logic        [LaneCount-1:0]                                   write_valid;
-  logic        [LaneCount-1:0][   SetWidth-1:0]                  write_set;
-  logic        [LaneCount-1:0][   WayWidth-1:0]                  write_way;
-  logic        [LaneCount-1:0][RecordWidth-1:0]                  write_record;
-  logic        [LaneCount-1:0][   SetWidth-1:0]                  restore_set;
-  logic        [LaneCount-1:0][   WayWidth-1:0]                  restore_way;
-  logic        [LaneCount-1:0][RecordWidth-1:0]                  restore_record;
+  // Table copies
+  logic                                       store_init_done;
+  logic                                       store_hold;
+  logic                                       store_low;
+  logic                                       return_hold;
+  logic                                       return_go;
+  logic         [LaneCount-1:0]               read_valid_s1;
+  logic         [LaneCount-1:0][SetWidth-1:0] read_set_s1;
+  slot_record_t [LaneCount-1:0][WayCount-1:0] read_row_s2;
+  logic                                       report_read;
+  logic         [ SetWidth-1:0]               report_read_set;
+  slot_record_t [ WayCount-1:0]               report_read_row;
+  slot_write_t  [LaneCount-1:0]               lane_write;
+  // The store bridge does not take the parts of the report write
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_write_t                                report_write;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                       report_write_next;
+  slot_write_t  [LaneCount-1:0]               restore_write;
+  logic         [LaneCount-1:0]               restore_valid;
+  undo_entry_t  [LaneCount-1:0]               restore_entry;
 
   always_comb begin
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-      read_valid_s1[lane]  = ingest_s1[lane].candidate && ingest_s1[lane].instrument_ok;
-      read_set_s1[lane]    = ingest_s1[lane].set;
-      write_valid[lane]    = write_now[lane].valid;
-      write_set[lane]      = write_now[lane].id.set;
-      write_way[lane]      = write_now[lane].id.way;
-      write_record[lane]   = write_now[lane].record;
-      restore_set[lane]    = restore_entry[lane].id.set;
-      restore_way[lane]    = restore_entry[lane].id.way;
-      restore_record[lane] = restore_entry[lane].record;
+      read_valid_s1[lane] = ingest_s1[lane].candidate && ingest_s1[lane].instrument_ok;
+      read_set_s1[lane] = ingest_s1[lane].set;
+      restore_write[lane] = '{
+          valid: restore_valid[lane],
+          parts: '{quote: 1'b1, holding: 1'b0},
+          set: restore_entry[lane].id.set,
+          way: restore_entry[lane].id.way,
+          record: restore_entry[lane].record
+      };
+    end
+  end
+
+  assign write_now = {report_write, lane_write};
+
+  // This store keeps whole records and ignores the parts of a write, so a
+  // restore puts back the whole record. The report copy is a second store read
+  // through its first port. The report write takes restore port 0, which the
+  // undo walk leaves free in the cycle of a report write.
+  logic [LaneCount-1:0]                                   bridge_write_valid;
+  logic [LaneCount-1:0][   SetWidth-1:0]                  bridge_write_set;
+  logic [LaneCount-1:0][   WayWidth-1:0]                  bridge_write_way;
+  logic [LaneCount-1:0][RecordWidth-1:0]                  bridge_write_record;
+  logic [LaneCount-1:0]                                   bridge_restore_valid;
+  logic [LaneCount-1:0][   SetWidth-1:0]                  bridge_restore_set;
+  logic [LaneCount-1:0][   WayWidth-1:0]                  bridge_restore_way;
+  logic [LaneCount-1:0][RecordWidth-1:0]                  bridge_restore_record;
+  logic [LaneCount-1:0][   WayCount-1:0][RecordWidth-1:0] bridge_lane_data;
+  logic [LaneCount-1:0]                                   bridge_report_read;
+  logic [LaneCount-1:0][   SetWidth-1:0]                  bridge_report_set;
+  // Only the first port of the report copy is read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [LaneCount-1:0][   WayCount-1:0][RecordWidth-1:0] bridge_report_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                                   bridge_lane_init_done;
+  logic                                                   bridge_lane_hold;
+  logic                                                   bridge_lane_low;
+  logic                                                   bridge_report_init_done;
+  logic                                                   bridge_report_hold;
+  logic                                                   bridge_report_low;
+
+  always_comb begin
+    bridge_report_read = '0;
+    bridge_report_set = '0;
+    bridge_report_read[0] = report_read;
+    bridge_report_set[0] = report_read_set;
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      bridge_write_valid[lane]    = lane_write[lane].valid;
+      bridge_write_set[lane]      = lane_write[lane].set;
+      bridge_write_way[lane]      = lane_write[lane].way;
+      bridge_write_record[lane]   = lane_write[lane].record;
+      bridge_restore_valid[lane]  = restore_write[lane].valid;
+      bridge_restore_set[lane]    = restore_write[lane].set;
+      bridge_restore_way[lane]    = restore_write[lane].way;
+      bridge_restore_record[lane] = restore_write[lane].record;
+      for (int unsigned way = 0; way < WayCount; way++) begin
+        read_row_s2[lane][way] = slot_record_t'(bridge_lane_data[lane][way]);
+      end
+    end
+    if (report_write.valid) begin
+      bridge_restore_valid[0]  = 1'b1;
+      bridge_restore_set[0]    = report_write.set;
+      bridge_restore_way[0]    = report_write.way;
+      bridge_restore_record[0] = report_write.record;
+    end
+    for (int unsigned way = 0; way < WayCount; way++) begin
+      report_read_row[way] = slot_record_t'(bridge_report_data[0][way]);
     end
   end
 
@@ -246,28 +309,55 @@ module ptr_slot
       .rst_ni           (rst_ni),
       .read_valid_s1_i  (read_valid_s1),
       .read_set_s1_i    (read_set_s1),
-      .read_data_s2_o   (read_data_s2),
-      .write_valid_i    (write_valid),
-      .write_set_i      (write_set),
-      .write_way_i      (write_way),
-      .write_record_i   (write_record),
-      .restore_valid_i  (restore_valid),
-      .restore_set_i    (restore_set),
-      .restore_way_i    (restore_way),
-      .restore_record_i (restore_record),
-      .store_hold_o     (store_hold),
-      .store_low_o      (store_low),
-      .store_init_done_o(store_init_done)
+      .read_data_s2_o   (bridge_lane_data),
+      .write_valid_i    (bridge_write_valid),
+      .write_set_i      (bridge_write_set),
+      .write_way_i      (bridge_write_way),
+      .write_record_i   (bridge_write_record),
+      .restore_valid_i  (bridge_restore_valid),
+      .restore_set_i    (bridge_restore_set),
+      .restore_way_i    (bridge_restore_way),
+      .restore_record_i (bridge_restore_record),
+      .store_hold_o     (bridge_lane_hold),
+      .store_low_o      (bridge_lane_low),
+      .store_init_done_o(bridge_lane_init_done)
   );
+
+  ptr_slot_store #(
+      .RecordWidth(RecordWidth)
+  ) u_report_store (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .read_valid_s1_i  (bridge_report_read),
+      .read_set_s1_i    (bridge_report_set),
+      .read_data_s2_o   (bridge_report_data),
+      .write_valid_i    (bridge_write_valid),
+      .write_set_i      (bridge_write_set),
+      .write_way_i      (bridge_write_way),
+      .write_record_i   (bridge_write_record),
+      .restore_valid_i  (bridge_restore_valid),
+      .restore_set_i    (bridge_restore_set),
+      .restore_way_i    (bridge_restore_way),
+      .restore_record_i (bridge_restore_record),
+      .store_hold_o     (bridge_report_hold),
+      .store_low_o      (bridge_report_low),
+      .store_init_done_o(bridge_report_init_done)
+  );
+
+  assign store_init_done  = bridge_lane_init_done && bridge_report_init_done;
+  assign store_hold       = bridge_lane_hold || bridge_report_hold;
+  assign store_low        = bridge_lane_low && bridge_report_low && !report_write_next;
 
   assign slot_init_done_o = store_init_done && account_init_done;
   assign slot_ing_hold_o  = store_hold || return_hold;
+  assign return_go        = store_low;
 
   // Ingest registers
   logic                         valid_s2;
   logic                         first_s2;
   logic                         account_range_ok_s2;
   slot_ingest_t [LaneCount-1:0] ingest_s2;
+  entry_quote_t [LaneCount-1:0] entry_quote_s2;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -282,6 +372,7 @@ module ptr_slot
       first_s2            <= beat_s1.first;
       account_range_ok_s2 <= 32'(beat_s1.msg.header.account) < AccountCount;
       ingest_s2           <= ingest_s1;
+      entry_quote_s2      <= entry_quote_s1;
     end
   end
 
@@ -339,14 +430,15 @@ module ptr_slot
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
       instr_valid_s2[lane] = ref_slot_instr_s2_i[lane].valid;
       for (int unsigned way = 0; way < WayCount; way++) begin
-        // Only valid and key of every way take part in the choice
-        /* verilator lint_off UNUSEDSIGNAL */
-        slot_record_t record;
-        /* verilator lint_on UNUSEDSIGNAL */
-        record = slot_record_t'(read_data_s2[lane][way]);
-        row_tag_s2[lane][way] = '{valid: record.valid, key: record.key};
+        row_tag_s2[lane][way] = '{
+            valid: read_row_s2[lane][way].valid,
+            key: '{
+                account: read_row_s2[lane][way].account,
+                instrument: read_row_s2[lane][way].instrument
+            }
+        };
       end
-      row_record_s2[lane] = slot_record_t'(read_data_s2[lane][lookup_s2[lane].id.way]);
+      row_record_s2[lane] = read_row_s2[lane][lookup_s2[lane].id.way];
     end
   end
 
@@ -363,12 +455,14 @@ module ptr_slot
   );
 
   // Lookup registers
-  logic                           valid_s3;
-  beat_context_t                  context_s3;
-  logic          [LimitWidth-1:0] long_limit_s3;
-  logic          [LimitWidth-1:0] short_limit_s3;
-  logic          [ LaneCount-1:0] order_s3;
-  slot_record_t  [ LaneCount-1:0] row_record_s3;
+  logic                                                valid_s3;
+  beat_context_t                                       context_s3;
+  logic          [LimitWidth-1:0]                      long_limit_s3;
+  logic          [LimitWidth-1:0]                      short_limit_s3;
+  logic          [ LaneCount-1:0]                      order_s3;
+  slot_record_t  [ LaneCount-1:0]                      row_record_s3;
+  entry_quote_t  [ LaneCount-1:0]                      entry_quote_s3;
+  logic          [ LaneCount-1:0][MultiplierWidth-1:0] multiplier_s3;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -384,6 +478,10 @@ module ptr_slot
       long_limit_s3  <= long_limit_s2;
       short_limit_s3 <= short_limit_s2;
       row_record_s3  <= row_record_s2;
+      entry_quote_s3 <= entry_quote_s2;
+      for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+        multiplier_s3[lane] <= ref_slot_instr_s2_i[lane].multiplier;
+      end
       for (int unsigned lane = 0; lane < LaneCount; lane++) begin
         order_s3[lane] <= ingest_s2[lane].order;
       end
@@ -417,12 +515,18 @@ module ptr_slot
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
       slot_record_t record;
       record = '0;
-      if (row_record_s3[lane].valid && row_record_s3[lane].key == lookup_s3[lane].key) begin
+      if (same_key(row_record_s3[lane], lookup_s3[lane].key)) begin
         record = row_record_s3[lane];
       end
       record = lay_over(record, lookup_s3[lane].id, write_prev1_q);
       record = lay_over(record, lookup_s3[lane].id, write_now);
-      settled_quantity_s3[lane] = record.quantity;
+      settled_quantity_s3[lane] = '{
+          position: record.holding.position,
+          open_buy: record.holding.open_buy,
+          open_sell: record.holding.open_sell,
+          live_bid: record.quote.live_bid,
+          live_ask: record.quote.live_ask
+      };
 
       write_info_s3[lane].touch = touch_s3[lane];
       write_info_s3[lane].order = order_slot_s3[lane];
@@ -440,6 +544,9 @@ module ptr_slot
       write_info_s3[lane].key = lookup_s3[lane].key;
       write_info_s3[lane].id = lookup_s3[lane].id;
       write_info_s3[lane].quantity = lookup_s3[lane].quantity;
+      write_info_s3[lane].quote = entry_quote_s3[lane];
+      write_info_s3[lane].multiplier = multiplier_s3[lane];
+      write_info_s3[lane].replace = ord_slot_replace_s3_i[lane];
       write_info_s3[lane].settled = record;
     end
   end
@@ -502,8 +609,7 @@ module ptr_slot
     end
   end
 
-  // Sum stage outputs, cycle 4. The open-order table does not pass the
-  // replaced order on yet, so a replace is judged like a new order.
+  // Sum stage outputs, cycle 4
   slot_beat_t                 slot_loop_beat_s4;
   slot_lane_t [LaneCount-1:0] slot_loop_lane_s4;
 
@@ -527,7 +633,7 @@ module ptr_slot
       slot_loop_lane_s4[lane].prev2_valid = relation_s4[lane].prev2_valid;
       slot_loop_lane_s4[lane].prev2_lane = relation_s4[lane].prev2_lane;
       slot_loop_lane_s4[lane].base = write_info_s4[lane].touch ?
-          write_info_s4[lane].settled.notional : '0;
+          write_info_s4[lane].settled.quote.notional : '0;
       slot_loop_lane_s4[lane].quantity_prev1_valid = relation_s4[lane].quantity_prev1_valid;
       slot_loop_lane_s4[lane].quantity_prev1_lane = relation_s4[lane].quantity_prev1_lane;
       slot_loop_lane_s4[lane].quantity_prev2_valid = relation_s4[lane].quantity_prev2_valid;
@@ -542,7 +648,9 @@ module ptr_slot
   loop_verdict_t                     loop_verdict_s6;
   /* verilator lint_on UNUSEDSIGNAL */
   logic signed   [HeadroomWidth-1:0] loop_peek_headroom;
+  logic          [ AccountWidth-1:0] loop_peek_account;
   loop_value_t                       loop_charge_s7;
+  loop_credit_t                      report_credit;
 
   ptr_acct_loop u_acct_loop (
       .clk_i                    (clk_i),
@@ -551,8 +659,9 @@ module ptr_slot
       .slot_loop_lane_s4_i      (slot_loop_lane_s4),
       .lane_loop_result_s4_i    (lane_slot_result_s4_i),
       .acct_loop_credit_i       (slot_loop_credit),
+      .acct_loop_report_credit_i(report_credit),
       .acct_loop_squash_s5_i    (acct_slot_squash_s5_i),
-      .acct_loop_peek_account_i ('0),
+      .acct_loop_peek_account_i (loop_peek_account),
       .loop_acct_peek_headroom_o(loop_peek_headroom),
       .loop_acct_reject_s5_o    (slot_acct_reject_s5_o),
       .loop_acct_verdict_s6_o   (loop_verdict_s6),
@@ -573,18 +682,6 @@ module ptr_slot
       end
     end
   end
-
-  // Headroom is not read back here
-  logic unused_loop;
-
-  assign unused_loop = ^{loop_peek_headroom, ord_slot_replace_s3_i, xrp_slot_report_i,
-      csr_slot_peek_valid_i, csr_slot_peek_i};
-
-  // Reports and peeks have no path here yet
-  assign slot_csr_peek_done_o = 1'b0;
-  assign slot_csr_peek_o = '0;
-  assign slot_stat_report_unknown_o = 1'b0;
-
 
   // Entry notional down to the write stage
   logic [LaneCount-1:0][NotionalWidth-1:0] notional_s4;
@@ -630,7 +727,9 @@ module ptr_slot
   // Write stage, cycle 6. The settled record gets the writes of the two
   // beats ahead, then the lane's own outcome. Only the last lane on a slot
   // writes its quote, and a rejected quote on a slot that nobody has written
-  // yet leaves no slot behind.
+  // yet leaves no slot behind. A quote write names the quote part, an order
+  // write the holding part, and a write that creates the slot names both, so
+  // a way taken over from a freed slot starts with nothing held.
   logic        [LaneCount-1:0] write_decision_s6;
   logic        [LaneCount-1:0] undo_append_s6;
   undo_entry_t [LaneCount-1:0] undo_entry_s6;
@@ -639,46 +738,72 @@ module ptr_slot
 
   always_comb begin
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      lane_write_t info;
       slot_record_t current;
       slot_record_t record;
       logic earlier_write;
-      current = lay_over(write_info_s6[lane].settled, write_info_s6[lane].id, write_prev2_q);
-      current = lay_over(current, write_info_s6[lane].id, write_prev1_q);
-      earlier_write = |(write_info_s6[lane].same_slot & write_decision_s6);
+      logic same_instrument;
+      info = write_info_s6[lane];
+      current = lay_over(info.settled, info.id, write_prev2_q);
+      current = lay_over(current, info.id, write_prev1_q);
+      earlier_write = |(info.same_slot & write_decision_s6);
+      same_instrument = info.replace.valid && (info.replace.instrument == info.key.instrument);
       record = current;
       record.valid = 1'b1;
-      record.key = write_info_s6[lane].key;
-      write_now[lane] = '0;
-      write_now[lane].id = write_info_s6[lane].id;
-      undo_entry_s6[lane] = '{id: write_info_s6[lane].id, record: current};
-      if (valid_s6 && !squash_s6 && write_info_s6[lane].touch && write_info_s6[lane].last) begin
-        if (write_decision_s6[lane]) begin
-          record.notional = notional_s6[lane];
-          record.quantity.live_bid = write_info_s6[lane].quantity.bid;
-          record.quantity.live_ask = write_info_s6[lane].quantity.ask;
-          write_now[lane].valid = 1'b1;
-        end else if (current.valid || earlier_write) begin
-          record.notional = '0;
-          record.quantity.live_bid = '0;
-          record.quantity.live_ask = '0;
-          write_now[lane].valid = 1'b1;
-        end
-      end else if (valid_s6 && !squash_s6 && write_info_s6[lane].order
-          && write_decision_s6[lane]) begin
-        if (write_info_s6[lane].quantity.bid != '0) begin
-          record.quantity.open_buy = current.quantity.open_buy
-              + OpenWidth'(write_info_s6[lane].quantity.bid)
-              - OpenWidth'(write_info_s6[lane].quantity.replaced);
-        end
-        if (write_info_s6[lane].quantity.ask != '0) begin
-          record.quantity.open_sell = current.quantity.open_sell
-              + OpenWidth'(write_info_s6[lane].quantity.ask)
-              - OpenWidth'(write_info_s6[lane].quantity.replaced);
-        end
-        write_now[lane].valid = 1'b1;
+      record.account = info.key.account;
+      record.instrument = info.key.instrument;
+      lane_write[lane] = '0;
+      lane_write[lane].set = info.id.set;
+      lane_write[lane].way = info.id.way;
+      lane_write[lane].parts.holding = !current.valid;
+      if (!current.valid) begin
+        record.holding = '0;
       end
-      write_now[lane].record = record;
-      undo_append_s6[lane]   = write_now[lane].valid && write_info_s6[lane].touch;
+      undo_entry_s6[lane] = '{id: info.id, record: current};
+      if (valid_s6 && !squash_s6 && info.touch && info.last) begin
+        record.quote = '{
+            bid_px: info.quote.bid_px,
+            ask_px: info.quote.ask_px,
+            live_bid: '0,
+            live_ask: '0,
+            multiplier: info.multiplier,
+            notional: '0,
+            version: info.quote.version,
+            closed: 1'b0
+        };
+        if (write_decision_s6[lane]) begin
+          record.quote.notional = notional_s6[lane];
+          record.quote.live_bid = info.quantity.bid;
+          record.quote.live_ask = info.quantity.ask;
+          lane_write[lane].valid = 1'b1;
+          lane_write[lane].parts.quote = 1'b1;
+        end else if (current.valid || earlier_write) begin
+          lane_write[lane].valid = 1'b1;
+          lane_write[lane].parts.quote = 1'b1;
+        end
+      end else if (valid_s6 && !squash_s6 && info.order && write_decision_s6[lane]) begin
+        // A slot that an order creates holds no quote and a closed version
+        if (!current.valid) begin
+          record.quote = '0;
+          record.quote.closed = 1'b1;
+          lane_write[lane].parts.quote = 1'b1;
+        end
+        record.holding.open_buy = record.holding.open_buy + OpenWidth'(info.quantity.bid);
+        record.holding.open_sell = record.holding.open_sell + OpenWidth'(info.quantity.ask);
+        record.holding.open_notional = record.holding.open_notional + notional_s6[lane];
+        if (same_instrument) begin
+          if (info.replace.sell) begin
+            record.holding.open_sell = record.holding.open_sell - OpenWidth'(info.replace.quantity);
+          end else begin
+            record.holding.open_buy = record.holding.open_buy - OpenWidth'(info.replace.quantity);
+          end
+          record.holding.open_notional = record.holding.open_notional - info.replace.notional;
+        end
+        lane_write[lane].valid = 1'b1;
+        lane_write[lane].parts.holding = 1'b1;
+      end
+      lane_write[lane].record = record;
+      undo_append_s6[lane] = lane_write[lane].valid && info.touch;
     end
   end
 
@@ -689,6 +814,124 @@ module ptr_slot
     end else begin
       write_prev1_q <= write_now;
       write_prev2_q <= write_prev1_q;
+    end
+  end
+
+  // Execution reports. The slots touched by the beats in cycles 4 to 7 are
+  // those of the beats accepted at r + 8 down to r + 5.
+  logic     [          3:0][LaneCount-1:0] report_touch;
+  slot_id_t [          3:0][LaneCount-1:0] report_touch_id;
+  logic     [LaneCount-1:0]                touch_s7;
+  slot_id_t [LaneCount-1:0]                touch_id_s7;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      touch_s7 <= '0;
+    end else begin
+      for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+        touch_s7[lane] <= valid_s6 && write_info_s6[lane].touch;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      touch_id_s7[lane] <= write_info_s6[lane].id;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      report_touch[0][lane]    = valid_s4 && write_info_s4[lane].touch;
+      report_touch_id[0][lane] = write_info_s4[lane].id;
+      report_touch[1][lane]    = valid_s5 && write_info_s5[lane].touch;
+      report_touch_id[1][lane] = write_info_s5[lane].id;
+      report_touch[2][lane]    = valid_s6 && write_info_s6[lane].touch;
+      report_touch_id[2][lane] = write_info_s6[lane].id;
+      report_touch[3][lane]    = touch_s7[lane];
+      report_touch_id[3][lane] = touch_id_s7[lane];
+    end
+  end
+
+  logic                report_store_read;
+  logic [SetWidth-1:0] report_store_set;
+
+  ptr_slot_report u_report (
+      .clk_i                      (clk_i),
+      .rst_ni                     (rst_ni),
+      .xrp_report_report_i        (xrp_slot_report_i),
+      .report_store_read_r9_o     (report_store_read),
+      .report_store_set_r9_o      (report_store_set),
+      .store_report_row_r10_i     (report_read_row),
+      .slot_report_lane_write_i   (lane_write),
+      .slot_report_restore_write_i(restore_write),
+      .slot_report_touch_i        (report_touch),
+      .slot_report_touch_id_i     (report_touch_id),
+      .report_slot_write_next_o   (report_write_next),
+      .report_slot_write_o        (report_write),
+      .report_loop_credit_o       (report_credit),
+      .report_stat_unknown_o      (slot_stat_report_unknown_o)
+  );
+
+  // Host peek. It reads the report copy in a cycle the report path leaves
+  // free and the headroom through the loop's peek port.
+  logic                         peek_busy_q;
+  logic                         peek_read_q;
+  peek_request_t                peek_request_q;
+  logic                         peek_read;
+  slot_key_t                    peek_key;
+  logic                         peek_in_range;
+  logic                         peek_found;
+  logic          [WayWidth-1:0] peek_way;
+
+  assign peek_key = '{
+          account: AccountWidth'(peek_request_q.account),
+          instrument: InstrumentWidth'(peek_request_q.instrument)
+      };
+  assign peek_in_range = 32'(peek_request_q.account) < AccountCount
+      && 32'(peek_request_q.instrument) < InstrumentCount;
+  assign peek_read = peek_busy_q && !peek_read_q && !report_store_read;
+  assign report_read = report_store_read || peek_read;
+  assign report_read_set = report_store_read ? report_store_set : slot_set(peek_key);
+  assign loop_peek_account = peek_key.account;
+
+  always_comb begin
+    peek_found = 1'b0;
+    peek_way   = '0;
+    for (int unsigned way = WayCount; way > 0; way--) begin
+      if (same_key(report_read_row[way-1], peek_key)) begin
+        peek_found = peek_in_range;
+        peek_way   = WayWidth'(way - 1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peek_busy_q          <= 1'b0;
+      peek_read_q          <= 1'b0;
+      slot_csr_peek_done_o <= 1'b0;
+    end else begin
+      slot_csr_peek_done_o <= peek_read_q;
+      if (peek_read_q) begin
+        peek_busy_q <= 1'b0;
+        peek_read_q <= 1'b0;
+      end else if (peek_read) begin
+        peek_read_q <= 1'b1;
+      end else if (csr_slot_peek_valid_i && !peek_busy_q) begin
+        peek_busy_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (csr_slot_peek_valid_i && !peek_busy_q) begin
+      peek_request_q <= csr_slot_peek_i;
+    end
+    if (peek_read_q) begin
+      slot_csr_peek_o.found    <= peek_found;
+      slot_csr_peek_o.headroom <= loop_peek_headroom;
+      slot_csr_peek_o.record   <= peek_found ? report_read_row[peek_way] : '0;
     end
   end
 
@@ -722,7 +965,7 @@ module ptr_slot
       .loop_return_charge_s7_i     (loop_charge_s7),
       .slot_return_append_s6_i     (undo_append_s6),
       .slot_return_entry_s6_i      (undo_entry_s6),
-      .store_return_low_i          (store_low),
+      .store_return_low_i          (return_go),
       .account_return_credit_i     (account_credit),
       .return_slot_squash_s6_o     (squash_s6),
       .return_loop_credit_o        (slot_loop_credit),

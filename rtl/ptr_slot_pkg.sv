@@ -196,6 +196,35 @@ package ptr_slot_pkg;
     slot_record_t record;
   } slot_write_t;
 
+  // Set of a key: the instrument's low bits XOR the account reversed into the top
+  function automatic logic [SlotSetWidth-1:0] slot_set(input slot_key_t key);
+    logic [SlotSetWidth-1:0] account_bits;
+    account_bits = '0;
+    for (int unsigned index = 0; index < AccountWidth && index < SlotSetWidth; index++) begin
+      account_bits[SlotSetWidth-1-index] = key.account[index];
+    end
+    return SlotSetWidth'(key.instrument) ^ account_bits;
+  endfunction
+
+  // A write laid over a record of the same slot, part by part
+  function automatic slot_record_t slot_write_over(input slot_record_t record, input slot_id_t id,
+                                                   input slot_write_t write);
+    slot_record_t result;
+    result = record;
+    if (write.valid && write.set == id.set && write.way == id.way) begin
+      if (write.parts.quote) begin
+        result.valid = write.record.valid;
+        result.account = write.record.account;
+        result.instrument = write.record.instrument;
+        result.quote = write.record.quote;
+      end
+      if (write.parts.holding) begin
+        result.holding = write.record.holding;
+      end
+    end
+    return result;
+  endfunction
+
   // Execution report handed to the slot path, valid in the cycle that ends
   // at edge r + 5 for a report whose last beat was accepted at edge r. For a
   // single-order report the open-order table has already found the order, and

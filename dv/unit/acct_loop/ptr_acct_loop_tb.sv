@@ -98,6 +98,7 @@ module ptr_acct_loop_tb;
       .slot_loop_lane_s4_i      (loop_lane),
       .lane_loop_result_s4_i    (dut_result),
       .acct_loop_credit_i       (dut_credit),
+      .acct_loop_report_credit_i('0),
       .acct_loop_squash_s5_i    (dut_squash),
       .acct_loop_peek_account_i (peek_account),
       .loop_acct_peek_headroom_o(peek_headroom),

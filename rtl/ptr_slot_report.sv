@@ -1,0 +1,431 @@
+// Read-modify-write of execution reports on the quote-slot table
+//
+// A report whose last beat was accepted at edge r arrives in the cycle that
+// ends at edge r + 5, and a signal named with _rN belongs to it in the cycle
+// that ends at edge r + N. It reads the report copy at r + 9, lays every later
+// slot write over the row, and writes the slot at r + 12, ordered behind the
+// lane writes of that cycle, so the beats accepted from r + 9 on see it. The
+// quote price times the multiplier is multiplied by the fill and by the live
+// quantity in two stages, so the quote data must be settled at r + 10. A quote
+// entry of the beats accepted at r + 5 to r + 8 on the slot, or a restore of
+// its quote after r + 10, leaves the report only the position. The headroom
+// credit leaves a register at r + 13, the sum cycle of the beat at r + 9.
+module ptr_slot_report
+  import ptr_pkg::*;
+  import ptr_cfg_pkg::*;
+  import ptr_slot_pkg::*;
+#(
+    localparam int unsigned InflightBeats = 4
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input slot_report_t xrp_report_report_i,
+
+    output logic                            report_store_read_r9_o,
+    output logic         [SlotSetWidth-1:0] report_store_set_r9_o,
+    input  slot_record_t [SlotWayCount-1:0] store_report_row_r10_i,
+
+    input slot_write_t [    LaneCount-1:0]                slot_report_lane_write_i,
+    input slot_write_t [    LaneCount-1:0]                slot_report_restore_write_i,
+    input logic        [InflightBeats-1:0][LaneCount-1:0] slot_report_touch_i,
+    input slot_id_t    [InflightBeats-1:0][LaneCount-1:0] slot_report_touch_id_i,
+
+    output logic         report_slot_write_next_o,
+    output slot_write_t  report_slot_write_o,
+    output loop_credit_t report_loop_credit_o,
+    output logic         report_stat_unknown_o
+);
+
+  localparam int unsigned ReadDelay = 4;
+
+  typedef struct packed {
+    slot_report_t report;
+    logic [SlotSetWidth-1:0] set;
+  } report_entry_t;
+
+  // Only the key is taken
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic slot_key_t report_key(input slot_report_t report);
+    return '{account: report.account, instrument: report.instrument};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Writes of the current cycle, in store order
+  function automatic slot_record_t [SlotWayCount-1:0] lay_row(
+      input slot_record_t [SlotWayCount-1:0] row, input logic [SlotSetWidth-1:0] set,
+      input slot_write_t [LaneCount-1:0] lanes, input slot_write_t own,
+      input slot_write_t [LaneCount-1:0] restores);
+    slot_record_t [SlotWayCount-1:0] result;
+    for (int unsigned way = 0; way < SlotWayCount; way++) begin
+      slot_id_t id;
+      id = '{set: set, way: SlotWayWidth'(way)};
+      result[way] = row[way];
+      for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+        result[way] = slot_write_over(result[way], id, lanes[lane]);
+      end
+      result[way] = slot_write_over(result[way], id, own);
+      for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+        result[way] = slot_write_over(result[way], id, restores[lane]);
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic logic quote_written(input slot_id_t id,
+                                         input slot_write_t [LaneCount-1:0] writes);
+    logic hit;
+    hit = 1'b0;
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      if (writes[lane].valid && writes[lane].parts.quote && writes[lane].set == id.set
+          && writes[lane].way == id.way) begin
+        hit = 1'b1;
+      end
+    end
+    return hit;
+  endfunction
+
+  // Arrival and the wait for the read slot
+  report_entry_t entry_r5;
+  report_entry_t entry_r9;
+
+  assign entry_r5 = '{
+          report: xrp_report_report_i,
+          set: slot_set(report_key(xrp_report_report_i))
+      };
+
+  ptr_pipe #(
+      .Width ($bits(report_entry_t)),
+      .Stages(ReadDelay)
+  ) u_wait (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .data_i(entry_r5),
+      .data_o(entry_r9)
+  );
+
+  assign report_store_read_r9_o = entry_r9.report.valid;
+  assign report_store_set_r9_o  = entry_r9.set;
+
+  // Row of the report copy, r + 10
+  logic                             valid_r10;
+  report_entry_t                    entry_r10;
+  slot_record_t  [SlotWayCount-1:0] row_r10;
+  logic                             found_r10;
+  logic          [SlotWayWidth-1:0] way_r10;
+  // The multiply takes the price, multiplier and live quantity of one side
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_quote_t                      quote_r10;
+  /* verilator lint_on UNUSEDSIGNAL */
+  slot_write_t                      own_write;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_r10 <= 1'b0;
+    end else begin
+      valid_r10 <= entry_r9.report.valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (entry_r9.report.valid) begin
+      entry_r10 <= entry_r9;
+    end
+  end
+
+  always_comb begin
+    row_r10 = lay_row(
+      store_report_row_r10_i,
+      entry_r10.set,
+      slot_report_lane_write_i,
+      own_write,
+      slot_report_restore_write_i
+    );
+    found_r10 = 1'b0;
+    way_r10 = '0;
+    for (int unsigned way = SlotWayCount; way > 0; way--) begin
+      if (row_r10[way-1].valid && row_r10[way-1].account == entry_r10.report.account
+          && row_r10[way-1].instrument == entry_r10.report.instrument) begin
+        found_r10 = 1'b1;
+        way_r10   = SlotWayWidth'(way - 1);
+      end
+    end
+    quote_r10 = row_r10[way_r10].quote;
+  end
+
+  // Side notional and fill notional, |price| x multiplier x quantity. The
+  // price and multiplier go in at r + 10 and the quantities a cycle later.
+  logic          [NotionalWidth-1:0] fill_sum_r12;
+  logic          [NotionalWidth-1:0] fill_carry_r12;
+  logic          [NotionalWidth-1:0] side_sum_r12;
+  logic          [NotionalWidth-1:0] side_carry_r12;
+  logic signed   [   PriceWidth-1:0] price_r10;
+  logic                              valid_r11;
+  report_entry_t                     entry_r11;
+  slot_record_t  [ SlotWayCount-1:0] row_r11;
+  logic                              found_r11;
+  logic          [ SlotWayWidth-1:0] way_r11;
+  logic                              version_r11;
+  logic          [     QtyWidth-1:0] live_r11;
+
+  assign price_r10 = entry_r10.report.sell ? quote_r10.ask_px : quote_r10.bid_px;
+
+  ptr_mul #(
+      .AWidth (PriceWidth),
+      .BWidth (MultiplierWidth),
+      .CWidth (QtyWidth),
+      .ASigned(1'b1)
+  ) u_fill_mul (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .en_i     ({valid_r11, valid_r10}),
+      .a_i      (price_r10),
+      .b_i      (quote_r10.multiplier),
+      .c_i      (entry_r11.report.quantity),
+      .p_sum_o  (fill_sum_r12),
+      .p_carry_o(fill_carry_r12)
+  );
+
+  ptr_mul #(
+      .AWidth (PriceWidth),
+      .BWidth (MultiplierWidth),
+      .CWidth (QtyWidth),
+      .ASigned(1'b1)
+  ) u_side_mul (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .en_i     ({valid_r11, valid_r10}),
+      .a_i      (price_r10),
+      .b_i      (quote_r10.multiplier),
+      .c_i      (live_r11),
+      .p_sum_o  (side_sum_r12),
+      .p_carry_o(side_carry_r12)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_r11 <= 1'b0;
+    end else begin
+      valid_r11 <= valid_r10;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_r10) begin
+      entry_r11   <= entry_r10;
+      row_r11     <= row_r10;
+      found_r11   <= found_r10;
+      way_r11     <= way_r10;
+      version_r11 <= quote_r10.version == entry_r10.report.version;
+      live_r11    <= entry_r10.report.sell ? quote_r10.live_ask : quote_r10.live_bid;
+    end
+  end
+
+  // Later writes, r + 11
+  slot_record_t [SlotWayCount-1:0] row_lay_r11;
+  logic                            rewrite_r11;
+  slot_write_t                     no_write;
+
+  assign no_write = '0;
+  assign row_lay_r11 = lay_row(
+      row_r11, entry_r11.set, slot_report_lane_write_i, no_write, slot_report_restore_write_i
+  );
+  assign rewrite_r11 = quote_written(
+      '{set: entry_r11.set, way: way_r11}, slot_report_lane_write_i
+  ) || quote_written(
+      '{set: entry_r11.set, way: way_r11}, slot_report_restore_write_i
+  );
+
+  assign report_slot_write_next_o = valid_r11;
+
+  logic                             valid_r12;
+  report_entry_t                    entry_r12;
+  slot_record_t  [SlotWayCount-1:0] row_r12;
+  logic                             found_r12_early;
+  logic          [SlotWayWidth-1:0] way_r12_early;
+  logic                             version_r12;
+  logic                             rewrite_r12_early;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_r12 <= 1'b0;
+    end else begin
+      valid_r12 <= valid_r11;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_r11) begin
+      entry_r12         <= entry_r11;
+      row_r12           <= row_lay_r11;
+      found_r12_early   <= found_r11;
+      way_r12_early     <= way_r11;
+      version_r12       <= version_r11;
+      rewrite_r12_early <= rewrite_r11;
+    end
+  end
+
+  // Apply, r + 12
+  slot_record_t [SlotWayCount-1:0] row_lay_r12;
+  logic found_r12;
+  logic [SlotWayWidth-1:0] way_r12;
+  slot_id_t id_r12;
+  logic inflight_r12;
+  logic settled_r12;
+  logic live_r12;
+  slot_record_t record_r12;
+  slot_record_t next_r12;
+  logic quote_changed_r12;
+  logic holding_changed_r12;
+  logic release_r12;
+  logic credit_valid_r12;
+  logic [NotionalWidth-1:0] credit_r12;
+  logic [NotionalWidth-1:0] fill_notional_r12;
+  logic [NotionalWidth-1:0] side_notional_r12;
+  // The version was compared at r + 10
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_report_t report_r12;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign report_r12 = entry_r12.report;
+  assign fill_notional_r12 = fill_sum_r12 + fill_carry_r12;
+  assign side_notional_r12 = side_sum_r12 + side_carry_r12;
+  assign row_lay_r12 = lay_row(
+      row_r12, entry_r12.set, slot_report_lane_write_i, no_write, slot_report_restore_write_i
+  );
+
+  always_comb begin
+    found_r12 = 1'b0;
+    way_r12   = '0;
+    for (int unsigned way = SlotWayCount; way > 0; way--) begin
+      if (row_lay_r12[way-1].valid && row_lay_r12[way-1].account == report_r12.account
+          && row_lay_r12[way-1].instrument == report_r12.instrument) begin
+        found_r12 = 1'b1;
+        way_r12   = SlotWayWidth'(way - 1);
+      end
+    end
+    id_r12 = '{set: entry_r12.set, way: way_r12};
+
+    inflight_r12 = 1'b0;
+    for (int unsigned beat = 0; beat < InflightBeats; beat++) begin
+      for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+        if (slot_report_touch_i[beat][lane] && slot_report_touch_id_i[beat][lane] == id_r12) begin
+          inflight_r12 = 1'b1;
+        end
+      end
+    end
+
+    // The quote is the one read at r + 10 only when nothing rewrote it since
+    settled_r12 = found_r12 && found_r12_early && (way_r12 == way_r12_early)
+        && !rewrite_r12_early && !quote_written(id_r12, slot_report_lane_write_i) &&
+        !quote_written(id_r12, slot_report_restore_write_i) && !inflight_r12;
+    live_r12 = settled_r12 && version_r12;
+  end
+
+  always_comb begin
+    logic [QtyWidth-1:0] live_side;
+    logic [QtyWidth-1:0] removed;
+    logic signed [PositionWidth-1:0] fill_move;
+
+    record_r12 = row_lay_r12[way_r12];
+    next_r12 = record_r12;
+    credit_valid_r12 = 1'b0;
+    credit_r12 = '0;
+    live_side = report_r12.sell ? record_r12.quote.live_ask : record_r12.quote.live_bid;
+    fill_move = report_r12.sell ? -PositionWidth'(report_r12.quantity) :
+        PositionWidth'(report_r12.quantity);
+
+    if (report_r12.rpt_type == RptFill) begin
+      next_r12.holding.position = record_r12.holding.position + fill_move;
+    end
+
+    if (!report_r12.order) begin
+      // Quote reports
+      removed = (report_r12.quantity < live_side) ? report_r12.quantity : live_side;
+      if (live_r12) begin
+        case (report_r12.rpt_type)
+          RptFill: begin
+            credit_valid_r12 = 1'b1;
+            credit_r12 = (report_r12.quantity < live_side) ? fill_notional_r12 : side_notional_r12;
+            if (report_r12.sell) begin
+              next_r12.quote.live_ask = live_side - removed;
+            end else begin
+              next_r12.quote.live_bid = live_side - removed;
+            end
+          end
+          RptCancel, RptReject: begin
+            credit_valid_r12 = 1'b1;
+            credit_r12 = side_notional_r12;
+            next_r12.quote.closed = 1'b1;
+            if (report_r12.sell) begin
+              next_r12.quote.live_ask = '0;
+            end else begin
+              next_r12.quote.live_bid = '0;
+            end
+          end
+          RptAck: begin
+            next_r12.quote.closed = 1'b1;
+          end
+          default: begin
+          end
+        endcase
+        next_r12.quote.notional = record_r12.quote.notional - credit_r12;
+      end
+    end else if (report_r12.rpt_type != RptAck) begin
+      // Single-order reports, with quantity and notional as they leave the order
+      credit_valid_r12 = 1'b1;
+      credit_r12 = report_r12.notional;
+      next_r12.holding.open_notional = record_r12.holding.open_notional - report_r12.notional;
+      if (report_r12.sell) begin
+        next_r12.holding.open_sell = record_r12.holding.open_sell - OpenWidth'(report_r12.quantity);
+      end else begin
+        next_r12.holding.open_buy = record_r12.holding.open_buy - OpenWidth'(report_r12.quantity);
+      end
+    end
+
+    // A slot left with nothing in it is freed
+    release_r12 = settled_r12 && next_r12.quote.closed && next_r12.quote.live_bid == '0
+        && next_r12.quote.live_ask == '0 && next_r12.holding.position == '0
+        && next_r12.holding.open_buy == '0 && next_r12.holding.open_sell == '0;
+
+    quote_changed_r12 = next_r12.quote != record_r12.quote;
+    holding_changed_r12 = next_r12.holding != record_r12.holding;
+
+    report_slot_write_o = '0;
+    report_slot_write_o.set = entry_r12.set;
+    report_slot_write_o.way = way_r12;
+    report_slot_write_o.record = next_r12;
+    if (valid_r12 && found_r12) begin
+      if (release_r12) begin
+        report_slot_write_o.valid = 1'b1;
+        report_slot_write_o.parts = '{quote: 1'b1, holding: 1'b1};
+        report_slot_write_o.record.valid = 1'b0;
+        report_slot_write_o.record.quote = '0;
+        report_slot_write_o.record.holding = '0;
+      end else if (quote_changed_r12 || holding_changed_r12) begin
+        report_slot_write_o.valid = 1'b1;
+        report_slot_write_o.parts = '{quote: quote_changed_r12, holding: holding_changed_r12};
+      end
+    end
+  end
+
+  // The report's own write is laid over the row of the report two behind it
+  assign own_write = report_slot_write_o;
+
+  // Credit and the unknown count, r + 13
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_loop_credit_o  <= '0;
+      report_stat_unknown_o <= 1'b0;
+    end else begin
+      report_loop_credit_o.valid <= valid_r12 && found_r12 && credit_valid_r12;
+      report_stat_unknown_o <= valid_r12 && !found_r12;
+      if (valid_r12) begin
+        report_loop_credit_o.account <= report_r12.account;
+        report_loop_credit_o.amount  <= loop_value_t'({1'b0, credit_r12});
+      end
+    end
+  end
+
+endmodule

@@ -379,9 +379,15 @@ one that revealed the rejection. A fenced message is dropped whole, makes no
 slot or headroom change at all and sets no fence itself. Since the fence is
 known before a fenced message's first select stage, nothing of it ever needs
 undoing. A single order dropped for its entry, and any message rejected at its
-header, has written nothing, so it sets no fence. A slot that the restored
-message created is freed by the restore, unless a report has moved its
-position meanwhile.
+header, has written nothing, so it sets no fence.
+
+A restore writes back the quote fields alone, with the slot's key and whether
+it holds a slot, and never the position or the open orders. So a slot that the
+restored message created is freed by the restore, and a position that a report
+moved on it in the meantime is dropped with it. A quote report whose slot has
+its quote restored in the two cycles before the report is applied (the cycles
+that end at edges ``r + 11`` and ``r + 12``) acts only on the position and
+frees nothing, so a report and a restore on one slot meet in either order.
 
 Reject notices
 --------------
@@ -571,20 +577,35 @@ for the gross, long and short checks alike. Two reports are applied in arrival
 order.
 
 In-flight rule. A quote report acts on the live quote only when no quote entry
-of a beat accepted at edge ``r + 7`` or ``r + 8`` touches the same slot. An
+of a beat accepted at edges ``r + 5`` to ``r + 8`` touches the same slot. An
 entry touches a slot when its message passed the framer's checks, its account
 and instrument are configured, and it was not rejected with CAPACITY, whatever
 its later outcome. When such an entry exists, the report moves only the
-position, exactly as if that entry had replaced the quote. This is
-conservative, because an entry that is later rejected at message level leaves
-the old quote live with its full quantity until the slot is next quoted,
-cancelled or filled. The reference model applies the same rule.
+position, exactly as if that entry had replaced the quote, and it neither
+closes the version nor frees the slot. This is conservative, because an entry
+that is later rejected at message level leaves the old quote live with its full
+quantity until the slot is next quoted, cancelled or filled. The reference
+model applies the same rule. The window starts at ``r + 5`` because the
+removed notional is multiplied out from the quote as it stands after the beat
+accepted at ``r + 4``.
+
+A report finds its slot when the slot holds the report's account and
+instrument after the beats accepted up to edge ``r + 6`` have been applied. A
+slot that a beat accepted at ``r + 7`` or ``r + 8`` creates is not found, so
+such a report is counted as one for no slot. Single-order reports follow the
+same rule, with quantity and notional as they leave the open order: a fill
+moves the position, and a fill, cancel or exchange reject lowers the open
+quantity of its side and the open-order notional and returns that notional to
+headroom.
 
 A quote version is closed when an ack, a cancel or an exchange reject for that
 version is applied while it is the live version, and a new quote written to the
-slot opens its own version. A slot is freed when the report that makes its
-live quantities, open quantities and position all zero with a closed version is
-applied. The freed way can be taken by a new key in a beat accepted at or after
+slot opens its own version. A slot that an order creates holds no quote (prices,
+quantities, multiplier and version 0) and its version is closed. A slot is
+freed when a report that finds it, and to which the in-flight rule does not
+apply, leaves its live quantities, open quantities and position all zero with a
+closed version. That holds for a report that changes nothing too, for example
+an ack for another version. The freed way can be taken by a new key in a beat accepted at or after
 edge ``r + 11``, and a beat accepted at ``r + 9`` or ``r + 10`` still finds the
 way taken, although for its checks the slot holds nothing.
 
@@ -822,6 +843,7 @@ entries of consecutive beats on    judged in message order, exactly as if serial
 one slot
 a report and an entry on one slot  the report is ordered by the rule in Execution reports
 two reports on one slot            applied in arrival order
+a report and a restore on one slot by the rule in Restore
 an update and a message            by the marker rule in Updates
 a commit and a full queue          SLVERR, nothing queued
 a kill and a message in flight     by the rules in Kill

@@ -129,12 +129,22 @@ A quote slot is found by a hash of account and instrument into a set of four
 ways. Every lane reads its own copy of the table at ingest, and the lookup
 stage matches the key against the row and against the slots that the four
 beats ahead have claimed, so a key that is still on its way to the table is
-found too, and picks a way. A key that finds its set full is rejected with
-CAPACITY. The resolve stage lays the writes of the beats three and four ahead
+found too, and picks a way (ptr_slot_lookup). A key that finds its set full
+is rejected with CAPACITY. The resolve stage lays the writes of the beats three and four ahead
 over the RAM data, so the loop sees every slot settled up to beat n-3. Once
 the loop has decided, the write stage builds each new slot record and sends it
 to every copy, where a per-bank queue holds it until the bank has a cycle
 without a read.
+
+A write names the parts of the record it changes. A quote entry writes the
+quote part (prices, live quantities, the multiplier it was judged with, its
+notional, its version ``{sequence[23:0], entry index}`` and a clear closed
+flag), and an order entry writes the holding part (open quantity of its side
+and open-order notional, less the replaced order when a replace stays on the
+same instrument). A write that creates a slot names both parts, so a way taken
+over from a freed slot starts with nothing held. The pipeline lays writes over
+part by part in the same way, so an order write never needs the prices that
+the lane copies do not keep.
 
 Headroom is the gross limit minus account exposure, a signed 64-bit value per
 account, kept in flops. An entry's accept delta is its notional minus the
@@ -160,7 +170,54 @@ The loop sits in ptr_slot for now, next to the slot state it needs, and its
 verdicts join the account unit's at cycle 6. A beat that the account unit
 rejects at select (a fence, an open-order reason or a full order set) is
 squashed: its lanes are not judged and it writes nothing. A gross-limit update
-reaches the loop as a credit of the difference between the new and old limits.
+reaches the loop as a credit of the difference between the new and old limits,
+and restores share that credit port behind it. Report credits have a port of
+their own, because their cycle is fixed and can meet an update credit of
+another account.
+
+Execution reports
+-----------------
+
+A report reaches ptr_slot in the cycle that ends at edge ``r + 5``, already
+parsed and, for a single order, resolved by the open-order table. ptr_slot_report
+runs a read-modify-write on the report copy that never stalls the lanes and
+that the lanes never stall:
+
+=========== ==================================================================
+cycle ends  work
+=========== ==================================================================
+``r + 5``   Report arrives, set hash. It waits four cycles in a delay line.
+``r + 9``   Read of the report copy. Peeks use this port in the other cycles.
+``r + 10``  Row back with every earlier write. The writes of this cycle (the
+            lanes', that of a report two cycles older, restores) are laid over,
+            the key is matched, and price and multiplier enter two multipliers.
+``r + 11``  Writes of the cycle laid over. Fill and live quantity enter the
+            multipliers.
+``r + 12``  Writes of the cycle laid over, key matched again, in-flight check
+            against the beats in cycles 4 to 7, new record and write, ordered
+            behind the lane writes of the cycle.
+``r + 13``  Credit to the loop from a register, and the count of a report
+            for no slot.
+=========== ==================================================================
+
+We check the timing against the lanes as follows. A lane reads its copy in
+cycle 1 with the writes of that cycle forwarded, and lays over the writes of
+cycles 2 and 3 in its resolve stage, so the beat accepted at ``t`` sees a write
+issued in the cycle that ends at ``c`` in its checks when ``c ≤ t + 3``. The
+report write at ``r + 12`` is thus seen by the beat at ``r + 9`` and not by
+``r + 8``. The write stage of a beat lays over the writes of the two cycles
+before its own, so the beats at ``r + 7`` and ``r + 8``, which write after the
+report, build their records on top of it and lose none of its changes. A credit
+presented in a cycle is added behind the beat in select and ahead of the beat
+in sum, so the credit register at ``r + 13`` reaches the beat at ``r + 9`` and
+not the one at ``r + 8``.
+
+The removed notional needs the quote of the slot settled two cycles before the
+write, because the multiply takes two stages. A quote entry of the beats at
+``r + 5`` and ``r + 6`` can still rewrite the quote after that, which is why
+the in-flight window of the specification starts at ``r + 5``. A report that
+arrived two cycles earlier writes in the cycle our row comes back, so its write
+is laid over there and our fill sees the live quantity it left.
 
 Quote-slot storage
 ------------------
@@ -296,7 +353,9 @@ the previous record of each slot it writes. The log is a ring deep enough for
 four of the longest messages. When a message has to be taken back (a reject-mode
 mass quote with a rejected entry, or a mass quote with a framing error after
 its first beat), its rows are replayed newest first, one row per cycle, so
-each slot ends with the record it had before the message. The message's whole
+each slot ends with the quote it had before the message. A replay writes the
+quote part alone, so positions and open quantities that reports moved in the
+meantime stay, and a slot that the message created is freed. The message's whole
 charge goes back to headroom through the loop's credit port. Later messages
 of the same account that start within the fence are rejected before their
 first select stage and change nothing. A replay that is not done four cycles

@@ -183,16 +183,23 @@ module ptr_slot_account
 
   assign update_old_gross_s2 = HeadroomWidth'(read_data[PortUpdate]);
 
+  // The credit reaches the loop in cycle 4 of the marker's beat, the sum
+  // cycle of the first beat the update applies to. A cycle earlier it would
+  // reach the beat ahead of the marker.
+  loop_credit_t credit_s3;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      credit_s3             <= '0;
       account_loop_credit_o <= '0;
     end else begin
-      account_loop_credit_o.valid <= update_valid_s2;
+      credit_s3.valid <= update_valid_s2;
       if (update_valid_s2) begin
-        account_loop_credit_o.account <= update_addr_s2;
-        account_loop_credit_o.amount  <= loop_value_t'({1'b0, update_gross_s2})
+        credit_s3.account <= update_addr_s2;
+        credit_s3.amount  <= loop_value_t'({1'b0, update_gross_s2})
             - loop_value_t'({1'b0, update_old_gross_s2});
       end
+      account_loop_credit_o <= credit_s3;
     end
   end
 

@@ -17,3 +17,4 @@ rtl/chk/ptr_acct_loop_chk.sv
 rtl/chk/ptr_slot_undo_chk.sv
 rtl/chk/ptr_slot_return_chk.sv
 rtl/chk/ptr_slot_account_chk.sv
+rtl/chk/ptr_slot_report_chk.sv

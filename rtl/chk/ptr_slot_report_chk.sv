@@ -1,0 +1,50 @@
+// Assertions for the report read-modify-write of the slot table
+module ptr_slot_report_chk
+  import ptr_pkg::*;
+  import ptr_slot_pkg::*;
+(
+    input logic         clk_i,
+    input logic         rst_ni,
+    // Only the valid flags and parts are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input slot_report_t xrp_report_report_i,
+    input slot_write_t  report_slot_write_o,
+    input loop_credit_t report_loop_credit_o,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic         report_store_read_r9_o,
+    input logic         report_slot_write_next_o,
+    input logic         report_stat_unknown_o,
+    input logic         valid_r12,
+    input logic         found_r12
+);
+
+  // The rate the stages rely on: reports, reads and writes never in two cycles in a row
+  report_rate_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      xrp_report_report_i.valid |=> !xrp_report_report_i.valid);
+
+  read_rate_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      report_store_read_r9_o |=> !report_store_read_r9_o);
+
+  // A write comes only in the apply cycle, announced a cycle ahead, and names a part
+  write_announced_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      report_slot_write_o.valid |-> valid_r12 && $past(report_slot_write_next_o));
+
+  write_parts_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      report_slot_write_o.valid |-> report_slot_write_o.parts != '0);
+
+  // A report credits headroom or counts as unknown, never both
+  credit_or_unknown_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(report_loop_credit_o.valid && report_stat_unknown_o));
+
+  unknown_follows_miss_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      report_stat_unknown_o |-> $past(valid_r12 && !found_r12));
+
+endmodule
+
+bind ptr_slot_report ptr_slot_report_chk ptr_slot_report_chk_i (.*);

@@ -3,12 +3,11 @@
 // A report whose last beat was accepted at edge r arrives in the cycle that
 // ends at edge r + 5, and a signal named with _rN belongs to it in the cycle
 // that ends at edge r + N. It reads the report copy at r + 9, lays every later
-// slot write over the row, and writes the slot at r + 12, ordered behind the
-// lane writes of that cycle, so the beats accepted from r + 9 on see it. The
-// quote price times the multiplier is multiplied by the fill and by the live
-// quantity in two stages, so the quote data must be settled at r + 10. A quote
-// entry of the beats accepted at r + 5 to r + 8 on the slot, or a restore of
-// its quote after r + 10, leaves the report only the position. The headroom
+// slot write over the row, and writes the slot at r + 12 behind the lane writes
+// of that cycle, so the beats accepted from r + 9 on see it. The removed
+// notional is multiplied out in two stages from the quote as it stands at
+// r + 10, so a quote entry of the beats at r + 5 to r + 8 on the slot, or a
+// restore of its quote after r + 10, leaves the report only the position. The
 // credit leaves a register at r + 13, the sum cycle of the beat at r + 9.
 module ptr_slot_report
   import ptr_pkg::*;
@@ -51,11 +50,10 @@ module ptr_slot_report
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Writes of the current cycle, in store order
+  // Lane writes and restores of the current cycle, in store order
   function automatic slot_record_t [SlotWayCount-1:0] lay_row(
       input slot_record_t [SlotWayCount-1:0] row, input logic [SlotSetWidth-1:0] set,
-      input slot_write_t [LaneCount-1:0] lanes, input slot_write_t own,
-      input slot_write_t [LaneCount-1:0] restores);
+      input slot_write_t [LaneCount-1:0] lanes, input slot_write_t [LaneCount-1:0] restores);
     slot_record_t [SlotWayCount-1:0] result;
     for (int unsigned way = 0; way < SlotWayCount; way++) begin
       slot_id_t id;
@@ -64,7 +62,6 @@ module ptr_slot_report
       for (int unsigned lane = 0; lane < LaneCount; lane++) begin
         result[way] = slot_write_over(result[way], id, lanes[lane]);
       end
-      result[way] = slot_write_over(result[way], id, own);
       for (int unsigned lane = 0; lane < LaneCount; lane++) begin
         result[way] = slot_write_over(result[way], id, restores[lane]);
       end
@@ -118,7 +115,7 @@ module ptr_slot_report
   /* verilator lint_off UNUSEDSIGNAL */
   slot_quote_t                      quote_r10;
   /* verilator lint_on UNUSEDSIGNAL */
-  slot_write_t                      own_write;
+  logic          [SlotWayCount-1:0] restore_quote_r10;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -135,13 +132,8 @@ module ptr_slot_report
   end
 
   always_comb begin
-    row_r10 = lay_row(
-      store_report_row_r10_i,
-      entry_r10.set,
-      slot_report_lane_write_i,
-      own_write,
-      slot_report_restore_write_i
-    );
+    row_r10 = lay_row(store_report_row_r10_i, entry_r10.set, slot_report_lane_write_i,
+                      slot_report_restore_write_i);
     found_r10 = 1'b0;
     way_r10 = '0;
     for (int unsigned way = SlotWayCount; way > 0; way--) begin
@@ -152,6 +144,10 @@ module ptr_slot_report
       end
     end
     quote_r10 = row_r10[way_r10].quote;
+    for (int unsigned way = 0; way < SlotWayCount; way++) begin
+      restore_quote_r10[way] = quote_written('{set: entry_r10.set, way: SlotWayWidth'(way)},
+                                             slot_report_restore_write_i);
+    end
   end
 
   // Side notional and fill notional, |price| x multiplier x quantity. The
@@ -168,6 +164,10 @@ module ptr_slot_report
   logic          [ SlotWayWidth-1:0] way_r11;
   logic                              version_r11;
   logic          [     QtyWidth-1:0] live_r11;
+  logic          [ SlotWayCount-1:0] restore_quote_r11;
+  slot_write_t                       own_write_q;
+  slot_write_t                       own_r11;
+  slot_record_t  [ SlotWayCount-1:0] row_own_r11;
 
   assign price_r10 = entry_r10.report.sell ? quote_r10.ask_px : quote_r10.bid_px;
 
@@ -213,23 +213,46 @@ module ptr_slot_report
 
   always_ff @(posedge clk_i) begin
     if (valid_r10) begin
-      entry_r11   <= entry_r10;
-      row_r11     <= row_r10;
-      found_r11   <= found_r10;
-      way_r11     <= way_r10;
-      version_r11 <= quote_r10.version == entry_r10.report.version;
-      live_r11    <= entry_r10.report.sell ? quote_r10.live_ask : quote_r10.live_bid;
+      entry_r11         <= entry_r10;
+      row_r11           <= row_r10;
+      found_r11         <= found_r10;
+      way_r11           <= way_r10;
+      version_r11       <= quote_r10.version == entry_r10.report.version;
+      restore_quote_r11 <= restore_quote_r10;
     end
+  end
+
+  // The write of the report two cycles older came in the cycle the row did,
+  // between that cycle's lane writes and restores. It is laid over here, a
+  // cycle late, to keep it off the path into the multipliers, and a restore
+  // of the same cycle keeps the quote part.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      own_write_q <= '0;
+    end else begin
+      own_write_q <= report_slot_write_o;
+    end
+  end
+
+  always_comb begin
+    own_r11 = own_write_q;
+    if (own_write_q.set == entry_r11.set && restore_quote_r11[own_write_q.way]) begin
+      own_r11.parts.quote = 1'b0;
+    end
+    for (int unsigned way = 0; way < SlotWayCount; way++) begin
+      row_own_r11[way] =
+          slot_write_over(row_r11[way], '{set: entry_r11.set, way: SlotWayWidth'(way)}, own_r11);
+    end
+    live_r11 = entry_r11.report.sell ? row_own_r11[way_r11].quote.live_ask :
+        row_own_r11[way_r11].quote.live_bid;
   end
 
   // Later writes, r + 11
   slot_record_t [SlotWayCount-1:0] row_lay_r11;
   logic                            rewrite_r11;
-  slot_write_t                     no_write;
 
-  assign no_write = '0;
   assign row_lay_r11 = lay_row(
-      row_r11, entry_r11.set, slot_report_lane_write_i, no_write, slot_report_restore_write_i
+      row_own_r11, entry_r11.set, slot_report_lane_write_i, slot_report_restore_write_i
   );
   assign rewrite_r11 = quote_written(
       '{set: entry_r11.set, way: way_r11}, slot_report_lane_write_i
@@ -292,7 +315,7 @@ module ptr_slot_report
   assign fill_notional_r12 = fill_sum_r12 + fill_carry_r12;
   assign side_notional_r12 = side_sum_r12 + side_carry_r12;
   assign row_lay_r12 = lay_row(
-      row_r12, entry_r12.set, slot_report_lane_write_i, no_write, slot_report_restore_write_i
+      row_r12, entry_r12.set, slot_report_lane_write_i, slot_report_restore_write_i
   );
 
   always_comb begin
@@ -410,8 +433,6 @@ module ptr_slot_report
     end
   end
 
-  // The report's own write is laid over the row of the report two behind it
-  assign own_write = report_slot_write_o;
 
   // Credit and the unknown count, r + 13
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -6,7 +6,7 @@ module ptr_slot_report_tb;
 
   localparam int unsigned InflightBeats = 4;
   localparam int unsigned HotSets = 2;
-  localparam int unsigned KeysPerSet = 6;
+  localparam int unsigned KeysPerSet = 2 * SlotWayCount;
   localparam int unsigned CycleCount = 40000;
 
   logic clk;
@@ -128,10 +128,11 @@ module ptr_slot_report_tb;
   endfunction
 
   // Random stimulus
-  function automatic slot_record_t random_record(int hot);
+  // Each key has a way of its own, as the lookup guarantees in the design
+  function automatic slot_record_t random_record(int hot, int unsigned way);
     slot_record_t record;
     slot_key_t key;
-    key = hot_key[hot][$urandom%KeysPerSet];
+    key = hot_key[hot][way+SlotWayCount*($urandom%2)];
     record = '0;
     record.valid = ($urandom % 8) != 0;
     record.account = key.account;
@@ -164,7 +165,7 @@ module ptr_slot_report_tb;
     item.way = SlotWayWidth'($urandom);
     item.parts = '{quote: $urandom % 2, holding: 1'b0};
     item.parts.holding = !item.parts.quote || ($urandom % 2);
-    item.record = random_record(hot);
+    item.record = random_record(hot, item.way);
     return item;
   endfunction
 
@@ -301,7 +302,7 @@ module ptr_slot_report_tb;
     for (int unsigned index = 0; index < HotSets; index++) begin
       hot_set[index] = SlotSetWidth'(5 + 3 * index);
       for (int unsigned key = 0; key < KeysPerSet; key++) begin
-        hot_key[index][key] = key_for(hot_set[index], key % 3, key / 3);
+        hot_key[index][key] = key_for(hot_set[index], key % 4, key / 4);
       end
       for (int unsigned way = 0; way < SlotWayCount; way++) begin
         table_q[index][way] = '0;
@@ -327,7 +328,11 @@ module ptr_slot_report_tb;
         slot_key_t key;
         int way;
         hot = $urandom % HotSets;
+        way = $urandom % SlotWayCount;
         key = hot_key[hot][$urandom%KeysPerSet];
+        if (table_q[hot][way].valid && ($urandom % 3 != 0)) begin
+          key = '{account: table_q[hot][way].account, instrument: table_q[hot][way].instrument};
+        end
         report.valid = 1'b1;
         report.order = ($urandom % 4) == 0;
         report.rpt_type = report_type_e'(($urandom % 4) + 1);

@@ -605,7 +605,9 @@ quantities, multiplier and version 0) and its version is closed. A slot is
 freed when a report that finds it, and to which the in-flight rule does not
 apply, leaves its live quantities, open quantities and position all zero with a
 closed version. That holds for a report that changes nothing too, for example
-an ack for another version. The freed way can be taken by a new key in a beat accepted at or after
+an ack for another version. An order entry of a beat accepted at ``r + 7`` or
+``r + 8`` on a slot that the report frees creates the slot again, as an order
+does on a key without a slot, so the slot comes back holding no quote. The freed way can be taken by a new key in a beat accepted at or after
 edge ``r + 11``, and a beat accepted at ``r + 9`` or ``r + 10`` still finds the
 way taken, although for its checks the slot holds nothing.
 

@@ -188,11 +188,12 @@ cycle ends  work
 =========== ==================================================================
 ``r + 5``   Report arrives, set hash. It waits four cycles in a delay line.
 ``r + 9``   Read of the report copy. Peeks use this port in the other cycles.
-``r + 10``  Row back with every earlier write. The writes of this cycle (the
-            lanes', that of a report two cycles older, restores) are laid over,
-            the key is matched, and price and multiplier enter two multipliers.
-``r + 11``  Writes of the cycle laid over. Fill and live quantity enter the
-            multipliers.
+``r + 10``  Row back with every earlier write. The lane writes and restores of
+            this cycle are laid over, the key is matched, and price and
+            multiplier enter two multipliers.
+``r + 11``  The write of a report two cycles older, issued at ``r + 10``, is
+            laid over, then the writes of this cycle. Fill and live quantity
+            enter the multipliers.
 ``r + 12``  Writes of the cycle laid over, key matched again, in-flight check
             against the beats in cycles 4 to 7, new record and write, ordered
             behind the lane writes of the cycle.
@@ -216,8 +217,12 @@ The removed notional needs the quote of the slot settled two cycles before the
 write, because the multiply takes two stages. A quote entry of the beats at
 ``r + 5`` and ``r + 6`` can still rewrite the quote after that, which is why
 the in-flight window of the specification starts at ``r + 5``. A report that
-arrived two cycles earlier writes in the cycle our row comes back, so its write
-is laid over there and our fill sees the live quantity it left.
+arrived two cycles earlier writes in the cycle our row comes back. Its write is
+laid over a cycle later from a register, to keep its logic off the path into
+the multipliers, but ahead of the live quantity, so our fill sees what it
+left. Reports never change a price or multiplier, so the first multiply stage
+needs nothing of it. A restore of the same cycle keeps the quote part, as in
+the store.
 
 Quote-slot storage
 ------------------

@@ -299,8 +299,11 @@ module ptr_slot_report
   logic live_r12;
   slot_record_t record_r12;
   slot_record_t next_r12;
-  logic quote_changed_r12;
-  logic holding_changed_r12;
+  slot_quote_t quote_r12;
+  logic [QtyWidth-1:0] live_side_r12;
+  logic fill_short_r12;
+  logic [NotionalWidth-1:0] fill_left_r12;
+  logic [NotionalWidth-1:0] side_left_r12;
   logic release_r12;
   logic credit_valid_r12;
   logic [NotionalWidth-1:0] credit_r12;
@@ -346,8 +349,16 @@ module ptr_slot_report
     live_r12 = settled_r12 && version_r12;
   end
 
+  // A live quote was not written after r + 11, so its part of the record
+  // comes from the registered row and stays off the path of this cycle's
+  // lane writes
+  assign quote_r12 = row_r12[way_r12_early].quote;
+  assign live_side_r12 = report_r12.sell ? quote_r12.live_ask : quote_r12.live_bid;
+  assign fill_short_r12 = report_r12.quantity < live_side_r12;
+  assign fill_left_r12 = quote_r12.notional - fill_sum_r12 - fill_carry_r12;
+  assign side_left_r12 = quote_r12.notional - side_sum_r12 - side_carry_r12;
+
   always_comb begin
-    logic [QtyWidth-1:0] live_side;
     logic [QtyWidth-1:0] removed;
     logic signed [PositionWidth-1:0] fill_move;
 
@@ -355,7 +366,6 @@ module ptr_slot_report
     next_r12 = record_r12;
     credit_valid_r12 = 1'b0;
     credit_r12 = '0;
-    live_side = report_r12.sell ? record_r12.quote.live_ask : record_r12.quote.live_bid;
     fill_move = report_r12.sell ? -PositionWidth'(report_r12.quantity) :
         PositionWidth'(report_r12.quantity);
 
@@ -365,21 +375,24 @@ module ptr_slot_report
 
     if (!report_r12.order) begin
       // Quote reports
-      removed = (report_r12.quantity < live_side) ? report_r12.quantity : live_side;
+      removed = fill_short_r12 ? report_r12.quantity : live_side_r12;
       if (live_r12) begin
+        next_r12.quote = quote_r12;
         case (report_r12.rpt_type)
           RptFill: begin
             credit_valid_r12 = 1'b1;
-            credit_r12 = (report_r12.quantity < live_side) ? fill_notional_r12 : side_notional_r12;
+            credit_r12 = fill_short_r12 ? fill_notional_r12 : side_notional_r12;
+            next_r12.quote.notional = fill_short_r12 ? fill_left_r12 : side_left_r12;
             if (report_r12.sell) begin
-              next_r12.quote.live_ask = live_side - removed;
+              next_r12.quote.live_ask = live_side_r12 - removed;
             end else begin
-              next_r12.quote.live_bid = live_side - removed;
+              next_r12.quote.live_bid = live_side_r12 - removed;
             end
           end
           RptCancel, RptReject: begin
             credit_valid_r12 = 1'b1;
             credit_r12 = side_notional_r12;
+            next_r12.quote.notional = side_left_r12;
             next_r12.quote.closed = 1'b1;
             if (report_r12.sell) begin
               next_r12.quote.live_ask = '0;
@@ -393,7 +406,6 @@ module ptr_slot_report
           default: begin
           end
         endcase
-        next_r12.quote.notional = record_r12.quote.notional - credit_r12;
       end
     end else if (report_r12.rpt_type != RptAck) begin
       // Single-order reports, with quantity and notional as they leave the order
@@ -412,9 +424,6 @@ module ptr_slot_report
         && next_r12.quote.live_ask == '0 && next_r12.holding.position == '0
         && next_r12.holding.open_buy == '0 && next_r12.holding.open_sell == '0;
 
-    quote_changed_r12 = next_r12.quote != record_r12.quote;
-    holding_changed_r12 = next_r12.holding != record_r12.holding;
-
     report_slot_write_o = '0;
     report_slot_write_o.set = entry_r12.set;
     report_slot_write_o.way = way_r12;
@@ -426,9 +435,9 @@ module ptr_slot_report
         report_slot_write_o.record.valid = 1'b0;
         report_slot_write_o.record.quote = '0;
         report_slot_write_o.record.holding = '0;
-      end else if (quote_changed_r12 || holding_changed_r12) begin
+      end else begin
         report_slot_write_o.valid = 1'b1;
-        report_slot_write_o.parts = '{quote: quote_changed_r12, holding: holding_changed_r12};
+        report_slot_write_o.parts = '{quote: live_r12, holding: 1'b1};
       end
     end
   end

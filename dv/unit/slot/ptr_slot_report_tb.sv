@@ -277,9 +277,9 @@ module ptr_slot_report_tb;
       result.record.valid = 1'b0;
       result.record.quote = '0;
       result.record.holding = '0;
-    end else if (next.quote != record.quote || next.holding != record.holding) begin
+    end else begin
       result.valid = 1'b1;
-      result.parts = '{quote: next.quote != record.quote, holding: next.holding != record.holding};
+      result.parts = '{quote: live, holding: 1'b1};
     end
   endtask
 

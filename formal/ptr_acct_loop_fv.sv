@@ -11,6 +11,7 @@ module ptr_acct_loop_fv
     input slot_lane_t   [   LaneCount-1:0] slot_loop_lane_s4_i,
     input lane_result_t [   LaneCount-1:0] lane_loop_result_s4_i,
     input loop_credit_t                    acct_loop_credit_i,
+    input loop_credit_t                    acct_loop_report_credit_i,
     input logic         [AccountWidth-1:0] acct_loop_peek_account_i
 );
 
@@ -25,7 +26,7 @@ module ptr_acct_loop_fv
       .slot_loop_lane_s4_i      (slot_loop_lane_s4_i),
       .lane_loop_result_s4_i    (lane_loop_result_s4_i),
       .acct_loop_credit_i       (acct_loop_credit_i),
-      .acct_loop_report_credit_i('0),
+      .acct_loop_report_credit_i(acct_loop_report_credit_i),
       .acct_loop_peek_account_i (acct_loop_peek_account_i),
       .loop_acct_peek_headroom_o(peek_headroom),
       .loop_acct_verdict_s6_o   (verdict),
@@ -88,6 +89,8 @@ module ptr_acct_loop_fv
     end
     assume (acct_loop_credit_i.amount < (LoopWidth'(1) << NarrowWidth)
         && acct_loop_credit_i.amount > -(LoopWidth'(1) << NarrowWidth));
+    assume (acct_loop_report_credit_i.amount < (LoopWidth'(1) << NarrowWidth)
+        && acct_loop_report_credit_i.amount > -(LoopWidth'(1) << NarrowWidth));
   end
 `endif
 

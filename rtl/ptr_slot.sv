@@ -1,14 +1,12 @@
-// Quote-slot table, lookup and write-back
+// Quote-slot table, lookup, write-back and reports
 //
-// A slot is keyed by account and instrument and lives in one of four ways of
-// a set picked by a hash of the key. Every lane reads its own copy of the
-// lane fields at ingest, and the lookup stage (ptr_slot_lookup) picks a way.
-// The resolve stage lays the writes of the beats three and four ahead over
-// the RAM data, so the headroom loop and the long and short checks see each
-// slot settled up to the beat three ahead. The loop sits here too, and its
-// entry verdicts are joined to the account unit's at cycle 6. Once the loop
-// has decided, the write stage builds each new slot record and sends it to
-// every copy.
+// Each lane reads its own copy of the table at ingest, ptr_slot_lookup picks
+// a way, and the resolve stage lays the writes still in flight over the row,
+// so the headroom loop and the long and short checks see each slot settled up
+// to the beat three ahead. Once the loop has decided, the write stage builds
+// the parts of each slot record that change and sends them to every copy.
+// Execution reports and host peeks use the report copy through
+// ptr_slot_report, and report writes join the lane writes of their cycle.
 module ptr_slot
   import ptr_pkg::*;
   import ptr_cfg_pkg::*;

@@ -590,8 +590,8 @@ removed notional is multiplied out from the quote as it stands after the beat
 accepted at ``r + 4``.
 
 A report finds its slot when the slot holds the report's account and
-instrument after the beats accepted up to edge ``r + 6`` have been applied. A
-slot that a beat accepted at ``r + 7`` or ``r + 8`` creates is not found, so
+instrument after the beats accepted up to edge ``r + 5`` have been applied. A
+slot that a beat accepted at ``r + 6`` to ``r + 8`` creates is not found, so
 such a report is counted as one for no slot. Single-order reports follow the
 same rule, with quantity and notional as they leave the open order: a fill
 moves the position, and a fill, cancel or exchange reject lowers the open

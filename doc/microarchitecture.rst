@@ -193,10 +193,12 @@ cycle ends  work
             multiplier enter two multipliers.
 ``r + 11``  The write of a report two cycles older, issued at ``r + 10``, is
             laid over, then the writes of this cycle. Fill and live quantity
-            enter the multipliers.
-``r + 12``  Writes of the cycle laid over, key matched again, in-flight check
-            against the beats in cycles 4 to 7, new record and write, ordered
-            behind the lane writes of the cycle.
+            enter the multipliers. The slot is matched again and the new
+            holding part (position, open quantities, open-order notional) is
+            registered.
+``r + 12``  In-flight check against the beats in cycles 4 to 7, new quote
+            from the products, and the write, ordered behind the lane writes
+            of the cycle.
 ``r + 13``  Credit to the loop from a register, and the count of a report
             for no slot.
 =========== ==================================================================
@@ -223,6 +225,16 @@ the multipliers, but ahead of the live quantity, so our fill sees what it
 left. Reports never change a price or multiplier, so the first multiply stage
 needs nothing of it. A restore of the same cycle keeps the quote part, as in
 the store.
+
+The write at ``r + 12`` must hold no data of the lane writes of its own cycle,
+or its logic would sit between the write stage and the lanes' resolve stage.
+Its quote part comes from registers, because a quote written after ``r + 10``
+leaves the report only the position. Its holding part is registered at
+``r + 11`` and offered to the write stage at ``r + 12`` as a pending write.
+A lane that writes the holding part of the same slot in that cycle lays the
+pending holding part under its own change, and the report then leaves the
+holding part to it. The write is therefore decided by comparing slots and parts
+only.
 
 Quote-slot storage
 ------------------

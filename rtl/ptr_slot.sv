@@ -723,13 +723,15 @@ module ptr_slot
   end
 
   // Write stage, cycle 6. The settled record gets the writes of the two
-  // beats ahead, then the lane's own outcome. Only the last lane on a slot
-  // writes its quote, and a rejected quote on a slot that nobody has written
-  // yet leaves no slot behind. A quote write names the quote part, an order
-  // write the holding part, and a write that creates the slot names both, so
-  // a way taken over from a freed slot starts with nothing held.
+  // beats ahead and the holding part a report writes in this cycle, then the
+  // lane's own outcome. Only the last lane on a slot writes its quote, and a
+  // rejected quote on a slot that nobody has written yet leaves no slot
+  // behind. A quote write names the quote part, an order write the holding
+  // part, and a write that creates the slot names both, so a way taken over
+  // from a freed slot starts with nothing held.
   logic        [LaneCount-1:0] write_decision_s6;
   logic        [LaneCount-1:0] undo_append_s6;
+  slot_write_t                 report_pending;
   undo_entry_t [LaneCount-1:0] undo_entry_s6;
 
   assign write_decision_s6 = loop_verdict_s6.entry_write;
@@ -744,6 +746,7 @@ module ptr_slot
       info = write_info_s6[lane];
       current = lay_over(info.settled, info.id, write_prev2_q);
       current = lay_over(current, info.id, write_prev1_q);
+      current = slot_write_over(current, info.id, report_pending);
       earlier_write = |(info.same_slot & write_decision_s6);
       same_instrument = info.replace.valid && (info.replace.instrument == info.key.instrument);
       record = current;
@@ -866,6 +869,7 @@ module ptr_slot
       .slot_report_touch_i        (report_touch),
       .slot_report_touch_id_i     (report_touch_id),
       .report_slot_write_next_o   (report_write_next),
+      .report_slot_pending_o      (report_pending),
       .report_slot_write_o        (report_write),
       .report_loop_credit_o       (report_credit),
       .report_stat_unknown_o      (slot_stat_report_unknown_o)

@@ -31,6 +31,7 @@ module ptr_slot_report
     input slot_id_t    [InflightBeats-1:0][LaneCount-1:0] slot_report_touch_id_i,
 
     output logic         report_slot_write_next_o,
+    output slot_write_t  report_slot_pending_o,
     output slot_write_t  report_slot_write_o,
     output loop_credit_t report_loop_credit_o,
     output logic         report_stat_unknown_o
@@ -247,9 +248,13 @@ module ptr_slot_report
         row_own_r11[way_r11].quote.live_bid;
   end
 
-  // Later writes, r + 11
-  slot_record_t [SlotWayCount-1:0] row_lay_r11;
-  logic                            rewrite_r11;
+  // Later writes, r + 11. The slot and its holding part are settled here, so
+  // the holding part of the write is ready in a register at r + 12.
+  slot_record_t  [SlotWayCount-1:0] row_lay_r11;
+  logic                             rewrite_r11;
+  logic                             found_lay_r11;
+  logic          [SlotWayWidth-1:0] way_lay_r11;
+  slot_holding_t                    holding_next_r11;
 
   assign row_lay_r11 = lay_row(
       row_own_r11, entry_r11.set, slot_report_lane_write_i, slot_report_restore_write_i
@@ -260,11 +265,63 @@ module ptr_slot_report
       '{set: entry_r11.set, way: way_r11}, slot_report_restore_write_i
   );
 
+  always_comb begin
+    slot_holding_t holding;
+    // Valid and version are not needed here
+    /* verilator lint_off UNUSEDSIGNAL */
+    slot_report_t  item;
+    /* verilator lint_on UNUSEDSIGNAL */
+    item = entry_r11.report;
+    found_lay_r11 = 1'b0;
+    way_lay_r11 = '0;
+    for (int unsigned way = SlotWayCount; way > 0; way--) begin
+      if (row_lay_r11[way-1].valid && row_lay_r11[way-1].account == item.account
+          && row_lay_r11[way-1].instrument == item.instrument) begin
+        found_lay_r11 = 1'b1;
+        way_lay_r11   = SlotWayWidth'(way - 1);
+      end
+    end
+
+    // Fills move the position, order reports the open quantity and notional
+    holding = row_lay_r11[way_lay_r11].holding;
+    holding_next_r11 = holding;
+    if (item.rpt_type == RptFill) begin
+      holding_next_r11.position = item.sell ? holding.position - PositionWidth'(item.quantity) :
+          holding.position + PositionWidth'(item.quantity);
+    end
+    if (item.order && item.rpt_type != RptAck) begin
+      holding_next_r11.open_notional = holding.open_notional - item.notional;
+      if (item.sell) begin
+        holding_next_r11.open_sell = holding.open_sell - OpenWidth'(item.quantity);
+      end else begin
+        holding_next_r11.open_buy = holding.open_buy - OpenWidth'(item.quantity);
+      end
+    end
+  end
+
   assign report_slot_write_next_o = valid_r11;
+
+  // The holding part as it will stand after the report, for the lane write
+  // stage of the next cycle. A lane that writes the holding part of the slot
+  // then carries the report's change in its own write.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_slot_pending_o <= '0;
+    end else begin
+      report_slot_pending_o.valid <= valid_r11 && found_lay_r11;
+      report_slot_pending_o.parts <= '{quote: 1'b0, holding: 1'b1};
+      report_slot_pending_o.set <= entry_r11.set;
+      report_slot_pending_o.way <= way_lay_r11;
+      report_slot_pending_o.record.holding <= holding_next_r11;
+    end
+  end
 
   logic                             valid_r12;
   report_entry_t                    entry_r12;
-  slot_record_t  [SlotWayCount-1:0] row_r12;
+  logic                             found_r12;
+  logic          [SlotWayWidth-1:0] way_r12;
+  slot_record_t                     record_r12;
+  slot_holding_t                    holding_next_r12;
   logic                             found_r12_early;
   logic          [SlotWayWidth-1:0] way_r12_early;
   logic                             version_r12;
@@ -281,7 +338,10 @@ module ptr_slot_report
   always_ff @(posedge clk_i) begin
     if (valid_r11) begin
       entry_r12         <= entry_r11;
-      row_r12           <= row_lay_r11;
+      found_r12         <= found_lay_r11;
+      way_r12           <= way_lay_r11;
+      record_r12        <= row_lay_r11[way_lay_r11];
+      holding_next_r12  <= holding_next_r11;
       found_r12_early   <= found_r11;
       way_r12_early     <= way_r11;
       version_r12       <= version_r11;
@@ -289,49 +349,51 @@ module ptr_slot_report
     end
   end
 
-  // Apply, r + 12
-  slot_record_t [SlotWayCount-1:0] row_lay_r12;
-  logic found_r12;
-  logic [SlotWayWidth-1:0] way_r12;
-  slot_id_t id_r12;
-  logic inflight_r12;
-  logic settled_r12;
-  logic live_r12;
-  slot_record_t record_r12;
-  slot_record_t next_r12;
-  slot_quote_t quote_r12;
-  logic [QtyWidth-1:0] live_side_r12;
-  logic fill_short_r12;
-  logic [NotionalWidth-1:0] fill_left_r12;
-  logic [NotionalWidth-1:0] side_left_r12;
-  logic release_r12;
-  logic credit_valid_r12;
-  logic [NotionalWidth-1:0] credit_r12;
-  logic [NotionalWidth-1:0] fill_notional_r12;
-  logic [NotionalWidth-1:0] side_notional_r12;
+  // Apply, r + 12. The writes of this cycle are compared by slot and part
+  // only, so no data of this cycle's lane writes reaches the report write.
+  slot_id_t                         id_r12;
+  logic                             lane_holding_r12;
+  logic                             inflight_r12;
+  logic                             settled_r12;
+  logic                             live_r12;
+  slot_record_t                     next_r12;
+  // The fill needs the live quantities and notional of the quote
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_quote_t                      quote_r12;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [     QtyWidth-1:0] live_side_r12;
+  logic                             fill_short_r12;
+  logic         [NotionalWidth-1:0] fill_left_r12;
+  logic         [NotionalWidth-1:0] side_left_r12;
+  logic                             release_r12;
+  logic                             credit_valid_r12;
+  logic         [NotionalWidth-1:0] credit_r12;
+  logic         [NotionalWidth-1:0] fill_notional_r12;
+  logic         [NotionalWidth-1:0] side_notional_r12;
   // The version was compared at r + 10
   /* verilator lint_off UNUSEDSIGNAL */
-  slot_report_t report_r12;
+  slot_report_t                     report_r12;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign report_r12 = entry_r12.report;
+  assign id_r12 = '{set: entry_r12.set, way: way_r12};
   assign fill_notional_r12 = fill_sum_r12 + fill_carry_r12;
   assign side_notional_r12 = side_sum_r12 + side_carry_r12;
-  assign row_lay_r12 = lay_row(
-      row_r12, entry_r12.set, slot_report_lane_write_i, slot_report_restore_write_i
-  );
+  assign quote_r12 = record_r12.quote;
+  assign live_side_r12 = report_r12.sell ? quote_r12.live_ask : quote_r12.live_bid;
+  assign fill_short_r12 = report_r12.quantity < live_side_r12;
+  assign fill_left_r12 = quote_r12.notional - fill_sum_r12 - fill_carry_r12;
+  assign side_left_r12 = quote_r12.notional - side_sum_r12 - side_carry_r12;
 
   always_comb begin
-    found_r12 = 1'b0;
-    way_r12   = '0;
-    for (int unsigned way = SlotWayCount; way > 0; way--) begin
-      if (row_lay_r12[way-1].valid && row_lay_r12[way-1].account == report_r12.account
-          && row_lay_r12[way-1].instrument == report_r12.instrument) begin
-        found_r12 = 1'b1;
-        way_r12   = SlotWayWidth'(way - 1);
+    lane_holding_r12 = 1'b0;
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      if (slot_report_lane_write_i[lane].valid && slot_report_lane_write_i[lane].parts.holding
+          && slot_report_lane_write_i[lane].set == id_r12.set
+          && slot_report_lane_write_i[lane].way == id_r12.way) begin
+        lane_holding_r12 = 1'b1;
       end
     end
-    id_r12 = '{set: entry_r12.set, way: way_r12};
 
     inflight_r12 = 1'b0;
     for (int unsigned beat = 0; beat < InflightBeats; beat++) begin
@@ -349,80 +411,55 @@ module ptr_slot_report
     live_r12 = settled_r12 && version_r12;
   end
 
-  // A live quote was not written after r + 11, so its part of the record
-  // comes from the registered row and stays off the path of this cycle's
-  // lane writes
-  assign quote_r12 = row_r12[way_r12_early].quote;
-  assign live_side_r12 = report_r12.sell ? quote_r12.live_ask : quote_r12.live_bid;
-  assign fill_short_r12 = report_r12.quantity < live_side_r12;
-  assign fill_left_r12 = quote_r12.notional - fill_sum_r12 - fill_carry_r12;
-  assign side_left_r12 = quote_r12.notional - side_sum_r12 - side_carry_r12;
-
   always_comb begin
     logic [QtyWidth-1:0] removed;
-    logic signed [PositionWidth-1:0] fill_move;
 
-    record_r12 = row_lay_r12[way_r12];
     next_r12 = record_r12;
+    next_r12.holding = holding_next_r12;
     credit_valid_r12 = 1'b0;
     credit_r12 = '0;
-    fill_move = report_r12.sell ? -PositionWidth'(report_r12.quantity) :
-        PositionWidth'(report_r12.quantity);
+    removed = fill_short_r12 ? report_r12.quantity : live_side_r12;
 
-    if (report_r12.rpt_type == RptFill) begin
-      next_r12.holding.position = record_r12.holding.position + fill_move;
-    end
-
-    if (!report_r12.order) begin
-      // Quote reports
-      removed = fill_short_r12 ? report_r12.quantity : live_side_r12;
-      if (live_r12) begin
-        next_r12.quote = quote_r12;
-        case (report_r12.rpt_type)
-          RptFill: begin
-            credit_valid_r12 = 1'b1;
-            credit_r12 = fill_short_r12 ? fill_notional_r12 : side_notional_r12;
-            next_r12.quote.notional = fill_short_r12 ? fill_left_r12 : side_left_r12;
-            if (report_r12.sell) begin
-              next_r12.quote.live_ask = live_side_r12 - removed;
-            end else begin
-              next_r12.quote.live_bid = live_side_r12 - removed;
-            end
+    if (!report_r12.order && live_r12) begin
+      case (report_r12.rpt_type)
+        RptFill: begin
+          credit_valid_r12 = 1'b1;
+          credit_r12 = fill_short_r12 ? fill_notional_r12 : side_notional_r12;
+          next_r12.quote.notional = fill_short_r12 ? fill_left_r12 : side_left_r12;
+          if (report_r12.sell) begin
+            next_r12.quote.live_ask = live_side_r12 - removed;
+          end else begin
+            next_r12.quote.live_bid = live_side_r12 - removed;
           end
-          RptCancel, RptReject: begin
-            credit_valid_r12 = 1'b1;
-            credit_r12 = side_notional_r12;
-            next_r12.quote.notional = side_left_r12;
-            next_r12.quote.closed = 1'b1;
-            if (report_r12.sell) begin
-              next_r12.quote.live_ask = '0;
-            end else begin
-              next_r12.quote.live_bid = '0;
-            end
+        end
+        RptCancel, RptReject: begin
+          credit_valid_r12 = 1'b1;
+          credit_r12 = side_notional_r12;
+          next_r12.quote.notional = side_left_r12;
+          next_r12.quote.closed = 1'b1;
+          if (report_r12.sell) begin
+            next_r12.quote.live_ask = '0;
+          end else begin
+            next_r12.quote.live_bid = '0;
           end
-          RptAck: begin
-            next_r12.quote.closed = 1'b1;
-          end
-          default: begin
-          end
-        endcase
-      end
-    end else if (report_r12.rpt_type != RptAck) begin
-      // Single-order reports, with quantity and notional as they leave the order
+        end
+        RptAck: begin
+          next_r12.quote.closed = 1'b1;
+        end
+        default: begin
+        end
+      endcase
+    end else if (report_r12.order && report_r12.rpt_type != RptAck) begin
+      // Quantity and notional are what leaves the order
       credit_valid_r12 = 1'b1;
       credit_r12 = report_r12.notional;
-      next_r12.holding.open_notional = record_r12.holding.open_notional - report_r12.notional;
-      if (report_r12.sell) begin
-        next_r12.holding.open_sell = record_r12.holding.open_sell - OpenWidth'(report_r12.quantity);
-      end else begin
-        next_r12.holding.open_buy = record_r12.holding.open_buy - OpenWidth'(report_r12.quantity);
-      end
     end
 
-    // A slot left with nothing in it is freed
-    release_r12 = settled_r12 && next_r12.quote.closed && next_r12.quote.live_bid == '0
-        && next_r12.quote.live_ask == '0 && next_r12.holding.position == '0
-        && next_r12.holding.open_buy == '0 && next_r12.holding.open_sell == '0;
+    // A slot left with nothing in it is freed, unless a lane writes it now
+    release_r12 = settled_r12 && !lane_holding_r12 && next_r12.quote.closed
+        && next_r12.quote.live_bid == '0 && next_r12.quote.live_ask == '0
+        && next_r12.holding.position == '0 && next_r12.holding.open_buy == '0
+        && next_r12.holding.open_sell == '0;
 
     report_slot_write_o = '0;
     report_slot_write_o.set = entry_r12.set;
@@ -436,12 +473,11 @@ module ptr_slot_report
         report_slot_write_o.record.quote = '0;
         report_slot_write_o.record.holding = '0;
       end else begin
-        report_slot_write_o.valid = 1'b1;
-        report_slot_write_o.parts = '{quote: live_r12, holding: 1'b1};
+        report_slot_write_o.valid = live_r12 || !lane_holding_r12;
+        report_slot_write_o.parts = '{quote: live_r12, holding: !lane_holding_r12};
       end
     end
   end
-
 
   // Credit and the unknown count, r + 13
   always_ff @(posedge clk_i or negedge rst_ni) begin

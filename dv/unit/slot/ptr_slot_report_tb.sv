@@ -184,6 +184,7 @@ module ptr_slot_report_tb;
     int way;
     logic inflight;
     logic settled;
+    logic lane_holding;
     logic live;
     logic release_slot;
     logic [QtyWidth-1:0] live_side;
@@ -195,12 +196,18 @@ module ptr_slot_report_tb;
     item.expect_credit = 1'b0;
     item.credit = '0;
     hot = find_hot(item.set);
+    // The slot as the writes up to the cycle before left it
     row = table_q[hot];
-    for (int unsigned lane = 0; lane < LaneCount; lane++) apply(row, hot, lanes[lane]);
-    for (int unsigned lane = 0; lane < LaneCount; lane++) apply(row, hot, restores[lane]);
     way = match_way(row, rpt);
     item.expect_unknown = way < 0;
     if (way < 0) return;
+    lane_holding = 1'b0;
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      if (lanes[lane].valid && lanes[lane].parts.holding && lanes[lane].set == item.set
+          && 32'(lanes[lane].way) == way) begin
+        lane_holding = 1'b1;
+      end
+    end
 
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
       if (quote_hit(lanes[lane], item.set, way) || quote_hit(restores[lane], item.set, way)) begin
@@ -263,7 +270,7 @@ module ptr_slot_report_tb;
     end
     item.credit = credit_value;
 
-    release_slot = settled && next.quote.closed && next.quote.live_bid == '0
+    release_slot = settled && !lane_holding && next.quote.closed && next.quote.live_bid == '0
         && next.quote.live_ask == '0 && next.holding.position == '0
         && next.holding.open_buy == '0 && next.holding.open_sell == '0;
 
@@ -278,8 +285,8 @@ module ptr_slot_report_tb;
       result.record.quote = '0;
       result.record.holding = '0;
     end else begin
-      result.valid = 1'b1;
-      result.parts = '{quote: live, holding: 1'b1};
+      result.valid = live || !lane_holding;
+      result.parts = '{quote: live, holding: !lane_holding};
     end
   endtask
 
@@ -387,6 +394,16 @@ module ptr_slot_report_tb;
       foreach (pending[index]) begin
         if (pending[index].arrival + 7 == cycle) begin
           model_apply(pending[index], lane_write, restore_write, touch, touch_id, expect_write);
+        end
+      end
+      foreach (pending[index]) begin
+        if (pending[index].arrival + 7 == cycle && !pending[index].expect_unknown
+            && (dut.report_slot_pending_o.valid !== 1'b1
+            || dut.report_slot_pending_o.record.holding !== expect_write.record.holding)
+            && expect_write.valid && expect_write.parts.holding
+            && !(expect_write.parts.quote && !expect_write.record.valid)) begin
+          error_count++;
+          if (error_count < 10) $display("cycle %0d: pending holding differs", cycle);
         end
       end
       if (write.valid !== expect_write.valid || (expect_write.valid && write !== expect_write)) begin

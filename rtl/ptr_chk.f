@@ -18,3 +18,4 @@ rtl/chk/ptr_slot_undo_chk.sv
 rtl/chk/ptr_slot_return_chk.sv
 rtl/chk/ptr_slot_account_chk.sv
 rtl/chk/ptr_slot_report_chk.sv
+rtl/chk/ptr_slot_peek_chk.sv

@@ -220,10 +220,7 @@ module ptr_slot
   logic         [ SetWidth-1:0]               report_read_set;
   slot_record_t [ WayCount-1:0]               report_read_row;
   slot_write_t  [LaneCount-1:0]               lane_write;
-  // The store bridge does not take the parts of the report write
-  /* verilator lint_off UNUSEDSIGNAL */
   slot_write_t                                report_write;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                                       report_write_next;
   slot_write_t  [LaneCount-1:0]               restore_write;
   logic         [LaneCount-1:0]               restore_valid;
@@ -248,28 +245,30 @@ module ptr_slot
   // This store keeps whole records and ignores the parts of a write, so a
   // restore puts back the whole record. The report copy is a second store read
   // through its first port. The report write takes restore port 0, which the
-  // undo walk leaves free in the cycle of a report write.
-  logic [LaneCount-1:0]                                   bridge_write_valid;
-  logic [LaneCount-1:0][   SetWidth-1:0]                  bridge_write_set;
-  logic [LaneCount-1:0][   WayWidth-1:0]                  bridge_write_way;
-  logic [LaneCount-1:0][RecordWidth-1:0]                  bridge_write_record;
-  logic [LaneCount-1:0]                                   bridge_restore_valid;
-  logic [LaneCount-1:0][   SetWidth-1:0]                  bridge_restore_set;
-  logic [LaneCount-1:0][   WayWidth-1:0]                  bridge_restore_way;
-  logic [LaneCount-1:0][RecordWidth-1:0]                  bridge_restore_record;
-  logic [LaneCount-1:0][   WayCount-1:0][RecordWidth-1:0] bridge_lane_data;
-  logic [LaneCount-1:0]                                   bridge_report_read;
-  logic [LaneCount-1:0][   SetWidth-1:0]                  bridge_report_set;
+  // undo walk leaves free in the cycle of a report write, and it is made whole
+  // by laying the lane writes of its cycle under the parts it names.
+  logic         [LaneCount-1:0]                                   bridge_write_valid;
+  logic         [LaneCount-1:0][   SetWidth-1:0]                  bridge_write_set;
+  logic         [LaneCount-1:0][   WayWidth-1:0]                  bridge_write_way;
+  logic         [LaneCount-1:0][RecordWidth-1:0]                  bridge_write_record;
+  logic         [LaneCount-1:0]                                   bridge_restore_valid;
+  logic         [LaneCount-1:0][   SetWidth-1:0]                  bridge_restore_set;
+  logic         [LaneCount-1:0][   WayWidth-1:0]                  bridge_restore_way;
+  logic         [LaneCount-1:0][RecordWidth-1:0]                  bridge_restore_record;
+  logic         [LaneCount-1:0][   WayCount-1:0][RecordWidth-1:0] bridge_lane_data;
+  logic         [LaneCount-1:0]                                   bridge_report_read;
+  logic         [LaneCount-1:0][   SetWidth-1:0]                  bridge_report_set;
   // Only the first port of the report copy is read
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [LaneCount-1:0][   WayCount-1:0][RecordWidth-1:0] bridge_report_data;
+  logic         [LaneCount-1:0][   WayCount-1:0][RecordWidth-1:0] bridge_report_data;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                                   bridge_lane_init_done;
-  logic                                                   bridge_lane_hold;
-  logic                                                   bridge_lane_low;
-  logic                                                   bridge_report_init_done;
-  logic                                                   bridge_report_hold;
-  logic                                                   bridge_report_low;
+  slot_record_t                                                   bridge_report_whole;
+  logic                                                           bridge_lane_init_done;
+  logic                                                           bridge_lane_hold;
+  logic                                                           bridge_lane_low;
+  logic                                                           bridge_report_init_done;
+  logic                                                           bridge_report_hold;
+  logic                                                           bridge_report_low;
 
   always_comb begin
     bridge_report_read = '0;
@@ -293,11 +292,21 @@ module ptr_slot
       bridge_restore_valid[0]  = 1'b1;
       bridge_restore_set[0]    = report_write.set;
       bridge_restore_way[0]    = report_write.way;
-      bridge_restore_record[0] = report_write.record;
+      bridge_restore_record[0] = bridge_report_whole;
     end
     for (int unsigned way = 0; way < WayCount; way++) begin
       report_read_row[way] = slot_record_t'(bridge_report_data[0][way]);
     end
+  end
+
+  always_comb begin
+    slot_id_t report_id;
+    report_id = '{set: report_write.set, way: report_write.way};
+    bridge_report_whole = report_write.record;
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      bridge_report_whole = slot_write_over(bridge_report_whole, report_id, lane_write[lane]);
+    end
+    bridge_report_whole = slot_write_over(bridge_report_whole, report_id, report_write);
   end
 
   ptr_slot_store #(

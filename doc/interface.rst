@@ -478,8 +478,8 @@ that starts it:
   only in cycles its bank is not read, so this needs many order messages whose
   keys fall in one bank);
 * the quote-slot write pool count after the edge before (edge ``e − 1`` for
-  the cycle that starts at edge ``e``) is above ``9 × LaneCount`` (9 small, 36
-  large). The count after edge ``x`` is the number of reads plus the number of
+  the cycle that starts at edge ``e``) is above ``9 × LaneCount + 8`` (17
+  small, 44 large). The count after edge ``x`` is the number of reads plus the number of
   live pool entries:
 
   - An entry is read at ingest when its message passed the framer's header
@@ -492,7 +492,7 @@ that starts it:
   - Every slot write (an entry's write at edge ``t + 6``, a report's write, a
     restore's write) goes to the live entry of its slot (set and way) if there
     is one, else to the entry that an earlier write of the same edge opened for
-    that slot, else it opens an entry at the lowest index (of 64 large, 22
+    that slot, else it opens an entry at the lowest index (of 72 large, 30
     small) not live after the edge before, the writes of one edge taken in
     the order entry writes by lane, report write, restore writes by lane. It
     makes the entry pending in every copy (the lane copies and the report

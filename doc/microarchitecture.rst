@@ -181,11 +181,11 @@ lane copy RAM       copies × banks × ways × 2 RAMs of     4×16×4×2,     1�
                     ``rows`` words (quote, holding part)  121 + 160 b   115 + 160 b
 report copy RAM     banks × ways × 2 RAMs of ``rows``     16×4×2,       4×4×2,
                     words                                 234 + 160 b   228 + 160 b
-write pool          ``PoolDepth`` entries of set, way,    64 × 417 b    22 × 405 b
+write pool          ``PoolDepth`` entries of set, way,    72 × 417 b    30 × 405 b
                     parts, whole record, pending bit per
                     copy
 reservation line    ``WriteDelay × LaneCount`` read flags 20 b          5 b
-drain pointers      one per bank, ``log2 PoolDepth`` b    16 × 6 b      4 × 5 b
+drain pointers      one per bank, ``log2 PoolDepth`` b    16 × 7 b      4 × 5 b
 =================== ===================================== ============= ==========
 
 Write pool. The writes wait in one pool of ``PoolDepth`` entries shared by
@@ -250,12 +250,14 @@ pool passes the mark, and the undo walk, which reads a row while
 =============== ================================================== ========= =======
 constant        value and bound                                    large     small
 =============== ================================================== ========= =======
-``HoldMark``    ``(WriteDelay + 4) × LaneCount``: the reservations 36        9
-                of five beats plus four live entries per lane, so
-                every entry on one slot (``5 × LaneCount + 1``)
-                and four slots in one bank read in every cycle by
-                every lane (``5 × LaneCount + 4``) never hold
-``PoolDepth``   ``HoldMark + 5 × LaneCount + 8``. When ``O`` first 64        22
+``HoldMark``    ``(WriteDelay + 4) × LaneCount + 8``: the          44        17
+                reservations of five beats plus ``4 × LaneCount +
+                8`` live entries, so every entry on one slot (``5 ×
+                LaneCount + 1``) and four slots in one bank read in
+                every cycle by every lane (``5 × LaneCount + 4``)
+                never hold, and random full load (at most 7 live
+                large, 5 small in latency_full_load) has room
+``PoolDepth``   ``HoldMark + 5 × LaneCount + 8``. When ``O`` first 72        30
                 passes the mark it can grow by ``2 × LaneCount +
                 1`` at that edge, ``2 × LaneCount + 1`` at the next
                 and ``LaneCount + 1`` at the one after (two more

@@ -12,7 +12,9 @@ rtl/chk/ptr_top_chk.sv
 rtl/chk/ptr_ord_bank_chk.sv
 rtl/chk/ptr_ord_chk.sv
 rtl/chk/ptr_fence_chk.sv
-rtl/chk/ptr_slot_chk.sv
+rtl/chk/ptr_slot_bank_chk.sv
+rtl/chk/ptr_slot_queue_chk.sv
+rtl/chk/ptr_slot_store_chk.sv
 rtl/chk/ptr_acct_loop_chk.sv
 rtl/chk/ptr_slot_undo_chk.sv
 rtl/chk/ptr_slot_return_chk.sv

@@ -239,7 +239,9 @@ module ptr_slot
       .account_init_done_o       (account_init_done)
   );
 
-  // Lane copies
+  // Lane copies. A small bridge packs this unit's records into the store's
+  // record type, whose lane view holds every field kept here. The report
+  // copy's ports are tied off until reports reach the slot path.
   logic                                                          store_init_done;
   logic                                                          store_hold;
   logic                                                          store_low;
@@ -249,47 +251,84 @@ module ptr_slot
   logic        [LaneCount-1:0][   WayCount-1:0][RecordWidth-1:0] read_data_s2;
   logic        [LaneCount-1:0]                                   restore_valid;
   undo_entry_t [LaneCount-1:0]                                   restore_entry;
-  logic        [LaneCount-1:0]                                   write_valid;
-  logic        [LaneCount-1:0][   SetWidth-1:0]                  write_set;
-  logic        [LaneCount-1:0][   WayWidth-1:0]                  write_way;
-  logic        [LaneCount-1:0][RecordWidth-1:0]                  write_record;
-  logic        [LaneCount-1:0][   SetWidth-1:0]                  restore_set;
-  logic        [LaneCount-1:0][   WayWidth-1:0]                  restore_way;
-  logic        [LaneCount-1:0][RecordWidth-1:0]                  restore_record;
+
+  ptr_slot_pkg::slot_write_t [LaneCount-1:0]                 store_write;
+  ptr_slot_pkg::slot_write_t [LaneCount-1:0]                 store_restore;
+  slot_lane_view_t           [LaneCount-1:0][WayCount-1:0]   store_read_s2;
+  // The report copy is not read yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  ptr_slot_pkg::slot_record_t [WayCount-1:0]                 store_report_read;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic ptr_slot_pkg::slot_record_t store_record(input slot_record_t record);
+    ptr_slot_pkg::slot_record_t result;
+    result = '0;
+    result.valid = record.valid;
+    result.account = record.key.account;
+    result.instrument = record.key.instrument;
+    result.quote.live_bid = record.quantity.live_bid;
+    result.quote.live_ask = record.quantity.live_ask;
+    result.quote.notional = record.notional;
+    result.holding.position = record.quantity.position;
+    result.holding.open_buy = record.quantity.open_buy;
+    result.holding.open_sell = record.quantity.open_sell;
+    return result;
+  endfunction
+
+  function automatic slot_record_t view_record(input slot_lane_view_t view);
+    slot_record_t result;
+    result = '0;
+    result.valid = view.valid;
+    result.key.account = view.account;
+    result.key.instrument = view.instrument;
+    result.notional = view.notional;
+    result.quantity.position = view.holding.position;
+    result.quantity.open_buy = view.holding.open_buy;
+    result.quantity.open_sell = view.holding.open_sell;
+    result.quantity.live_bid = view.live_bid;
+    result.quantity.live_ask = view.live_ask;
+    return result;
+  endfunction
 
   always_comb begin
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-      read_valid_s1[lane]  = ingest_s1[lane].candidate && ingest_s1[lane].instrument_ok;
-      read_set_s1[lane]    = ingest_s1[lane].set;
-      write_valid[lane]    = write_now[lane].valid;
-      write_set[lane]      = write_now[lane].id.set;
-      write_way[lane]      = write_now[lane].id.way;
-      write_record[lane]   = write_now[lane].record;
-      restore_set[lane]    = restore_entry[lane].id.set;
-      restore_way[lane]    = restore_entry[lane].id.way;
-      restore_record[lane] = restore_entry[lane].record;
+      read_valid_s1[lane] = ingest_s1[lane].candidate && ingest_s1[lane].instrument_ok;
+      read_set_s1[lane] = ingest_s1[lane].set;
+      store_write[lane] = '{
+          valid: write_now[lane].valid,
+          parts: '{quote: 1'b1, holding: 1'b1},
+          set: write_now[lane].id.set,
+          way: write_now[lane].id.way,
+          record: store_record(write_now[lane].record)
+      };
+      store_restore[lane] = '{
+          valid: restore_valid[lane],
+          parts: '{quote: 1'b1, holding: 1'b0},
+          set: restore_entry[lane].id.set,
+          way: restore_entry[lane].id.way,
+          record: store_record(restore_entry[lane].record)
+      };
+      for (int unsigned way = 0; way < WayCount; way++) begin
+        read_data_s2[lane][way] = RecordWidth'(view_record(store_read_s2[lane][way]));
+      end
     end
   end
 
-  ptr_slot_store #(
-      .RecordWidth(RecordWidth)
-  ) u_store (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .read_valid_s1_i  (read_valid_s1),
-      .read_set_s1_i    (read_set_s1),
-      .read_data_s2_o   (read_data_s2),
-      .write_valid_i    (write_valid),
-      .write_set_i      (write_set),
-      .write_way_i      (write_way),
-      .write_record_i   (write_record),
-      .restore_valid_i  (restore_valid),
-      .restore_set_i    (restore_set),
-      .restore_way_i    (restore_way),
-      .restore_record_i (restore_record),
-      .store_hold_o     (store_hold),
-      .store_low_o      (store_low),
-      .store_init_done_o(store_init_done)
+  ptr_slot_store u_store (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .read_valid_s1_i    (read_valid_s1),
+      .read_set_s1_i      (read_set_s1),
+      .read_data_s2_o     (store_read_s2),
+      .report_read_valid_i(1'b0),
+      .report_read_set_i  ('0),
+      .report_read_data_o (store_report_read),
+      .write_i            (store_write),
+      .report_write_i     ('0),
+      .restore_i          (store_restore),
+      .store_hold_o       (store_hold),
+      .store_low_o        (store_low),
+      .store_init_done_o  (store_init_done)
   );
 
   assign slot_init_done_o = store_init_done && account_init_done;

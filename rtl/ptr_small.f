@@ -28,5 +28,6 @@ rtl/ptr_slot_account.sv
 rtl/ptr_slot.sv
 rtl/ptr_acct_loop.sv
 rtl/ptr_slot_undo.sv
+rtl/ptr_slot_queue.sv
 rtl/ptr_slot_store.sv
 rtl/ptr_slot_return.sv

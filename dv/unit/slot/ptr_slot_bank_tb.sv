@@ -1,172 +1,165 @@
 // Slot bank unit testbench against an array model
+//
+// A bank is four ways, each a quote RAM and a holding RAM. The test clears
+// every row as the init engine does, then runs random reads and writes of
+// single ways and parts (never in one cycle, the RAMs are single-port),
+// including writes of one part of a way whose other part was written before,
+// and checks every read a cycle later.
 module ptr_slot_bank_tb;
 
   localparam int unsigned Rows = 256;
   localparam int unsigned Ways = 4;
-  localparam int unsigned WayWidth = 64;
-  localparam int unsigned QueueDepth = 8;
+  localparam int unsigned QuoteWidth = 121;
+  localparam int unsigned HoldingWidth = 160;
   localparam int unsigned RowWidth = $clog2(Rows);
-  localparam int unsigned WayIndexWidth = $clog2(Ways);
-  localparam int unsigned LevelWidth = $clog2(QueueDepth + 1);
 
-  logic                                   clk;
-  logic                                   rst_n;
-  logic                                   read_valid;
-  logic [     RowWidth-1:0]               read_row;
-  logic [         Ways-1:0][WayWidth-1:0] read_data;
-  logic                                   write_valid;
-  logic [     RowWidth-1:0]               write_row;
-  logic [WayIndexWidth-1:0]               write_way;
-  logic [     WayWidth-1:0]               write_data;
-  logic [   LevelWidth-1:0]               queue_level;
+  logic                                clk;
+  logic                                read_valid;
+  logic [RowWidth-1:0]                 read_row;
+  logic [Ways-1:0][  QuoteWidth-1:0]   read_quote;
+  logic [Ways-1:0][HoldingWidth-1:0]   read_holding;
+  logic [RowWidth-1:0]                 write_row;
+  logic [Ways-1:0]                     write_quote;
+  logic [Ways-1:0]                     write_holding;
+  logic [  QuoteWidth-1:0]             write_quote_data;
+  logic [HoldingWidth-1:0]             write_holding_data;
 
   ptr_slot_bank #(
-      .Rows      (Rows),
-      .Ways      (Ways),
-      .WayWidth  (WayWidth),
-      .QueueDepth(QueueDepth)
+      .Rows        (Rows),
+      .Ways        (Ways),
+      .QuoteWidth  (QuoteWidth),
+      .HoldingWidth(HoldingWidth)
   ) dut (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .read_valid_i (read_valid),
-      .read_row_i   (read_row),
-      .read_data_o  (read_data),
-      .write_valid_i(write_valid),
-      .write_row_i  (write_row),
-      .write_way_i  (write_way),
-      .write_data_i (write_data),
-      .queue_level_o(queue_level)
+      .clk_i               (clk),
+      .read_valid_i        (read_valid),
+      .read_row_i          (read_row),
+      .read_quote_o        (read_quote),
+      .read_holding_o      (read_holding),
+      .write_row_i         (write_row),
+      .write_quote_i       (write_quote),
+      .write_holding_i     (write_holding),
+      .write_quote_data_i  (write_quote_data),
+      .write_holding_data_i(write_holding_data)
   );
 
-  // Array model, written at the write's cycle and visible to a read in it
-  logic [WayWidth-1:0] model[Rows][Ways];
-  logic expected_valid;
+  logic [  QuoteWidth-1:0] quote_model  [Rows][Ways];
+  logic [HoldingWidth-1:0] holding_model[Rows][Ways];
+  logic                    expect_valid;
+  logic [Ways-1:0][  QuoteWidth-1:0] expect_quote;
+  logic [Ways-1:0][HoldingWidth-1:0] expect_holding;
   int unsigned error_count;
   int unsigned read_count;
-  int unsigned burst_keys[$];
+  int unsigned write_count;
 
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
   end
 
-  logic [Ways-1:0][WayWidth-1:0] expected_check;
-  logic [RowWidth-1:0] checked_row;
+  function automatic logic [HoldingWidth-1:0] random_bits();
+    logic [HoldingWidth-1:0] bits;
+    bits = '0;
+    for (int unsigned word = 0; word < (HoldingWidth + 31) / 32; word++) begin
+      bits = (bits << 32) | HoldingWidth'($urandom);
+    end
+    return bits;
+  endfunction
 
-  // Reads are checked in the cycle after they were made
-  always @(negedge clk) begin
-    if (rst_n && expected_valid) begin
+  task automatic check_read();
+    if (expect_valid) begin
       read_count++;
-      if (read_data !== expected_check) begin
-        $error("read of row %0d: data %h, expected %h", checked_row, read_data, expected_check);
+      if (read_quote !== expect_quote || read_holding !== expect_holding) begin
         error_count++;
+        if (error_count < 10) begin
+          $error("read: quote %h holding %h, expected %h %h", read_quote, read_holding,
+                 expect_quote, expect_holding);
+        end
       end
     end
-  end
+  endtask
 
-  always @(posedge clk) begin
-    expected_valid <= rst_n && read_valid;
-    checked_row <= read_row;
+  // One cycle: check last cycle's read, drive a read or a write, update the model
+  task automatic step(logic do_read, logic [RowWidth-1:0] row, logic [Ways-1:0] quote_ways,
+                      logic [Ways-1:0] holding_ways);
+    @(negedge clk);
+    check_read();
+    read_valid = do_read;
+    read_row = row;
+    write_row = row;
+    write_quote = do_read ? '0 : quote_ways;
+    write_holding = do_read ? '0 : holding_ways;
+    write_quote_data = QuoteWidth'(random_bits());
+    write_holding_data = random_bits();
+    expect_valid = do_read;
     for (int unsigned way = 0; way < Ways; way++) begin
-      expected_check[way] <= model[read_row][way];
+      if (write_quote[way]) quote_model[row][way] = write_quote_data;
+      if (write_holding[way]) holding_model[row][way] = write_holding_data;
+      expect_quote[way] = quote_model[row][way];
+      expect_holding[way] = holding_model[row][way];
     end
-  end
-
-  function automatic logic [RowWidth-1:0] hot_row();
-    return RowWidth'($urandom % 6);
-  endfunction
+    if (write_quote != '0 || write_holding != '0) write_count++;
+  endtask
 
   initial begin
     error_count = 0;
     read_count = 0;
-    expected_valid = 1'b0;
+    write_count = 0;
+    expect_valid = 1'b0;
     read_valid = 1'b0;
-    write_valid = 1'b0;
     read_row = '0;
     write_row = '0;
-    write_way = '0;
-    write_data = '0;
-    rst_n = 1'b0;
-    repeat (3) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
+    write_quote = '0;
+    write_holding = '0;
+    write_quote_data = '0;
+    write_holding_data = '0;
 
-    // Fill the hot rows through idle cycles, so the model matches the RAM
+    // Clear every row as init does, both parts of every way at once
     for (int unsigned row = 0; row < Rows; row++) begin
-      for (int unsigned way = 0; way < Ways; way++) begin
-        model[row][way] = '0;
-      end
-    end
-    for (int unsigned row = 0; row < 8; row++) begin
-      for (int unsigned way = 0; way < Ways; way++) begin
-        @(negedge clk);
-        write_valid = 1'b1;
-        write_row = RowWidth'(row);
-        write_way = WayIndexWidth'(way);
-        write_data = {$urandom, $urandom};
-        model[row][way] = write_data;
-        read_valid = 1'b0;
-      end
-    end
-    @(negedge clk);
-    write_valid = 1'b0;
-    repeat (QueueDepth + 2) @(negedge clk);
-
-    for (int unsigned round = 0; round < 200; round++) begin
-      // Mixed traffic, writes held back when the queue is nearly full
-      for (int unsigned cycle = 0; cycle < 40; cycle++) begin
-        @(negedge clk);
-        read_valid = ($urandom % 10) < 6;
-        read_row = hot_row();
-        write_valid = (($urandom % 10) < 5) && (32'(queue_level) < QueueDepth - 1);
-        write_row = hot_row();
-        write_way = WayIndexWidth'($urandom % Ways);
-        write_data = {$urandom, $urandom};
-        if (write_valid) model[write_row][write_way] = write_data;
-      end
-
-      // Reads every cycle, so nothing drains. New keys stop at the queue depth.
       @(negedge clk);
-      write_valid = 1'b0;
-      read_valid  = 1'b0;
-      repeat (QueueDepth + 2) @(negedge clk);
-      if (queue_level != '0) begin
-        $error("queue holds %0d entries after idle cycles", queue_level);
-        error_count++;
+      write_row = RowWidth'(row);
+      write_quote = '1;
+      write_holding = '1;
+      write_quote_data = '0;
+      write_holding_data = '0;
+      for (int unsigned way = 0; way < Ways; way++) begin
+        quote_model[row][way] = '0;
+        holding_model[row][way] = '0;
       end
-      burst_keys.delete();
-      for (int unsigned cycle = 0; cycle < 60; cycle++) begin
-        int unsigned key;
-        logic known;
-        @(negedge clk);
-        read_valid = 1'b1;
-        read_row = hot_row();
-        key = ($urandom % 6) * Ways + ($urandom % Ways);
-        if (round % 4 == 0) begin
-          key = 0;
-        end
-        known = 1'b0;
-        foreach (burst_keys[index]) begin
-          if (burst_keys[index] == key) known = 1'b1;
-        end
-        write_valid = ($urandom % 10) < 8 && (known || burst_keys.size() < QueueDepth);
-        if (write_valid && !known) burst_keys.push_back(key);
-        write_row  = RowWidth'(key / Ways);
-        write_way  = WayIndexWidth'(key % Ways);
-        write_data = {$urandom, $urandom};
-        if (write_valid) model[write_row][write_way] = write_data;
-      end
-      @(negedge clk);
-      write_valid = 1'b0;
-      read_valid  = 1'b0;
     end
 
-    repeat (4) @(negedge clk);
-    $display("slot_bank: %0d reads checked, %0d errors", read_count, error_count);
-    if (read_count == 0) begin
-      $error("no reads were checked");
+    // Random reads and single-way, single-part writes on a few hot rows, so
+    // parts of one way are written apart and read back together
+    for (int unsigned cycle = 0; cycle < 20000; cycle++) begin
+      logic do_read;
+      logic [RowWidth-1:0] row;
+      logic [Ways-1:0] quote_ways;
+      logic [Ways-1:0] holding_ways;
+      int unsigned way;
+      do_read = ($urandom % 2) == 0;
+      row = (($urandom % 4) == 0) ? RowWidth'($urandom) : RowWidth'($urandom % 6);
+      way = $urandom % Ways;
+      quote_ways = '0;
+      holding_ways = '0;
+      case ($urandom % 4)
+        0: quote_ways[way] = 1'b1;
+        1: holding_ways[way] = 1'b1;
+        2: begin
+          quote_ways[way] = 1'b1;
+          holding_ways[way] = 1'b1;
+        end
+        default: ;
+      endcase
+      step(do_read, row, quote_ways, holding_ways);
     end
-    if (error_count != 0) begin
+    // Every row once more
+    for (int unsigned row = 0; row < Rows; row++) begin
+      step(1'b1, RowWidth'(row), '0, '0);
+    end
+    step(1'b0, '0, '0, '0);
+
+    $display("slot_bank: %0d reads checked, %0d writes, %0d errors", read_count, write_count,
+             error_count);
+    if (read_count == 0 || write_count == 0 || error_count != 0) begin
       $fatal(1, "slot_bank unit test failed");
     end
     $display("TEST PASSED");

@@ -1,0 +1,67 @@
+// Assertions for the quote-slot table copies and their write pool
+module ptr_slot_store_chk
+  import ptr_pkg::*;
+  import ptr_cfg_pkg::*;
+  import ptr_slot_pkg::*;
+#(
+    parameter  int unsigned WriteDelay = 5,
+    localparam int unsigned Copies     = LaneCount + 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                                init_busy_q,
+    // Only the lane reads, and the valid flags, parts and slots of the
+    // writes are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [Copies-1:0]                   read_ram,
+    input logic [Copies-1:0][SlotSetWidth-1:0] read_set,
+    input slot_write_t [LaneCount-1:0] write_i,
+    input slot_write_t                 report_write_i,
+    input slot_write_t [LaneCount-1:0] restore_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                        store_hold_o,
+    input logic                        store_low_o
+);
+
+  // Nothing writes the table while init clears it
+  init_no_write_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      init_busy_q |-> !report_write_i.valid)
+  else $error("slot table written during init");
+
+  for (genvar lane = 0; lane < LaneCount; lane++) begin : g_lane
+    init_no_write_lane_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        init_busy_q |-> !write_i[lane].valid && !restore_i[lane].valid);
+
+    // Each order write was reserved by the same lane's read of the same set
+    // exactly WriteDelay cycles before
+    write_reserved_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        write_i[lane].valid |-> $past(read_ram[lane], WriteDelay)
+            && $past(read_set[lane], WriteDelay) == write_i[lane].set)
+    else $error("lane %0d writes set %h without a read of it %0d cycles before", lane,
+                write_i[lane].set, WriteDelay);
+
+    // A restore puts back the quote part alone
+    restore_quote_only_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        restore_i[lane].valid |-> restore_i[lane].parts.quote && !restore_i[lane].parts.holding);
+
+    // The order path writes one slot once per cycle at most
+    for (genvar other = lane + 1; other < LaneCount; other++) begin : g_other
+      write_slot_once_a :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          write_i[lane].valid && write_i[other].valid |->
+              {write_i[lane].set, write_i[lane].way} != {write_i[other].set, write_i[other].way})
+      else $error("lanes %0d and %0d write one slot in one cycle", lane, other);
+    end
+  end
+
+  hold_low_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) store_low_o == !store_hold_o);
+
+endmodule
+
+bind ptr_slot_store ptr_slot_store_chk #(.WriteDelay(WriteDelay)) u_ptr_slot_store_chk (.*);

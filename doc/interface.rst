@@ -482,9 +482,12 @@ that starts it:
   small, 44 large). The count after edge ``x`` is the number of reads plus the number of
   live pool entries:
 
-  - An entry is read at ingest when its message passed the framer's header
-    checks, is a mass quote, new order or replace, and the entry's instrument
-    is below ``InstrumentCount``. The entries of the beat accepted at edge
+  - An entry is read at ingest when its message is a mass quote, new order or
+    replace that the framer gave no message reason at its header (type,
+    length, session and sequence all pass), the message is not injected, the
+    entry's beat has no framing error and follows none in its message, the
+    entry lies within the header's count, and the entry's instrument is below
+    ``InstrumentCount``. The entries of the beat accepted at edge
     ``t`` are read in the cycle that ends at edge ``t + 1``, from lane copy
     ``j`` for lane ``j``, in the bank given by the low bits of their set. The
     reads counted after edge ``x`` are those of the beats accepted at edges
@@ -498,6 +501,9 @@ that starts it:
     makes the entry pending in every copy (the lane copies and the report
     copy).
   - A copy is free for a bank in a cycle in which it does not read that bank.
+    The report copy is read in the cycles in which the report path reads a
+    slot for a report or a peek, at the edges that Execution reports and the
+    peek registers give.
     In each cycle each bank drains the first entry, in index order from its
     pointer and wrapping, that is live, lies in the bank and is pending in a
     copy that is free for the bank. The entry stops being pending in those
@@ -505,9 +511,11 @@ that starts it:
     pointer (0 after reset) moves to the index after it. An entry is live while
     it is pending in some copy.
 
-  With every entry on one slot the count stays at ``5 × LaneCount + 1``, so
-  this needs many distinct slots written in banks that their lanes keep
-  reading;
+  With every entry on one slot the count stays at ``5 × LaneCount + 1``, and
+  a bank that its lanes read in every cycle holds no more than the slots
+  written in it, so this needs more than ``4 × LaneCount + 8`` distinct slots
+  (12 small, 24 large) written in banks that their lanes keep reading, or
+  dense writes and restores to distinct slots;
 * a restore has not finished 4 cycles before its fence ends.
 
 A dropped beat is discarded at its due edge. With ``egr_tready_i`` and

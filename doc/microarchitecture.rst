@@ -228,7 +228,9 @@ edge ``k`` and returns in cycle ``k + 1`` that row with the pool after edge
 (``s``, way). The copy being read cannot drain that bank in cycle ``k``, so
 everything it has not drained is still live after edge ``k``, and the pool
 after edge ``k`` holds the writes of cycle ``k`` too. A read made while init
-runs returns zero.
+runs returns zero. So a report read in cycle ``k`` sees every write taken at
+edge ``k`` or before, whichever port it came through, and the report path
+picks its read edge by that rule.
 
 Reservations and occupancy. A lane that reads at ingest (cycle 1) writes, if
 at all, one slot of the same set at the write stage, ``WriteDelay = 5`` cycles
@@ -255,8 +257,12 @@ constant        value and bound                                    large     sma
                 8`` live entries, so every entry on one slot (``5 ×
                 LaneCount + 1``) and four slots in one bank read in
                 every cycle by every lane (``5 × LaneCount + 4``)
-                never hold, and random full load (at most 7 live
-                large, 5 small in latency_full_load) has room
+                never hold. A bank its lanes read in every cycle
+                never drains in their copies, so up to ``4 ×
+                LaneCount + 8`` distinct slots written in it (12
+                small, 24 large) never hold, and random full load
+                (at most 7 live large, 5 small in latency_full_load)
+                has room
 ``PoolDepth``   ``HoldMark + 5 × LaneCount + 8``. When ``O`` first 72        30
                 passes the mark it can grow by ``2 × LaneCount +
                 1`` at that edge, ``2 × LaneCount + 1`` at the next

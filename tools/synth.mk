@@ -4,12 +4,21 @@
 
 include syn/asap7.mk
 
-SYNTH_SDC ?= syn/ptr_top.sdc
+# TOP names one unit of the build to synthesize alone, with the generic unit
+# constraints and its results in build/<build>/synth_<unit>
+TOP ?= ptr_top
+ifeq ($(TOP),ptr_top)
+  SYNTH_SDC ?= syn/ptr_top.sdc
+  synth_folder = $(1)
+else
+  SYNTH_SDC ?= syn/ptr_unit.sdc
+  synth_folder = $(1)_$(TOP)
+endif
 SYNTH_THREADS ?= 8
 SYNTH_EFFORT ?= medium
 
 # $(call synth_command,build,folder)
-synth_command = SYN_BUILD=$(1) SYN_OUT=$(2) SYN_TOP=ptr_top \
+synth_command = SYN_BUILD=$(1) SYN_OUT=$(call synth_folder,$(2)) SYN_TOP=$(TOP) \
   SYN_LISTS=rtl/ptr_$(1).f SYN_SDC=$(SYNTH_SDC) \
   SYN_CELL_LIBS='$(SYN_CELL_LIBS)' SYN_MACROS='$(SYN_MACROS)' SYN_MACRO_LIBS='$(SYN_MACRO_LIBS)' \
   SYN_LEFS='$(SYN_LEFS)' SYN_WIRE_RC='$(SYN_WIRE_RC)' SYN_DONT_USE='$(SYN_DONT_USE)' \

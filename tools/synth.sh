@@ -5,6 +5,7 @@
 set -u
 build=$SYN_BUILD
 out=$SYN_OUT
+top=$SYN_TOP
 log=$out/synth.log
 record=$out/synth.run.json
 
@@ -47,7 +48,7 @@ if [ -n "$refused" ]; then
   fail "constraints were not applied (log in $log)"
 fi
 
-for product in ptr_top.v summary.txt results.rpt timing.rpt endpoints.rpt cells.rpt \
+for product in $top.v summary.txt results.rpt timing.rpt endpoints.rpt cells.rpt \
   area.rpt macros.rpt; do
   [ -s "$out/$product" ] || fail "$out/$product was not written"
 done

@@ -326,23 +326,23 @@ module ptr_slot_store
     end
   end
 
-  // The pool after the read's edge laid over each way
-  logic        [Copies-1:0][SlotWayCount-1:0] overlay_quote;
-  logic        [Copies-1:0][SlotWayCount-1:0] overlay_holding;
-  slot_record_t [Copies-1:0][SlotWayCount-1:0] overlay_record;
+  // The pool after the read's edge laid over each way. A slot has one live
+  // entry at most, so each way takes the parts of at most one entry.
+  logic [Copies-1:0][SlotWayCount-1:0][PoolDepth-1:0] overlay_hit;
+  logic [Copies-1:0][SlotWayCount-1:0]                overlay_quote;
+  logic [Copies-1:0][SlotWayCount-1:0]                overlay_holding;
 
   always_comb begin
     for (int unsigned copy = 0; copy < Copies; copy++) begin
       for (int unsigned way = 0; way < SlotWayCount; way++) begin
         overlay_quote[copy][way] = 1'b0;
         overlay_holding[copy][way] = 1'b0;
-        overlay_record[copy][way] = '0;
         for (int unsigned index = 0; index < PoolDepth; index++) begin
-          if (pool_live[index] && pool_set[index] == read_set_s2[copy]
-              && pool_way[index] == SlotWayWidth'(way)) begin
+          overlay_hit[copy][way][index] = pool_live[index]
+              && pool_set[index] == read_set_s2[copy] && pool_way[index] == SlotWayWidth'(way);
+          if (overlay_hit[copy][way][index]) begin
             overlay_quote[copy][way] |= pool_parts[index].quote;
             overlay_holding[copy][way] |= pool_parts[index].holding;
-            overlay_record[copy][way] |= pool_record[index];
           end
         end
       end
@@ -352,12 +352,20 @@ module ptr_slot_store
   always_comb begin
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
       for (int unsigned way = 0; way < SlotWayCount; way++) begin
+        lane_quote_t pool_quote;
+        slot_holding_t pool_holding;
         lane_quote_t quote;
         slot_holding_t holding;
-        quote = overlay_quote[lane][way] ? lane_quote(overlay_record[lane][way])
-            : lane_ram_quote[lane][way];
-        holding = overlay_holding[lane][way] ? overlay_record[lane][way].holding
-            : lane_ram_holding[lane][way];
+        pool_quote = '0;
+        pool_holding = '0;
+        for (int unsigned index = 0; index < PoolDepth; index++) begin
+          if (overlay_hit[lane][way][index]) begin
+            pool_quote |= lane_quote(pool_record[index]);
+            pool_holding |= pool_record[index].holding;
+          end
+        end
+        quote = overlay_quote[lane][way] ? pool_quote : lane_ram_quote[lane][way];
+        holding = overlay_holding[lane][way] ? pool_holding : lane_ram_holding[lane][way];
         read_data_s2_o[lane][way] = '0;
         if (read_ram_s2[lane]) begin
           read_data_s2_o[lane][way].valid = quote.valid;
@@ -374,12 +382,20 @@ module ptr_slot_store
 
   always_comb begin
     for (int unsigned way = 0; way < SlotWayCount; way++) begin
+      report_quote_t pool_quote;
+      slot_holding_t pool_holding;
       report_quote_t quote;
       slot_holding_t holding;
-      quote = overlay_quote[ReportCopy][way] ? report_quote(overlay_record[ReportCopy][way])
-          : report_ram_quote[way];
-      holding = overlay_holding[ReportCopy][way] ? overlay_record[ReportCopy][way].holding
-          : report_ram_holding[way];
+      pool_quote = '0;
+      pool_holding = '0;
+      for (int unsigned index = 0; index < PoolDepth; index++) begin
+        if (overlay_hit[ReportCopy][way][index]) begin
+          pool_quote |= report_quote(pool_record[index]);
+          pool_holding |= pool_record[index].holding;
+        end
+      end
+      quote = overlay_quote[ReportCopy][way] ? pool_quote : report_ram_quote[way];
+      holding = overlay_holding[ReportCopy][way] ? pool_holding : report_ram_holding[way];
       report_read_data_o[way] = '0;
       if (read_ram_s2[ReportCopy]) begin
         report_read_data_o[way].valid = quote.valid;

@@ -39,7 +39,6 @@ module ptr_slot
 );
 
   localparam int unsigned WayCount = SlotWayCount;
-  localparam int unsigned WayWidth = SlotWayWidth;
   localparam int unsigned SetWidth = SlotSetWidth;
 
   typedef struct packed {

@@ -484,13 +484,16 @@ that starts it:
   only in cycles its bank is not read, so this needs many order messages whose
   keys fall in one bank);
 * the quote-slot write pool count after the edge before (edge ``e − 1`` for
-  the cycle that starts at edge ``e``) is above ``9 × LaneCount`` (9 small, 36
-  large). The count after edge ``x`` is the number of reads plus the number of
+  the cycle that starts at edge ``e``) is above ``9 × LaneCount + 8`` (17
+  small, 44 large). The count after edge ``x`` is the number of reads plus the number of
   live pool entries:
 
-  - An entry is read at ingest when its message passed the framer's header
-    checks, is a mass quote, new order or replace, and the entry's instrument
-    is below ``InstrumentCount``. The entries of the beat accepted at edge
+  - An entry is read at ingest when its message is a mass quote, new order or
+    replace that the framer gave no message reason at its header (type,
+    length, session and sequence all pass), the message is not injected, the
+    entry's beat has no framing error and follows none in its message, the
+    entry lies within the header's count, and the entry's instrument is below
+    ``InstrumentCount``. The entries of the beat accepted at edge
     ``t`` are read in the cycle that ends at edge ``t + 1``, from lane copy
     ``j`` for lane ``j``, in the bank given by the low bits of their set. The
     reads counted after edge ``x`` are those of the beats accepted at edges
@@ -498,12 +501,15 @@ that starts it:
   - Every slot write (an entry's write at edge ``t + 6``, a report's write, a
     restore's write) goes to the live entry of its slot (set and way) if there
     is one, else to the entry that an earlier write of the same edge opened for
-    that slot, else it opens an entry at the lowest index (of 64 large, 22
+    that slot, else it opens an entry at the lowest index (of 72 large, 30
     small) not live after the edge before, the writes of one edge taken in
     the order entry writes by lane, report write, restore writes by lane. It
     makes the entry pending in every copy (the lane copies and the report
     copy).
   - A copy is free for a bank in a cycle in which it does not read that bank.
+    The report copy is read in the cycles in which the report path reads a
+    slot for a report or a peek, at the edges that Execution reports and the
+    peek registers give.
     In each cycle each bank drains the first entry, in index order from its
     pointer and wrapping, that is live, lies in the bank and is pending in a
     copy that is free for the bank. The entry stops being pending in those
@@ -511,9 +517,11 @@ that starts it:
     pointer (0 after reset) moves to the index after it. An entry is live while
     it is pending in some copy.
 
-  With every entry on one slot the count stays at ``5 × LaneCount + 1``, so
-  this needs many distinct slots written in banks that their lanes keep
-  reading;
+  With every entry on one slot the count stays at ``5 × LaneCount + 1``, and
+  a bank that its lanes read in every cycle holds no more than the slots
+  written in it, so this needs more than ``4 × LaneCount + 8`` distinct slots
+  (12 small, 24 large) written in banks that their lanes keep reading, or
+  dense writes and restores to distinct slots;
 * a restore has not finished 4 cycles before its fence ends.
 
 A dropped beat is discarded at its due edge. With ``egr_tready_i`` and

@@ -40,7 +40,6 @@ module ptr_slot
   localparam int unsigned WayWidth = SlotWayWidth;
   localparam int unsigned SetWidth = SlotSetWidth;
 
-  localparam int unsigned RecordWidth = $bits(slot_record_t);
 
   // The lanes' writes of a cycle, then the report's
   localparam int unsigned WriteCount = LaneCount + 1;
@@ -221,7 +220,6 @@ module ptr_slot
   slot_record_t [ WayCount-1:0]               report_read_row;
   slot_write_t  [LaneCount-1:0]               lane_write;
   slot_write_t                                report_write;
-  logic                                       report_write_next;
   slot_write_t  [LaneCount-1:0]               restore_write;
   logic         [LaneCount-1:0]               restore_valid;
   undo_entry_t  [LaneCount-1:0]               restore_entry;
@@ -242,118 +240,47 @@ module ptr_slot
 
   assign write_now = {report_write, lane_write};
 
-  // This store keeps whole records and ignores the parts of a write, so a
-  // restore puts back the whole record. The report copy is a second store read
-  // through its first port. The report write takes restore port 0, which the
-  // undo walk leaves free in the cycle of a report write, and it is made whole
-  // by laying the lane writes of its cycle under the parts it names.
-  logic         [LaneCount-1:0]                                   bridge_write_valid;
-  logic         [LaneCount-1:0][   SetWidth-1:0]                  bridge_write_set;
-  logic         [LaneCount-1:0][   WayWidth-1:0]                  bridge_write_way;
-  logic         [LaneCount-1:0][RecordWidth-1:0]                  bridge_write_record;
-  logic         [LaneCount-1:0]                                   bridge_restore_valid;
-  logic         [LaneCount-1:0][   SetWidth-1:0]                  bridge_restore_set;
-  logic         [LaneCount-1:0][   WayWidth-1:0]                  bridge_restore_way;
-  logic         [LaneCount-1:0][RecordWidth-1:0]                  bridge_restore_record;
-  logic         [LaneCount-1:0][   WayCount-1:0][RecordWidth-1:0] bridge_lane_data;
-  logic         [LaneCount-1:0]                                   bridge_report_read;
-  logic         [LaneCount-1:0][   SetWidth-1:0]                  bridge_report_set;
-  // Only the first port of the report copy is read
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic         [LaneCount-1:0][   WayCount-1:0][RecordWidth-1:0] bridge_report_data;
-  /* verilator lint_on UNUSEDSIGNAL */
-  slot_record_t                                                   bridge_report_whole;
-  logic                                                           bridge_lane_init_done;
-  logic                                                           bridge_lane_hold;
-  logic                                                           bridge_lane_low;
-  logic                                                           bridge_report_init_done;
-  logic                                                           bridge_report_hold;
-  logic                                                           bridge_report_low;
+  // The lane copies keep the lane view, so a lane's record holds no prices,
+  // multiplier, version or closed flag
+  slot_lane_view_t [LaneCount-1:0][WayCount-1:0] read_view_s2;
+
+  function automatic slot_record_t view_record(input slot_lane_view_t view);
+    slot_record_t result;
+    result = '0;
+    result.valid = view.valid;
+    result.account = view.account;
+    result.instrument = view.instrument;
+    result.quote.live_bid = view.live_bid;
+    result.quote.live_ask = view.live_ask;
+    result.quote.notional = view.notional;
+    result.holding = view.holding;
+    return result;
+  endfunction
 
   always_comb begin
-    bridge_report_read = '0;
-    bridge_report_set = '0;
-    bridge_report_read[0] = report_read;
-    bridge_report_set[0] = report_read_set;
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-      bridge_write_valid[lane]    = lane_write[lane].valid;
-      bridge_write_set[lane]      = lane_write[lane].set;
-      bridge_write_way[lane]      = lane_write[lane].way;
-      bridge_write_record[lane]   = lane_write[lane].record;
-      bridge_restore_valid[lane]  = restore_write[lane].valid;
-      bridge_restore_set[lane]    = restore_write[lane].set;
-      bridge_restore_way[lane]    = restore_write[lane].way;
-      bridge_restore_record[lane] = restore_write[lane].record;
       for (int unsigned way = 0; way < WayCount; way++) begin
-        read_row_s2[lane][way] = slot_record_t'(bridge_lane_data[lane][way]);
+        read_row_s2[lane][way] = view_record(read_view_s2[lane][way]);
       end
     end
-    if (report_write.valid) begin
-      bridge_restore_valid[0]  = 1'b1;
-      bridge_restore_set[0]    = report_write.set;
-      bridge_restore_way[0]    = report_write.way;
-      bridge_restore_record[0] = bridge_report_whole;
-    end
-    for (int unsigned way = 0; way < WayCount; way++) begin
-      report_read_row[way] = slot_record_t'(bridge_report_data[0][way]);
-    end
   end
 
-  always_comb begin
-    slot_id_t report_id;
-    report_id = '{set: report_write.set, way: report_write.way};
-    bridge_report_whole = report_write.record;
-    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-      bridge_report_whole = slot_write_over(bridge_report_whole, report_id, lane_write[lane]);
-    end
-    bridge_report_whole = slot_write_over(bridge_report_whole, report_id, report_write);
-  end
-
-  ptr_slot_store #(
-      .RecordWidth(RecordWidth)
-  ) u_store (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .read_valid_s1_i  (read_valid_s1),
-      .read_set_s1_i    (read_set_s1),
-      .read_data_s2_o   (bridge_lane_data),
-      .write_valid_i    (bridge_write_valid),
-      .write_set_i      (bridge_write_set),
-      .write_way_i      (bridge_write_way),
-      .write_record_i   (bridge_write_record),
-      .restore_valid_i  (bridge_restore_valid),
-      .restore_set_i    (bridge_restore_set),
-      .restore_way_i    (bridge_restore_way),
-      .restore_record_i (bridge_restore_record),
-      .store_hold_o     (bridge_lane_hold),
-      .store_low_o      (bridge_lane_low),
-      .store_init_done_o(bridge_lane_init_done)
+  ptr_slot_store u_store (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .read_valid_s1_i    (read_valid_s1),
+      .read_set_s1_i      (read_set_s1),
+      .read_data_s2_o     (read_view_s2),
+      .report_read_valid_i(report_read),
+      .report_read_set_i  (report_read_set),
+      .report_read_data_o (report_read_row),
+      .write_i            (lane_write),
+      .report_write_i     (report_write),
+      .restore_i          (restore_write),
+      .store_hold_o       (store_hold),
+      .store_low_o        (store_low),
+      .store_init_done_o  (store_init_done)
   );
-
-  ptr_slot_store #(
-      .RecordWidth(RecordWidth)
-  ) u_report_store (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .read_valid_s1_i  (bridge_report_read),
-      .read_set_s1_i    (bridge_report_set),
-      .read_data_s2_o   (bridge_report_data),
-      .write_valid_i    (bridge_write_valid),
-      .write_set_i      (bridge_write_set),
-      .write_way_i      (bridge_write_way),
-      .write_record_i   (bridge_write_record),
-      .restore_valid_i  (bridge_restore_valid),
-      .restore_set_i    (bridge_restore_set),
-      .restore_way_i    (bridge_restore_way),
-      .restore_record_i (bridge_restore_record),
-      .store_hold_o     (bridge_report_hold),
-      .store_low_o      (bridge_report_low),
-      .store_init_done_o(bridge_report_init_done)
-  );
-
-  assign store_init_done  = bridge_lane_init_done && bridge_report_init_done;
-  assign store_hold       = bridge_lane_hold || bridge_report_hold;
-  assign store_low        = bridge_lane_low && bridge_report_low && !report_write_next;
 
   assign slot_init_done_o = store_init_done && account_init_done;
   assign slot_ing_hold_o  = store_hold || return_hold;
@@ -877,7 +804,6 @@ module ptr_slot
       .slot_report_restore_write_i(restore_write),
       .slot_report_touch_i        (report_touch),
       .slot_report_touch_id_i     (report_touch_id),
-      .report_slot_write_next_o   (report_write_next),
       .report_slot_pending_o      (report_pending),
       .report_slot_write_o        (report_write),
       .report_loop_credit_o       (report_credit),

@@ -30,7 +30,6 @@ module ptr_slot_report
     input logic        [InflightBeats-1:0][LaneCount-1:0] slot_report_touch_i,
     input slot_id_t    [InflightBeats-1:0][LaneCount-1:0] slot_report_touch_id_i,
 
-    output logic         report_slot_write_next_o,
     output slot_write_t  report_slot_pending_o,
     output slot_write_t  report_slot_write_o,
     output loop_credit_t report_loop_credit_o,
@@ -299,7 +298,6 @@ module ptr_slot_report
     end
   end
 
-  assign report_slot_write_next_o = valid_r11;
 
   // The holding part as it will stand after the report, for the lane write
   // stage of the next cycle. A lane that writes the holding part of the slot

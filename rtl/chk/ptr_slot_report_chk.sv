@@ -12,7 +12,6 @@ module ptr_slot_report_chk
     input loop_credit_t report_loop_credit_o,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic         report_store_read_r9_o,
-    input logic         report_slot_write_next_o,
     input logic         report_stat_unknown_o,
     input logic         valid_r12,
     input logic         found_r12
@@ -27,10 +26,10 @@ module ptr_slot_report_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       report_store_read_r9_o |=> !report_store_read_r9_o);
 
-  // A write comes only in the apply cycle, announced a cycle ahead, and names a part
-  write_announced_a :
+  // A write comes only in the apply cycle and names a part
+  write_in_apply_cycle_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      report_slot_write_o.valid |-> valid_r12 && $past(report_slot_write_next_o));
+      report_slot_write_o.valid |-> valid_r12);
 
   write_parts_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

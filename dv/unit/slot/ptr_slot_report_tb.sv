@@ -20,7 +20,6 @@ module ptr_slot_report_tb;
   slot_write_t [LaneCount-1:0] restore_write;
   logic [InflightBeats-1:0][LaneCount-1:0] touch;
   slot_id_t [InflightBeats-1:0][LaneCount-1:0] touch_id;
-  logic write_next;
   slot_write_t write;
   loop_credit_t credit;
   logic unknown;
@@ -36,7 +35,6 @@ module ptr_slot_report_tb;
       .slot_report_restore_write_i(restore_write),
       .slot_report_touch_i        (touch),
       .slot_report_touch_id_i     (touch_id),
-      .report_slot_write_next_o   (write_next),
       .report_slot_write_o        (write),
       .report_loop_credit_o       (credit),
       .report_stat_unknown_o      (unknown)

@@ -384,7 +384,11 @@ header, has written nothing, so it sets no fence.
 A restore writes back the quote fields alone, with the slot's key and whether
 it holds a slot, and never the position or the open orders. So a slot that the
 restored message created is freed by the restore, and a position that a report
-moved on it in the meantime is dropped with it. A quote report whose slot has
+moved on it in the meantime is dropped with it. The restored quote gets back its live
+quantities and notional, but its prices, multiplier and version read 0 and its
+version is open, because the take-back keeps only what the lanes' copies of
+the table hold. No report can name that version, so the quote stays live, and
+counts in exposure, until the slot is next quoted. A quote report whose slot has
 its quote restored in the two cycles before the report is applied (the cycles
 that end at edges ``r + 11`` and ``r + 12``) acts only on the position and
 frees nothing, so a report and a restore on one slot meet in either order.

@@ -387,8 +387,9 @@ restored message created is freed by the restore, and a position that a report
 moved on it in the meantime is dropped with it. The restored quote gets back its live
 quantities and notional, but its prices, multiplier and version read 0 and its
 version is open, because the take-back keeps only what the lanes' copies of
-the table hold. No report can name that version, so the quote stays live, and
-counts in exposure, until the slot is next quoted. A quote report whose slot has
+the table hold. A report acts on the live quote only when its stored multiplier
+is not 0, so no report reaches the restored quote, and it stays live and counts
+in exposure until the slot is next quoted. A quote report whose slot has
 its quote restored in the two cycles before the report is applied (the cycles
 that end at edges ``r + 11`` and ``r + 12``) acts only on the position and
 frees nothing, so a report and a restore on one slot meet in either order.

@@ -213,11 +213,14 @@ module ptr_slot_report
 
   always_ff @(posedge clk_i) begin
     if (valid_r10) begin
-      entry_r11         <= entry_r10;
-      row_r11           <= row_r10;
-      found_r11         <= found_r10;
-      way_r11           <= way_r10;
-      version_r11       <= quote_r10.version == entry_r10.report.version;
+      entry_r11 <= entry_r10;
+      row_r11 <= row_r10;
+      found_r11 <= found_r10;
+      way_r11 <= way_r10;
+      // A quote without a multiplier came back from a restore, and no
+      // report may take notional out of it
+      version_r11       <= (quote_r10.version == entry_r10.report.version)
+          && (quote_r10.multiplier != '0);
       restore_quote_r11 <= restore_quote_r10;
     end
   end

@@ -139,7 +139,7 @@ module ptr_slot_report_tb;
     record.quote.ask_px = ($urandom % 4 == 0) ? PriceWidth'(-32'sd2147483648) : PriceWidth'($urandom);
     record.quote.live_bid = ($urandom % 2) ? QtyWidth'($urandom % 20) : '0;
     record.quote.live_ask = ($urandom % 2) ? QtyWidth'($urandom % 20) : '0;
-    record.quote.multiplier = ($urandom % 4 == 0) ? '1 : MultiplierWidth'($urandom);
+    record.quote.multiplier = ($urandom % 8 == 0) ? '0 : (($urandom % 4 == 0) ? '1 : MultiplierWidth'($urandom));
     record.quote.notional = {$urandom, $urandom};
     record.quote.version = VersionWidth'($urandom % 4);
     record.quote.closed = $urandom % 2;
@@ -429,7 +429,8 @@ module ptr_slot_report_tb;
           pending[index].way_read = (way >= 0) ? SlotWayWidth'(way) : '0;
           pending[index].rewritten = 1'b0;
           pending[index].version_read = (way >= 0)
-              && (row[way].quote.version == pending[index].report.version);
+              && (row[way].quote.version == pending[index].report.version)
+              && (row[way].quote.multiplier != '0);
         end
         if (pending[index].arrival + 6 == cycle && pending[index].found_read) begin
           for (int unsigned lane = 0; lane < LaneCount; lane++) begin

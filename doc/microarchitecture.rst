@@ -380,7 +380,10 @@ mass quote with a rejected entry, or a mass quote with a framing error after
 its first beat), its rows are replayed newest first, one row per cycle, so
 each slot ends with the quote it had before the message. A replay writes the
 quote part alone, so positions and open quantities that reports moved in the
-meantime stay, and a slot that the message created is freed. The message's whole
+meantime stay, and a slot that the message created is freed. The log is
+filled by the write stage, which knows the quote only as the lane copies hold
+it, so a replayed quote comes back without prices, multiplier and version. To
+restore them, the lane view would have to carry the whole quote part. The message's whole
 charge goes back to headroom through the loop's credit port. Later messages
 of the same account that start within the fence are rejected before their
 first select stage and change nothing. A replay that is not done four cycles

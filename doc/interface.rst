@@ -384,15 +384,17 @@ header, has written nothing, so it sets no fence.
 A restore writes back the quote fields alone, with the slot's key and whether
 it holds a slot, and never the position or the open orders. So a slot that the
 restored message created is freed by the restore, and a position that a report
-moved on it in the meantime is dropped with it. The restored quote gets back its live
-quantities and notional, but its prices, multiplier and version read 0 and its
-version is open, because the take-back keeps only what the lanes' copies of
-the table hold. A report acts on the live quote only when its stored multiplier
-is not 0, so no report reaches the restored quote, and it stays live and counts
-in exposure until the slot is next quoted. A quote report whose slot has
-its quote restored in the two cycles before the report is applied (the cycles
-that end at edges ``r + 11`` and ``r + 12``) acts only on the position and
-frees nothing, so a report and a restore on one slot meet in either order.
+moved on it in the meantime is dropped with it.
+
+The restored quote gets back its live quantities and notional, but its prices,
+multiplier and version read 0 and its version is open, because the take-back
+keeps only what the lanes' copies of the table hold. A report acts on the live
+quote only when its stored multiplier is not 0, so no report reaches the
+restored quote, and it stays live and counts in exposure until the slot is next
+quoted. A quote report whose slot has its quote restored in the three cycles
+before the report is applied (the cycles that end at edges ``r + 10`` to
+``r + 12``) acts only on the position and frees nothing, so a report and a
+restore on one slot meet in either order.
 
 Reject notices
 --------------
@@ -590,7 +592,7 @@ for the gross, long and short checks alike. Two reports are applied in arrival
 order.
 
 In-flight rule. A quote report acts on the live quote only when no quote entry
-of a beat accepted at edges ``r + 5`` to ``r + 8`` touches the same slot. An
+of a beat accepted at edges ``r + 4`` to ``r + 8`` touches the same slot. An
 entry touches a slot when its message passed the framer's checks, its account
 and instrument are configured, and it was not rejected with CAPACITY, whatever
 its later outcome. When such an entry exists, the report moves only the
@@ -598,9 +600,9 @@ position, exactly as if that entry had replaced the quote, and it neither
 closes the version nor frees the slot. This is conservative, because an entry
 that is later rejected at message level leaves the old quote live with its full
 quantity until the slot is next quoted, cancelled or filled. The reference
-model applies the same rule. The window starts at ``r + 5`` because the
+model applies the same rule. The window starts at ``r + 4`` because the
 removed notional is multiplied out from the quote as it stands after the beat
-accepted at ``r + 4``.
+accepted at ``r + 3``.
 
 A report finds its slot when the slot holds the report's account and
 instrument after the beats accepted up to edge ``r + 5`` have been applied. A

@@ -188,15 +188,15 @@ cycle ends  work
 =========== ==================================================================
 ``r + 5``   Report arrives, set hash. It waits four cycles in a delay line.
 ``r + 9``   Read of the report copy. Peeks use this port in the other cycles.
-``r + 10``  Row back with every earlier write. The lane writes and restores of
-            this cycle are laid over, the key is matched, and price and
-            multiplier enter two multipliers.
+``r + 10``  Row back with every earlier write. The key is matched in the row as
+            it comes, whose price and multiplier enter two multipliers, and
+            the lane writes and restores of this cycle are laid over.
 ``r + 11``  The write of a report two cycles older, issued at ``r + 10``, is
             laid over, then the writes of this cycle. Fill and live quantity
             enter the multipliers. The slot is matched again and the new
             holding part (position, open quantities, open-order notional) is
             registered.
-``r + 12``  In-flight check against the beats in cycles 4 to 7, new quote
+``r + 12``  In-flight check against the beats in cycles 4 to 8, new quote
             from the products, and the write, ordered behind the lane writes
             of the cycle.
 ``r + 13``  Credit to the loop from a register, and the count of a report
@@ -215,10 +215,11 @@ presented in a cycle is added behind the beat in select and ahead of the beat
 in sum, so the credit register at ``r + 13`` reaches the beat at ``r + 9`` and
 not the one at ``r + 8``.
 
-The removed notional needs the quote of the slot settled two cycles before the
-write, because the multiply takes two stages. A quote entry of the beats at
-``r + 5`` and ``r + 6`` can still rewrite the quote after that, which is why
-the in-flight window of the specification starts at ``r + 5``. A report that
+The removed notional needs the quote of the slot as the copy returns it at
+``r + 10``, because the multiply takes two stages and no write of that cycle
+should sit in front of it. A quote entry of the beats at ``r + 4`` to
+``r + 6`` can still rewrite the quote after the read, which is why the
+in-flight window of the specification starts at ``r + 4``. A report that
 arrived two cycles earlier writes in the cycle our row comes back. Its write is
 laid over a cycle later from a register, to keep its logic off the path into
 the multipliers, but ahead of the live quantity, so our fill sees what it

@@ -754,27 +754,29 @@ module ptr_slot
     end
   end
 
-  // Execution reports. The slots touched by the beats in cycles 4 to 7 are
-  // those of the beats accepted at r + 8 down to r + 5.
-  logic     [          3:0][LaneCount-1:0] report_touch;
-  slot_id_t [          3:0][LaneCount-1:0] report_touch_id;
-  logic     [LaneCount-1:0]                touch_s7;
-  slot_id_t [LaneCount-1:0]                touch_id_s7;
+  // Execution reports. The slots touched by the beats in cycles 4 to 8 are
+  // those of the beats accepted at r + 8 down to r + 4.
+  logic     [4:0][LaneCount-1:0] report_touch;
+  slot_id_t [4:0][LaneCount-1:0] report_touch_id;
+  logic     [1:0][LaneCount-1:0] touch_late_q;
+  slot_id_t [1:0][LaneCount-1:0] touch_id_late_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      touch_s7 <= '0;
+      touch_late_q <= '0;
     end else begin
       for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-        touch_s7[lane] <= valid_s6 && write_info_s6[lane].touch;
+        touch_late_q[0][lane] <= valid_s6 && write_info_s6[lane].touch;
       end
+      touch_late_q[1] <= touch_late_q[0];
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-      touch_id_s7[lane] <= write_info_s6[lane].id;
+      touch_id_late_q[0][lane] <= write_info_s6[lane].id;
     end
+    touch_id_late_q[1] <= touch_id_late_q[0];
   end
 
   always_comb begin
@@ -785,8 +787,10 @@ module ptr_slot
       report_touch_id[1][lane] = write_info_s5[lane].id;
       report_touch[2][lane]    = valid_s6 && write_info_s6[lane].touch;
       report_touch_id[2][lane] = write_info_s6[lane].id;
-      report_touch[3][lane]    = touch_s7[lane];
-      report_touch_id[3][lane] = touch_id_s7[lane];
+      report_touch[3][lane]    = touch_late_q[0][lane];
+      report_touch_id[3][lane] = touch_id_late_q[0][lane];
+      report_touch[4][lane]    = touch_late_q[1][lane];
+      report_touch_id[4][lane] = touch_id_late_q[1][lane];
     end
   end
 

@@ -5,16 +5,16 @@
 // that ends at edge r + N. It reads the report copy at r + 9, lays every later
 // slot write over the row, and writes the slot at r + 12 behind the lane writes
 // of that cycle, so the beats accepted from r + 9 on see it. The removed
-// notional is multiplied out in two stages from the quote as it stands at
-// r + 10, so a quote entry of the beats at r + 5 to r + 8 on the slot, or a
-// restore of its quote after r + 10, leaves the report only the position. The
-// credit leaves a register at r + 13, the sum cycle of the beat at r + 9.
+// notional is multiplied out in two stages from the quote as the copy returns
+// it, so a quote entry of the beats at r + 4 to r + 8 on the slot, or a
+// restore of its quote from r + 10 on, leaves the report only the position.
+// The credit leaves a register at r + 13, the sum cycle of the beat at r + 9.
 module ptr_slot_report
   import ptr_pkg::*;
   import ptr_cfg_pkg::*;
   import ptr_slot_pkg::*;
 #(
-    localparam int unsigned InflightBeats = 4
+    localparam int unsigned InflightBeats = 5
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -116,6 +116,7 @@ module ptr_slot_report
   slot_quote_t                      quote_r10;
   /* verilator lint_on UNUSEDSIGNAL */
   logic          [SlotWayCount-1:0] restore_quote_r10;
+  logic                             rewrite_r10;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -131,19 +132,25 @@ module ptr_slot_report
     end
   end
 
+  // The multipliers take the quote as the copy returns it, so no write of this
+  // cycle is on their path. A quote written in this cycle leaves the report
+  // only the position.
   always_comb begin
     row_r10 = lay_row(store_report_row_r10_i, entry_r10.set, slot_report_lane_write_i,
                       slot_report_restore_write_i);
     found_r10 = 1'b0;
     way_r10 = '0;
     for (int unsigned way = SlotWayCount; way > 0; way--) begin
-      if (row_r10[way-1].valid && row_r10[way-1].account == entry_r10.report.account
-          && row_r10[way-1].instrument == entry_r10.report.instrument) begin
+      if (store_report_row_r10_i[way-1].valid
+          && store_report_row_r10_i[way-1].account == entry_r10.report.account
+          && store_report_row_r10_i[way-1].instrument == entry_r10.report.instrument) begin
         found_r10 = 1'b1;
         way_r10   = SlotWayWidth'(way - 1);
       end
     end
-    quote_r10 = row_r10[way_r10].quote;
+    quote_r10 = store_report_row_r10_i[way_r10].quote;
+    rewrite_r10 = quote_written('{set: entry_r10.set, way: way_r10}, slot_report_lane_write_i) ||
+        quote_written('{set: entry_r10.set, way: way_r10}, slot_report_restore_write_i);
     for (int unsigned way = 0; way < SlotWayCount; way++) begin
       restore_quote_r10[way] = quote_written('{set: entry_r10.set, way: SlotWayWidth'(way)},
                                              slot_report_restore_write_i);
@@ -165,6 +172,7 @@ module ptr_slot_report
   logic                              version_r11;
   logic          [     QtyWidth-1:0] live_r11;
   logic          [ SlotWayCount-1:0] restore_quote_r11;
+  logic                              rewrite_early_r11;
   slot_write_t                       own_write_q;
   slot_write_t                       own_r11;
   slot_record_t  [ SlotWayCount-1:0] row_own_r11;
@@ -222,6 +230,7 @@ module ptr_slot_report
       version_r11       <= (quote_r10.version == entry_r10.report.version)
           && (quote_r10.multiplier != '0);
       restore_quote_r11 <= restore_quote_r10;
+      rewrite_early_r11 <= rewrite_r10;
     end
   end
 
@@ -261,7 +270,7 @@ module ptr_slot_report
   assign row_lay_r11 = lay_row(
       row_own_r11, entry_r11.set, slot_report_lane_write_i, slot_report_restore_write_i
   );
-  assign rewrite_r11 = quote_written(
+  assign rewrite_r11 = rewrite_early_r11 || quote_written(
       '{set: entry_r11.set, way: way_r11}, slot_report_lane_write_i
   ) || quote_written(
       '{set: entry_r11.set, way: way_r11}, slot_report_restore_write_i

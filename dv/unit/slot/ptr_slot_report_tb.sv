@@ -4,7 +4,7 @@ module ptr_slot_report_tb;
   import ptr_cfg_pkg::*;
   import ptr_slot_pkg::*;
 
-  localparam int unsigned InflightBeats = 4;
+  localparam int unsigned InflightBeats = 5;
   localparam int unsigned HotSets = 2;
   localparam int unsigned KeysPerSet = 2 * SlotWayCount;
   localparam int unsigned CycleCount = 40000;
@@ -418,12 +418,9 @@ module ptr_slot_report_tb;
           int hot;
           int way;
           hot = find_hot(pending[index].set);
+          // The copy as the writes up to the cycle before left it; a quote
+          // written in this cycle counts as rewritten
           row = table_q[hot];
-          for (int unsigned lane = 0; lane < LaneCount; lane++) apply(row, hot, lane_write[lane]);
-          apply(row, hot, expect_write);
-          for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-            apply(row, hot, restore_write[lane]);
-          end
           way = match_way(row, pending[index].report);
           pending[index].found_read = way >= 0;
           pending[index].way_read = (way >= 0) ? SlotWayWidth'(way) : '0;
@@ -431,6 +428,15 @@ module ptr_slot_report_tb;
           pending[index].version_read = (way >= 0)
               && (row[way].quote.version == pending[index].report.version)
               && (row[way].quote.multiplier != '0);
+          for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+            if (way >= 0 && (quote_hit(
+                    lane_write[lane], pending[index].set, way
+                ) || quote_hit(
+                    restore_write[lane], pending[index].set, way
+                ))) begin
+              pending[index].rewritten = 1'b1;
+            end
+          end
         end
         if (pending[index].arrival + 6 == cycle && pending[index].found_read) begin
           for (int unsigned lane = 0; lane < LaneCount; lane++) begin

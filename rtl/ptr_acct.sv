@@ -363,10 +363,10 @@ module ptr_acct
     end
   end
 
-  // Sum stage, cycle 4. The quote-slot sums will join here, for now the inputs of
-  // the select stage are only registered.
+  // Sum stage, cycle 4. Every message-level reason that is known here is decided here, so the
+  // squash of the loop at select comes from flops. Left for select are a fence set by the beat just
+  // ahead and the open-order reasons, which both hang on that beat's verdict.
   typedef struct packed {
-    logic inject;
     logic first;
     logic ends;
     logic discard;
@@ -374,12 +374,10 @@ module ptr_acct
     logic [15:0] account_id;
     logic [CountWidth-1:0] count;
     logic [7:0] msg_type;
-    reason_e msg_reason;
+    reason_e early_reason;
     acct_info_t account;
     logic [LaneCount-1:0] entry_valid;
     reason_e [LaneCount-1:0] lane_reason;
-    logic killed;
-    logic throttled;
   } select_in_t;
 
   // Only the flags and reasons of the beat are used here
@@ -389,11 +387,44 @@ module ptr_acct
   select_in_t select_in_s4;
   logic       select_valid_s5;
   select_in_t select_in_s5;
+  logic       early_reject_s5;
+  logic       fence_hit_s5;
+  logic       fenced_q;
+  logic       killed_q;
+  logic       throttled_q;
+  logic       killed_s4;
+  logic       throttled_s4;
+  logic       fenced_s4;
 
   assign beat_s4 = top_acct_beat_s4_i;
 
+  // The header's fence, kill and throttle verdicts hold for the whole message. A later beat right
+  // behind its header takes the header's fence from the select stage.
+  assign killed_s4 = beat_s4.first ? kill_acct_hit_s4_i : killed_q;
+  assign throttled_s4 = beat_s4.first ? thr_acct_reject_s4_i : throttled_q;
+  assign fenced_s4 = !beat_s4.first
+      && ((select_valid_s5 && select_in_s5.first) ? fence_hit_s5 : fenced_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      killed_q    <= 1'b0;
+      throttled_q <= 1'b0;
+    end else if (beat_s4.valid && beat_s4.first) begin
+      killed_q    <= kill_acct_hit_s4_i;
+      throttled_q <= thr_acct_reject_s4_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fenced_q <= 1'b0;
+    end else if (select_valid_s5 && select_in_s5.first) begin
+      fenced_q <= fence_hit_s5;
+    end
+  end
+
+  // Injected mass cancels carry no account and are never rejected
   always_comb begin
-    select_in_s4.inject      = beat_s4.inject;
     select_in_s4.first       = beat_s4.first;
     select_in_s4.ends        = beat_s4.last || beat_s4.frame_error;
     select_in_s4.discard     = beat_s4.discard;
@@ -401,21 +432,34 @@ module ptr_acct
     select_in_s4.account_id  = beat_s4.msg.header.account;
     select_in_s4.count       = beat_s4.msg.header.count;
     select_in_s4.msg_type    = beat_s4.msg.header.msg_type;
-    select_in_s4.msg_reason  = beat_s4.msg_reason;
     select_in_s4.account     = info_s4;
     select_in_s4.entry_valid = beat_s4.entry_valid;
-    select_in_s4.killed      = kill_acct_hit_s4_i;
-    select_in_s4.throttled   = thr_acct_reject_s4_i;
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
       select_in_s4.lane_reason[lane] = lane_acct_result_s4_i[lane].reason;
+    end
+
+    if (beat_s4.msg_reason != RsnNone) begin
+      select_in_s4.early_reason = beat_s4.msg_reason;
+    end else if (!info_s4.configured && !beat_s4.inject) begin
+      select_in_s4.early_reason = RsnAccount;
+    end else if (killed_s4 && !beat_s4.inject) begin
+      select_in_s4.early_reason = RsnKill;
+    end else if (throttled_s4 && !beat_s4.inject) begin
+      select_in_s4.early_reason = RsnThrottle;
+    end else if (fenced_s4 && !beat_s4.inject) begin
+      select_in_s4.early_reason = RsnFence;
+    end else begin
+      select_in_s4.early_reason = RsnNone;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       select_valid_s5 <= 1'b0;
+      early_reject_s5 <= 1'b0;
     end else begin
       select_valid_s5 <= beat_s4.valid;
+      early_reject_s5 <= beat_s4.valid && (select_in_s4.early_reason != RsnNone);
     end
   end
 
@@ -427,46 +471,17 @@ module ptr_acct
 
   // Select stage, cycle 5
   verdict_t verdict_s5;
-  logic     fence_hit_s5;
-  logic     fenced_s5;
-  logic     fenced_q;
-  logic     killed_s5;
-  logic     killed_q;
-  logic     throttled_s5;
-  logic     throttled_q;
-  reason_e  header_reason_s5;
+  logic     ord_reject_s5;
 
-  // The header's fence, kill and throttle verdicts hold for the whole message
-  assign fenced_s5    = select_in_s5.first ? fence_hit_s5 : fenced_q;
-  assign killed_s5    = select_in_s5.first ? select_in_s5.killed : killed_q;
-  assign throttled_s5 = select_in_s5.first ? select_in_s5.throttled : throttled_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fenced_q    <= 1'b0;
-      killed_q    <= 1'b0;
-      throttled_q <= 1'b0;
-    end else if (select_valid_s5 && select_in_s5.first) begin
-      fenced_q    <= fence_hit_s5;
-      killed_q    <= select_in_s5.killed;
-      throttled_q <= select_in_s5.throttled;
-    end
-  end
+  assign ord_reject_s5 = ord_acct_reason_s5_i != RsnNone;
 
   always_comb begin
     verdict_s5.valid = select_valid_s5;
     verdict_s5.mode  = select_in_s5.account.configured ? select_in_s5.account.mode : ModeNeutralize;
 
-    // Injected mass cancels carry no account and are never rejected
-    if (select_in_s5.msg_reason != RsnNone) begin
-      verdict_s5.msg_reason = select_in_s5.msg_reason;
-    end else if (!select_in_s5.account.configured && !select_in_s5.inject) begin
-      verdict_s5.msg_reason = RsnAccount;
-    end else if (killed_s5 && !select_in_s5.inject) begin
-      verdict_s5.msg_reason = RsnKill;
-    end else if (throttled_s5 && !select_in_s5.inject) begin
-      verdict_s5.msg_reason = RsnThrottle;
-    end else if (fenced_s5 && !select_in_s5.inject) begin
+    if (select_in_s5.early_reason != RsnNone) begin
+      verdict_s5.msg_reason = select_in_s5.early_reason;
+    end else if (fence_hit_s5) begin
       verdict_s5.msg_reason = RsnFence;
     end else begin
       verdict_s5.msg_reason = ord_acct_reason_s5_i;
@@ -487,16 +502,18 @@ module ptr_acct
   end
 
   // Squash of the loop. A message-level reason or a full open-order set keeps the loop from
-  // charging the entry at all.
+  // charging the entry at all. It is the same condition as in the verdict, taken from flops.
   always_comb begin
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-      acct_loop_squash_s5_o[lane] = select_valid_s5
-          && ((verdict_s5.msg_reason != RsnNone) || ord_acct_capacity_s5_i[lane]);
+      acct_loop_squash_s5_o[lane] = early_reject_s5 || fence_hit_s5
+          || (select_valid_s5 && (ord_reject_s5 || ord_acct_capacity_s5_i[lane]));
     end
   end
 
   // Fence behind messages whose writes are taken back. The loop's GROSS, LONG, SHORT and
   // CAPACITY rejects doom a reject-mode mass quote just as the lane reasons do.
+  reason_e header_reason_s5;
+
   assign header_reason_s5 = verdict_s5.msg_reason;
 
   ptr_fence u_fence (
@@ -512,6 +529,9 @@ module ptr_acct
       .acct_fence_mode_s5_i         (verdict_s5.mode),
       .acct_fence_header_reject_s5_i(header_reason_s5 != RsnNone),
       .acct_fence_entry_reject_s5_i ((|verdict_s5.entry_reject) || (|loop_acct_reject_s5_i)),
+      .acct_fence_check_s4_i
+      (beat_s4.valid && !beat_s4.discard && beat_s4.first && !beat_s4.inject),
+      .acct_fence_check_account_s4_i(beat_s4.msg.header.account),
       .fence_acct_hit_s5_o          (fence_hit_s5)
   );
 

@@ -6,6 +6,9 @@
 // account is fenced for a fixed number of cycles, and any header of that account that reaches
 // the select stage while the fence runs is rejected with FENCE. The fences live in a small table
 // of countdown timers, because a message sets at most one and only short messages set short ones.
+// A header is checked against the table in the sum stage, so its hit comes from flops at select.
+// Only a fence set by the beat just ahead is decided in that same cycle, and it joins through one
+// gate.
 module ptr_fence
   import ptr_pkg::*;
   import ptr_cfg_pkg::*;
@@ -23,6 +26,8 @@ module ptr_fence
     input acct_mode_e                  acct_fence_mode_s5_i,
     input logic                        acct_fence_header_reject_s5_i,
     input logic                        acct_fence_entry_reject_s5_i,
+    input logic                        acct_fence_check_s4_i,
+    input logic       [          15:0] acct_fence_check_account_s4_i,
 
     output logic fence_acct_hit_s5_o
 );
@@ -141,7 +146,7 @@ module ptr_fence
   fence_slot_t [    FenceSlots-1:0] slot_q;
   logic        [    FenceSlots-1:0] slot_match;
   logic        [    FenceSlots-1:0] slot_free;
-  logic        [    FenceSlots-1:0] slot_hit;
+  logic        [    FenceSlots-1:0] slot_hit_s4;
   logic                             match_any;
   logic        [SlotIndexWidth-1:0] match_index;
   logic        [SlotIndexWidth-1:0] free_index;
@@ -152,8 +157,7 @@ module ptr_fence
     free_index  = '0;
     for (int index = FenceSlots - 1; index >= 0; index--) begin
       slot_match[index] = slot_q[index].valid && slot_q[index].account == beat_account;
-      slot_free[index]  = !slot_q[index].valid;
-      slot_hit[index]   = slot_q[index].valid && slot_q[index].account == acct_fence_account_s5_i;
+      slot_free[index] = !slot_q[index].valid;
       if (slot_match[index]) begin
         match_any   = 1'b1;
         match_index = SlotIndexWidth'(index);
@@ -189,7 +193,31 @@ module ptr_fence
     end
   end
 
-  // Check of a header
-  assign fence_acct_hit_s5_o = acct_fence_valid_s5_i && acct_fence_first_s5_i && |slot_hit;
+  // Check of a header, a cycle early. A fence that runs out at this edge is left out, and one
+  // that the beat in select sets at this edge is kept apart as the trigger and its account match.
+  logic table_hit_q;
+  logic ahead_match_q;
+  logic trigger_q;
+
+  always_comb begin
+    for (int index = 0; index < FenceSlots; index++) begin
+      slot_hit_s4[index] = slot_q[index].valid && slot_q[index].remain != RemainWidth'(1)
+          && slot_q[index].account == acct_fence_check_account_s4_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_hit_q   <= 1'b0;
+      ahead_match_q <= 1'b0;
+      trigger_q     <= 1'b0;
+    end else begin
+      table_hit_q   <= acct_fence_check_s4_i && (|slot_hit_s4);
+      ahead_match_q <= acct_fence_check_s4_i && (beat_account == acct_fence_check_account_s4_i);
+      trigger_q     <= trigger;
+    end
+  end
+
+  assign fence_acct_hit_s5_o = table_hit_q || (ahead_match_q && trigger_q);
 
 endmodule

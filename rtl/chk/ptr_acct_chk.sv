@@ -41,6 +41,9 @@ module ptr_acct_chk
 
     input logic                     select_valid_s5,
     input logic     [LaneCount-1:0] entry_valid_s5,
+    input reason_e                  msg_reason_s5,
+    input logic     [LaneCount-1:0] ord_acct_capacity_s5_i,
+    input logic     [LaneCount-1:0] acct_loop_squash_s5_o,
     input verdict_t                 acct_dec_verdict_s6_o
 );
 
@@ -115,6 +118,12 @@ module ptr_acct_chk
       record_s2 == bypass_record_s2)
   else $error("bypass record changed before the lookup");
 
+  // The squash is decided ahead of select and must still match the select stage's verdict
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      acct_loop_squash_s5_o == (select_valid_s5 ? ({LaneCount{msg_reason_s5 != RsnNone}}
+      | ord_acct_capacity_s5_i) : '0))
+  else $error("loop squash differs from the message verdict");
+
   // Verdict
   assert property (@(posedge clk_i) disable iff (!rst_ni) acct_dec_verdict_s6_o.valid == $past(
       select_valid_s5
@@ -175,5 +184,8 @@ bind ptr_acct ptr_acct_chk #(
     .record_s2              (record_s2),
     .select_valid_s5        (select_valid_s5),
     .entry_valid_s5         (select_in_s5.entry_valid),
+    .msg_reason_s5          (verdict_s5.msg_reason),
+    .ord_acct_capacity_s5_i (ord_acct_capacity_s5_i),
+    .acct_loop_squash_s5_o  (acct_loop_squash_s5_o),
     .acct_dec_verdict_s6_o  (acct_dec_verdict_s6_o)
 );

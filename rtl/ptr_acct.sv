@@ -20,6 +20,7 @@ module ptr_acct
     input lane_result_t [LaneCount-1:0] lane_acct_result_s4_i,
     input reason_e                      ord_acct_reason_s5_i,
     input logic         [LaneCount-1:0] ord_acct_capacity_s5_i,
+    input ord_replace_t [LaneCount-1:0] ord_acct_replace_s3_i,
     input logic         [LaneCount-1:0] loop_acct_reject_s5_i,
     input logic                         kill_acct_hit_s4_i,
     input logic                         thr_acct_reject_s4_i,
@@ -357,9 +358,13 @@ module ptr_acct
     end
   end
 
+  // A replace must name the instrument and side of the order it replaces
+  ord_replace_t [LaneCount-1:0] replace_s4;
+
   always_ff @(posedge clk_i) begin
     if (valid_s3) begin
-      info_s4 <= info_s3;
+      info_s4    <= info_s3;
+      replace_s4 <= ord_acct_replace_s3_i;
     end
   end
 
@@ -395,6 +400,8 @@ module ptr_acct
   logic       killed_s4;
   logic       throttled_s4;
   logic       fenced_s4;
+  logic       replace_moved_s4;
+  logic       replace_moved_s5;
 
   assign beat_s4 = top_acct_beat_s4_i;
 
@@ -420,6 +427,22 @@ module ptr_acct
       fenced_q <= 1'b0;
     end else if (select_valid_s5 && select_in_s5.first) begin
       fenced_q <= fence_hit_s5;
+    end
+  end
+
+  always_comb begin
+    replace_moved_s4 = 1'b0;
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      // Only the instrument and the side are compared
+      /* verilator lint_off UNUSEDSIGNAL */
+      order_entry_t entry;
+      /* verilator lint_on UNUSEDSIGNAL */
+      entry = order_entry_t'(beat_s4.data[lane*LaneWidth+:LaneWidth]);
+      if (beat_s4.entry_valid[lane] && replace_s4[lane].valid
+          && ((32'(replace_s4[lane].instrument) != entry.instrument)
+          || (replace_s4[lane].sell != (entry.side != '0)))) begin
+        replace_moved_s4 = 1'b1;
+      end
     end
   end
 
@@ -458,8 +481,9 @@ module ptr_acct
       select_valid_s5 <= 1'b0;
       early_reject_s5 <= 1'b0;
     end else begin
-      select_valid_s5 <= beat_s4.valid;
-      early_reject_s5 <= beat_s4.valid && (select_in_s4.early_reason != RsnNone);
+      select_valid_s5  <= beat_s4.valid;
+      early_reject_s5  <= beat_s4.valid && (select_in_s4.early_reason != RsnNone || replace_moved_s4);
+      replace_moved_s5 <= beat_s4.valid && replace_moved_s4;
     end
   end
 
@@ -483,8 +507,12 @@ module ptr_acct
       verdict_s5.msg_reason = select_in_s5.early_reason;
     end else if (fence_hit_s5) begin
       verdict_s5.msg_reason = RsnFence;
-    end else begin
+    end else if (ord_acct_reason_s5_i != RsnNone) begin
       verdict_s5.msg_reason = ord_acct_reason_s5_i;
+    end else if (replace_moved_s5) begin
+      verdict_s5.msg_reason = RsnUnknownId;
+    end else begin
+      verdict_s5.msg_reason = RsnNone;
     end
 
     // Static lane checks, then the open-order set

@@ -63,7 +63,7 @@ module ptr_acct_loop
   logic [LaneCount-1:0] sel_touch_s5;
   logic [LaneCount-1:0] sel_quantity_prev1_valid_s5;
   logic [LaneCount-1:0][LaneIndexWidth-1:0] sel_quantity_prev1_lane_s5;
-  logic [LaneCount-1:0][1:0][7:0] sel_reason_s5;
+  logic [LaneCount-1:0][OutcomeCount-1:0][7:0] sel_reason_s5;
   logic [LaneCount-1:0][NotionalWidth:0] sel_new_s5;
   logic [LaneCount-1:0][NotionalWidth:0] sel_before_s5;
 
@@ -73,6 +73,7 @@ module ptr_acct_loop
   loop_value_t out_head_s6;
   loop_value_t [LaneCount-1:0] out_start_s6;
   vector_t out_write_s6;
+  vector_t out_squash_s6;
   logic [LaneCount-1:0][NotionalWidth:0] out_after_s6;
   loop_verdict_t out_verdict_s6;
   logic out_first_s6;
@@ -302,15 +303,27 @@ module ptr_acct_loop
   assign sum_head_s4 = (sum_forward_s4 ? out_head_s6 : loop_value_t'(headroom_q[sum_index_s4]))
       + (credit_sum ? acct_loop_credit_i.amount : '0);
 
+  // Outcome of a lane decided in select, as the quantity checks index it
+  function automatic logic [OutcomeWidth-1:0] lane_outcome(input vector_t write,
+                                                           input vector_t squash,
+                                                           input logic [LaneIndexWidth-1:0] lane);
+    if (squash[lane]) begin
+      return OutcomeWidth'(OutcomeSquashed);
+    end
+    return write[lane] ? OutcomeWidth'(OutcomeAccepted) : OutcomeWidth'(OutcomeRejected);
+  endfunction
+
   // Quantity checks of the beat two ahead are settled here
-  logic [LaneCount-1:0][1:0][7:0] sum_reason_s4;
+  logic [LaneCount-1:0][OutcomeCount-1:0][7:0] sum_reason_s4;
 
   always_comb begin
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-      logic far;
-      far = sum_lane_s4[lane].quantity_prev2_valid
-          && out_write_s6[sum_lane_s4[lane].quantity_prev2_lane];
-      for (int unsigned near = 0; near < 2; near++) begin
+      logic [OutcomeWidth-1:0] far;
+      far = OutcomeWidth'(OutcomeRejected);
+      if (sum_lane_s4[lane].quantity_prev2_valid) begin
+        far = lane_outcome(out_write_s6, out_squash_s6, sum_lane_s4[lane].quantity_prev2_lane);
+      end
+      for (int unsigned near = 0; near < OutcomeCount; near++) begin
         if (sum_result_s4[lane].reason != RsnNone) begin
           sum_reason_s4[lane][near] = sum_result_s4[lane].reason;
         end else if (sum_lane_s4[lane].capacity) begin
@@ -379,10 +392,13 @@ module ptr_acct_loop
     write = '0;
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
       logic [7:0] reason;
-      logic near;
+      logic [OutcomeWidth-1:0] near;
       logic fit;
       int unsigned prefix;
-      near   = sel_quantity_prev1_valid_s5[lane] && out_write_s6[sel_quantity_prev1_lane_s5[lane]];
+      near = OutcomeWidth'(OutcomeRejected);
+      if (sel_quantity_prev1_valid_s5[lane]) begin
+        near = lane_outcome(out_write_s6, out_squash_s6, sel_quantity_prev1_lane_s5[lane]);
+      end
       reason = sel_reason_s5[lane][near];
       prefix = 0;
       for (int unsigned earlier = 0; earlier < lane; earlier++) begin
@@ -496,6 +512,7 @@ module ptr_acct_loop
         out_start_s6[lane] <= sel_candidate_start_s5[lane][sel_write_s5];
       end
       out_write_s6 <= sel_write_s5;
+      out_squash_s6 <= acct_loop_squash_s5_i;
       out_first_s6 <= sel_first_s5;
       out_charge_start_s6 <= sel_held_head_s5;
       out_after_s6 <= sel_after_s5;

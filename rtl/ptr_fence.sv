@@ -132,7 +132,8 @@ module ptr_fence
   assign trigger_entry = beat_mass_quote && beat_mode == ModeRejectMessage && beat_doom;
   assign trigger_length = beat_mass_quote && acct_fence_frame_error_s5_i && !acct_fence_first_s5_i;
   assign trigger_abort = beat_single_order && beat_mode == ModeNeutralize
-      && !acct_fence_first_s5_i && (acct_fence_frame_error_s5_i || acct_fence_entry_reject_s5_i)
+      && !acct_fence_first_s5_i && (acct_fence_frame_error_s5_i || acct_fence_entry_reject_s5_i
+      || acct_fence_header_reject_s5_i)
       && beat_elapsed > ElapsedWidth'(AbortAfter);
   assign trigger = acct_fence_valid_s5_i && acct_fence_end_s5_i && !beat_header_reject
       && (trigger_entry || trigger_length || trigger_abort);

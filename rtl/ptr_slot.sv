@@ -184,6 +184,7 @@ module ptr_slot
       ingest_s1[lane].quantity = '0;
       if (beat_order_s1) begin
         ingest_s1[lane].quantity.order = 1'b1;
+        ingest_s1[lane].quantity.sell = order.side != '0;
         if (order.side != '0) begin
           ingest_s1[lane].quantity.ask = order.qty;
         end else begin
@@ -495,6 +496,21 @@ module ptr_slot
       relate_judge_s3[lane] = lookup_s3[lane].slot_ok;
       slot_s3[lane] = SlotWidth'(lookup_s3[lane].id);
       quantity_s3[lane] = lookup_s3[lane].quantity;
+      if (ord_slot_replace_s3_i[lane].valid) begin
+        quantity_s3[lane].replaced = ord_slot_replace_s3_i[lane].quantity;
+      end
+    end
+  end
+
+  // Notional of the order a replace takes over, the old value of its gross check
+  logic [LaneCount-1:0][NotionalWidth-1:0] replaced_notional_s4;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_s3) begin
+      for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+        replaced_notional_s4[lane] <= ord_slot_replace_s3_i[lane].valid ?
+            ord_slot_replace_s3_i[lane].notional : '0;
+      end
     end
   end
 
@@ -524,7 +540,7 @@ module ptr_slot
       end
       write_info_s3[lane].key = lookup_s3[lane].key;
       write_info_s3[lane].id = lookup_s3[lane].id;
-      write_info_s3[lane].quantity = lookup_s3[lane].quantity;
+      write_info_s3[lane].quantity = quantity_s3[lane];
       write_info_s3[lane].settled = record;
     end
   end
@@ -533,7 +549,7 @@ module ptr_slot
   quantity_effect_t [LaneCount-1:0]                quantity_far_s3;
   quantity_effect_t [LaneCount-1:0]                quantity_near_s3;
   slot_relation_t   [LaneCount-1:0]                relation_s4;
-  logic             [LaneCount-1:0][1:0][1:0][7:0] quantity_reason_s4;
+  quantity_reasons_t [LaneCount-1:0]                quantity_reason_s4;
 
   ptr_slot_relate u_relate (
       .clk_i                    (clk_i),
@@ -587,8 +603,7 @@ module ptr_slot
     end
   end
 
-  // Sum stage outputs, cycle 4. The open-order table does not pass the
-  // replaced order on yet, so a replace is judged like a new order.
+  // Sum stage outputs, cycle 4
   slot_beat_t                 slot_loop_beat_s4;
   slot_lane_t [LaneCount-1:0] slot_loop_lane_s4;
 
@@ -612,7 +627,7 @@ module ptr_slot
       slot_loop_lane_s4[lane].prev2_valid = relation_s4[lane].prev2_valid;
       slot_loop_lane_s4[lane].prev2_lane = relation_s4[lane].prev2_lane;
       slot_loop_lane_s4[lane].base = write_info_s4[lane].touch ?
-          write_info_s4[lane].settled.notional : '0;
+          write_info_s4[lane].settled.notional : replaced_notional_s4[lane];
       slot_loop_lane_s4[lane].quantity_prev1_valid = relation_s4[lane].quantity_prev1_valid;
       slot_loop_lane_s4[lane].quantity_prev1_lane = relation_s4[lane].quantity_prev1_lane;
       slot_loop_lane_s4[lane].quantity_prev2_valid = relation_s4[lane].quantity_prev2_valid;
@@ -750,14 +765,13 @@ module ptr_slot
         end
       end else if (valid_s6 && !squash_s6 && write_info_s6[lane].order
           && write_decision_s6[lane]) begin
-        if (write_info_s6[lane].quantity.bid != '0) begin
-          record.quantity.open_buy = current.quantity.open_buy
-              + OpenWidth'(write_info_s6[lane].quantity.bid)
-              - OpenWidth'(write_info_s6[lane].quantity.replaced);
-        end
-        if (write_info_s6[lane].quantity.ask != '0) begin
+        if (write_info_s6[lane].quantity.sell) begin
           record.quantity.open_sell = current.quantity.open_sell
               + OpenWidth'(write_info_s6[lane].quantity.ask)
+              - OpenWidth'(write_info_s6[lane].quantity.replaced);
+        end else begin
+          record.quantity.open_buy = current.quantity.open_buy
+              + OpenWidth'(write_info_s6[lane].quantity.bid)
               - OpenWidth'(write_info_s6[lane].quantity.replaced);
         end
         write_now[lane].valid = 1'b1;

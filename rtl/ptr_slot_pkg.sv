@@ -25,11 +25,22 @@ package ptr_slot_pkg;
     logic [AccountWidth-1:0] account;
   } slot_beat_t;
 
+  // Outcomes of an undecided entry ahead on the same slot, as the long and
+  // short checks index them. A squashed entry leaves the slot as it was, where
+  // a rejected quote leaves zero quantities behind.
+  localparam int unsigned OutcomeRejected = 0;
+  localparam int unsigned OutcomeAccepted = 1;
+  localparam int unsigned OutcomeSquashed = 2;
+  localparam int unsigned OutcomeCount = 3;
+  localparam int unsigned OutcomeWidth = 2;
+
+  typedef logic [OutcomeCount-1:0][OutcomeCount-1:0][7:0] quantity_reasons_t;
+
   // Resolve result of one lane, valid in cycle 4. The prev1 and prev2 fields
   // name the last lane on the same slot in the beat one and two stages ahead.
   // The base is the slot's quote notional settled up to the beat three stages
   // ahead, or the replaced order's notional for an order entry. The quantity
-  // reason is indexed by the decisions of the beats two and one ahead.
+  // reason is indexed by the outcomes of the beats two and one ahead.
   typedef struct packed {
     logic judge;
     logic order;
@@ -45,7 +56,7 @@ package ptr_slot_pkg;
     logic [LaneIndexWidth-1:0] quantity_prev1_lane;
     logic quantity_prev2_valid;
     logic [LaneIndexWidth-1:0] quantity_prev2_lane;
-    logic [1:0][1:0][7:0] quantity_reason;
+    quantity_reasons_t quantity_reason;
   } slot_lane_t;
 
   // Quantities a slot holds for the long and short checks
@@ -61,9 +72,11 @@ package ptr_slot_pkg;
   } slot_quantity_t;
 
   // Quantities of one entry. An order puts its quantity on bid (buy) or ask
-  // (sell) and a replace names the open quantity it takes over.
+  // (sell) and a replace names the open quantity it takes over, which is on
+  // the order's own side.
   typedef struct packed {
     logic order;
+    logic sell;
     logic [QtyWidth-1:0] bid;
     logic [QtyWidth-1:0] ask;
     logic [QtyWidth-1:0] replaced;

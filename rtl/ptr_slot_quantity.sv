@@ -2,10 +2,10 @@
 //
 // The slot quantities at resolve are settled only up to the beat three stages
 // ahead. The beats one and two stages ahead each hold at most one entry that
-// changes the slot (the single order, or the last quote lane on it), so we
-// apply that entry as accepted and as rejected and check the lane under all
-// four outcomes. The sum and select stages pick the result with the actual
-// decisions.
+// changes the slot (the single order, or the last quote lane on it). We apply
+// that entry as accepted, as rejected and as squashed, which leaves the slot
+// alone, and check the lane under all nine outcomes. The sum and select
+// stages pick the result with the actual decisions.
 module ptr_slot_quantity
   import ptr_pkg::*;
   import ptr_cfg_pkg::*;
@@ -21,7 +21,7 @@ module ptr_slot_quantity
     input quantity_effect_t [ LaneCount-1:0] slot_quantity_far_s3_i,
     input quantity_effect_t [ LaneCount-1:0] slot_quantity_near_s3_i,
 
-    output logic [LaneCount-1:0][1:0][1:0][7:0] quantity_slot_reason_s4_o
+    output quantity_reasons_t [LaneCount-1:0] quantity_slot_reason_s4_o
 );
 
   localparam int unsigned CheckWidth = OpenWidth + 4;
@@ -29,26 +29,26 @@ module ptr_slot_quantity
   typedef logic signed [CheckWidth-1:0] check_t;
 
   function automatic slot_quantity_t apply_effect(
-      input slot_quantity_t state, input quantity_effect_t effect, input logic accepted);
+      input slot_quantity_t state, input quantity_effect_t effect, input int unsigned outcome);
     slot_quantity_t next;
     next = state;
-    if (effect.valid && effect.entry.order) begin
-      if (accepted && effect.entry.bid != '0) begin
+    if (effect.valid && outcome == OutcomeAccepted && effect.entry.order) begin
+      if (effect.entry.sell) begin
+        next.open_sell = state.open_sell + OpenWidth'(effect.entry.ask)
+            - OpenWidth'(effect.entry.replaced);
+      end else begin
         next.open_buy = state.open_buy + OpenWidth'(effect.entry.bid)
             - OpenWidth'(effect.entry.replaced);
       end
-      if (accepted && effect.entry.ask != '0) begin
-        next.open_sell = state.open_sell + OpenWidth'(effect.entry.ask)
-            - OpenWidth'(effect.entry.replaced);
-      end
-    end else if (effect.valid) begin
+    end else if (effect.valid && outcome != OutcomeSquashed && !effect.entry.order) begin
       // A rejected quote leaves zero quantities behind
-      next.live_bid = accepted ? effect.entry.bid : '0;
-      next.live_ask = accepted ? effect.entry.ask : '0;
+      next.live_bid = (outcome == OutcomeAccepted) ? effect.entry.bid : '0;
+      next.live_ask = (outcome == OutcomeAccepted) ? effect.entry.ask : '0;
     end
     return next;
   endfunction
 
+  // A replace takes the open quantity of the order it replaces off its own side
   function automatic logic [7:0] check_entry(
       input slot_quantity_t state, input quantity_entry_t entry,
       input logic [LimitWidth-1:0] long_limit, input logic [LimitWidth-1:0] short_limit);
@@ -58,9 +58,9 @@ module ptr_slot_quantity
     short_worst = check_t'(state.open_sell) + check_t'(entry.ask) - check_t'(state.position);
     if (entry.order) begin
       long_worst = long_worst + check_t'(state.live_bid)
-          - ((entry.bid != '0) ? check_t'(entry.replaced) : '0);
+          - (entry.sell ? '0 : check_t'(entry.replaced));
       short_worst = short_worst + check_t'(state.live_ask)
-          - ((entry.ask != '0) ? check_t'(entry.replaced) : '0);
+          - (entry.sell ? check_t'(entry.replaced) : '0);
     end
     if (entry.bid != '0 && long_worst > check_t'(long_limit)) begin
       return RsnLong;
@@ -71,16 +71,15 @@ module ptr_slot_quantity
     return RsnNone;
   endfunction
 
-  logic [LaneCount-1:0][1:0][1:0][7:0] reason_s3;
+  quantity_reasons_t [LaneCount-1:0] reason_s3;
 
   always_comb begin
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-      for (int unsigned far = 0; far < 2; far++) begin
-        for (int unsigned near = 0; near < 2; near++) begin
+      for (int unsigned far = 0; far < OutcomeCount; far++) begin
+        for (int unsigned near = 0; near < OutcomeCount; near++) begin
           slot_quantity_t state;
-          state =
-              apply_effect(slot_quantity_settled_s3_i[lane], slot_quantity_far_s3_i[lane], far[0]);
-          state = apply_effect(state, slot_quantity_near_s3_i[lane], near[0]);
+          state = apply_effect(slot_quantity_settled_s3_i[lane], slot_quantity_far_s3_i[lane], far);
+          state = apply_effect(state, slot_quantity_near_s3_i[lane], near);
           reason_s3[lane][far][near] = check_entry(
             state,
             slot_quantity_entry_s3_i[lane],

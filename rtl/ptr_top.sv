@@ -331,6 +331,7 @@ module ptr_top
       .lane_acct_result_s4_i  (lane_acct_result_s4),
       .ord_acct_reason_s5_i   (ord_acct_reason_s5),
       .ord_acct_capacity_s5_i (ord_acct_capacity_s5),
+      .ord_acct_replace_s3_i  (ord_slot_replace_s3),
       .loop_acct_reject_s5_i  (slot_acct_reject_s5),
       .kill_acct_hit_s4_i     (kill_acct_hit_s4),
       .thr_acct_reject_s4_i   (thr_acct_reject_s4),

@@ -26,6 +26,7 @@ module ptr_acct_loop_chk
     input logic        [LaneCount-1:0]                  acct_loop_squash_s5_i,
     input loop_value_t                                  out_head_s6,
     input logic        [LaneCount-1:0]                  out_write_s6,
+    input logic        [LaneCount-1:0]                  out_squash_s6,
     input logic        [LaneCount-1:0][NotionalWidth:0] out_after_s6
 );
 
@@ -38,7 +39,7 @@ module ptr_acct_loop_chk
   logic        [LaneCount-1:0][LaneIndexWidth-1:0]      chk_prev1_lane_s5;
   loop_value_t [LaneCount-1:0]                          chk_base_s5;
   loop_value_t [LaneCount-1:0]                          chk_new_s5;
-  logic        [LaneCount-1:0][               1:0][7:0] chk_reason_s5;
+  logic        [LaneCount-1:0][  OutcomeCount-1:0][7:0] chk_reason_s5;
   logic        [LaneCount-1:0]                          chk_near_valid_s5;
   logic        [LaneCount-1:0][LaneIndexWidth-1:0]      chk_near_lane_s5;
 
@@ -47,7 +48,7 @@ module ptr_acct_loop_chk
       for (int unsigned lane = 0; lane < LaneCount; lane++) begin
         slot_lane_t   entry;
         lane_result_t result;
-        logic         far;
+        int unsigned  far;
         entry  = slot_loop_lane_s4_i[lane];
         result = lane_loop_result_s4_i[lane];
         chk_judge_s5[lane] <= entry.judge;
@@ -65,8 +66,13 @@ module ptr_acct_loop_chk
         end else begin
           chk_base_s5[lane] <= loop_value_t'(entry.base);
         end
-        far = entry.quantity_prev2_valid && out_write_s6[entry.quantity_prev2_lane];
-        for (int unsigned near = 0; near < 2; near++) begin
+        far = OutcomeRejected;
+        if (entry.quantity_prev2_valid && out_squash_s6[entry.quantity_prev2_lane]) begin
+          far = OutcomeSquashed;
+        end else if (entry.quantity_prev2_valid && out_write_s6[entry.quantity_prev2_lane]) begin
+          far = OutcomeAccepted;
+        end
+        for (int unsigned near = 0; near < OutcomeCount; near++) begin
           if (result.reason != RsnNone) begin
             chk_reason_s5[lane][near] <= result.reason;
           end else if (entry.capacity) begin
@@ -96,9 +102,14 @@ module ptr_acct_loop_chk
       logic [7:0] reason;
       loop_value_t old;
       logic fit;
-      logic near;
+      int unsigned near;
       logic chained;
-      near = chk_near_valid_s5[lane] && out_write_s6[chk_near_lane_s5[lane]];
+      near = OutcomeRejected;
+      if (chk_near_valid_s5[lane] && out_squash_s6[chk_near_lane_s5[lane]]) begin
+        near = OutcomeSquashed;
+      end else if (chk_near_valid_s5[lane] && out_write_s6[chk_near_lane_s5[lane]]) begin
+        near = OutcomeAccepted;
+      end
       reason = chk_reason_s5[lane][near];
       old = chk_base_s5[lane];
       chained = 1'b0;

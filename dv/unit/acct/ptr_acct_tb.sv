@@ -49,6 +49,23 @@ module ptr_acct_tb;
   lane_result_t [LaneCount-1:0] lane_result_s4;
   verdict_t                     verdict_s6;
   logic         [LaneCount-1:0] loop_squash_s5;
+
+  // Verdicts of the kill unit, the throttle and the open-order table, drawn with the beat and
+  // delayed to the cycle in which each one is due
+  typedef struct packed {
+    logic killed;
+    logic throttled;
+    reason_e ord_reason;
+    logic [LaneCount-1:0] capacity;
+    ord_replace_t [LaneCount-1:0] replace;
+  } side_t;
+
+  side_t side_s1;
+  side_t side_s2;
+  side_t side_s3;
+  side_t side_s4;
+  side_t side_s5;
+  beat_t beat_s5;
   logic                         update_ready;
   logic                         init_done;
 
@@ -59,11 +76,12 @@ module ptr_acct_tb;
       .ing_acct_update_s1_i   (update_s1),
       .top_acct_beat_s4_i     (beat_s4),
       .lane_acct_result_s4_i  (lane_result_s4),
-      .ord_acct_reason_s5_i   (RsnNone),
-      .ord_acct_capacity_s5_i ('0),
+      .ord_acct_reason_s5_i   (beat_s5.valid ? side_s5.ord_reason : RsnNone),
+      .ord_acct_capacity_s5_i (beat_s5.valid ? side_s5.capacity : '0),
+      .ord_acct_replace_s3_i  (side_s3.replace),
       .loop_acct_reject_s5_i  ('0),
-      .kill_acct_hit_s4_i     (1'b0),
-      .thr_acct_reject_s4_i   (1'b0),
+      .kill_acct_hit_s4_i     (side_s4.killed),
+      .thr_acct_reject_s4_i   (side_s4.throttled),
       .acct_thr_configured_s3_o(),
       .acct_loop_squash_s5_o  (loop_squash_s5),
       .acct_dec_verdict_s6_o  (verdict_s6),
@@ -99,6 +117,10 @@ module ptr_acct_tb;
   int unsigned seen_entry_reject = 0;
   int unsigned seen_entry_unjudged = 0;
   int unsigned seen_later_beat = 0;
+  int unsigned seen_side_reason       [RsnUnknownId+1];
+  int unsigned seen_capacity = 0;
+  int unsigned seen_replace_kept = 0;
+  int unsigned seen_squash = 0;
   int unsigned seen_ready_low           [PhaseCount];
   int unsigned seen_updates_in          [PhaseCount];
   int unsigned seen_verdicts = 0;
@@ -165,6 +187,46 @@ module ptr_acct_tb;
   bit      sent_last;
   reason_e message_reason;
   bit      message_inject;
+  reason_e message_ord_reason;
+
+  // Kill and throttle are due with the header only, so later beats get noise. The open-order
+  // reason holds for every beat of the message. A replace comes on an entry lane and names the
+  // entry's instrument and side, or now and then another one.
+  function automatic side_t random_side(beat_t beat);
+    side_t item;
+    item = '0;
+    if (beat.first) begin
+      message_ord_reason = RsnNone;
+      if (!beat.inject && $urandom_range(99) < 8) begin
+        message_ord_reason = $urandom_range(1) ? RsnDuplicate : RsnUnknownId;
+      end
+      item.killed = $urandom_range(99) < 6;
+      item.throttled = $urandom_range(99) < 6;
+    end else begin
+      item.killed = 1'($urandom);
+      item.throttled = 1'($urandom);
+    end
+    item.ord_reason = message_ord_reason;
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      order_entry_t entry;
+      entry = order_entry_t'(beat.data[lane*LaneWidth+:LaneWidth]);
+      item.capacity[lane] = $urandom_range(99) < 4;
+      if (beat.entry_valid[lane] && $urandom_range(99) < 15) begin
+        item.replace[lane].valid = 1'b1;
+        item.replace[lane].instrument = InstrumentWidth'(entry.instrument);
+        item.replace[lane].sell = entry.side != '0;
+        item.replace[lane].quantity = QtyWidth'($urandom);
+        item.replace[lane].notional = {$urandom, $urandom};
+        // Instrument ids of the entry run past the table, so keep its low bits apart
+        if ($urandom_range(99) < 30) begin
+          item.replace[lane].sell = !item.replace[lane].sell;
+        end else if ($urandom_range(99) < 30 || 32'(entry.instrument) >= InstrumentCount) begin
+          item.replace[lane].instrument = item.replace[lane].instrument + 1'b1;
+        end
+      end
+    end
+    return item;
+  endfunction
 
   initial begin
     beat_s1 = '0;
@@ -176,6 +238,15 @@ module ptr_acct_tb;
     lane_result_s2 = '0;
     lane_result_s3 = '0;
     lane_result_s4 = '0;
+    side_s1 = '0;
+    side_s2 = '0;
+    side_s3 = '0;
+    side_s4 = '0;
+    side_s5 = '0;
+    beat_s5 = '0;
+    for (int unsigned i = 0; i <= RsnUnknownId; i++) begin
+      seen_side_reason[i] = 0;
+    end
     send_update = 1'b0;
     sent_last = 1'b0;
     message_reason = RsnNone;
@@ -265,9 +336,22 @@ module ptr_acct_tb;
         next_result[lane].bid_notional = {$urandom, $urandom};
         next_result[lane].ask_notional = {$urandom, $urandom};
       end
-      next.data = {(DataWidth / 32) {$urandom}};
+      for (int unsigned word = 0; word < DataWidth / 32; word++) begin
+        next.data[word*32+:32] = $urandom;
+      end
+      for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+        if ($urandom_range(1)) begin
+          next.data[lane*LaneWidth+:32] = $urandom_range(InstrumentCount - 1);
+        end
+      end
     end
 
+    side_s5 <= side_s4;
+    side_s4 <= side_s3;
+    side_s3 <= side_s2;
+    side_s2 <= side_s1;
+    side_s1 <= next.valid ? random_side(next) : '0;
+    beat_s5 <= beat_s4;
     beat_s4 <= beat_s3;
     beat_s3 <= beat_s2;
     beat_s2 <= beat_s1;
@@ -340,8 +424,11 @@ module ptr_acct_tb;
 
   // Checks at each rising edge. The verdict of a beat in cycle 1 is due in cycle 6.
   verdict_t expect_queue               [$];
+  logic [LaneCount-1:0] squash_queue   [$];
   bit       message_configured = 1'b0;
   bit       message_reject_mode = 1'b0;
+  bit       message_killed = 1'b0;
+  bit       message_throttled = 1'b0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -350,6 +437,16 @@ module ptr_acct_tb;
 
       cycle++;
       if (!init_done && update_ready) fail("update ready before init done");
+
+      // Loop squash of the beat in select, just ahead of this edge
+      if (squash_queue.size() == VerdictDelay - 1) begin
+        logic [LaneCount-1:0] due_squash;
+        due_squash = squash_queue.pop_front();
+        if (due_squash != '0) seen_squash++;
+        if (loop_squash_s5 !== due_squash) begin
+          fail($sformatf("loop squash %b, expected %b", loop_squash_s5, due_squash));
+        end
+      end
 
       // Verdict of the beat five cycles back
       if (expect_queue.size() == VerdictDelay) begin
@@ -406,14 +503,19 @@ module ptr_acct_tb;
       end
       sent_last = update_s1.kind == UpdAccount;
 
-      // Expected verdict. The header's account holds for the whole message. Of the framer's
-      // reason and ACCOUNT the lower code wins, an injected message has no account check, and
+      // Expected verdict. The header's account, kill and throttle hold for the whole message.
+      // The lowest code wins: the framer's reasons, ACCOUNT, KILL, THROTTLE, then the open-order
+      // reasons, and a replace that names another instrument or side than its order is
+      // UNKNOWN_ID. An injected message has none of these checks but the open-order ones, and
       // lanes are judged only when the message has no reason. An account without a record is
       // taken as neutralize.
       expected  = '0;
       if (beat_s1.valid) begin
         reason_e reason;
+        bit moved;
         if (beat_s1.first) begin
+          message_killed = side_s1.killed;
+          message_throttled = side_s1.throttled;
           int unsigned account;
           account = 32'(beat_s1.msg.header.account);
           seen_header++;
@@ -431,11 +533,33 @@ module ptr_acct_tb;
           seen_later_beat++;
         end
 
+        moved = 1'b0;
+        for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+          order_entry_t entry;
+          entry = order_entry_t'(beat_s1.data[lane*LaneWidth+:LaneWidth]);
+          if (beat_s1.entry_valid[lane] && side_s1.replace[lane].valid) begin
+            if (32'(side_s1.replace[lane].instrument) != entry.instrument
+                || side_s1.replace[lane].sell != (entry.side != 0)) begin
+              moved = 1'b1;
+            end else begin
+              seen_replace_kept++;
+            end
+          end
+        end
         reason = beat_s1.msg_reason;
         if (!message_configured && !beat_s1.inject && (reason == RsnNone || reason > RsnAccount))
         begin
           reason = RsnAccount;
         end
+        if (reason == RsnNone && !beat_s1.inject) begin
+          if (message_killed) reason = RsnKill;
+          else if (message_throttled) reason = RsnThrottle;
+        end
+        if (reason == RsnNone) begin
+          if (side_s1.ord_reason != RsnNone) reason = side_s1.ord_reason;
+          else if (moved) reason = RsnUnknownId;
+        end
+        if (reason >= RsnKill && reason <= RsnUnknownId) seen_side_reason[reason]++;
         if (beat_s1.inject) seen_inject++;
         if (reason == RsnAccount) seen_account_reason++;
         else if (reason != RsnNone) seen_framer_reason++;
@@ -448,7 +572,11 @@ module ptr_acct_tb;
           if (beat_s1.entry_valid[lane]) begin
             if (reason == RsnNone) begin
               expected.entry_reason[lane] = lane_result_s1[lane].reason;
-              expected.entry_reject[lane] = lane_result_s1[lane].reason != RsnNone;
+              if (lane_result_s1[lane].reason == RsnNone && side_s1.capacity[lane]) begin
+                expected.entry_reason[lane] = RsnCapacity;
+                seen_capacity++;
+              end
+              expected.entry_reject[lane] = expected.entry_reason[lane] != RsnNone;
               if (expected.entry_reject[lane]) seen_entry_reject++;
             end else begin
               seen_entry_unjudged++;
@@ -457,6 +585,8 @@ module ptr_acct_tb;
         end
       end
       expect_queue.push_back(expected);
+      squash_queue.push_back(expected.valid ?
+          ({LaneCount{expected.msg_reason != RsnNone}} | side_s1.capacity) : '0);
 
       // Pop at this edge only with ready high, the update follows in the next cycle. The paced
       // phase gets what the register file can deliver at most, a commit at every second edge into
@@ -536,6 +666,11 @@ module ptr_acct_tb;
              seen_framer_reason, seen_account_reason, seen_inject, seen_later_beat);
     $display("entries: rejected %0d unjudged %0d, verdicts %0d", seen_entry_reject,
              seen_entry_unjudged, seen_verdicts);
+    $display("kill %0d throttle %0d duplicate %0d unknown id %0d, capacity %0d, replaces kept %0d",
+             seen_side_reason[RsnKill], seen_side_reason[RsnThrottle],
+             seen_side_reason[RsnDuplicate], seen_side_reason[RsnUnknownId], seen_capacity,
+             seen_replace_kept);
+    $display("squashed beats %0d", seen_squash);
     $display("paced: %0d updates, longest run %0d, ready low %0d cycles, pending peak %0d",
              seen_updates_in[PhasePaced], seen_longest_run, seen_ready_low[PhasePaced],
              peak_level_paced);
@@ -552,6 +687,11 @@ module ptr_acct_tb;
     if (seen_configured[0] == 0 || seen_configured[1] == 0 || seen_mode[0] == 0
         || seen_mode[1] == 0 || seen_outside_account == 0) begin
       fail("an account case was never produced");
+    end
+    if (seen_side_reason[RsnKill] == 0 || seen_side_reason[RsnThrottle] == 0
+        || seen_side_reason[RsnDuplicate] == 0 || seen_side_reason[RsnUnknownId] == 0
+        || seen_capacity == 0 || seen_replace_kept == 0 || seen_squash == 0) begin
+      fail("a message-level or squash case was never produced");
     end
     if (seen_framer_reason == 0 || seen_account_reason == 0 || seen_inject == 0
         || seen_entry_reject == 0 || seen_entry_unjudged == 0 || seen_later_beat == 0) begin
@@ -574,6 +714,7 @@ module ptr_acct_tb;
            ));
     end
     if (expect_queue.size() != VerdictDelay) fail("verdict queue out of step");
+    if (squash_queue.size() != VerdictDelay - 1) fail("squash queue out of step");
 
     if (error_count != 0) begin
       $fatal(1, "FAIL: %0d mismatches", error_count);

@@ -8,11 +8,10 @@ module ptr_acct_loop_tb;
   localparam int unsigned CycleMax = BeatMax + 64;
   localparam int unsigned RandomAccounts = 4;
   localparam int unsigned DirectedAccount = 7;
-  localparam int unsigned SlotsPerAccount = 5;
+  localparam int unsigned SlotsPerAccount = 7;
   localparam int unsigned SlotTotal = 8 * SlotsPerAccount;
   localparam int unsigned HistoryMax = 64;
-  // Whole messages are squashed only on this account. Its limits are out of reach, because the
-  // long and short checks of a beat right behind a squashed quote are not covered by the loop.
+  // Whole messages are squashed only on this account
   localparam int unsigned SquashAccount = RandomAccounts - 1;
 
   logic                                                          clk;
@@ -36,7 +35,7 @@ module ptr_acct_loop_tb;
   slot_quantity_t   [    LaneCount-1:0]                          quantity_settled;
   quantity_effect_t [    LaneCount-1:0]                          quantity_far;
   quantity_effect_t [    LaneCount-1:0]                          quantity_near;
-  logic             [    LaneCount-1:0][          1:0][1:0][7:0] quantity_reason;
+  quantity_reasons_t [   LaneCount-1:0]                          quantity_reason;
   slot_lane_t       [    LaneCount-1:0]                          loop_lane;
 
   // Relations come from the resolve compares, not from the stimulus
@@ -148,6 +147,7 @@ module ptr_acct_loop_tb;
   int unsigned                       prev1_lanes;
   int unsigned                       squashed_lanes;
   int unsigned                       quantity_rejects;
+  int unsigned                       squash_followers;
 
   function automatic void clear_beat(int unsigned beat);
     stim_beat[beat]   = '0;
@@ -185,6 +185,7 @@ module ptr_acct_loop_tb;
     stim_lane[beat][lane].base = NotionalWidth'(old);
     stim_slot[beat][lane] = slot;
     stim_quantity[beat][lane].order = 1'b1;
+    stim_quantity[beat][lane].sell = sell;
     stim_quantity[beat][lane].replaced = QtyWidth'(replaced);
     if (sell) begin
       stim_quantity[beat][lane].ask = QtyWidth'(quantity);
@@ -379,6 +380,54 @@ module ptr_acct_loop_tb;
     set_order(edge_index, lane, slot_w, 1'b0, 40, 0, 5, 0);
     expect_literal(edge_index, lane, RsnLong, -1);
     edge_index++;
+    edge_index = build_squash_cases(edge_index);
+    return edge_index;
+  endfunction
+
+  // A quote with a live bid of 70, a squashed requote with 50, then a buy of 40, long limit 100.
+  // The squashed beat writes nothing, so the bid of 70 still counts and the buy fails LONG. The
+  // buy follows the squashed beat directly, then one beat later. A small-build order has its
+  // header beat in between, so there both cases reach back two beats.
+  function automatic int unsigned build_squash_cases(int unsigned start);
+    int unsigned edge_index;
+    int unsigned lane;
+    clear_beat(start);
+    edge_index = start + 1;
+    lane = (LaneCount > 1) ? 1 : 0;
+    stim_credit[start+5] = '{valid: 1'b1, account: AccountWidth'(DirectedAccount), amount: 1000};
+    for (int unsigned gap = 0; gap < 2; gap++) begin
+      int unsigned slot;
+      slot = DirectedAccount * SlotsPerAccount + 5 + gap;
+      open_beat(edge_index, 1'b1);
+      if (LaneCount == 1) begin
+        edge_index++;
+        open_beat(edge_index, 1'b0);
+      end
+      set_quote(edge_index, lane, slot, 2, 0, 70, 0);
+      expect_literal(edge_index, lane, RsnNone, -1);
+      edge_index++;
+      open_beat(edge_index, 1'b1);
+      stim_squash[edge_index] = '1;
+      if (LaneCount == 1) begin
+        edge_index++;
+        open_beat(edge_index, 1'b0);
+        stim_squash[edge_index] = '1;
+      end
+      set_quote(edge_index, lane, slot, 2, 0, 50, 0);
+      edge_index++;
+      if (gap != 0) begin
+        clear_beat(edge_index);
+        edge_index++;
+      end
+      open_beat(edge_index, 1'b1);
+      if (LaneCount == 1) begin
+        edge_index++;
+        open_beat(edge_index, 1'b0);
+      end
+      set_order(edge_index, lane, slot, 1'b0, 40, 0, 1, 0);
+      expect_literal(edge_index, lane, RsnLong, -1);
+      edge_index++;
+    end
     return edge_index;
   endfunction
 
@@ -397,10 +446,6 @@ module ptr_acct_loop_tb;
       account_mode[account] = acct_mode_e'($urandom % 2);
       long_limit[account]   = LimitWidth'(30 + ($urandom % 60));
       short_limit[account]  = LimitWidth'(30 + ($urandom % 60));
-      if (account == SquashAccount) begin
-        long_limit[account]  = '1;
-        short_limit[account] = '1;
-      end
       for (int unsigned index = 0; index < SlotsPerAccount; index++) begin
         slot_position[account*SlotsPerAccount+index] = int'($urandom % 21) - 10;
       end
@@ -550,11 +595,19 @@ module ptr_acct_loop_tb;
             stim_lane[beat][lane].quantity_prev1_valid = 1'b1;
             stim_lane[beat][lane].quantity_prev1_lane = LaneIndexWidth'(near);
             stim_near[beat][lane] = '{valid: 1'b1, entry: stim_quantity[beat-1][near]};
+            if (stim_squash[beat-1][near] && stim_lane[beat][lane].order
+                && !stim_quantity[beat-1][near].order) begin
+              squash_followers++;
+            end
           end
           if (far >= 0) begin
             stim_lane[beat][lane].quantity_prev2_valid = 1'b1;
             stim_lane[beat][lane].quantity_prev2_lane = LaneIndexWidth'(far);
             stim_far[beat][lane] = '{valid: 1'b1, entry: stim_quantity[beat-2][far]};
+            if (stim_squash[beat-2][far] && stim_lane[beat][lane].order
+                && !stim_quantity[beat-2][far].order) begin
+              squash_followers++;
+            end
           end
         end
       end
@@ -591,10 +644,10 @@ module ptr_acct_loop_tb;
     longint short_worst;
     long_worst  = longint'(state.position) + longint'(state.open_buy) + longint'(entry.bid);
     short_worst = -longint'(state.position) + longint'(state.open_sell) + longint'(entry.ask);
-    if (entry.order && entry.bid != 0) begin
+    if (entry.order && !entry.sell) begin
       long_worst = long_worst + longint'(state.live_bid) - longint'(entry.replaced);
     end
-    if (entry.order && entry.ask != 0) begin
+    if (entry.order && entry.sell) begin
       short_worst = short_worst + longint'(state.live_ask) - longint'(entry.replaced);
     end
     if (entry.bid != 0 && long_worst > longint'(long_limit[account])) begin
@@ -724,7 +777,7 @@ module ptr_acct_loop_tb;
             if (write) begin
               model_head[account] -= notional - old;
               charge += notional - old;
-              if (stim_quantity[beat][lane].bid != 0) begin
+              if (!stim_quantity[beat][lane].sell) begin
                 model_quantity[stim_slot[beat][lane]].open_buy += OpenWidth'(stim_quantity[beat][lane].bid)
                     - OpenWidth'(stim_quantity[beat][lane].replaced);
               end else begin
@@ -922,6 +975,7 @@ module ptr_acct_loop_tb;
     prev1_lanes = 0;
     squashed_lanes = 0;
     quantity_rejects = 0;
+    squash_followers = 0;
     for (int unsigned index = 0; index < CycleMax; index++) begin
       stim_credit[index] = '0;
     end
@@ -972,9 +1026,10 @@ module ptr_acct_loop_tb;
         "acct_loop %s: %0d beats, %0d entries, %0d gross rejects, %0d chained, %0d after previous beat, %0d errors",
         BuildName, checked_beats, checked_entries, gross_rejects, chained_lanes, prev1_lanes,
         error_count);
-    $display("acct_loop %s: %0d squashed lanes", BuildName, squashed_lanes);
+    $display("acct_loop %s: %0d squashed lanes, %0d orders behind a squashed quote", BuildName,
+             squashed_lanes, squash_followers);
     if (checked_beats == 0 || gross_rejects == 0 || prev1_lanes == 0 || quantity_rejects == 0
-        || squashed_lanes == 0) begin
+        || squashed_lanes == 0 || squash_followers == 0) begin
       $error("stimulus did not reach the cases it targets");
     end
     if (error_count != 0) begin

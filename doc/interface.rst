@@ -188,7 +188,8 @@ code   name         condition
 0x07   THROTTLE     not enough tokens in a session or account bucket
 0x08   FENCE        account fenced after a dropped reject-mode message
 0x09   DUPLICATE    new order whose client id is already open
-0x0a   UNKNOWN_ID   cancel or replace whose client id is not open
+0x0a   UNKNOWN_ID   cancel or replace whose client id is not open, or replace
+                    whose instrument or side differs from the open order's
 0x0b   ENTRY        reject-message mode, an entry was rejected
 ====== ============ ============================================================
 
@@ -296,6 +297,19 @@ a buy order is position plus open buys plus the live bid quantity plus the
 order quantity, and the gross check uses ``new`` with ``old`` zero. A replace
 is judged with the order it replaces taken out, so that order's open quantity
 no longer counts in the worst case of its side and its notional is ``old``.
+When it is accepted, the slot's open quantity of that side changes by the new
+quantity minus the old one.
+
+A replace must keep the instrument and side of the order it replaces. One that
+names another instrument or side is rejected with UNKNOWN_ID, as if no order
+with its client id were open on that instrument and side, because the old
+order's quantity would otherwise have to leave another slot. For example, with
+a buy of 30 open on instrument 7 and no quote, a replace to a buy of 50 on
+instrument 7 has a worst-case long of position plus open buys minus 30 plus
+50, and its gross check takes the open order's notional as ``old``. A replace
+to a sell on instrument 7, or to a buy on instrument 8, is dropped whole with
+UNKNOWN_ID. In the small build the order entry arrives in the beat after the
+header, so this rejection is a late one (see Verdicts and egress).
 
 The host keeps every maximum notional and every gross limit below ``2^62``, so
 an entry that passes its static checks has a notional below ``2^63`` and
@@ -532,8 +546,8 @@ path, and the order path never waits for reports.
   low ``S`` bits of ``client_id ^ (client_id >> S) ^ account``, where ``S`` is 9
   in the small build and 12 in the large build, and each set holds 4 orders.
   The two lowest bits of the set choose its bank. An
-  accepted replace rewrites the open order's instrument, side, price, quantity
-  and multiplier. A new order that
+  accepted replace rewrites the open order's price, quantity and multiplier,
+  and keeps its instrument and side (see Exposure). A new order that
   finds its set of the open-order table full is rejected with CAPACITY.
 
 A report whose last beat is accepted at edge ``r`` is applied between the beats

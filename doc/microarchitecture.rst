@@ -55,7 +55,8 @@ cycle stage     work
                 the static checks and their reason. Forwarded slot values. Each
                 lane's delta for both outcomes and the corrections for the
                 previous beat's decision vectors.
-4     sum       Outcome sums of the beat with same-slot chaining.
+4     sum       Outcome sums of the beat with same-slot chaining. Message-level
+                reasons known so far, registered for the squash at select.
 5     select    Headroom loop, entry verdicts, slot writes issued, message
                 verdict, registered at edge 5.
 6     out       Verdict and beat reach the decision unit. A held message that
@@ -152,13 +153,35 @@ subtract in the loop.
 
 The long and short checks depend on the decisions of the two beats before, so
 the resolve stage computes them for every outcome of those beats on the slot,
-and the select stage picks the result with the actual decisions.
+and the sum and select stages pick the result with the actual decisions. Each
+of those beats can have accepted its entry, rejected it or been squashed, so
+there are nine results per lane. The three differ for a quote ahead of an
+order. An accepted quote leaves its own quantities live, a rejected one in
+neutralize mode leaves zero quantities, and a squashed one leaves the slot as
+it was. For example, with a live bid of 70 and a long limit of 100, a squashed
+requote followed by a buy of 40 must still count the 70 and fail LONG.
+
+A replace gets the order it takes over from the open-order table at resolve,
+on the lane of its order entry. The old quantity comes off the open quantity of
+its side in the long and short checks and in the slot write, and the old
+notional is the base of its gross check, so headroom moves by the new notional
+minus the old. The account unit rejects a replace that names another
+instrument or side than its order with UNKNOWN_ID, so the old order always
+sits in the slot that the replace writes.
 
 The loop sits in ptr_slot for now, next to the slot state it needs, and its
 verdicts join the account unit's at cycle 6. A beat that the account unit
-rejects at select (a fence, an open-order reason or a full order set) is
-squashed: its lanes are not judged and it writes nothing. A gross-limit update
-reaches the loop as a credit of the difference between the new and old limits.
+rejects at message level, or whose order finds a full order set, is squashed:
+its lanes are not judged and it writes nothing. The loop has one cycle per
+beat and the squash gates its decision vector, so the squash must come from
+flops. The account unit therefore decides every reason it can in the sum stage (the framer's reasons, ACCOUNT, KILL, THROTTLE, a fence set
+earlier, and a replace on another instrument or side) and registers the
+result. At select only two things are added, both from flops: a fence set by
+the beat just ahead, whose verdict is made in the sum cycle of ours and joins
+as its trigger and an account match, and the open-order reasons, which the
+open-order table registers. The fence table is checked in the sum stage with
+every fence that will still run at the next edge. A gross-limit update reaches
+the loop as a credit of the difference between the new and old limits.
 
 Restore
 -------

@@ -11,6 +11,7 @@ module ptr_acct_loop_fv
     input slot_lane_t   [   LaneCount-1:0] slot_loop_lane_s4_i,
     input lane_result_t [   LaneCount-1:0] lane_loop_result_s4_i,
     input loop_credit_t                    acct_loop_credit_i,
+    input logic         [   LaneCount-1:0] acct_loop_squash_s5_i,
     input logic         [AccountWidth-1:0] acct_loop_peek_account_i
 );
 
@@ -25,7 +26,9 @@ module ptr_acct_loop_fv
       .slot_loop_lane_s4_i      (slot_loop_lane_s4_i),
       .lane_loop_result_s4_i    (lane_loop_result_s4_i),
       .acct_loop_credit_i       (acct_loop_credit_i),
+      .acct_loop_squash_s5_i    (acct_loop_squash_s5_i),
       .acct_loop_peek_account_i (acct_loop_peek_account_i),
+      .loop_acct_reject_s5_o    (),
       .loop_acct_peek_headroom_o(peek_headroom),
       .loop_acct_verdict_s6_o   (verdict),
       .loop_acct_charge_s7_o    (charge)
@@ -67,6 +70,22 @@ module ptr_acct_loop_fv
           slot_loop_lane_s4_i,
           lane_loop_result_s4_i
       ));
+    end
+  end
+
+  // A squash that reaches a lane on a slot is message-level and takes every lane of the beat.
+  // Only an order alone can be squashed for a full order set.
+  logic [LaneCount-1:0] touch_s5_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      touch_s5_q[lane] <= slot_loop_lane_s4_i[lane].touch;
+    end
+  end
+
+  always_comb begin
+    if ((acct_loop_squash_s5_i & touch_s5_q) != '0) begin
+      assume (acct_loop_squash_s5_i == '1);
     end
   end
 

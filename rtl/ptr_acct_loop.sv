@@ -387,6 +387,19 @@ module ptr_acct_loop
     end
   end
 
+  // Every compare is made at once, so the walk below only picks sign bits and the subtracts
+  // stay off its chain from lane to lane
+  logic [CompareCount-1:0] sel_fit_s5;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      for (int unsigned prefix = 0; prefix < (2 ** lane); prefix++) begin
+        sel_fit_s5[(2**lane)-1+prefix] =
+            (sel_start_s5[lane] - sel_compare_s5[(2**lane)-1+prefix]) >= 0;
+      end
+    end
+  end
+
   always_comb begin
     vector_t write;
     write = '0;
@@ -406,7 +419,7 @@ module ptr_acct_loop
           prefix = prefix + (2 ** earlier);
         end
       end
-      fit = (sel_start_s5[lane] - sel_compare_s5[(2**lane)-1+prefix]) >= 0;
+      fit = sel_fit_s5[(2**lane)-1+prefix];
       if (!sel_live_s5[lane]) begin
         reason = RsnNone;
       end else if ((reason == RsnNone) && !fit) begin

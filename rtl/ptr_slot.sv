@@ -2,8 +2,7 @@
 //
 // A slot is keyed by account and instrument and lives in one of four ways of
 // a set picked by a hash of the key. Every lane reads its own copy of the
-// lane fields at ingest. The lookup stage matches the key against the row and
-// against the slots that the four beats ahead have claimed, and picks a way.
+// lane fields at ingest, and the lookup stage (ptr_slot_lookup) picks a way.
 // The resolve stage lays the writes of the beats three and four ahead over
 // the RAM data, so the headroom loop and the long and short checks see each
 // slot settled up to the beat three ahead. The loop sits here too, and its
@@ -39,16 +38,8 @@ module ptr_slot
     output logic                     slot_stat_report_unknown_o
 );
 
-  localparam int unsigned WayCount = 4;
-  localparam int unsigned WayWidth = $clog2(WayCount);
-  localparam int unsigned SetCount = SlotCount / WayCount;
-  localparam int unsigned SetWidth = $clog2(SetCount);
-  localparam int unsigned AheadCount = 4;
-
-  typedef struct packed {
-    logic [AccountWidth-1:0]    account;
-    logic [InstrumentWidth-1:0] instrument;
-  } slot_key_t;
+  localparam int unsigned WayCount = SlotWayCount;
+  localparam int unsigned SetWidth = SlotSetWidth;
 
   typedef struct packed {
     logic valid;
@@ -58,11 +49,6 @@ module ptr_slot
   } slot_record_t;
 
   localparam int unsigned RecordWidth = $bits(slot_record_t);
-
-  typedef struct packed {
-    logic [SetWidth-1:0] set;
-    logic [WayWidth-1:0] way;
-  } slot_id_t;
 
   typedef struct packed {
     logic valid;
@@ -77,26 +63,7 @@ module ptr_slot
 
   localparam int unsigned UndoEntryWidth = $bits(undo_entry_t);
 
-  // Lane state from ingest to the write stage
-  typedef struct packed {
-    logic candidate;
-    logic order;
-    logic instrument_ok;
-    slot_key_t key;
-    logic [SetWidth-1:0] set;
-    quantity_entry_t quantity;
-  } lane_ingest_t;
-
-  typedef struct packed {
-    logic judge;
-    logic need;
-    logic slot_ok;
-    logic capacity;
-    slot_key_t key;
-    slot_id_t id;
-    quantity_entry_t quantity;
-  } lane_lookup_t;
-
+  // Lane state from resolve to the write stage
   typedef struct packed {
     logic touch;
     logic order;
@@ -157,7 +124,7 @@ module ptr_slot
   /* verilator lint_on UNUSEDSIGNAL */
   logic                         beat_order_s1;
   logic                         beat_judged_s1;
-  lane_ingest_t [LaneCount-1:0] ingest_s1;
+  slot_ingest_t [LaneCount-1:0] ingest_s1;
 
   assign beat_s1 = ing_slot_beat_s1_i;
   assign beat_order_s1 = (beat_s1.msg.header.msg_type == MsgNewOrder)
@@ -240,7 +207,9 @@ module ptr_slot
       .account_init_done_o       (account_init_done)
   );
 
-  // Lane copies
+  // Lane copies. A small bridge packs this unit's records into the store's
+  // record type, whose lane view holds every field kept here. The report
+  // copy's ports are tied off until reports reach the slot path.
   logic                                                          store_init_done;
   logic                                                          store_hold;
   logic                                                          store_low;
@@ -250,47 +219,84 @@ module ptr_slot
   logic        [LaneCount-1:0][   WayCount-1:0][RecordWidth-1:0] read_data_s2;
   logic        [LaneCount-1:0]                                   restore_valid;
   undo_entry_t [LaneCount-1:0]                                   restore_entry;
-  logic        [LaneCount-1:0]                                   write_valid;
-  logic        [LaneCount-1:0][   SetWidth-1:0]                  write_set;
-  logic        [LaneCount-1:0][   WayWidth-1:0]                  write_way;
-  logic        [LaneCount-1:0][RecordWidth-1:0]                  write_record;
-  logic        [LaneCount-1:0][   SetWidth-1:0]                  restore_set;
-  logic        [LaneCount-1:0][   WayWidth-1:0]                  restore_way;
-  logic        [LaneCount-1:0][RecordWidth-1:0]                  restore_record;
+
+  ptr_slot_pkg::slot_write_t [LaneCount-1:0]                 store_write;
+  ptr_slot_pkg::slot_write_t [LaneCount-1:0]                 store_restore;
+  slot_lane_view_t           [LaneCount-1:0][WayCount-1:0]   store_read_s2;
+  // The report copy is not read yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  ptr_slot_pkg::slot_record_t [WayCount-1:0]                 store_report_read;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic ptr_slot_pkg::slot_record_t store_record(input slot_record_t record);
+    ptr_slot_pkg::slot_record_t result;
+    result = '0;
+    result.valid = record.valid;
+    result.account = record.key.account;
+    result.instrument = record.key.instrument;
+    result.quote.live_bid = record.quantity.live_bid;
+    result.quote.live_ask = record.quantity.live_ask;
+    result.quote.notional = record.notional;
+    result.holding.position = record.quantity.position;
+    result.holding.open_buy = record.quantity.open_buy;
+    result.holding.open_sell = record.quantity.open_sell;
+    return result;
+  endfunction
+
+  function automatic slot_record_t view_record(input slot_lane_view_t view);
+    slot_record_t result;
+    result = '0;
+    result.valid = view.valid;
+    result.key.account = view.account;
+    result.key.instrument = view.instrument;
+    result.notional = view.notional;
+    result.quantity.position = view.holding.position;
+    result.quantity.open_buy = view.holding.open_buy;
+    result.quantity.open_sell = view.holding.open_sell;
+    result.quantity.live_bid = view.live_bid;
+    result.quantity.live_ask = view.live_ask;
+    return result;
+  endfunction
 
   always_comb begin
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-      read_valid_s1[lane]  = ingest_s1[lane].candidate && ingest_s1[lane].instrument_ok;
-      read_set_s1[lane]    = ingest_s1[lane].set;
-      write_valid[lane]    = write_now[lane].valid;
-      write_set[lane]      = write_now[lane].id.set;
-      write_way[lane]      = write_now[lane].id.way;
-      write_record[lane]   = write_now[lane].record;
-      restore_set[lane]    = restore_entry[lane].id.set;
-      restore_way[lane]    = restore_entry[lane].id.way;
-      restore_record[lane] = restore_entry[lane].record;
+      read_valid_s1[lane] = ingest_s1[lane].candidate && ingest_s1[lane].instrument_ok;
+      read_set_s1[lane] = ingest_s1[lane].set;
+      store_write[lane] = '{
+          valid: write_now[lane].valid,
+          parts: '{quote: 1'b1, holding: 1'b1},
+          set: write_now[lane].id.set,
+          way: write_now[lane].id.way,
+          record: store_record(write_now[lane].record)
+      };
+      store_restore[lane] = '{
+          valid: restore_valid[lane],
+          parts: '{quote: 1'b1, holding: 1'b0},
+          set: restore_entry[lane].id.set,
+          way: restore_entry[lane].id.way,
+          record: store_record(restore_entry[lane].record)
+      };
+      for (int unsigned way = 0; way < WayCount; way++) begin
+        read_data_s2[lane][way] = RecordWidth'(view_record(store_read_s2[lane][way]));
+      end
     end
   end
 
-  ptr_slot_store #(
-      .RecordWidth(RecordWidth)
-  ) u_store (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .read_valid_s1_i  (read_valid_s1),
-      .read_set_s1_i    (read_set_s1),
-      .read_data_s2_o   (read_data_s2),
-      .write_valid_i    (write_valid),
-      .write_set_i      (write_set),
-      .write_way_i      (write_way),
-      .write_record_i   (write_record),
-      .restore_valid_i  (restore_valid),
-      .restore_set_i    (restore_set),
-      .restore_way_i    (restore_way),
-      .restore_record_i (restore_record),
-      .store_hold_o     (store_hold),
-      .store_low_o      (store_low),
-      .store_init_done_o(store_init_done)
+  ptr_slot_store u_store (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .read_valid_s1_i    (read_valid_s1),
+      .read_set_s1_i      (read_set_s1),
+      .read_data_s2_o     (store_read_s2),
+      .report_read_valid_i(1'b0),
+      .report_read_set_i  ('0),
+      .report_read_data_o (store_report_read),
+      .write_i            (store_write),
+      .report_write_i     ('0),
+      .restore_i          (store_restore),
+      .store_hold_o       (store_hold),
+      .store_low_o        (store_low),
+      .store_init_done_o  (store_init_done)
   );
 
   assign slot_init_done_o = store_init_done && account_init_done;
@@ -300,7 +306,7 @@ module ptr_slot
   logic                         valid_s2;
   logic                         first_s2;
   logic                         account_range_ok_s2;
-  lane_ingest_t [LaneCount-1:0] ingest_s2;
+  slot_ingest_t [LaneCount-1:0] ingest_s2;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -361,84 +367,39 @@ module ptr_slot
     end
   end
 
-  // Way choice. A key claimed by a beat ahead or an earlier lane keeps that
-  // way, a key in the row keeps its way, and a new key takes the lowest way
-  // that is free in the row and claimed by nobody in flight.
-  lane_lookup_t [LaneCount-1:0] lookup_s2;
-  slot_record_t [LaneCount-1:0] row_record_s2;
-  lane_lookup_t [AheadCount-1:0][LaneCount-1:0] ahead_q;
+  // Way choice
+  slot_tag_t    [LaneCount-1:0][WayCount-1:0] row_tag_s2;
+  logic         [LaneCount-1:0]               instr_valid_s2;
+  slot_lookup_t [LaneCount-1:0]               lookup_s2;
+  slot_lookup_t [LaneCount-1:0]               lookup_s3;
+  slot_record_t [LaneCount-1:0]               row_record_s2;
 
   always_comb begin
-    lane_lookup_t [LaneCount-1:0] lookup;
-    lookup = '0;
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-      slot_record_t [WayCount-1:0] row;
-      logic [WayCount-1:0] taken;
-      logic claimed;
-      logic [WayWidth-1:0] claimed_way;
-      logic in_row;
-      logic [WayWidth-1:0] row_way;
-      logic found_free;
-      logic [WayWidth-1:0] free_way;
-      logic [SetWidth-1:0] set;
-
-      set = ingest_s2[lane].set;
+      instr_valid_s2[lane] = ref_slot_instr_s2_i[lane].valid;
       for (int unsigned way = 0; way < WayCount; way++) begin
-        row[way] = slot_record_t'(read_data_s2[lane][way]);
+        // Only valid and key of every way take part in the choice
+        /* verilator lint_off UNUSEDSIGNAL */
+        slot_record_t record;
+        /* verilator lint_on UNUSEDSIGNAL */
+        record = slot_record_t'(read_data_s2[lane][way]);
+        row_tag_s2[lane][way] = '{valid: record.valid, key: record.key};
       end
-
-      claimed = 1'b0;
-      claimed_way = '0;
-      taken = '0;
-      for (int unsigned ahead = AheadCount; ahead > 0; ahead--) begin
-        for (int unsigned other = 0; other < LaneCount; other++) begin
-          if (ahead_q[ahead-1][other].slot_ok && ahead_q[ahead-1][other].id.set == set) begin
-            taken[ahead_q[ahead-1][other].id.way] = 1'b1;
-            if (ahead_q[ahead-1][other].key == ingest_s2[lane].key) begin
-              claimed = 1'b1;
-              claimed_way = ahead_q[ahead-1][other].id.way;
-            end
-          end
-        end
-      end
-      for (int unsigned other = 0; other < lane; other++) begin
-        if (lookup[other].slot_ok && lookup[other].id.set == set) begin
-          taken[lookup[other].id.way] = 1'b1;
-          if (lookup[other].key == ingest_s2[lane].key) begin
-            claimed = 1'b1;
-            claimed_way = lookup[other].id.way;
-          end
-        end
-      end
-
-      in_row = 1'b0;
-      row_way = '0;
-      found_free = 1'b0;
-      free_way = '0;
-      for (int unsigned way = WayCount; way > 0; way--) begin
-        if (row[way-1].valid && row[way-1].key == ingest_s2[lane].key) begin
-          in_row  = 1'b1;
-          row_way = WayWidth'(way - 1);
-        end
-        if (!row[way-1].valid && !taken[way-1]) begin
-          found_free = 1'b1;
-          free_way   = WayWidth'(way - 1);
-        end
-      end
-
-      lookup[lane].judge = ingest_s2[lane].candidate && configured_s2;
-      lookup[lane].need = lookup[lane].judge && ingest_s2[lane].instrument_ok
-          && ref_slot_instr_s2_i[lane].valid;
-      lookup[lane].slot_ok = lookup[lane].need && (claimed || in_row || found_free);
-      lookup[lane].capacity = lookup[lane].need && !(claimed || in_row || found_free);
-      lookup[lane].key = ingest_s2[lane].key;
-      lookup[lane].id.set = set;
-      lookup[lane].id.way = claimed ? claimed_way : (in_row ? row_way : free_way);
-      lookup[lane].quantity = ingest_s2[lane].quantity;
-      row_record_s2[lane] = row[lookup[lane].id.way];
+      row_record_s2[lane] = slot_record_t'(read_data_s2[lane][lookup_s2[lane].id.way]);
     end
-    lookup_s2 = lookup;
   end
+
+  ptr_slot_lookup u_lookup (
+      .clk_i                      (clk_i),
+      .rst_ni                     (rst_ni),
+      .slot_lookup_valid_s2_i     (valid_s2),
+      .slot_lookup_configured_s2_i(configured_s2),
+      .slot_lookup_ingest_s2_i    (ingest_s2),
+      .ref_lookup_instr_valid_s2_i(instr_valid_s2),
+      .store_lookup_row_s2_i      (row_tag_s2),
+      .lookup_slot_result_s2_o    (lookup_s2),
+      .lookup_slot_result_s3_o    (lookup_s3)
+  );
 
   // Lookup registers
   logic                           valid_s3;
@@ -451,13 +412,8 @@ module ptr_slot
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_s3 <= 1'b0;
-      ahead_q  <= '0;
     end else begin
-      valid_s3   <= valid_s2;
-      ahead_q[0] <= valid_s2 ? lookup_s2 : '0;
-      for (int unsigned ahead = 1; ahead < AheadCount; ahead++) begin
-        ahead_q[ahead] <= ahead_q[ahead-1];
-      end
+      valid_s3 <= valid_s2;
     end
   end
 
@@ -476,7 +432,6 @@ module ptr_slot
   // Resolve, cycle 3. The row data holds the writes up to the beat five
   // ahead, the previous cycle's writes are the beat four ahead and this
   // cycle's are the beat three ahead.
-  lane_lookup_t    [LaneCount-1:0]                lookup_s3;
   lane_write_t     [LaneCount-1:0]                write_info_s3;
   logic            [LaneCount-1:0]                judge_s3;
   logic            [LaneCount-1:0]                touch_s3;
@@ -485,8 +440,6 @@ module ptr_slot
   logic            [LaneCount-1:0][SlotWidth-1:0] slot_s3;
   quantity_entry_t [LaneCount-1:0]                quantity_s3;
   slot_quantity_t  [LaneCount-1:0]                settled_quantity_s3;
-
-  assign lookup_s3 = ahead_q[0];
 
   always_comb begin
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin

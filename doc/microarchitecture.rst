@@ -151,7 +151,9 @@ that stops at that lane. The corrected headroom of a lane holds only the
 corrections for slots replaced by that lane or an earlier one, so a correction
 earned by a later lane can never make an earlier entry fit. Corrections and
 report credits enter in carry-save form, which keeps one carry-propagate
-subtract in the loop.
+subtract in the loop. Every compare of a lane against every sum that can stop
+at it is made at once (fifteen with four lanes), so the walk from lane to lane
+only picks sign bits.
 
 The long and short checks depend on the decisions of the two beats before, so
 the resolve stage computes them for every outcome of those beats on the slot,

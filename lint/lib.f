@@ -5,4 +5,5 @@ rtl/lib/ptr_pipe.sv
 rtl/lib/ptr_mul.sv
 rtl/lib/ptr_ram_1p.sv
 rtl/lib/ptr_ram_nr1w.sv
+rtl/lib/ptr_ram_1r1w.sv
 rtl/lib/ptr_csa.sv

@@ -8,6 +8,7 @@ rtl/lib/ptr_pipe.sv
 rtl/lib/ptr_mul.sv
 rtl/lib/ptr_ram_1p.sv
 rtl/lib/ptr_ram_nr1w.sv
+rtl/lib/ptr_ram_1r1w.sv
 rtl/ptr_ing.sv
 rtl/ptr_ref.sv
 rtl/ptr_lane.sv
@@ -15,6 +16,8 @@ rtl/ptr_fence.sv
 rtl/ptr_acct.sv
 rtl/ptr_dec.sv
 rtl/ptr_csr.sv
+rtl/ptr_kill.sv
+rtl/ptr_thr.sv
 rtl/ptr_top.sv
 rtl/ptr_dec_buf.sv
 rtl/ptr_dec_ntc.sv

@@ -128,7 +128,16 @@ module ptr_top
   logic                                                 ord_ing_hold;
   logic                                                 ord_init_done;
   logic                                                 kill_acct_hit_s4;
+  logic                                                 kill_thr_hit_s3;
+  logic                                                 kill_ing_inject_valid;
+  logic         [               7:0]                    kill_ing_inject_session;
+  logic         [              15:0]                    kill_ing_inject_account;
+  logic                                                 kill_ing_abort;
+  logic                                                 kill_csr_active;
+  logic         [  CsrDataWidth-1:0]                    kill_csr_state;
+  logic                                                 kill_csr_query_result;
   logic                                                 thr_acct_reject_s4;
+  logic                                                 thr_init_done;
   logic                                                 acct_thr_configured_s3;
   ord_replace_t [     LaneCount-1:0]                    ord_slot_replace_s3;
   slot_report_t                                         xrp_slot_report;
@@ -165,7 +174,8 @@ module ptr_top
   logic                                                 ntc_tvalid;
   logic         [     StatCount-1:0][StatStepWidth-1:0] top_csr_stat;
 
-  assign top_init_done = ref_init_done && acct_init_done && ord_init_done && slot_init_done;
+  assign top_init_done = ref_init_done && acct_init_done && ord_init_done && slot_init_done
+      && thr_init_done;
   assign top_ing_hold  = dec_ing_hold || ord_ing_hold || slot_ing_hold;
 
   // Statistics
@@ -211,9 +221,9 @@ module ptr_top
       .csr_kill_heartbeat_o      (csr_kill_heartbeat),
       .csr_kill_watchdog_period_o(csr_kill_watchdog_period),
       .csr_kill_query_account_o  (csr_kill_query_account),
-      .kill_csr_active_i         (1'b0),
-      .kill_csr_state_i          ('0),
-      .kill_csr_query_result_i   (1'b0),
+      .kill_csr_active_i         (kill_csr_active),
+      .kill_csr_state_i          (kill_csr_state),
+      .kill_csr_query_result_i   (kill_csr_query_result),
       .csr_aud_enable_o          (csr_aud_enable),
       .csr_aud_base_o            (csr_aud_base),
       .csr_aud_size_o            (csr_aud_size),
@@ -241,16 +251,52 @@ module ptr_top
       .ing_csr_update_pop_o     (ing_csr_update_pop),
       .ref_ing_update_ready_i   (ref_ing_update_ready),
       .acct_ing_update_ready_i  (acct_ing_update_ready && slot_ing_update_ready),
-      .kill_ing_inject_valid_i  (1'b0),
-      .kill_ing_inject_session_i('0),
-      .kill_ing_inject_account_i('0),
+      .kill_ing_inject_valid_i  (kill_ing_inject_valid),
+      .kill_ing_inject_session_i(kill_ing_inject_session),
+      .kill_ing_inject_account_i(kill_ing_inject_account),
       .ing_kill_inject_ready_o  (ing_kill_inject_ready),
-      .kill_ing_abort_i         (1'b0),
+      .kill_ing_abort_i         (kill_ing_abort),
       .ing_kill_open_o          (ing_kill_open),
       .ing_beat_s1_o            (ing_beat_s1),
       .ing_update_s1_o          (ing_update_s1),
       .ing_stat_frame_error_o   (ing_stat_frame_error),
       .ing_stat_stall_o         (ing_stat_stall)
+  );
+
+  // Kill state, watchdog and mass cancels
+  ptr_kill u_kill (
+      .clk_i                     (clk_i),
+      .rst_ni                    (rst_n),
+      .csr_kill_command_valid_i  (csr_kill_command_valid),
+      .csr_kill_command_i        (csr_kill_command),
+      .csr_kill_heartbeat_i      (csr_kill_heartbeat),
+      .csr_kill_watchdog_period_i(csr_kill_watchdog_period),
+      .csr_kill_query_account_i  (csr_kill_query_account),
+      .csr_kill_session_enable_i (csr_ing_session_enable),
+      .top_kill_pin_i            (kill_sync),
+      .ing_kill_beat_s1_i        (ing_beat_s1),
+      .kill_ing_inject_valid_o   (kill_ing_inject_valid),
+      .kill_ing_inject_session_o (kill_ing_inject_session),
+      .kill_ing_inject_account_o (kill_ing_inject_account),
+      .ing_kill_inject_ready_i   (ing_kill_inject_ready),
+      .kill_ing_abort_o          (kill_ing_abort),
+      .kill_thr_hit_s3_o         (kill_thr_hit_s3),
+      .kill_acct_hit_s4_o        (kill_acct_hit_s4),
+      .kill_csr_active_o         (kill_csr_active),
+      .kill_csr_state_o          (kill_csr_state),
+      .kill_csr_query_result_o   (kill_csr_query_result)
+  );
+
+  // Token buckets
+  ptr_thr u_thr (
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_n),
+      .ing_thr_beat_s1_i       (ing_beat_s1),
+      .ing_thr_update_s1_i     (ing_update_s1),
+      .acct_thr_configured_s3_i(acct_thr_configured_s3),
+      .kill_thr_hit_s3_i       (kill_thr_hit_s3),
+      .thr_acct_reject_s4_o    (thr_acct_reject_s4),
+      .thr_init_done_o         (thr_init_done)
   );
 
   // Instrument table
@@ -399,10 +445,6 @@ module ptr_top
   assign csr_arready_o = rst_n && csr_arready;
   assign csr_rvalid_o  = rst_n && csr_rvalid;
 
-  // Kill and throttle have no unit yet
-  assign kill_acct_hit_s4   = 1'b0;
-  assign thr_acct_reject_s4 = 1'b0;
-
   // Reports and peeks have no source yet
   assign xrp_slot_report     = '0;
   assign csr_slot_peek_valid = 1'b0;
@@ -424,7 +466,7 @@ module ptr_top
   assign aud_wlast_o   = 1'b0;
   assign aud_bready_o  = 1'b0;
 
-  // Inputs and outputs without a consumer until the report, kill and audit units land
+  // Inputs and outputs without a consumer until the report and audit units land
   logic unused_ports;
 
   assign unused_ports = ^{
@@ -438,18 +480,11 @@ module ptr_top
     aud_bresp_i,
     csr_awprot_i,
     csr_arprot_i,
-    ing_kill_inject_ready,
     ing_kill_open,
-    csr_kill_command_valid,
-    csr_kill_command,
-    csr_kill_heartbeat,
-    csr_kill_watchdog_period,
-    csr_kill_query_account,
     csr_aud_enable,
     csr_aud_base,
     csr_aud_size,
     csr_aud_tail,
-    acct_thr_configured_s3,
     slot_stat_report_unknown,
     slot_csr_peek_done,
     slot_csr_peek

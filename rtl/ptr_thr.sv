@@ -1,0 +1,659 @@
+// Throttle: message and entry token buckets per session and per account
+//
+// A message reads its session buckets from flops and its account buckets from two RAMs, one for
+// the rates and one for the levels and refill time, in cycle 1. Cycle 2 finds the refill time
+// from the RAM or flop value and the times of the two messages ahead, which may not have written
+// it yet, and cycle 3 turns the capped elapsed time into micro-tokens. Cycle 4 is the loop: it
+// takes the level, forwarded from the message just ahead when it has the same account, refills,
+// compares and takes, and writes the result back. An update marks its buckets fresh in cycle 4,
+// in order with the messages, so the next message on them starts from a full bucket.
+module ptr_thr
+  import ptr_pkg::*;
+  import ptr_cfg_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input beat_t   ing_thr_beat_s1_i,
+    input update_t ing_thr_update_s1_i,
+    input logic    acct_thr_configured_s3_i,
+    input logic    kill_thr_hit_s3_i,
+
+    output logic thr_acct_reject_s4_o,
+    output logic thr_init_done_o
+);
+
+  localparam int unsigned RateWidth = 32;
+  localparam int unsigned LevelWidth = 52;
+  localparam int unsigned SumWidth = LevelWidth + 1;
+  localparam int unsigned ElapsedWidth = 20;
+  localparam int unsigned DiffWidth = TimeWidth + 1;
+  localparam logic [LevelWidth-1:0] MicroPerToken = LevelWidth'(1_000_000);
+  localparam logic [ElapsedWidth-1:0] ElapsedCap = ElapsedWidth'(1_000_000);
+  localparam int unsigned OwnerCount = 2;
+  localparam int unsigned OwnerSession = 0;
+  localparam int unsigned OwnerAccount = 1;
+  localparam int unsigned IdWidth = AccountWidth;
+  localparam int unsigned OwnerIndexBit = 15;
+  localparam int unsigned EnableBit = 0;
+
+  typedef struct packed {
+    logic [RateWidth-1:0] message_rate;
+    logic [RateWidth-1:0] entry_rate;
+    logic enabled;
+  } rate_t;
+
+  typedef struct packed {
+    logic [LevelWidth-1:0] message_level;
+    logic [LevelWidth-1:0] entry_level;
+    logic [TimeWidth-1:0] last;
+  } state_t;
+
+  typedef struct packed {
+    logic valid;
+    logic header_ok;
+    logic [OwnerCount-1:0] owner_ok;
+    logic [OwnerCount-1:0][IdWidth-1:0] owner_id;
+    logic [TimeWidth-1:0] time_ns;
+    logic [CountWidth-1:0] count;
+  } msg_t;
+
+  typedef struct packed {
+    logic [OwnerCount-1:0] valid;
+    logic [IdWidth-1:0] id;
+    rate_t rate;
+  } upd_t;
+
+  // Elapsed time in ns, zero for a backward step and capped at one millisecond
+  function automatic logic [ElapsedWidth-1:0] cap_elapsed(input logic [DiffWidth-1:0] diff);
+    if (diff[DiffWidth-1] || diff == '0) begin
+      return '0;
+    end else if (diff >= DiffWidth'(ElapsedCap)) begin
+      return ElapsedCap;
+    end else begin
+      return diff[ElapsedWidth-1:0];
+    end
+  endfunction
+
+  // Init engine, clears the account rates and levels
+  localparam int unsigned AccountAddrWidth = AccountWidth;
+  localparam logic [AccountAddrWidth-1:0] LastAccount = AccountAddrWidth'(AccountCount - 1);
+
+  logic                        init_busy_q;
+  logic [AccountAddrWidth-1:0] init_addr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_busy_q <= 1'b1;
+      init_addr_q <= '0;
+    end else if (init_busy_q) begin
+      init_busy_q <= init_addr_q != LastAccount;
+      init_addr_q <= init_addr_q + 1'b1;
+    end
+  end
+
+  assign thr_init_done_o = !init_busy_q;
+
+  // Cycle 1, message and update
+  beat_t   beat_s1;
+  update_t update_s1;
+  msg_t    msg_s1;
+  upd_t    upd_s1;
+
+  assign beat_s1   = ing_thr_beat_s1_i;
+  assign update_s1 = ing_thr_update_s1_i;
+
+  always_comb begin
+    msg_s1.valid = beat_s1.valid && beat_s1.first && !beat_s1.inject;
+    msg_s1.header_ok = beat_s1.msg_reason == RsnNone;
+    msg_s1.owner_ok[OwnerSession] = msg_s1.header_ok;
+    msg_s1.owner_ok[OwnerAccount] = msg_s1.header_ok
+        && (32'(beat_s1.msg.header.account) < AccountCount);
+    msg_s1.owner_id[OwnerSession] = IdWidth'(beat_s1.msg.header.session[SessionWidth-1:0]);
+    msg_s1.owner_id[OwnerAccount] = beat_s1.msg.header.account[IdWidth-1:0];
+    msg_s1.time_ns = beat_s1.msg.sof_time;
+    msg_s1.count = beat_s1.msg.header.count;
+  end
+
+  always_comb begin
+    logic [14:0] id;
+    id = update_s1.index[14:0];
+    upd_s1.valid = '0;
+    if (update_s1.kind == UpdThrottle) begin
+      if (update_s1.index[OwnerIndexBit]) begin
+        upd_s1.valid[OwnerAccount] = 32'(id) < AccountCount;
+      end else begin
+        upd_s1.valid[OwnerSession] = 32'(id) < SessionCount;
+      end
+    end
+    upd_s1.id = id[IdWidth-1:0];
+    upd_s1.rate.message_rate = update_s1.data[0];
+    upd_s1.rate.entry_rate = update_s1.data[1];
+    upd_s1.rate.enabled = update_s1.data[2][EnableBit];
+  end
+
+  // Message and update pipeline
+  msg_t msg_s2;
+  msg_t msg_s3;
+  msg_t msg_s4;
+  upd_t upd_s2;
+  upd_t upd_s3;
+  upd_t upd_s4;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      msg_s2 <= '0;
+      msg_s3 <= '0;
+      msg_s4 <= '0;
+      upd_s2 <= '0;
+      upd_s3 <= '0;
+      upd_s4 <= '0;
+    end else begin
+      msg_s2 <= msg_s1;
+      msg_s3 <= msg_s2;
+      msg_s4 <= msg_s3;
+      upd_s2 <= upd_s1;
+      upd_s3 <= upd_s2;
+      upd_s4 <= upd_s3;
+    end
+  end
+
+  // Session rates and states in flops
+  rate_t  [SessionCount-1:0] session_rate_q;
+  state_t [SessionCount-1:0] session_state_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      session_rate_q <= '0;
+    end else if (upd_s1.valid[OwnerSession]) begin
+      session_rate_q[upd_s1.id[SessionWidth-1:0]] <= upd_s1.rate;
+    end
+  end
+
+  // Loop results, declared here for the forwarding paths
+  logic                        result_valid_q;
+  logic   [AccountAddrWidth-1:0] result_account_q;
+  state_t                      result_state_q;
+
+  // Account rates, written in cycle 1 of the update and read in cycle 1 of the message
+  rate_t account_rate_rdata;
+  logic  rate_write;
+  logic  [AccountAddrWidth-1:0] rate_write_addr;
+  rate_t rate_write_data;
+
+  assign rate_write = init_busy_q || upd_s1.valid[OwnerAccount];
+  assign rate_write_addr = init_busy_q ? init_addr_q : upd_s1.id[AccountAddrWidth-1:0];
+  assign rate_write_data = init_busy_q ? '0 : upd_s1.rate;
+
+  ptr_ram_1r1w #(
+      .Depth(AccountCount),
+      .Width($bits(rate_t))
+  ) u_account_rates (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .rd_req_i (msg_s1.valid),
+      .rd_addr_i(msg_s1.owner_id[OwnerAccount][AccountAddrWidth-1:0]),
+      .rd_data_o(account_rate_rdata),
+      .wr_req_i (rate_write),
+      .wr_addr_i(rate_write_addr),
+      .wr_data_i(rate_write_data)
+  );
+
+  // Account levels and refill times, written back the cycle after the loop
+  state_t account_state_rdata;
+  logic   state_write;
+  logic   [AccountAddrWidth-1:0] state_write_addr;
+  state_t state_write_data;
+
+  assign state_write = init_busy_q || result_valid_q;
+  assign state_write_addr = init_busy_q ? init_addr_q : result_account_q;
+  assign state_write_data = init_busy_q ? '0 : result_state_q;
+
+  ptr_ram_1r1w #(
+      .Depth(AccountCount),
+      .Width($bits(state_t))
+  ) u_account_states (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .rd_req_i (msg_s1.valid),
+      .rd_addr_i(msg_s1.owner_id[OwnerAccount][AccountAddrWidth-1:0]),
+      .rd_data_o(account_state_rdata),
+      .wr_req_i (state_write),
+      .wr_addr_i(state_write_addr),
+      .wr_data_i(state_write_data)
+  );
+
+  // Fresh buckets, set by an update and cleared by the next message on them
+  logic [SessionCount-1:0] session_fresh_q;
+  logic [AccountCount-1:0] account_fresh_q;
+
+  function automatic logic fresh_bit(input logic [SessionCount-1:0] session_fresh,
+                                     input logic [AccountCount-1:0] account_fresh,
+                                     input int unsigned owner, input logic [IdWidth-1:0] id);
+    if (owner == OwnerSession) begin
+      return session_fresh[id[SessionWidth-1:0]];
+    end
+    return account_fresh[id[AccountAddrWidth-1:0]];
+  endfunction
+
+  // Cycle 1, relations with the messages and updates ahead
+  logic [OwnerCount-1:0] same_ahead1_s1;
+  logic [OwnerCount-1:0] same_ahead2_s1;
+  logic [OwnerCount-1:0] update_now_s1;
+  logic [OwnerCount-1:0] update_ahead1_s1;
+  logic [OwnerCount-1:0] update_ahead2_s1;
+  logic [ DiffWidth-1:0] diff_ahead1_s1;
+  logic [ DiffWidth-1:0] diff_ahead2_s1;
+  logic                  snoop_s1;
+
+  always_comb begin
+    for (int unsigned owner = 0; owner < OwnerCount; owner++) begin
+      same_ahead1_s1[owner] = msg_s2.valid && msg_s2.owner_ok[owner]
+          && (msg_s2.owner_id[owner] == msg_s1.owner_id[owner]);
+      same_ahead2_s1[owner] = msg_s3.valid && msg_s3.owner_ok[owner]
+          && (msg_s3.owner_id[owner] == msg_s1.owner_id[owner]);
+      update_now_s1[owner] = upd_s1.valid[owner] && (upd_s1.id == msg_s1.owner_id[owner]);
+      update_ahead1_s1[owner] = upd_s2.valid[owner] && (upd_s2.id == msg_s1.owner_id[owner]);
+      update_ahead2_s1[owner] = upd_s3.valid[owner] && (upd_s3.id == msg_s1.owner_id[owner]);
+    end
+  end
+
+  assign diff_ahead1_s1 = {1'b0, msg_s1.time_ns} - {1'b0, msg_s2.time_ns};
+  assign diff_ahead2_s1 = {1'b0, msg_s1.time_ns} - {1'b0, msg_s3.time_ns};
+  assign snoop_s1 = result_valid_q
+      && (result_account_q == msg_s1.owner_id[OwnerAccount][AccountAddrWidth-1:0]);
+
+  rate_t session_rate_s1;
+
+  assign session_rate_s1 = update_now_s1[OwnerSession] ? upd_s1.rate
+      : session_rate_q[msg_s1.owner_id[OwnerSession][SessionWidth-1:0]];
+
+  logic   [OwnerCount-1:0] same_ahead1_s2;
+  logic   [OwnerCount-1:0] same_ahead2_s2;
+  logic   [OwnerCount-1:0] update_now_s2;
+  logic   [OwnerCount-1:0] update_ahead1_s2;
+  logic   [OwnerCount-1:0] update_ahead2_s2;
+  logic   [ DiffWidth-1:0] diff_ahead1_s2;
+  logic   [ DiffWidth-1:0] diff_ahead2_s2;
+  logic                    snoop_valid_s2;
+  state_t                  snoop_state_s2;
+  rate_t                   session_rate_s2;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      same_ahead1_s2   <= '0;
+      same_ahead2_s2   <= '0;
+      update_now_s2    <= '0;
+      update_ahead1_s2 <= '0;
+      update_ahead2_s2 <= '0;
+      snoop_valid_s2   <= 1'b0;
+    end else begin
+      same_ahead1_s2   <= same_ahead1_s1;
+      same_ahead2_s2   <= same_ahead2_s1;
+      update_now_s2    <= update_now_s1;
+      update_ahead1_s2 <= update_ahead1_s1;
+      update_ahead2_s2 <= update_ahead2_s1;
+      snoop_valid_s2   <= snoop_s1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    diff_ahead1_s2  <= diff_ahead1_s1;
+    diff_ahead2_s2  <= diff_ahead2_s1;
+    snoop_state_s2  <= result_state_q;
+    session_rate_s2 <= session_rate_s1;
+  end
+
+  // Cycle 2, eligibility of the two messages ahead. The one in cycle 3 learns its account
+  // and kill verdicts now, the one in cycle 4 has them registered.
+  logic eligible_s3;
+  logic eligible_s4;
+
+  assign eligible_s3 = msg_s3.valid && msg_s3.header_ok && acct_thr_configured_s3_i
+      && !kill_thr_hit_s3_i;
+
+  // Cycle 2, records and refill time
+  rate_t  [OwnerCount-1:0]                   rate_s2;
+  state_t [OwnerCount-1:0]                   state_s2;
+  logic   [OwnerCount-1:0]                   fresh_s2;
+  logic   [OwnerCount-1:0][ElapsedWidth-1:0] elapsed_s2;
+  logic   [OwnerCount-1:0][   TimeWidth-1:0] last_s2;
+
+  always_comb begin
+    rate_s2[OwnerSession] = session_rate_s2;
+    rate_s2[OwnerAccount] = update_now_s2[OwnerAccount] ? upd_s2.rate : account_rate_rdata;
+
+    state_s2[OwnerSession] = session_state_q[msg_s2.owner_id[OwnerSession][SessionWidth-1:0]];
+    if (result_valid_q
+        && (result_account_q == msg_s2.owner_id[OwnerAccount][AccountAddrWidth-1:0])) begin
+      state_s2[OwnerAccount] = result_state_q;
+    end else if (snoop_valid_s2) begin
+      state_s2[OwnerAccount] = snoop_state_s2;
+    end else begin
+      state_s2[OwnerAccount] = account_state_rdata;
+    end
+  end
+
+  // The refill time is the latest of the stored time and the times of eligible messages ahead
+  // on the same bucket, with no update between them and this message. An update in flight makes
+  // the stored time zero.
+  always_comb begin
+    for (int unsigned owner = 0; owner < OwnerCount; owner++) begin
+      logic                    ahead1_counts;
+      logic                    ahead2_counts;
+      logic [   TimeWidth-1:0] stored_last;
+      logic [ElapsedWidth-1:0] elapsed;
+      logic [ElapsedWidth-1:0] elapsed_ahead;
+      logic [   TimeWidth-1:0] last;
+
+      fresh_s2[owner] = fresh_bit(session_fresh_q, account_fresh_q, owner,
+                                  msg_s2.owner_id[owner])
+          || update_now_s2[owner] || update_ahead1_s2[owner] || update_ahead2_s2[owner];
+      stored_last = fresh_s2[owner] ? '0 : state_s2[owner].last;
+      ahead1_counts = same_ahead1_s2[owner] && eligible_s3 && !update_now_s2[owner];
+      ahead2_counts = same_ahead2_s2[owner] && eligible_s4 && !update_now_s2[owner]
+          && !update_ahead1_s2[owner];
+
+      elapsed = cap_elapsed({1'b0, msg_s2.time_ns} - {1'b0, stored_last});
+      elapsed_ahead = '0;
+      last = stored_last;
+      if (ahead2_counts) begin
+        elapsed_ahead = cap_elapsed(diff_ahead2_s2);
+        if (elapsed_ahead < elapsed) begin
+          elapsed = elapsed_ahead;
+        end
+        if (msg_s4.time_ns > last) begin
+          last = msg_s4.time_ns;
+        end
+      end
+      if (ahead1_counts) begin
+        elapsed_ahead = cap_elapsed(diff_ahead1_s2);
+        if (elapsed_ahead < elapsed) begin
+          elapsed = elapsed_ahead;
+        end
+        if (msg_s3.time_ns > last) begin
+          last = msg_s3.time_ns;
+        end
+      end
+      elapsed_s2[owner] = elapsed;
+      last_s2[owner] = last;
+    end
+  end
+
+  // Need, in micro-tokens
+  logic [LevelWidth-1:0] entry_need_s2;
+
+  assign entry_need_s2 = LevelWidth'(msg_s2.count) * MicroPerToken;
+
+  rate_t  [OwnerCount-1:0]                   rate_s3;
+  logic   [LevelWidth-1:0]                   account_message_read_s3;
+  logic   [LevelWidth-1:0]                   account_entry_read_s3;
+  logic   [OwnerCount-1:0][ElapsedWidth-1:0] elapsed_s3;
+  logic   [OwnerCount-1:0][   TimeWidth-1:0] last_s3;
+  logic   [OwnerCount-1:0]                   update_now_s3;
+  logic   [OwnerCount-1:0]                   update_ahead1_s3;
+  logic   [LevelWidth-1:0]                   entry_need_s3;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      update_now_s3    <= '0;
+      update_ahead1_s3 <= '0;
+    end else begin
+      update_now_s3    <= update_now_s2;
+      update_ahead1_s3 <= update_ahead1_s2;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    rate_s3       <= rate_s2;
+    account_message_read_s3 <= state_s2[OwnerAccount].message_level;
+    account_entry_read_s3 <= state_s2[OwnerAccount].entry_level;
+    elapsed_s3    <= elapsed_s2;
+    last_s3       <= last_s2;
+    entry_need_s3 <= entry_need_s2;
+  end
+
+  // Cycle 3, refill amounts, caps and the refill time written back
+  typedef struct packed {
+    logic [LevelWidth-1:0] message_increment;
+    logic [LevelWidth-1:0] entry_increment;
+    logic [LevelWidth-1:0] message_cap;
+    logic [LevelWidth-1:0] entry_cap;
+    logic message_cap_ok;
+    logic entry_cap_ok;
+    logic enabled;
+    logic [TimeWidth-1:0] last;
+  } refill_t;
+
+  refill_t [OwnerCount-1:0] refill_s3;
+  logic    [OwnerCount-1:0] fresh_s3;
+  logic    [OwnerCount-1:0] same_ahead1_s3;
+  logic    [LevelWidth-1:0] account_message_level_s3;
+  logic    [LevelWidth-1:0] account_entry_level_s3;
+
+  always_comb begin
+    for (int unsigned owner = 0; owner < OwnerCount; owner++) begin
+      rate_t rate;
+      rate = rate_s3[owner];
+      refill_s3[owner].message_increment = LevelWidth'(rate.message_rate)
+          * LevelWidth'(elapsed_s3[owner]);
+      refill_s3[owner].entry_increment = LevelWidth'(rate.entry_rate)
+          * LevelWidth'(elapsed_s3[owner]);
+      refill_s3[owner].message_cap = LevelWidth'(rate.message_rate) * MicroPerToken;
+      refill_s3[owner].entry_cap = LevelWidth'(rate.entry_rate) * MicroPerToken;
+      refill_s3[owner].message_cap_ok = rate.message_rate != '0;
+      refill_s3[owner].entry_cap_ok = 32'(rate.entry_rate) >= 32'(msg_s3.count);
+      refill_s3[owner].enabled = rate.enabled;
+      refill_s3[owner].last = last_s3[owner];
+      if (eligible_s3 && rate.enabled && msg_s3.time_ns > last_s3[owner]) begin
+        refill_s3[owner].last = msg_s3.time_ns;
+      end
+
+      // Fresh state as of the edge that ends this cycle, less the message just ahead
+      fresh_s3[owner] = fresh_bit(session_fresh_q, account_fresh_q, owner,
+                                  msg_s3.owner_id[owner]) || update_ahead1_s3[owner];
+      same_ahead1_s3[owner] = msg_s4.valid && msg_s4.owner_ok[owner]
+          && (msg_s4.owner_id[owner] == msg_s3.owner_id[owner]);
+    end
+  end
+
+  // The account record takes the result written at the edge that ends cycle 2
+  always_comb begin
+    account_message_level_s3 = account_message_read_s3;
+    account_entry_level_s3 = account_entry_read_s3;
+    if (result_valid_q
+        && (result_account_q == msg_s3.owner_id[OwnerAccount][AccountAddrWidth-1:0])) begin
+      account_message_level_s3 = result_state_q.message_level;
+      account_entry_level_s3 = result_state_q.entry_level;
+    end
+  end
+
+  refill_t [OwnerCount-1:0] refill_s4;
+  logic    [OwnerCount-1:0] fresh_ahead_s4;
+  logic    [OwnerCount-1:0] same_ahead1_s4;
+  logic    [OwnerCount-1:0] update_now_s4;
+  logic [LevelWidth-1:0] account_message_level_s4;
+  logic [LevelWidth-1:0] account_entry_level_s4;
+  logic [LevelWidth-1:0] entry_need_s4;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eligible_s4    <= 1'b0;
+      fresh_ahead_s4 <= '0;
+      same_ahead1_s4 <= '0;
+      update_now_s4  <= '0;
+    end else begin
+      eligible_s4    <= eligible_s3;
+      fresh_ahead_s4 <= fresh_s3;
+      same_ahead1_s4 <= same_ahead1_s3;
+      update_now_s4  <= update_now_s3;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    refill_s4                <= refill_s3;
+    account_message_level_s4 <= account_message_level_s3;
+    account_entry_level_s4   <= account_entry_level_s3;
+    entry_need_s4            <= entry_need_s3;
+  end
+
+  // Cycle 4, the loop
+  logic [OwnerCount-1:0]                  fresh_s4;
+  logic [OwnerCount-1:0][LevelWidth-1:0]  message_level_s4;
+  logic [OwnerCount-1:0][LevelWidth-1:0]  entry_level_s4;
+  logic [OwnerCount-1:0]                  pass_s4;
+  logic [OwnerCount-1:0][LevelWidth-1:0]  message_keep_s4;
+  logic [OwnerCount-1:0][LevelWidth-1:0]  message_take_s4;
+  logic [OwnerCount-1:0][LevelWidth-1:0]  entry_keep_s4;
+  logic [OwnerCount-1:0][LevelWidth-1:0]  entry_take_s4;
+  logic                                   take_s4;
+  state_t [OwnerCount-1:0]                result_s4;
+
+  // A fresh bucket starts full. The message just ahead on the same bucket cleared the fresh mark
+  // and its result is the level to use.
+  always_comb begin
+    logic [SessionWidth-1:0] session;
+    session = msg_s4.owner_id[OwnerSession][SessionWidth-1:0];
+    for (int unsigned owner = 0; owner < OwnerCount; owner++) begin
+      fresh_s4[owner] = update_now_s4[owner] || (fresh_ahead_s4[owner] && !same_ahead1_s4[owner]);
+    end
+
+    message_level_s4[OwnerSession] = session_state_q[session].message_level;
+    entry_level_s4[OwnerSession] = session_state_q[session].entry_level;
+    if (same_ahead1_s4[OwnerAccount]) begin
+      message_level_s4[OwnerAccount] = result_state_q.message_level;
+      entry_level_s4[OwnerAccount] = result_state_q.entry_level;
+    end else begin
+      message_level_s4[OwnerAccount] = account_message_level_s4;
+      entry_level_s4[OwnerAccount] = account_entry_level_s4;
+    end
+
+    for (int unsigned owner = 0; owner < OwnerCount; owner++) begin
+      if (fresh_s4[owner]) begin
+        message_level_s4[owner] = refill_s4[owner].message_cap;
+        entry_level_s4[owner] = refill_s4[owner].entry_cap;
+      end
+    end
+  end
+
+  // One bucket: refill capped at one millisecond's worth, then the take when it holds the need
+  function automatic logic bucket_holds(input logic [LevelWidth-1:0] level,
+                                        input logic [LevelWidth-1:0] increment,
+                                        input logic [LevelWidth-1:0] cap,
+                                        input logic [LevelWidth-1:0] need, input logic cap_ok,
+                                        output logic [LevelWidth-1:0] keep,
+                                        output logic [LevelWidth-1:0] take);
+    logic [SumWidth-1:0] sum;
+    logic                full;
+    sum  = SumWidth'(level) + SumWidth'(increment);
+    full = sum >= SumWidth'(cap);
+    keep = full ? cap : sum[LevelWidth-1:0];
+    take = full ? cap - need : sum[LevelWidth-1:0] - need;
+    return cap_ok && (sum >= SumWidth'(need));
+  endfunction
+
+  always_comb begin
+    for (int unsigned owner = 0; owner < OwnerCount; owner++) begin
+      logic message_ok;
+      logic entry_ok;
+      message_ok = bucket_holds(message_level_s4[owner], refill_s4[owner].message_increment,
+                                refill_s4[owner].message_cap, MicroPerToken,
+                                refill_s4[owner].message_cap_ok, message_keep_s4[owner],
+                                message_take_s4[owner]);
+      entry_ok = bucket_holds(entry_level_s4[owner], refill_s4[owner].entry_increment,
+                              refill_s4[owner].entry_cap, entry_need_s4,
+                              refill_s4[owner].entry_cap_ok, entry_keep_s4[owner],
+                              entry_take_s4[owner]);
+      pass_s4[owner] = !refill_s4[owner].enabled || (message_ok && entry_ok);
+    end
+  end
+
+  assign take_s4 = eligible_s4 && (&pass_s4);
+  assign thr_acct_reject_s4_o = eligible_s4 && !(&pass_s4);
+
+  always_comb begin
+    for (int unsigned owner = 0; owner < OwnerCount; owner++) begin
+      result_s4[owner].message_level = message_level_s4[owner];
+      result_s4[owner].entry_level = entry_level_s4[owner];
+      result_s4[owner].last = refill_s4[owner].last;
+      if (eligible_s4 && refill_s4[owner].enabled) begin
+        result_s4[owner].message_level = take_s4 ? message_take_s4[owner] : message_keep_s4[owner];
+        result_s4[owner].entry_level = take_s4 ? entry_take_s4[owner] : entry_keep_s4[owner];
+      end
+    end
+  end
+
+  // Write-back. A message and an update of one bucket in the same cycle leave it not fresh,
+  // because the update comes first.
+  logic [SessionWidth-1:0] session_index_s4;
+  logic [AccountAddrWidth-1:0] account_index_s4;
+  logic session_step_s4;
+  logic account_step_s4;
+
+  assign session_index_s4 = msg_s4.owner_id[OwnerSession][SessionWidth-1:0];
+  assign account_index_s4 = msg_s4.owner_id[OwnerAccount][AccountAddrWidth-1:0];
+  assign session_step_s4 = msg_s4.valid && msg_s4.owner_ok[OwnerSession];
+  assign account_step_s4 = msg_s4.valid && msg_s4.owner_ok[OwnerAccount];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      session_state_q <= '0;
+    end else if (session_step_s4) begin
+      session_state_q[session_index_s4] <= result_s4[OwnerSession];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      session_fresh_q <= '0;
+    end else begin
+      if (upd_s4.valid[OwnerSession]) begin
+        session_fresh_q[upd_s4.id[SessionWidth-1:0]] <= 1'b1;
+      end
+      if (session_step_s4) begin
+        session_fresh_q[session_index_s4] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      account_fresh_q <= '0;
+    end else begin
+      if (upd_s4.valid[OwnerAccount]) begin
+        account_fresh_q[upd_s4.id[AccountAddrWidth-1:0]] <= 1'b1;
+      end
+      if (account_step_s4) begin
+        account_fresh_q[account_index_s4] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_valid_q <= 1'b0;
+    end else begin
+      result_valid_q <= account_step_s4;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (account_step_s4) begin
+      result_account_q <= account_index_s4;
+      result_state_q   <= result_s4[OwnerAccount];
+    end
+  end
+
+  // Only the header, time and reason of first beats are read here
+  logic unused_inputs;
+
+  assign unused_inputs = ^{beat_s1.last, beat_s1.discard, beat_s1.frame_error, beat_s1.index,
+                           beat_s1.msg.tag, beat_s1.msg.header.msg_type,
+                           beat_s1.msg.header.seq_num, beat_s1.msg.header.flags,
+                           beat_s1.msg.header.client_id, beat_s1.msg.header.session,
+                           beat_s1.msg.header.account, beat_s1.entry_valid,
+                           beat_s1.entry_index, beat_s1.keep, beat_s1.data,
+                           update_s1.data[7:3], update_s1.data[2][31:1],
+                           msg_s4.count, msg_s4.header_ok, upd_s4.rate};
+
+endmodule

@@ -356,7 +356,7 @@ module ptr_csr
       heartbeat_q          <= 1'b0;
     end else begin
       kill_command_valid_q <= write_kill;
-      heartbeat_q          <= write_heartbeat || write_watchdog_period;
+      heartbeat_q          <= write_heartbeat;
     end
   end
 

@@ -103,15 +103,27 @@ module ptr_kill
 
   // Watchdog. The count is the number of edges since the last heartbeat, and a heartbeat seen
   // in this cycle was taken at the edge that starts it, so it counts as zero and wins over an
-  // expiry at that edge.
+  // expiry at that edge. A new period restarts the count the same way.
   logic                    all_host_q;
   logic                    all_watchdog_q;
+  logic [CsrDataWidth-1:0] watchdog_period_q;
   logic [CsrDataWidth-1:0] watchdog_count_q;
   logic [CsrDataWidth-1:0] watchdog_count;
+  logic                    watchdog_restart;
   logic                    watchdog_armed;
   logic                    watchdog_fire;
 
-  assign watchdog_count = csr_kill_heartbeat_i ? '0 : watchdog_count_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      watchdog_period_q <= '0;
+    end else begin
+      watchdog_period_q <= csr_kill_watchdog_period_i;
+    end
+  end
+
+  assign watchdog_restart = csr_kill_heartbeat_i
+      || (csr_kill_watchdog_period_i != watchdog_period_q);
+  assign watchdog_count = watchdog_restart ? '0 : watchdog_count_q;
   assign watchdog_armed = !all_watchdog_q || all_unkill;
   assign watchdog_fire = (csr_kill_watchdog_period_i != '0) && watchdog_armed
       && (watchdog_count >= csr_kill_watchdog_period_i);

@@ -1592,6 +1592,8 @@ package ptr_tests_pkg;
     finish_checks(env);
   endtask
 
+  `include "ptr_tests_kill_thr.svh"
+
   task automatic run_test(string name, ptr_env env);
     case (name)
       "neutralize_basic": test_neutralize_basic(env);
@@ -1619,6 +1621,7 @@ package ptr_tests_pkg;
       "credits_during_messages": test_credits_during_messages(env);
       "order_set_full": test_order_set_full(env);
       "slot_set_full": test_slot_set_full(env);
+      "kill_throttle_smoke": test_kill_throttle_smoke(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask

@@ -1,0 +1,3 @@
+rtl/ptr_pkg.sv
+rtl/ptr_kill.sv
+dv/unit/kill/ptr_kill_tb.sv

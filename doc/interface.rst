@@ -472,8 +472,9 @@ that starts it:
   ``EgressDepth − 32`` (224 large, 992 small);
 * the notices not yet fully transferred, counted from edge ``t_last + 6``,
   number at least 8;
-* the kill unit is injecting mass cancels, which happens only between
-  messages;
+* mass cancels of a kill were waiting in the cycle that ends at that edge, and
+  after the edge no message is open at the ingress or the open one is being
+  discarded;
 * an open-order bank's write queue holds 8 of its 16 entries (a queue drains
   only in cycles its bank is not read, so this needs many order messages whose
   keys fall in one bank);
@@ -571,8 +572,11 @@ The pin is synchronized by two flops. While the synchronized pin is high the
 all-scope kill is set. The watchdog sets the all-scope kill when
 ``WATCHDOG_PERIOD`` clock cycles pass without a write to ``HEARTBEAT``. It
 counts cycles, not time of day, so a time step cannot fire it. A period of 0
-turns it off. An unkill clears the kill of its scope. An all-scope unkill while
-the synchronized pin is high has no effect.
+turns it off, and a write that changes the period restarts the count as a
+heartbeat does. An unkill clears the kill of its scope. An all-scope unkill
+while the synchronized pin is high has no effect. An all-scope unkill clears a
+watchdog kill, and with no heartbeat since its expiry the watchdog sets it again
+at the same edge.
 
 Let ``k`` be the edge at which a kill is set (the ``KILL`` write's W
 handshake, the second synchronizer flop, or the watchdog expiry).
@@ -581,20 +585,32 @@ handshake, the second synchronizer flop, or the watchdog expiry).
   this kill.
 * Every message in scope whose first beat is accepted at or after ``k + 4`` is
   rejected with KILL and dropped whole.
-* A message open at the ingress at edge ``k`` (first beat accepted, last not
-  yet) that is in scope and has not received its last beat by edge ``k + 8`` is
-  aborted as for a framing error. Its remaining beats are discarded. This counts
-  as an abort in either mode, so its writes are taken back and it sets a fence,
-  and a held reject-mode message ended this way is never sent.
-* After that, for each affected session (the enabled sessions for the
-  all-scope and for an account kill, the one session for a session kill), the
-  gate injects one mass cancel into the pipeline, with ``ing_tready_o`` low for
-  its beats. Its header has type 5, the session, count 0, sequence 0,
-  account ``0xffff`` (or the account for an account kill), flags ``0x8000`` and
-  client id 0. It is never rejected and follows every earlier message on
-  egress.
-* With ``egr_tready_i`` high every mass cancel leaves by edge
-  ``k + 8 + SessionCount + L + 4``.
+* A message still open at the ingress at edge ``k + 8`` (first beat accepted,
+  last not yet, and not already discarding after an error) is aborted at that
+  edge as for a framing error, whatever its scope, so that the mass cancels
+  never wait for the trading engine. Its remaining beats are discarded. This
+  counts as an abort in either mode, so its writes are taken back and it sets
+  a fence, and a held reject-mode message ended this way is never sent.
+* For each affected session (the enabled sessions for the all-scope and for an
+  account kill, the one session for a session kill), the gate injects one mass
+  cancel into the pipeline, with ``ing_tready_o`` low for its beats. Its header
+  has type 5, the session, count 0, sequence 0, account ``0xffff`` (or the
+  account for an account kill), flags ``0x8000`` and client id 0. It is never
+  rejected and follows every earlier message on egress.
+* The mass cancels of a kill wait for injection from edge ``k + 6`` and are
+  injected one per cycle whenever no message is open at the ingress. The first
+  enters at edge ``k + 8``, or at ``k + 9`` behind a message that ends or is
+  aborted at ``k + 8``.
+* With ``egr_tready_i`` high, and no mass cancel of another kill waiting, every
+  mass cancel leaves by edge ``k + 8 + SessionCount + L + 4``.
+
+Waiting mass cancels are kept as one per session for the all-scope and session
+kills and one per account for the account kills, so a kill that finds the same
+mass cancel still waiting adds no second one. Those of the all-scope and
+session kills go first, in session order. Then the accounts follow in account
+order, each over the sessions enabled when its turn comes. For example, an
+account kill of account 9 while an all-scope kill of 8 enabled sessions is
+still being injected waits for those 8 and then sends its own 8.
 
 Throttle
 --------
@@ -604,18 +620,18 @@ are kept in micro-tokens (one token is 1,000,000), so the refill needs no
 divide. A bucket's rate ``R`` is in tokens per millisecond, which is ``R``
 micro-tokens per nanosecond.
 
-At each message's first beat, with start-of-frame time ``t``, the message's four
-buckets are refilled: ``elapsed`` is ``t − last`` when ``t > last`` and 0
-otherwise, capped at 1,000,000. The level becomes
-``min(level + elapsed × R, R × 1,000,000)``, so it never holds more than one
-millisecond's worth, and ``last`` becomes ``max(last, t)``. A time step
-backwards therefore refills nothing. The message passes when both message
+At the first beat of each message that passes every check before THROTTLE, with
+start-of-frame time ``t``, the message's four buckets are refilled: ``elapsed``
+is ``t − last`` when ``t > last`` and 0 otherwise, capped at 1,000,000. The
+level becomes ``min(level + elapsed × R, R × 1,000,000)``, so it never holds
+more than one millisecond's worth, and ``last`` becomes ``max(last, t)``. A time
+step backwards therefore refills nothing. The message passes when both message
 buckets hold at least one token and both entry buckets at least ``count``
 tokens. It then takes those tokens from all four. Otherwise it is rejected with
-THROTTLE and takes nothing. Messages rejected by an earlier check take nothing.
-A bucket not enabled always passes and is not changed. Configuring a bucket
-fills it to one millisecond's worth, and its first refill after that only sets
-``last``.
+THROTTLE and takes nothing. Messages rejected by an earlier check, and injected
+mass cancels, neither refill nor take anything. A bucket not enabled always
+passes and is not changed. Configuring a bucket fills it to one millisecond's
+worth, and its first refill after that only sets ``last``.
 
 Updates
 -------

@@ -173,3 +173,79 @@ charge goes back to headroom through the loop's credit port. Later messages
 of the same account that start within the fence are rejected before their
 first select stage and change nothing. A replay that is not done four cycles
 before its fence ends holds the ingress until it is.
+
+Kill
+----
+
+ptr_kill keeps the kill state by scope in flops: the all-scope kill by host,
+by watchdog and by pin, one bit per session and one bit per account. Every
+source reaches this state at the edge after the kill edge ``k``, because the
+register file registers the ``KILL`` write and we give the synchronized pin one
+more flop to line it up. ``KILL_STATE``, ``STATUS`` and ``KILL_QUERY_RESULT``
+read this state.
+
+New messages are judged against a second copy that runs three edges behind, so
+a kill reaches exactly the messages whose first beat is accepted at or after
+``k + 4``. The scalar part is a plain delay line, and an account kill is a
+small step (account, kill or unkill) that travels down the same line and is
+applied to the second account array at ``k + 4``. The scope check of a first
+beat happens in cycle 1, and its result is piped to the throttle (cycle 3)
+and to the account unit (cycle 4).
+
+The watchdog counts edges since the last ``HEARTBEAT`` write or change of
+``WATCHDOG_PERIOD``. A heartbeat arrives a cycle after its W handshake, so the
+count in that cycle is forced to zero, which is how a heartbeat at the expiry
+edge wins. The count saturates, so a watchdog left expired for a long time
+still fires again after an unkill.
+
+Each kill also enters a seven-stage event line. Stage 4 marks its mass cancels
+as waiting at ``k + 6`` and stage 6 drives the framer's abort in the cycle that
+ends at ``k + 8``. The framer ignores the abort when no message is open or
+when the open message's last beat arrives at that very edge. Waiting mass
+cancels sit in one bit per session and one bit per account, so any number of
+kills fits. A request is offered to the framer as long as something waits:
+session bits first, then the account in service, then the lowest waiting
+account, which takes a copy of the enabled sessions and is served over them.
+The framer holds ``ing_tready_o`` low for one cycle before each injected beat,
+so with one-beat traffic the first mass cancel enters at ``k + 8``.
+
+Throttle
+--------
+
+ptr_thr keeps four buckets per message: the message and entry buckets of its
+session and of its account. Session buckets live in flops. Account buckets
+are split into rates (message rate, entry rate, enabled) and state (two levels
+and the refill time), each in a one-read, one-write RAM built from two
+single-port copies and a live-value table (``ptr_ram_1r1w``). The rates are
+written in cycle 1 of an update and the state in the cycle after a message's
+loop, so each RAM takes at most one read and one write per cycle.
+
+===== ====================================================================
+cycle work
+===== ====================================================================
+1     RAM reads for the message's account. Rates of the session, with the
+      update of the same cycle laid over. Relations with the two messages
+      ahead and with the updates in flight.
+2     Refill time and capped elapsed time. The stored time competes with the
+      times of the two messages ahead when they are eligible for the same
+      bucket, because they have not written it back yet.
+3     Refill amounts (``elapsed × R``) and caps (``R × 1,000,000``), the
+      eligibility of the message (framer reason, account configured, kill),
+      and the refill time to write back.
+4     The loop: level, refill, compare, take, write-back. The reject goes
+      straight to the account unit's select register.
+===== ====================================================================
+
+The elapsed time is the minimum over the candidates of ``t − x`` capped, which
+equals ``t`` minus the latest candidate, so we never need a message's result
+to find the next message's refill. Only the level goes round the loop. A
+message reads the result of the message just ahead on the same account from
+the loop register, and the records of older messages are picked up while its
+RAM read is in flight, so every level it sees is exact.
+
+An update does not touch the state RAM. It sets a fresh bit for its buckets
+when it reaches cycle 4, in order with the messages, and the next message on
+that bucket starts from a full level and a refill time of zero. The rates it
+wrote in cycle 1 are laid over the RAM read of a message in the same cycle.
+The init engine clears both account RAMs, one row per cycle, and holds
+``top_init_done`` until it has finished (1,024 cycles in the large build).

@@ -172,6 +172,9 @@ slot_set_full                           five one-entry mass quotes whose keys   
                                         set by the specification's hash, requotes of   account bits reversed into the set, room
                                         the first four and the fifth, and the fifth    in the next set
                                         account in the next set, in both modes
+kill_throttle_smoke                     three mass cancels against a bucket of two     THROTTLE, KILL by account and by pin,
+                                        messages, an account kill, the kill pin and    mass cancels on egress
+                                        an unkill, with the ingress idle at each kill
 ================================ ====== ============================================== ===========================================
 
 Planned tests

@@ -17,3 +17,5 @@ rtl/chk/ptr_acct_loop_chk.sv
 rtl/chk/ptr_slot_undo_chk.sv
 rtl/chk/ptr_slot_return_chk.sv
 rtl/chk/ptr_slot_account_chk.sv
+rtl/chk/ptr_kill_chk.sv
+rtl/chk/ptr_thr_chk.sv

@@ -588,7 +588,8 @@ handshake, the second synchronizer flop, or the watchdog expiry).
 * A message still open at the ingress at edge ``k + 8`` (first beat accepted,
   last not yet, and not already discarding after an error) is aborted at that
   edge as for a framing error, whatever its scope, so that the mass cancels
-  never wait for the trading engine. Its remaining beats are discarded. This
+  never wait for the trading engine. Its notice gives reason KILL unless the
+  header already gave one. Its remaining beats are discarded. This
   counts as an abort in either mode, so its writes are taken back and it sets
   a fence, and a held reject-mode message ended this way is never sent.
 * For each affected session (the enabled sessions for the all-scope and for an
@@ -598,9 +599,11 @@ handshake, the second synchronizer flop, or the watchdog expiry).
   account for an account kill), flags ``0x8000`` and client id 0. It is never
   rejected and follows every earlier message on egress.
 * The mass cancels of a kill wait for injection from edge ``k + 6`` and are
-  injected one per cycle whenever no message is open at the ingress. The first
-  enters at edge ``k + 8``, or at ``k + 9`` behind a message that ends or is
-  aborted at ``k + 8``.
+  injected one per cycle whenever no message is open at the ingress. A message
+  whose remaining beats are being discarded (after an abort or a framing
+  error) does not hold them back, so its later beats wait behind them. The
+  first enters at edge ``k + 8``, or at ``k + 9`` behind a message that ends or
+  is aborted at ``k + 8``.
 * With ``egr_tready_i`` high, and no mass cancel of another kill waiting, every
   mass cancel leaves by edge ``k + 8 + SessionCount + L + 4``.
 

@@ -80,6 +80,11 @@ module ptr_ing
   assign abort_take = kill_ing_abort_i && open_q && !ended_q && !(accept && ing_tlast_i);
   assign abort_beat = abort_take && !accept;
 
+  // A kill abort ends the message with reason KILL unless its header already gave one
+  reason_e abort_reason;
+
+  assign abort_reason = (reason_q == RsnNone) ? RsnKill : reason_q;
+
   // Header fields
   msg_header_t                      header;
   logic                             type_ok;
@@ -223,7 +228,7 @@ module ptr_ing
       beat_d.data = DataWidth'(inject_header);
     end else if (abort_beat) begin
       beat_d.frame_error = 1'b1;
-      beat_d.msg_reason = reason_q;
+      beat_d.msg_reason = abort_reason;
       beat_d.index = index_q;
       beat_d.msg = ctx_q;
     end else begin
@@ -231,7 +236,8 @@ module ptr_ing
       beat_d.last = ing_tlast_i;
       beat_d.discard = !first && ended_q;
       beat_d.frame_error = beat_error;
-      beat_d.msg_reason = first ? header_reason : reason_q;
+      beat_d.msg_reason = first ? header_reason
+          : ((abort_take && !check_error) ? abort_reason : reason_q);
       beat_d.index = beat_index;
       beat_d.msg = ctx_q;
       if (first) begin

@@ -616,6 +616,9 @@ module ptr_ing_tb;
         check_error = (ing_tlast != is_last) ||
             (ing_tkeep != (is_last ? lanes_keep(model_last_lanes) : '1));
         next_beat.frame_error = check_error || abort_take;
+        if (abort_take && !check_error && model_reason == RsnNone) begin
+          next_beat.msg_reason = RsnKill;
+        end
         if (!next_beat.frame_error) begin
           fill_entries(next_beat, model_index, model_count);
         end
@@ -634,7 +637,7 @@ module ptr_ing_tb;
     end else if (abort_take) begin
       next_beat.valid = 1'b1;
       next_beat.frame_error = 1'b1;
-      next_beat.msg_reason = model_reason;
+      next_beat.msg_reason = (model_reason == RsnNone) ? RsnKill : model_reason;
       next_beat.index = BeatIndexWidth'(model_index % IndexModulus);
       next_beat.msg = model_ctx;
       model_ended = 1'b1;

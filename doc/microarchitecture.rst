@@ -371,6 +371,11 @@ message reads the result of the message just ahead on the same account from
 the loop register, and the records of older messages are picked up while its
 RAM read is in flight, so every level it sees is exact.
 
+Cycle 3 also works out, per bucket, the cap less the refill amount and the
+need less the refill amount. The loop then compares the level with these two
+directly, in parallel with the two adds that give the refilled and the taken
+level, so one carry chain and a four-way AND are all that go round it.
+
 An update does not touch the state RAM. It sets a fresh bit for its buckets
 when it reaches cycle 4, in order with the messages, and the next message on
 that bucket starts from a full level and a refill time of zero. The rates it

@@ -25,7 +25,7 @@ module ptr_thr
 
   localparam int unsigned RateWidth = 32;
   localparam int unsigned LevelWidth = 52;
-  localparam int unsigned SumWidth = LevelWidth + 1;
+  localparam int unsigned MarginWidth = LevelWidth + 2;
   localparam int unsigned ElapsedWidth = 20;
   localparam int unsigned DiffWidth = TimeWidth + 1;
   localparam logic [LevelWidth-1:0] MicroPerToken = LevelWidth'(1_000_000);
@@ -413,17 +413,38 @@ module ptr_thr
     entry_need_s3 <= entry_need_s2;
   end
 
-  // Cycle 3, refill amounts, caps and the refill time written back
+  // Cycle 3, refill amounts, caps and the refill time written back. Each bucket also gets the
+  // cap and the need less the refill amount, so the loop compares the level with them directly
+  // instead of adding first.
   typedef struct packed {
-    logic [LevelWidth-1:0] message_increment;
-    logic [LevelWidth-1:0] entry_increment;
-    logic [LevelWidth-1:0] message_cap;
-    logic [LevelWidth-1:0] entry_cap;
-    logic message_cap_ok;
-    logic entry_cap_ok;
+    logic [LevelWidth-1:0] increment;
+    logic [LevelWidth-1:0] cap;
+    logic [LevelWidth-1:0] cap_less_need;
+    logic [MarginWidth-1:0] cap_less_increment;
+    logic [MarginWidth-1:0] need_less_increment;
+    logic cap_ok;
+  } bucket_step_t;
+
+  typedef struct packed {
+    bucket_step_t message;
+    bucket_step_t entry;
     logic enabled;
     logic [TimeWidth-1:0] last;
   } refill_t;
+
+  function automatic bucket_step_t bucket_step(input logic [RateWidth-1:0] rate,
+                                               input logic [ElapsedWidth-1:0] elapsed,
+                                               input logic [LevelWidth-1:0] need,
+                                               input logic cap_ok);
+    bucket_step_t step;
+    step.increment = LevelWidth'(rate) * LevelWidth'(elapsed);
+    step.cap = LevelWidth'(rate) * MicroPerToken;
+    step.cap_less_need = step.cap - need;
+    step.cap_less_increment = MarginWidth'(step.cap) - MarginWidth'(step.increment);
+    step.need_less_increment = MarginWidth'(need) - MarginWidth'(step.increment);
+    step.cap_ok = cap_ok;
+    return step;
+  endfunction
 
   refill_t [OwnerCount-1:0] refill_s3;
   logic    [OwnerCount-1:0] fresh_s3;
@@ -435,14 +456,10 @@ module ptr_thr
     for (int unsigned owner = 0; owner < OwnerCount; owner++) begin
       rate_t rate;
       rate = rate_s3[owner];
-      refill_s3[owner].message_increment = LevelWidth'(rate.message_rate)
-          * LevelWidth'(elapsed_s3[owner]);
-      refill_s3[owner].entry_increment = LevelWidth'(rate.entry_rate)
-          * LevelWidth'(elapsed_s3[owner]);
-      refill_s3[owner].message_cap = LevelWidth'(rate.message_rate) * MicroPerToken;
-      refill_s3[owner].entry_cap = LevelWidth'(rate.entry_rate) * MicroPerToken;
-      refill_s3[owner].message_cap_ok = rate.message_rate != '0;
-      refill_s3[owner].entry_cap_ok = 32'(rate.entry_rate) >= 32'(msg_s3.count);
+      refill_s3[owner].message = bucket_step(rate.message_rate, elapsed_s3[owner], MicroPerToken,
+                                             rate.message_rate != '0);
+      refill_s3[owner].entry = bucket_step(rate.entry_rate, elapsed_s3[owner], entry_need_s3,
+                                           32'(rate.entry_rate) >= 32'(msg_s3.count));
       refill_s3[owner].enabled = rate.enabled;
       refill_s3[owner].last = last_s3[owner];
       if (eligible_s3 && rate.enabled && msg_s3.time_ns > last_s3[owner]) begin
@@ -474,7 +491,6 @@ module ptr_thr
   logic    [OwnerCount-1:0] update_now_s4;
   logic [LevelWidth-1:0] account_message_level_s4;
   logic [LevelWidth-1:0] account_entry_level_s4;
-  logic [LevelWidth-1:0] entry_need_s4;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -494,7 +510,6 @@ module ptr_thr
     refill_s4                <= refill_s3;
     account_message_level_s4 <= account_message_level_s3;
     account_entry_level_s4   <= account_entry_level_s3;
-    entry_need_s4            <= entry_need_s3;
   end
 
   // Cycle 4, the loop
@@ -530,40 +545,34 @@ module ptr_thr
 
     for (int unsigned owner = 0; owner < OwnerCount; owner++) begin
       if (fresh_s4[owner]) begin
-        message_level_s4[owner] = refill_s4[owner].message_cap;
-        entry_level_s4[owner] = refill_s4[owner].entry_cap;
+        message_level_s4[owner] = refill_s4[owner].message.cap;
+        entry_level_s4[owner] = refill_s4[owner].entry.cap;
       end
     end
   end
 
   // One bucket: refill capped at one millisecond's worth, then the take when it holds the need
   function automatic logic bucket_holds(input logic [LevelWidth-1:0] level,
-                                        input logic [LevelWidth-1:0] increment,
-                                        input logic [LevelWidth-1:0] cap,
-                                        input logic [LevelWidth-1:0] need, input logic cap_ok,
+                                        input bucket_step_t step,
                                         output logic [LevelWidth-1:0] keep,
                                         output logic [LevelWidth-1:0] take);
-    logic [SumWidth-1:0] sum;
-    logic                full;
-    sum  = SumWidth'(level) + SumWidth'(increment);
-    full = sum >= SumWidth'(cap);
-    keep = full ? cap : sum[LevelWidth-1:0];
-    take = full ? cap - need : sum[LevelWidth-1:0] - need;
-    return cap_ok && (sum >= SumWidth'(need));
+    logic signed [MarginWidth-1:0] margin;
+    logic                          full;
+    margin = MarginWidth'(level);
+    full = margin >= $signed(step.cap_less_increment);
+    keep = full ? step.cap : level + step.increment;
+    take = full ? step.cap_less_need : LevelWidth'(margin - $signed(step.need_less_increment));
+    return step.cap_ok && (margin >= $signed(step.need_less_increment));
   endfunction
 
   always_comb begin
     for (int unsigned owner = 0; owner < OwnerCount; owner++) begin
       logic message_ok;
       logic entry_ok;
-      message_ok = bucket_holds(message_level_s4[owner], refill_s4[owner].message_increment,
-                                refill_s4[owner].message_cap, MicroPerToken,
-                                refill_s4[owner].message_cap_ok, message_keep_s4[owner],
-                                message_take_s4[owner]);
-      entry_ok = bucket_holds(entry_level_s4[owner], refill_s4[owner].entry_increment,
-                              refill_s4[owner].entry_cap, entry_need_s4,
-                              refill_s4[owner].entry_cap_ok, entry_keep_s4[owner],
-                              entry_take_s4[owner]);
+      message_ok = bucket_holds(message_level_s4[owner], refill_s4[owner].message,
+                                message_keep_s4[owner], message_take_s4[owner]);
+      entry_ok = bucket_holds(entry_level_s4[owner], refill_s4[owner].entry,
+                              entry_keep_s4[owner], entry_take_s4[owner]);
       pass_s4[owner] = !refill_s4[owner].enabled || (message_ok && entry_ok);
     end
   end

@@ -7,6 +7,8 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     reset_flag = 1'b0;
     if (ing_tready) init_seen = 1'b1;
 
+    apply_due_reports(e);
+
     // Direct registers
     while (direct_q.size() > 0 && direct_q[0].effect_edge <= e) begin
       apply_direct(direct_q.pop_front());
@@ -131,6 +133,7 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     if (addr >= RegStageIndex && addr <= RegUpdatesApplied) return 1'b1;
     if (addr >= RegAuditControl && addr <= RegAuditDrops) return 1'b1;
     if (addr >= RegMsgIn && addr <= RegStallCycles) return 1'b1;
+    if (addr >= RegPeekAccount && addr <= RegPeekFlags) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -146,6 +149,8 @@ virtual class ptr_model_control extends ptr_model_message_flow;
       RegAuditBaseHigh: return 32'hffff_ffff;
       RegAuditSize: return 32'hffff_ffff;
       RegAuditTail: return 32'hffff_ffff;
+      RegPeekAccount: return 32'h0000_ffff;
+      RegPeekInstrument: return 32'hffff_ffff;
       default: begin
         if (addr >= RegTickThreshold0 && addr <= RegTickShift3) begin
           return addr[2] ? 32'h0000_1f1f : 32'hffff_ffff;
@@ -168,6 +173,8 @@ virtual class ptr_model_control extends ptr_model_message_flow;
       RegAuditBaseHigh: return reg_audit_base_high;
       RegAuditSize: return reg_audit_size;
       RegAuditTail: return reg_audit_tail;
+      RegPeekAccount: return reg_peek_account;
+      RegPeekInstrument: return reg_peek_instrument;
       default: begin
         if (addr >= RegTickThreshold0 && addr <= RegTickShift3) begin
           int index;
@@ -196,6 +203,8 @@ virtual class ptr_model_control extends ptr_model_message_flow;
       RegAuditBaseHigh: reg_audit_base_high = data;
       RegAuditSize: reg_audit_size = data;
       RegAuditTail: reg_audit_tail = data;
+      RegPeekAccount: reg_peek_account = data;
+      RegPeekInstrument: reg_peek_instrument = data;
       default: begin
         if (addr >= RegTickThreshold0 && addr <= RegTickShift3) begin
           int index;
@@ -243,6 +252,7 @@ virtual class ptr_model_control extends ptr_model_message_flow;
         watchdog_start = e;
       end
       RegHeartbeat: watchdog_start = e;
+      RegPeekStart: start_peek(e);
       RegCommit: begin
         update_t update;
         if (data[1:0] == 2'd0 || update_level_edge >= UpdateQueueDepth) return RespSlverr;
@@ -263,8 +273,62 @@ virtual class ptr_model_control extends ptr_model_message_flow;
 
   function bit counters_quiet(longint e);
     return counters_exact && current == null && !discard_to_last && report_state == 0 &&
-        egress_q.size() == 0 && notice_q.size() == 0 && kill_inject_q.size() == 0 &&
-        (e - last_activity) >= 32;
+        pending_reports.size() == 0 && egress_q.size() == 0 && notice_q.size() == 0 &&
+        kill_inject_q.size() == 0 && (e - last_activity) >= QuietEdges;
+  endfunction
+
+  // No message, report or restore in flight, so a peek started now is exact
+  function bit exposure_quiet(longint e);
+    if (current != null || discard_to_last || report_state != 0 || pending_reports.size() != 0)
+      return 1'b0;
+    if (e - last_ingress_edge < QuietEdges || e - last_report_edge < QuietEdges) return 1'b0;
+    foreach (fence_until[a]) begin
+      if (fence_until[a] >= e) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // A start while a peek may still be busy may be ignored, so nothing after it is predicted
+  function void start_peek(longint e);
+    peek_exact = exposure_quiet(e) && (e - peek_start_edge > PeekLimit);
+    peek_start_edge = e;
+  endfunction
+
+  function bit peek_known(longint e);
+    return peek_exact && e > peek_start_edge + PeekLimit && last_activity < peek_start_edge;
+  endfunction
+
+  function bit [31:0] peek_value(bit [11:0] addr);
+    longint key;
+    slot_t slot;
+    bit [63:0] room;
+    bit found;
+    key = slot_key(reg_peek_account[15:0], reg_peek_instrument);
+    found = slots.exists(key);
+    slot = found ? slots[key] : empty_slot();
+    room = 64'(headroom(int'(reg_peek_account[15:0])));
+    case (addr)
+      RegPeekStatus: return {30'd0, found, 1'b0};
+      RegPeekHeadroomLow: return room[31:0];
+      RegPeekHeadroomHigh: return room[63:32];
+      RegPeekNotionalLow: return slot.notional[31:0];
+      RegPeekNotionalHigh: return slot.notional[63:32];
+      RegPeekOpenLow: return slot.open_notional[31:0];
+      RegPeekOpenHigh: return slot.open_notional[63:32];
+      RegPeekPosition: return 32'(slot.position);
+      RegPeekLive: return {slot.ask_quantity, slot.bid_quantity};
+      RegPeekOpenBuy: return 32'(slot.open_buy);
+      RegPeekOpenSell: return 32'(slot.open_sell);
+      RegPeekVersion: return slot.version;
+      RegPeekFlags: return {31'd0, slot.version_closed};
+      default: return 32'd0;
+    endcase
+  endfunction
+
+  // Report ready: high from the end of init, and in the large build low in the cycle after a
+  // report beat was taken
+  function bit report_ready_expected(bit taken_before);
+    return !(LaneCount > 1 && taken_before);
   endfunction
 
   function bit csr_read(longint e, bit [11:0] addr, output bit [31:0] data, output bit [31:0] mask,
@@ -334,12 +398,24 @@ virtual class ptr_model_control extends ptr_model_message_flow;
           mask = '1;
         end
       end
-      RegSeqResync, RegKill, RegHeartbeat, RegCommit: mask = '1;
+      RegSeqResync, RegKill, RegHeartbeat, RegCommit, RegPeekStart: mask = '1;
+      RegPeekStatus: begin
+        if (e > peek_start_edge + PeekLimit) mask[0] = 1'b1;
+        if (peek_known(e)) begin
+          data = peek_value(addr);
+          mask = 32'h3;
+        end
+      end
       RegAuditHead, RegAuditDrops: mask = '0;
       default: begin
         if (addr >= RegMsgIn && addr <= RegStallCycles) begin
           if (counters_quiet(e)) begin
             data = 32'(counters[(int'(addr)-int'(RegMsgIn))>>2]);
+            mask = '1;
+          end
+        end else if (addr >= RegPeekHeadroomLow && addr <= RegPeekFlags) begin
+          if (peek_known(e)) begin
+            data = peek_value(addr);
             mask = '1;
           end
         end else begin

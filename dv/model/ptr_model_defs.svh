@@ -25,6 +25,12 @@ localparam longint MarkerDelay = 2;
 localparam longint KillDelay = 4;
 localparam longint KillAbortDelay = 8;
 localparam longint FenceBase = 16;
+localparam longint ReportApplyDelay = 9;
+localparam longint ReportInFlightFirst = 7;
+localparam longint ReportInFlightLast = 8;
+localparam longint WayReuseDelay = 11;
+localparam longint PeekLimit = 64;
+localparam longint QuietEdges = 32;
 
 // Throttle units
 localparam longint MicroPerToken = 1000000;
@@ -109,6 +115,22 @@ localparam bit [11:0] RegAuditTail = 12'h114;
 localparam bit [11:0] RegAuditDrops = 12'h118;
 localparam bit [11:0] RegMsgIn = 12'h200;
 localparam bit [11:0] RegStallCycles = 12'h228;
+localparam bit [11:0] RegPeekAccount = 12'h300;
+localparam bit [11:0] RegPeekInstrument = 12'h304;
+localparam bit [11:0] RegPeekStart = 12'h308;
+localparam bit [11:0] RegPeekStatus = 12'h30c;
+localparam bit [11:0] RegPeekHeadroomLow = 12'h310;
+localparam bit [11:0] RegPeekHeadroomHigh = 12'h314;
+localparam bit [11:0] RegPeekNotionalLow = 12'h318;
+localparam bit [11:0] RegPeekNotionalHigh = 12'h31c;
+localparam bit [11:0] RegPeekOpenLow = 12'h320;
+localparam bit [11:0] RegPeekOpenHigh = 12'h324;
+localparam bit [11:0] RegPeekPosition = 12'h328;
+localparam bit [11:0] RegPeekLive = 12'h32c;
+localparam bit [11:0] RegPeekOpenBuy = 12'h330;
+localparam bit [11:0] RegPeekOpenSell = 12'h334;
+localparam bit [11:0] RegPeekVersion = 12'h338;
+localparam bit [11:0] RegPeekFlags = 12'h33c;
 localparam bit [31:0] IdValue = 32'h5054_5231;
 
 // Counter indices, one per word from MSG_IN
@@ -135,6 +157,10 @@ localparam bit [7:0] ReportAck = 8'd1;
 localparam bit [7:0] ReportFill = 8'd2;
 localparam bit [7:0] ReportCancel = 8'd3;
 localparam bit [7:0] ReportReject = 8'd4;
+
+// Report packet as carried on the stream
+localparam int unsigned ReportBytes = 32;
+localparam bit [KeepWidth-1:0] ReportLastKeep = (LaneCount > 1) ? KeepWidth'(32'hffff_ffff) : '1;
 
 // Exposure arithmetic is done wider than 64 bits so that no check wraps
 typedef bit signed [71:0] wide_t;
@@ -199,6 +225,18 @@ typedef struct {
   longint open_sell;
   bit [63:0] open_notional;
 } slot_t;
+
+// Report waiting for its application edge
+typedef struct {
+  longint r;
+  bit [255:0] data;
+} pending_report_t;
+
+// Way of a freed slot, still taken for beats accepted before the reuse edge
+typedef struct {
+  longint key;
+  longint reuse_edge;
+} freed_way_t;
 
 // Open single order
 typedef struct {

@@ -231,6 +231,7 @@ virtual class ptr_model_entry extends ptr_model_state;
     foreach (msg.undo_slot[key]) begin
       slot_t prior;
       slot_t slot;
+      restored_until[key] = now + SelectDelay + FenceBase + longint'(msg.count);
       prior = msg.undo_slot[key];
       slot = slot_or_empty(key);
       slot.bid_price = prior.bid_price;
@@ -258,37 +259,89 @@ virtual class ptr_model_entry extends ptr_model_state;
     end
   endfunction
 
-  // Execution reports
-  function void report(longint e, bit [127:0] data, bit last);
+  // Execution reports: one packet of the build's shape, anything else discarded to its tlast
+  function void report(longint e, bit [DataWidth-1:0] data, bit [KeepWidth-1:0] keep, bit last);
+    bit [255:0] packet;
     now = e;
     last_activity = e;
+    last_report_edge = e;
+    packet = '0;
     case (report_state)
       0: begin
-        if (last) counters[CountReportsUnknown]++;
-        else begin
-          report_first = data;
+        if (LaneCount > 1) begin
+          if (last && keep == ReportLastKeep) begin
+            packet = data[255:0];
+            queue_report(e, packet);
+          end else begin
+            counters[CountReportsUnknown]++;
+            if (!last) report_state = 2;
+          end
+        end else if (last) begin
+          counters[CountReportsUnknown]++;
+        end else if (keep != '1) begin
+          counters[CountReportsUnknown]++;
+          report_state = 2;
+        end else begin
+          report_first = data[127:0];
           report_state = 1;
         end
       end
       1: begin
-        if (last) begin
+        if (last && keep == '1) begin
           report_state = 0;
-          apply_report(report_first, data);
+          packet = {data[127:0], report_first};
+          queue_report(e, packet);
         end else begin
           counters[CountReportsUnknown]++;
-          report_state = 2;
+          report_state = last ? 0 : 2;
         end
       end
       default: if (last) report_state = 0;
     endcase
   endfunction
 
-  function void free_slot_if_idle(longint key);
+  function void queue_report(longint r, bit [255:0] packet);
+    pending_report_t pending;
+    pending.r = r;
+    pending.data = packet;
+    pending_reports.push_back(pending);
+  endfunction
+
+  // Reports whose last beat was taken at r apply between the beats of r + 8 and r + 9
+  function void apply_due_reports(longint e);
+    while (pending_reports.size() > 0 && pending_reports[0].r + ReportApplyDelay <= e) begin
+      pending_report_t pending;
+      pending = pending_reports.pop_front();
+      apply_report(pending.r, pending.data[127:0], pending.data[255:128]);
+    end
+  endfunction
+
+  // A quote entry of a beat accepted at e touches its slot
+  function void note_touch(longint key, longint e);
+    if (!touch_edges.exists(key)) touch_edges[key] = {};
+    if (touch_edges[key].size() > 0 && touch_edges[key][$] == e) return;
+    touch_edges[key].push_back(e);
+    if (touch_edges[key].size() > 2) void'(touch_edges[key].pop_front());
+  endfunction
+
+  function bit touched_in_flight(longint key, longint r);
+    longint edges[$];
+    if (!touch_edges.exists(key)) return 1'b0;
+    edges = touch_edges[key];
+    foreach (edges[i]) begin
+      if (edges[i] >= r + ReportInFlightFirst && edges[i] <= r + ReportInFlightLast) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function void free_slot_if_idle(longint key, longint r);
     slot_t slot;
     slot = slots[key];
     if (slot.bid_quantity == 0 && slot.ask_quantity == 0 && slot.open_buy == 0 &&
         slot.open_sell == 0 && slot.position == 0 && slot.version_closed) begin
-      drop_slot(key);
+      free_way(key, r);
     end
   endfunction
 
@@ -299,7 +352,7 @@ virtual class ptr_model_entry extends ptr_model_state;
     accounts[int'(account)] = acct;
   endfunction
 
-  function void apply_report(bit [127:0] first, bit [127:0] second);
+  function void apply_report(longint r, bit [127:0] first, bit [127:0] second);
     bit [7:0] kind_type;
     bit [15:0] account;
     bit [31:0] instrument;
@@ -326,6 +379,16 @@ virtual class ptr_model_entry extends ptr_model_state;
         return;
       end
       slot = slots[key];
+
+      // A quote entry still in flight on the slot leaves the report only the position
+      if (touched_in_flight(key, r)) begin
+        if (kind_type == ReportFill) begin
+          slot.position += sell ? -longint'(quantity) : longint'(quantity);
+          put_slot(key, slot);
+        end
+        return;
+      end
+      if (restoring(key)) note_unpredictable("quote report meets the restore of its slot");
       if (kind_type == ReportFill) begin
         slot.position += sell ? -longint'(quantity) : longint'(quantity);
         if (report_reference == slot.version) begin
@@ -361,7 +424,7 @@ virtual class ptr_model_entry extends ptr_model_state;
         if (report_reference == slot.version) slot.version_closed = 1'b1;
       end
       put_slot(key, slot);
-      free_slot_if_idle(key);
+      free_slot_if_idle(key, r);
     end else begin
       longint okey;
       order_t order;
@@ -396,7 +459,7 @@ virtual class ptr_model_entry extends ptr_model_state;
         orders.delete(okey);
       end
       put_slot(key, slot);
-      free_slot_if_idle(key);
+      free_slot_if_idle(key, r);
     end
   endfunction
 

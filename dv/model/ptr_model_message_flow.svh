@@ -5,6 +5,7 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
                         bit [63:0] tod);
     now = e;
     last_activity = e;
+    last_ingress_edge = e;
     if (discard_to_last) begin
       if (last) discard_to_last = 1'b0;
       return;
@@ -157,6 +158,7 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
         end
       end
     end
+    note_beat_touches(e, index, data);
     current.out_data.push_back(out);
     current.out_keep.push_back(keep);
     current.out_edge.push_back(e);
@@ -168,6 +170,27 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
       void'(current.out_keep.pop_back());
       void'(current.out_edge.pop_back());
       late_reject(e, ReasonNone, data, keep);
+    end
+  endfunction
+
+  // Quote entries that touch their slots for the in-flight rule of reports, whatever their
+  // message's later outcome
+  function void note_beat_touches(longint e, int index, bit [DataWidth-1:0] data);
+    bit framer_passed;
+    if (current.msg_type != TypeMassQuote || !account_valid(current.account)) return;
+    framer_passed = current.header_reason == ReasonNone || current.header_reason == ReasonKill ||
+        current.header_reason == ReasonThrottle || current.header_reason == ReasonFence;
+    if (!framer_passed) return;
+    for (int lane = 0; lane < LaneCount; lane++) begin
+      int position;
+      bit [WordBits-1:0] entry;
+      position = index * LaneCount + lane;
+      if (position < 1 || position > int'(current.count)) continue;
+      entry = word_of(data, lane);
+      if (!instrument_valid(entry[31:0])) continue;
+      if (current.entry_judged[position-1] && current.entry_reason[position-1] == ReasonCapacity)
+        continue;
+      note_touch(slot_key(current.account, entry[31:0]), e);
     end
   endfunction
 
@@ -326,6 +349,8 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
     bit [WordBits-1:0] word;
     int entries;
     int beats;
+    int judged;
+    int bitmap_bytes;
     entries = (int'(msg.count) > MaxEntries) ? MaxEntries : int'(msg.count);
 
     word = '0;
@@ -339,14 +364,21 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
     word[127:96] = msg.client;
     words.push_back(word);
 
-    for (int w = 0; w < 2; w++) begin
+    // Bitmap bytes, then one reason byte per judged entry
+    judged = 0;
+    for (int j = 0; j < entries; j++) if (msg.entry_judged[j]) judged = j + 1;
+    bitmap_bytes = (judged + 7) / 8;
+    for (int w = 0; w < (bitmap_bytes + judged + 15) / 16; w++) begin
       word = '0;
-      for (int b = 0; b < WordBits; b++) word[b] = msg.entry_reason[w*WordBits+b] != ReasonNone;
-      words.push_back(word);
-    end
-    for (int w = 0; w < (entries + 15) / 16; w++) begin
-      word = '0;
-      for (int b = 0; b < 16; b++) word[8*b+:8] = msg.entry_reason[w*16+b];
+      for (int b = 0; b < 16; b++) begin
+        int at;
+        at = 16 * w + b;
+        if (at < bitmap_bytes) begin
+          for (int k = 0; k < 8; k++) word[8*b+k] = msg.entry_reason[8*at+k] != ReasonNone;
+        end else if (at < bitmap_bytes + judged) begin
+          word[8*b+:8] = msg.entry_reason[at-bitmap_bytes];
+        end
+      end
       words.push_back(word);
     end
 

@@ -16,8 +16,20 @@ virtual class ptr_model_state;
   bucket_t account_message_buckets[int];
   bucket_t account_entry_buckets[int];
 
-  // Slots in use per quote-slot set
+  // Slots in use per quote-slot set, and freed ways not yet free for a new key
   int slot_set_used[int];
+  freed_way_t freed_ways[$];
+
+  // Reports waiting for their edge, and the edges of quote entries that touched each slot
+  pending_report_t pending_reports[$];
+  longint touch_edges[longint][$];
+  longint restored_until[longint];
+
+  // Peek
+  bit [31:0] reg_peek_account;
+  bit [31:0] reg_peek_instrument;
+  longint peek_start_edge;
+  bit peek_exact;
 
   // Sequence state per session
   bit sequence_known[SessionCount];
@@ -79,6 +91,8 @@ virtual class ptr_model_state;
   int message_number;
   bit [127:0] report_first;
   int report_state;
+  longint last_report_edge;
+  longint last_ingress_edge;
 
   // Bookkeeping
   longint now;
@@ -109,6 +123,16 @@ virtual class ptr_model_state;
     accounts.delete();
     slots.delete();
     slot_set_used.delete();
+    freed_ways.delete();
+    pending_reports.delete();
+    touch_edges.delete();
+    restored_until.delete();
+    reg_peek_account = '0;
+    reg_peek_instrument = '0;
+    peek_start_edge = -1000;
+    peek_exact = 1'b0;
+    last_report_edge = -1000;
+    last_ingress_edge = -1000;
     orders.delete();
     session_message_buckets.delete();
     session_entry_buckets.delete();
@@ -246,11 +270,38 @@ virtual class ptr_model_state;
     return slot_set(key[47:32], key[31:0]);
   endfunction
 
+  // A freed way counts as taken for beats accepted before its reuse edge, except for its own key
+  function int freed_in_set(int unsigned target, longint key);
+    int count;
+    count = 0;
+    foreach (freed_ways[i]) begin
+      if (freed_ways[i].reuse_edge > now && freed_ways[i].key != key &&
+          slot_key_set(freed_ways[i].key) == target) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
   function bit set_full(longint key);
     int unsigned target;
+    int used;
     target = slot_key_set(key);
-    if (!slot_set_used.exists(target)) return 1'b0;
-    return slot_set_used[target] >= SlotWays;
+    used = freed_in_set(target, key);
+    if (slot_set_used.exists(target)) used += slot_set_used[target];
+    return used >= SlotWays;
+  endfunction
+
+  // The restore's replay edges are not specified, so a quote report on its slots is not exact
+  function bit restoring(longint key);
+    return restored_until.exists(key) && now <= restored_until[key];
+  endfunction
+
+  function bit way_held(longint key);
+    foreach (freed_ways[i]) begin
+      if (freed_ways[i].key == key && freed_ways[i].reuse_edge > now) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   // Every slot write and free goes through these two, so the set counts stay right
@@ -260,8 +311,23 @@ virtual class ptr_model_state;
       target = slot_key_set(key);
       if (!slot_set_used.exists(target)) slot_set_used[target] = 0;
       slot_set_used[target]++;
+      for (int i = freed_ways.size() - 1; i >= 0; i--) begin
+        if (freed_ways[i].key == key) freed_ways.delete(i);
+      end
     end
     slots[key] = slot;
+  endfunction
+
+  // A slot freed by a report keeps its way until the reuse edge
+  function void free_way(longint key, longint r);
+    freed_way_t way;
+    drop_slot(key);
+    for (int i = freed_ways.size() - 1; i >= 0; i--) begin
+      if (freed_ways[i].reuse_edge <= now) freed_ways.delete(i);
+    end
+    way.key = key;
+    way.reuse_edge = r + WayReuseDelay;
+    freed_ways.push_back(way);
   endfunction
 
   function void drop_slot(longint key);

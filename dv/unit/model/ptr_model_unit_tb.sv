@@ -140,20 +140,23 @@ module ptr_model_unit_tb;
     model.notice_q.delete();
   endfunction
 
-  // Notice words: header word, bitmap, reasons
+  // Notice words: header word, then the bitmap and reason bytes of the judged entries
   function automatic void notice_words(word_t head, bit [255:0] bitmap, bit [7:0] reasons[256],
-                                       int count, bit [7:0] reason, bit [7:0] flags,
+                                       int judged, bit [7:0] reason, bit [7:0] flags,
                                        output word_t words[$]);
+    bit [7:0] string_bytes[$];
     words.delete();
     head[87:80] = reason;
     head[95:88] = flags;
-    head[79:64] = head[79:64];
     words.push_back(head);
-    words.push_back(bitmap[127:0]);
-    words.push_back(bitmap[255:128]);
-    for (int w = 0; w < (count + 15) / 16; w++) begin
+    for (int i = 0; i < (judged + 7) / 8; i++) string_bytes.push_back(bitmap[8*i+:8]);
+    for (int j = 0; j < judged; j++) string_bytes.push_back(reasons[j]);
+    for (int w = 0; w < (string_bytes.size() + 15) / 16; w++) begin
       word_t word;
-      for (int b = 0; b < 16; b++) word[8*b+:8] = reasons[16*w+b];
+      word = '0;
+      for (int b = 0; b < 16 && 16 * w + b < string_bytes.size(); b++) begin
+        word[8*b+:8] = string_bytes[16*w+b];
+      end
       words.push_back(word);
     end
   endfunction
@@ -201,17 +204,34 @@ module ptr_model_unit_tb;
     update(2'd2, id, data);
   endfunction
 
-  // Quote fill report, one beat per edge
+  // Report in the build's packing, two beats on consecutive edges in the small build
+  function automatic void report(bit [127:0] first, bit [127:0] second);
+    if (LaneCount > 1) begin
+      beat_t data;
+      bit [Keep-1:0] keep;
+      data = '0;
+      data[255:0] = {second, first};
+      keep = '0;
+      keep[31:0] = '1;
+      model.tick(edge_now, 1'b1);
+      model.report(edge_now, data, keep, 1'b1);
+      edge_now++;
+    end else begin
+      model.tick(edge_now, 1'b1);
+      model.report(edge_now, beat_t'(first), '1, 1'b0);
+      edge_now++;
+      model.tick(edge_now, 1'b1);
+      model.report(edge_now, beat_t'(second), '1, 1'b1);
+      edge_now++;
+    end
+  endfunction
+
+  // Quote fill report
   function automatic void fill_report(bit [15:0] account_id, bit [31:0] instrument_id, bit sell,
                                       bit [15:0] qty, bit [31:0] version);
     bit [127:0] first;
     first = {32'd0, qty, 8'd0, 7'd0, sell, instrument_id, account_id, 8'd0, 8'd2};
-    model.tick(edge_now, 1'b1);
-    model.report(edge_now, first, 1'b0);
-    edge_now++;
-    model.tick(edge_now, 1'b1);
-    model.report(edge_now, {96'h0, version}, 1'b1);
-    edge_now++;
+    report(first, {96'h0, version});
   endfunction
 
   // Cases
@@ -300,7 +320,8 @@ module ptr_model_unit_tb;
     notice_words(words[0], bitmap, reasons, 3, 8'h00, 8'h01, expected_words);
     expect_notice(t_last + 7, expected_words, "collar notice");
     expect_quiet("collar");
-    check(expected_words[3][15:8] == 8'h15, "reason 0x15 at byte 1 of word 3");
+    check(expected_words.size() == 2 && expected_words[1][31:0] == 32'h0015_0002,
+          "notice word 1 starts with 0x02 0x00 0x15 0x00");
 
     // Collar inclusive: exactly band away passes, one more fails
     words = {header(4, 0, 2, seq, 3, 32'h1112), quote(5, 1050, 0, 1, 0), quote(5, 949, 0, 1, 0)};
@@ -384,7 +405,7 @@ module ptr_model_unit_tb;
       t = send(words);
       seq++;
       clear_notice_fields();
-      notice_words(words[0], bitmap, reasons, 1, 8'h08, 8'h02, expected_words);
+      notice_words(words[0], bitmap, reasons, 0, 8'h08, 8'h02, expected_words);
       expect_notice(edge_now - 1 + 7, expected_words, "fence notice");
       expect_quiet("fence");
 
@@ -394,7 +415,7 @@ module ptr_model_unit_tb;
       t = send(words);
       seq++;
       check(t == fence_end, "fence edge reached");
-      notice_words(words[0], bitmap, reasons, 1, 8'h08, 8'h02, expected_words);
+      notice_words(words[0], bitmap, reasons, 0, 8'h08, 8'h02, expected_words);
       expect_notice(edge_now - 1 + 7, expected_words, "fence last edge notice");
       expect_quiet("fence last edge");
       words = {header(4, 0, 1, seq, 4, 32'h2225), quote(5, 1000, 1001, 1, 1)};
@@ -538,25 +559,19 @@ module ptr_model_unit_tb;
             "quote replace delta %0d", start - after_quote));
       first  = {32'd2000, 16'd3, 8'd0, 8'd0, 32'd7, 16'd3, 8'd0, 8'd2};
       second = {96'h0, version};
-      model.report(edge_now, first, 1'b0);
-      idle(1);
-      model.report(edge_now, second, 1'b1);
-      idle(1);
+      report(first, second);
+      idle(9);
       check(model.headroom(3) == after_quote + 60000, "fill credit");
       check(model.slots[longint'({16'd3, 32'd7})].position == 3, "fill position");
       second = {96'h0, version - 32'd1};
-      model.report(edge_now, first, 1'b0);
-      idle(1);
-      model.report(edge_now, second, 1'b1);
-      idle(1);
+      report(first, second);
+      idle(9);
       check(model.headroom(3) == after_quote + 60000, "old version fill credits nothing");
       check(model.slots[longint'({16'd3, 32'd7})].position == 6, "old version fill moves position");
       first  = {32'd0, 16'd0, 8'd0, 8'd1, 32'd7, 16'd3, 8'd0, 8'd3};
       second = {96'h0, version};
-      model.report(edge_now, first, 1'b0);
-      idle(1);
-      model.report(edge_now, second, 1'b1);
-      idle(1);
+      report(first, second);
+      idle(9);
       check(model.headroom(3) == after_quote + 60000 + 60300, "cancel returns ask notional");
       check(model.exposure(3) + model.headroom(3) == 1_000_000_000, "headroom plus exposure");
     end
@@ -578,7 +593,7 @@ module ptr_model_unit_tb;
       end
       expect_egress(t + 8 + 12, beats[8], keeps[8], 1'b1, 1'b1, "abort beat");
       clear_notice_fields();
-      notice_words(words[0], bitmap, reasons, count, 8'h02, 8'h04, expected_words);
+      notice_words(words[0], bitmap, reasons, 8 * LaneCount - 1, 8'h02, 8'h04, expected_words);
       expect_notice(t + 8 + 7, expected_words, "abort notice");
       expect_quiet("abort");
       check(model.headroom(3) == headroom_start, "abort restores headroom");
@@ -597,7 +612,7 @@ module ptr_model_unit_tb;
       for (int j = 0; j < count; j++) words.push_back(quote(7, 2000, 0, 1, 0));
       t = send(words, 3);
       seq++;
-      notice_words(words[0], '0, reasons, count, 8'h08, 8'h02, expected_words);
+      notice_words(words[0], '0, reasons, 0, 8'h08, 8'h02, expected_words);
       expect_notice(t + 3 + 7, expected_words, "fenced framing notice");
       expect_quiet("fenced framing");
 
@@ -608,7 +623,7 @@ module ptr_model_unit_tb;
       t = send(words, 3);
       seq++;
       check(t == abort_start + 41, "early framing case timing");
-      notice_words(words[0], bitmap, reasons, count, 8'h02, 8'h02, expected_words);
+      notice_words(words[0], bitmap, reasons, 3 * LaneCount - 1, 8'h02, 8'h02, expected_words);
       expect_notice(t + 3 + 7, expected_words, "early framing notice");
       expect_quiet("early framing");
 
@@ -637,7 +652,7 @@ module ptr_model_unit_tb;
       end
       seq++;
       clear_notice_fields();
-      notice_words(words[0], bitmap, reasons, count, 8'h02, 8'h02, expected_words);
+      notice_words(words[0], bitmap, reasons, 2 * LaneCount - 1, 8'h02, 8'h02, expected_words);
       expect_notice(t + 2 + 7, expected_words, "long framing notice");
       expect_quiet("long framing");
 
@@ -652,7 +667,7 @@ module ptr_model_unit_tb;
         edge_now++;
       end
       seq++;
-      notice_words(words[0], bitmap, reasons, count, 8'h02, 8'h02, expected_words);
+      notice_words(words[0], bitmap, reasons, LaneCount - 1, 8'h02, 8'h02, expected_words);
       expect_notice(t + 1 + 7, expected_words, "keep framing notice");
       expect_quiet("keep framing");
 
@@ -661,7 +676,7 @@ module ptr_model_unit_tb;
       t = send(words);
       t_last = edge_now - 1;
       seq++;
-      notice_words(words[0], '0, reasons, 1, 8'h08, 8'h02, expected_words);
+      notice_words(words[0], '0, reasons, 0, 8'h08, 8'h02, expected_words);
       expect_notice(t_last + 7, expected_words, "reject-mode framing fence");
       expect_quiet("reject-mode framing fence");
     end
@@ -683,7 +698,7 @@ module ptr_model_unit_tb;
     t_last = edge_now - 1;
     seq++;
     clear_notice_fields();
-    notice_words(words[0], bitmap, reasons, 1, 8'h09, 8'h02, expected_words);
+    notice_words(words[0], bitmap, reasons, 0, 8'h09, 8'h02, expected_words);
     expect_notice(t_last + 7, expected_words, "duplicate");
     expect_quiet("duplicate");
     words = {header(2, 0, 0, seq, 3, 32'h78)};
@@ -757,7 +772,7 @@ module ptr_model_unit_tb;
       t_last = edge_now - 1;
       seq++;
       clear_notice_fields();
-      notice_words(words[0], bitmap, reasons, 1, 8'h09, 8'h02, expected_words);
+      notice_words(words[0], bitmap, reasons, 0, 8'h09, 8'h02, expected_words);
       expect_notice(t_last + 7, expected_words, "duplicate in a full set");
       expect_quiet("duplicate in a full set");
     end
@@ -773,7 +788,7 @@ module ptr_model_unit_tb;
       int count;
       key_bid = longint'({16'd4, 32'd7});
       key_other = longint'({16'd4, 32'd6});
-      count = 3 * LaneCount - 1;
+      count = 16 * LaneCount - 1;
       words = {
         header(4, 0, 2, seq, 4, 32'h8881), quote(7, 2000, 0, 20, 0), quote(6, 1000, 0, 10, 0)
       };

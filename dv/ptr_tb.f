@@ -1,4 +1,5 @@
 +incdir+dv/model
++incdir+dv/tests
 dv/model/ptr_model_pkg.sv
 dv/model/ptr_scoreboard_pkg.sv
 dv/env/ptr_tb_ctrl_if.sv

@@ -101,8 +101,24 @@ package ptr_env_pkg;
   localparam bit [11:0] RegEntryIn = 12'h210;
   localparam bit [11:0] RegEntryRejected = 12'h214;
   localparam bit [11:0] RegNotices = 12'h218;
+  localparam bit [11:0] RegReportsIn = 12'h21c;
+  localparam bit [11:0] RegReportsUnknown = 12'h220;
   localparam bit [11:0] RegFramingErrors = 12'h224;
   localparam bit [11:0] RegStallCycles = 12'h228;
+  localparam bit [11:0] RegPeekAccount = 12'h300;
+  localparam bit [11:0] RegPeekInstrument = 12'h304;
+  localparam bit [11:0] RegPeekStart = 12'h308;
+  localparam bit [11:0] RegPeekStatus = 12'h30c;
+  localparam bit [11:0] RegPeekHeadroomLow = 12'h310;
+  localparam bit [11:0] RegPeekNotionalLow = 12'h318;
+  localparam bit [11:0] RegPeekOpenLow = 12'h320;
+  localparam bit [11:0] RegPeekPosition = 12'h328;
+  localparam bit [11:0] RegPeekLive = 12'h32c;
+  localparam bit [11:0] RegPeekOpenBuy = 12'h330;
+  localparam bit [11:0] RegPeekOpenSell = 12'h334;
+  localparam bit [11:0] RegPeekVersion = 12'h338;
+  localparam bit [11:0] RegPeekFlags = 12'h33c;
+  localparam int unsigned PeekPollLimit = 40;
 
   localparam bit [31:0] IdValue = 32'h5054_5231;
 
@@ -296,14 +312,45 @@ package ptr_env_pkg;
       return 32'(word0[95:88]);
     endfunction
 
+    function int word_count();
+      int words = 0;
+      foreach (beats[b]) begin
+        for (int lane = 0; lane < LaneCount; lane++) if (beats[b].keep[lane*16]) words++;
+      end
+      return words;
+    endfunction
+
+    // Entries judged: the whole count when the notice has room for it, else the most that fit.
+    // A short notice of an aborted message can fit several counts, and the scoreboard checks
+    // its bytes exactly in any case.
+    function int judged();
+      word_t word0 = header();
+      int count = 32'(word0[31:16]);
+      int words = word_count() - 1;
+      if (count > 256) count = 256;
+      for (int n = count; n > 0; n--) begin
+        if ((((n + 7) / 8 + n) + 15) / 16 == words) return n;
+      end
+      return 0;
+    endfunction
+
+    // Byte i of the string after word 0
+    function bit [7:0] notice_byte(int i);
+      word_t word_i = word(1 + i / 16);
+      return word_i[(i%16)*8+:8];
+    endfunction
+
     function bit entry_rejected(int j);
-      word_t bitmap = word(1 + j / 128);
-      return bitmap[j%128];
+      bit [7:0] bitmap_byte;
+      if (j >= judged()) return 1'b0;
+      bitmap_byte = notice_byte(j / 8);
+      return bitmap_byte[j%8];
     endfunction
 
     function int unsigned entry_reason(int j);
-      word_t reasons = word(3 + j / 16);
-      return 32'(reasons[(j%16)*8+:8]);
+      int n = judged();
+      if (j >= n) return 0;
+      return 32'(notice_byte((n + 7) / 8 + j));
     endfunction
   endclass
 
@@ -537,11 +584,16 @@ package ptr_env_pkg;
   endclass
 
   // Exchange side: execution reports against what left the gate
+  typedef enum int {
+    ShapeOk,
+    ShapeBadLast,
+    ShapeBadKeep
+  } report_shape_e;
+
   typedef struct {
-    bit [127:0] low;
-    bit [127:0] high;
+    bit [255:0] data;
     int delay;
-    bit bad_last;
+    report_shape_e shape;
   } report_t;
 
   typedef struct {
@@ -556,13 +608,28 @@ package ptr_env_pkg;
     bit acked;
   } live_quote_t;
 
+  typedef struct {
+    int unsigned session;
+    int unsigned account;
+    int unsigned client;
+    int unsigned instrument;
+    int price;
+    int unsigned qty;
+    int unsigned side;
+  } live_order_t;
+
+  localparam int unsigned ReportBeats = (LaneCount > 1) ? 1 : 2;
+  localparam keep_t ReportKeep = (LaneCount > 1) ? keep_t'(32'hffff_ffff) : '1;
+
   class ptr_exchange;
     virtual ptr_tb_report_if vif;
     virtual ptr_tb_ctrl_if ctrl;
     report_t queue[$];
     live_quote_t book[longint];
+    live_order_t orders[longint];
     int delay_max;
     longint sent;
+    longint taken_edges[$];
     bit loaded;
     int beat_index;
     int idle_left;
@@ -577,19 +644,19 @@ package ptr_env_pkg;
                             int unsigned instrument, int unsigned side, int unsigned kind,
                             int unsigned qty, int price, int unsigned reference_id);
       report_t report;
-      report.low = '0;
-      report.high = '0;
-      report.low[7:0] = report_type[7:0];
-      report.low[15:8] = session[7:0];
-      report.low[31:16] = account[15:0];
-      report.low[63:32] = instrument;
-      report.low[71:64] = side[7:0];
-      report.low[79:72] = kind[7:0];
-      report.low[95:80] = qty[15:0];
-      report.low[127:96] = price;
-      report.high[31:0] = reference_id;
+      report.data = '0;
+      report.data[7:0] = report_type[7:0];
+      report.data[15:8] = session[7:0];
+      report.data[31:16] = account[15:0];
+      report.data[63:32] = instrument;
+      report.data[71:64] = side[7:0];
+      report.data[79:72] = kind[7:0];
+      report.data[95:80] = qty[15:0];
+      report.data[127:96] = price;
+      report.data[159:128] = reference_id;
+      report.data[255:160] = {3{32'hdead_beef}};
       report.delay = (delay_max > 0) ? $urandom_range(delay_max) : 0;
-      report.bad_last = 1'b0;
+      report.shape = ShapeOk;
       return report;
     endfunction
 
@@ -597,11 +664,52 @@ package ptr_env_pkg;
       queue.push_back(report);
     endfunction
 
-    // Track the live quotes of every mass quote that left whole
+    // Track the live quotes of every mass quote and the open orders of every order that left whole
     function void observe(ptr_rx_msg msg);
       word_t header = msg.header();
       int unsigned count = 32'(header[31:16]);
-      if (32'(header[7:0]) != TypeMassQuote || msg.aborted) return;
+      int unsigned msg_type = 32'(header[7:0]);
+      if (msg.aborted) return;
+      if (msg_type == TypeNewOrder || msg_type == TypeReplace) begin
+        word_t entry = msg.word(1);
+        live_order_t order;
+        order.session = 32'(header[15:8]);
+        order.account = 32'(header[79:64]);
+        order.client = header[127:96];
+        order.instrument = entry[31:0];
+        order.price = entry[63:32];
+        order.qty = 32'(entry[79:64]);
+        order.side = 32'(entry[80]);
+        orders[64'({header[79:64], header[127:96]})] = order;
+        return;
+      end
+      // The exchange answers a cancel and a mass cancel with cancel reports
+      if (msg_type == TypeCancel) begin
+        longint key = 64'({header[79:64], header[127:96]});
+        if (orders.exists(key)) begin
+          live_order_t order = orders[key];
+          push(build(3, order.session, order.account, order.instrument, order.side, 1, 0,
+                     order.price, order.client));
+          orders.delete(key);
+        end
+        return;
+      end
+      if (msg_type == TypeMassCancel) begin
+        longint keys[$];
+        foreach (book[key]) keys.push_back(key);
+        foreach (keys[i]) begin
+          longint key = keys[i];
+          live_quote_t quote = book[key];
+          if (quote.account != 32'(header[79:64]) || quote.session != 32'(header[15:8])) continue;
+          push(build(3, quote.session, quote.account, quote.instrument, 0, 0, 0, quote.bid_price,
+                     quote.version));
+          push(build(3, quote.session, quote.account, quote.instrument, 1, 0, 0, quote.ask_price,
+                     quote.version));
+          book.delete(key);
+        end
+        return;
+      end
+      if (msg_type != TypeMassQuote) return;
       for (int j = 0; j < count; j++) begin
         word_t entry = msg.word(j + 1);
         live_quote_t quote;
@@ -666,8 +774,56 @@ package ptr_env_pkg;
       end
     endfunction
 
+    // Partial fills and cancels of random open single orders
+    function void random_order_activity(int reports);
+      longint keys[$];
+      foreach (orders[key]) keys.push_back(key);
+      repeat (reports) begin
+        longint key;
+        live_order_t order;
+        if (keys.size() == 0) return;
+        key = keys[$urandom_range(keys.size()-1)];
+        if (!orders.exists(key)) continue;
+        order = orders[key];
+        if ($urandom_range(2) != 0 && order.qty > 1) begin
+          int unsigned qty = $urandom_range(order.qty - 1, 1);
+          push(build(2, order.session, order.account, order.instrument, order.side, 1, qty,
+                     order.price, order.client));
+          order.qty -= qty;
+          orders[key] = order;
+        end else begin
+          push(build(3, order.session, order.account, order.instrument, order.side, 1, 0,
+                     order.price, order.client));
+          orders.delete(key);
+        end
+      end
+    endfunction
+
     function bit idle();
-      return queue.size() == 0;
+      return queue.size() == 0 && !loaded;
+    endfunction
+
+    // Beat b of a report in the build's packing, with the requested shape fault
+    function void report_beat(report_t report, int b, output data_t data, output keep_t keep,
+                              output bit last);
+      data = '0;
+      if (ReportBeats == 1) data[255:0] = report.data;
+      else data[127:0] = (b == 0) ? report.data[127:0] : report.data[255:128];
+      keep = ReportKeep;
+      last = (b == ReportBeats - 1);
+      case (report.shape)
+        ShapeBadLast: last = (ReportBeats == 1) ? 1'b0 : (b == 0);
+        ShapeBadKeep: if (b == ReportBeats - 1) keep[KeepWidth-1] = ~keep[KeepWidth-1];
+        default: ;
+      endcase
+      if (report.shape == ShapeBadLast && ReportBeats == 1 && b == 1) last = 1'b1;
+    endfunction
+
+    // Beats a report takes, one more after a missing tlast in the large build
+    function int report_length(report_t report);
+      if (report.shape == ShapeBadLast && ReportBeats == 1) return 2;
+      if (report.shape == ShapeBadLast) return 1;
+      return ReportBeats;
     endfunction
 
     task run();
@@ -676,16 +832,19 @@ package ptr_env_pkg;
       vif.tkeep  <= '0;
       vif.tlast  <= 1'b0;
       forever begin
+        bit taken;
         @(posedge vif.clk);
-        if (vif.tvalid === 1'b1 && vif.tready === 1'b1 && loaded) begin
-          if (beat_index == 1) begin
+        taken = vif.tvalid === 1'b1 && vif.tready === 1'b1 && loaded;
+        #(DriveDelay);
+        if (taken && loaded) begin
+          beat_index++;
+          if (beat_index == report_length(queue[0])) begin
             void'(queue.pop_front());
             loaded = 1'b0;
             sent++;
+            taken_edges.push_back(ctrl.edge_count);
           end
-          beat_index++;
         end
-        #(DriveDelay);
         if (ctrl.rst_n !== 1'b1) begin
           vif.tvalid = 1'b0;
           continue;
@@ -696,10 +855,14 @@ package ptr_env_pkg;
           idle_left = queue[0].delay;
         end
         if (loaded && idle_left == 0) begin
+          data_t data;
+          keep_t keep;
+          bit last;
+          report_beat(queue[0], beat_index, data, keep, last);
           vif.tvalid = 1'b1;
-          vif.tdata  = (beat_index == 0) ? queue[0].low : queue[0].high;
-          vif.tkeep  = '1;
-          vif.tlast  = (beat_index == 1) ^ queue[0].bad_last;
+          vif.tdata  = data;
+          vif.tkeep  = keep;
+          vif.tlast  = last;
         end else begin
           vif.tvalid = 1'b0;
           vif.tlast  = 1'b0;
@@ -708,6 +871,22 @@ package ptr_env_pkg;
       end
     endtask
   endclass
+
+  // One peek as read from the block
+  typedef struct {
+    bit answered;
+    bit found;
+    longint headroom;
+    longint unsigned notional;
+    longint unsigned open_notional;
+    int position;
+    int unsigned live_bid;
+    int unsigned live_ask;
+    int unsigned open_buy;
+    int unsigned open_sell;
+    int unsigned version;
+    bit closed;
+  } peek_t;
 
   // Host: AXI4-Lite master with independent read and write channels
   class ptr_host;
@@ -890,6 +1069,64 @@ package ptr_env_pkg;
       write(RegControl, {31'b0, reject_locked});
     endtask
 
+    // Read a 64-bit pair, low word first
+    task read_pair(bit [11:0] addr, output longint unsigned value, output bit ok);
+      bit [31:0] low;
+      bit [31:0] high;
+      bit [1:0] resp_low;
+      bit [1:0] resp_high;
+      reg_read(addr, low, resp_low);
+      reg_read(addr + 12'd4, high, resp_high);
+      value = {high, low};
+      ok = resp_low == 2'b00 && resp_high == 2'b00;
+    endtask
+
+    // Peek one account's headroom and one slot; with full clear, only the exposure fields
+    task peek(int unsigned account, int unsigned instrument, output peek_t result,
+              input bit full = 1);
+      bit [31:0] value;
+      bit [1:0] resp;
+      bit ok;
+      longint unsigned pair;
+      result = '{default: 0};
+      reg_write(RegPeekAccount, account, resp);
+      if (resp != 2'b00) return;
+      reg_write(RegPeekInstrument, instrument, resp);
+      if (resp != 2'b00) return;
+      reg_write(RegPeekStart, 1, resp);
+      if (resp != 2'b00) return;
+      for (int poll = 0; poll < PeekPollLimit; poll++) begin
+        reg_read(RegPeekStatus, value, resp);
+        if (resp != 2'b00) return;
+        if (!value[0]) break;
+        if (poll == PeekPollLimit - 1) return;
+      end
+      result.found = value[1];
+      read_pair(RegPeekHeadroomLow, pair, ok);
+      if (!ok) return;
+      result.headroom = longint'(pair);
+      read_pair(RegPeekNotionalLow, result.notional, ok);
+      if (!ok) return;
+      read_pair(RegPeekOpenLow, result.open_notional, ok);
+      if (!ok) return;
+      if (full) begin
+        reg_read(RegPeekPosition, value, resp);
+        result.position = value;
+        reg_read(RegPeekLive, value, resp);
+        result.live_bid = value[15:0];
+        result.live_ask = value[31:16];
+        reg_read(RegPeekOpenBuy, value, resp);
+        result.open_buy = value;
+        reg_read(RegPeekOpenSell, value, resp);
+        result.open_sell = value;
+        reg_read(RegPeekVersion, value, resp);
+        result.version = value;
+        reg_read(RegPeekFlags, value, resp);
+        result.closed = value[0];
+      end
+      result.answered = 1'b1;
+    endtask
+
     task wait_init(int limit);
       bit [31:0] status;
       for (int i = 0; i < limit; i += 64) begin
@@ -1029,6 +1266,7 @@ package ptr_env_pkg;
     longint last_egress_edge;
     longint last_egress_ready_low;
     longint stall_cycles;
+    longint stall_edges[$];
     longint ready_edges;
     int l_samples;
     int l_wrong;
@@ -1039,6 +1277,11 @@ package ptr_env_pkg;
     longint m_min;
     longint m_max;
     bit egress_in_message;
+
+    // Exposure invariant
+    bit peek_unanswered;
+    int exposure_checks;
+    int exposure_account_limit;
 
     // Egress hold rule of ingress ready, for traffic in which nothing is dropped
     bit ready_rule;
@@ -1100,7 +1343,10 @@ package ptr_env_pkg;
       if (ing_valid && ing_ready) held_beats++;
       if (egr_valid && egr_ready) held_beats--;
       if (ing_ready) ready_edges++;
-      if (ing_valid && !ing_ready && ready_edges > 0) stall_cycles++;
+      if (ing_valid && !ing_ready && ready_edges > 0) begin
+        stall_cycles++;
+        if (stall_edges.size() < 100000) stall_edges.push_back(e);
+      end
       if (ing_valid && ing_ready) begin
         if (!ingress_open) begin
           ingress_record_t record;
@@ -1252,6 +1498,109 @@ package ptr_env_pkg;
                  (a >= 2) ? ModeReject : ModeNeutralize);
       end
       cycles(16);
+    endtask
+
+    // Accounts and slot keys that the test's messages named
+    function void touched_keys(ref bit accounts[int], ref bit keys[longint]);
+      foreach (engine.sent[m]) begin
+        ptr_msg msg = engine.sent[m];
+        if (msg.account >= AccountCount || msg.flags[15]) continue;
+        accounts[msg.account] = 1'b1;
+        if (msg.msg_type != TypeMassQuote && msg.msg_type != TypeNewOrder &&
+            msg.msg_type != TypeReplace)
+          continue;
+        foreach (msg.entries[j]) keys[64'({msg.account[15:0], msg.entries[j][31:0]})] = 1'b1;
+      end
+      foreach (model.slots[key]) begin
+        if (accounts.exists(int'(key >> 32))) keys[key] = 1'b1;
+      end
+    endfunction
+
+    // Exposure invariant at a quiet point: for every account the test touched, the peeked
+    // headroom is the gross limit less the peeked exposure of its slots, and both are the model's.
+    // Peeking every slot of a large test would take millions of cycles, so such a test names a
+    // bound on the accounts checked and the log says how many were left out.
+    task check_exposure(int account_limit = 0);
+      bit accounts[int];
+      bit keys[longint];
+      int waited = 0;
+      int checked = 0;
+      int left_out = 0;
+      int peeks = 0;
+      if (peek_unanswered) begin
+        test_errors++;
+        $error("exposure invariant not checked: the block does not answer peeks");
+        return;
+      end
+      while (!(engine.idle() && exchange.idle() && model.exposure_quiet(ctrl.edge_count)) &&
+             waited < 20000) begin
+        @(posedge ctrl.clk);
+        waited++;
+      end
+      if (!model.exposure_quiet(ctrl.edge_count)) begin
+        test_errors++;
+        $error("exposure invariant not checked: no quiet point within %0d cycles", waited);
+        return;
+      end
+      touched_keys(accounts, keys);
+      foreach (accounts[account]) begin
+        longint unsigned gross = 0;
+        longint unsigned exposure = 0;
+        longint headroom = 0;
+        bit first = 1'b1;
+        if (account_limit > 0 && checked >= account_limit) begin
+          left_out++;
+          continue;
+        end
+        checked++;
+        if (model.accounts.exists(account)) gross = model.accounts[account].gross_limit;
+        foreach (keys[key]) begin
+          peek_t result;
+          if (int'(key >> 32) != account) continue;
+          host.peek(account, 32'(key), result, 1'b0);
+          peeks++;
+          if (!result.answered) begin
+            peek_unanswered = 1'b1;
+            test_errors++;
+            $error("exposure invariant failed: the block does not answer peeks");
+            return;
+          end
+          if (result.found) exposure += result.notional + result.open_notional;
+          if (!first && result.headroom != headroom) begin
+            test_errors++;
+            $error("account %0d headroom %0d, then %0d with nothing in flight", account, headroom,
+                   result.headroom);
+          end
+          headroom = result.headroom;
+          first = 1'b0;
+        end
+        if (first) begin
+          peek_t result;
+          host.peek(account, 0, result, 1'b0);
+          headroom = result.headroom;
+          if (!result.answered) begin
+            peek_unanswered = 1'b1;
+            test_errors++;
+            $error("exposure invariant failed: the block does not answer peeks");
+            return;
+          end
+        end
+        if (headroom != longint'(gross - exposure)) begin
+          test_errors++;
+          $error("account %0d: headroom %0d, but gross limit %0d less slot exposure %0d is %0d",
+                 account, headroom, gross, exposure, longint'(gross - exposure));
+        end
+        if (headroom != model.headroom(account) || longint'(exposure) != model.exposure(account))
+        begin
+          test_errors++;
+          $error("account %0d: headroom %0d and exposure %0d, the model has %0d and %0d", account,
+                 headroom, exposure, model.headroom(account), model.exposure(account));
+        end
+      end
+      exposure_checks++;
+      $display("exposure invariant held over %0d accounts (%0d peeks)%s", checked, peeks,
+               (left_out > 0) ? $sformatf(", %0d accounts left out by the test's bound", left_out)
+                              : "");
     endtask
 
     // Wait for the engine to finish and the outputs to go quiet

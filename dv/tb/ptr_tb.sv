@@ -111,6 +111,8 @@ module ptr_tb;
   int quiet_edges;
   int quiet_reports;
   int x_reports;
+  int ready_reports;
+  bit report_taken_before;
 
   function automatic bit is_high(logic value);
     return value === 1'b1;
@@ -148,7 +150,17 @@ module ptr_tb;
     if (aw_hs && w_hs) write_expect.push_back(model.csr_write(e, csr.awaddr, csr.wdata));
 
     if (ing_hs) model.ingress(e, ing.tdata, ing.tkeep, ing.tlast, ctrl.tod_ns);
-    if (rpt_hs) model.report(e, rpt.tdata, rpt.tlast);
+    if (rpt_hs) model.report(e, rpt.tdata, rpt.tkeep, rpt.tlast);
+
+    // Report ready by the rule of the build, once init has ended
+    if (rst_n && quiet_edges == 0 && model.init_seen &&
+        is_high(rpt.tready) != model.report_ready_expected(report_taken_before)) begin
+      env.test_errors++;
+      if (ready_reports++ < ReportErrorLimit)
+        $error("rpt_tready_o is %0b at edge %0d, expected %0b", is_high(rpt.tready), e,
+               model.report_ready_expected(report_taken_before));
+    end
+    report_taken_before = rpt_hs;
 
     scoreboard.ingress_edge(e, is_high(ing.tvalid), is_high(ing.tready));
     scoreboard.egress_edge(e, is_high(egr.tvalid), is_high(egr.tready), egr.tdata, egr.tkeep,
@@ -301,6 +313,7 @@ module ptr_tb;
 
     ptr_tests_pkg::run_test(name, env);
     env.drain();
+    env.check_exposure(env.exposure_account_limit);
     check_entry_counters();
 
     scoreboard.final_check();

@@ -433,6 +433,10 @@ virtual class ptr_model_control extends ptr_model_message_flow;
 
   // Table updates
   function void apply_update(update_t update);
+    if (verbose) begin
+      $display("[model] update kind %0d index %0d committed at edge %0d applied at edge %0d",
+               update.kind, update.index, update.commit_edge, now);
+    end
     case (update.kind)
       KindInstrument: begin
         if (int'(update.index) < InstrumentCount) begin

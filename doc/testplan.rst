@@ -34,12 +34,14 @@ egress TCP engine ``egr_tready_i`` held high or random with a chosen probability
                   discards aborted messages and keeps the accepted byte stream
 notice sink       ``ntc_tready_i`` high or random, keeps every notice
 exchange          acks, partial fills, cancels and exchange rejects against the live
-                  quote versions it saw on egress, two 128-bit beats per report,
-                  with a random delay
+                  quote versions and open orders it saw on egress, cancel reports for
+                  every cancel and mass cancel it receives, each report in the build's
+                  packing (two 128-bit beats small, one beat with bytes 0 to 31 large)
+                  after a random delay, held while ``rpt_tready_o`` is low
 host              AXI4-Lite master with independent read and write channels (address
                   and data presented together), staging and commit of instrument,
                   account and throttle updates, kill, unkill, tick classes and
-                  session enables
+                  session enables, and peeks of one account and slot
 audit memory      AXI4 slave on the audit write channels, checks INCR 16-byte bursts
                   and ``wlast``
 time source       ``tod_ns_i`` advancing by 3 or 4 ns per cycle (25 ns every 8 cycles),
@@ -66,6 +68,17 @@ Checks made in every test
   and compared with the model's counts. The large build counts several
   entries per cycle, so a lost increment shows here. After a kill the model
   has no count and the log says that the counters were not checked.
+* ``rpt_tready_o`` is compared with the rule of the build at every edge after
+  init: high in the small build, and in the large build low exactly in the
+  cycle after an edge that took a report beat.
+* At the end of every test, and at the quiet points a test chooses, the
+  exposure invariant is checked through peeks. For every account the test
+  named, every slot key its messages named or the model holds is peeked, and
+  the headroom read must equal the gross limit less the sum of quote notional
+  plus open-order notional over the slots found. Both the headroom and that
+  sum must equal the model's. A quiet point has no open message, no report
+  waiting, no fence running and no ingress or report beat for 32 edges. A
+  block that does not answer peeks fails the check.
 * A watchdog fails the test when it runs past its cycle budget.
 
 What the model does not predict
@@ -76,12 +89,12 @@ where the specification leaves the timing or the mapping open. The tests
 either stay clear of these cases or check them in their own way, and the log
 counts every prediction that was not exact.
 
-* The instrument table can hold back an update while eight instrument updates
-  wait for their bank. The model applies every update by the marker rule, so
-  the update tests stay well below that rate. They commit at most one update
-  every second edge on average (four commits behind seven staging writes), and
-  their traffic spreads over several instruments, so no bank is read in
-  nearly every cycle.
+* The replay of a restore has no specified length. A quote report applied
+  on a slot of a restored message before its fence ends is not predicted
+  exactly, and the log counts it.
+* A beat at ``r + 9`` or ``r + 10`` that names the very key whose slot a report
+  freed at ``r`` is taken to find its own way again. The specification only
+  says that such a beat finds the way taken.
 * The edge at which an unkill reaches new messages is not specified. A message
   that starts within four edges of an unkill is not predicted exactly. Kills
   are exact, and a message whose first beat is accepted before ``k + 4`` is
@@ -91,7 +104,13 @@ counts every prediction that was not exact.
 * Open-order sets and quote-slot sets are predicted exactly from the
   specification's hashes. Orders and slots leave their tables only through
   execution reports (and a restore frees the slots its message created), so a
-  test that fills a set knows which entry finds it full.
+  test that fills a set knows which entry finds it full. A way freed by a
+  report at ``r`` counts as taken for beats accepted before ``r + 11``.
+* Reports are applied between the beats accepted at ``r + 8`` and ``r + 9``,
+  and a quote report meets the in-flight rule when a quote entry of a beat at
+  ``r + 7`` or ``r + 8`` touched its slot. The model records those touches for
+  every mass quote that passed the framer with a configured account,
+  including messages later rejected for a kill, a throttle or a fence.
 * A direct register written while a message is open applies in a free order
   to that message's entries.
 
@@ -172,6 +191,40 @@ slot_set_full                           five one-entry mass quotes whose keys   
                                         set by the specification's hash, requotes of   account bits reversed into the set, room
                                         the first four and the fifth, and the fifth    in the next set
                                         account in the next set, in both modes
+bank_hammer                             two passes of 16-entry mass quotes of 32       slot write queue full, GROSS against every
+                                        accounts at full load, every entry in one      earlier write, stall observed
+                                        slot bank and on its own slot
+restore_bank_concentrated               a doomed reject-mode 256-entry message in one  ingress held only by the bank and by the
+                                        bank, then other accounts at full load in      restore, from inside the fence until the
+                                        other banks                                    replay is done
+write_queue_full                        96 new orders in one open-order bank, then     order queue hold (large build), slot queue
+                                        four 256-entry messages in one slot bank       hold
+undo_log_full                           five doomed 256-entry reject-mode messages of  rows of several messages in the log, every
+                                        five accounts back to back, then traffic       restore exact
+fill_at_every_offset                    a fill for the replaced version at each        credit only from ``r + 9`` on, in-flight at
+                                        offset from -4 to 12 between the report and a  ``r + 7`` and ``r + 8``, conservative fill
+                                        doomed reject-mode requote, headroom worked    rule before
+                                        out by hand and probed at the GROSS edge
+multiplier_change_live_quote            a quote and an order charged at multiplier 1,  credits at the stored multiplier, new quote
+                                        the multiplier set to 3, fills and cancels     at the new one
+                                        that return exactly the charge
+slot_release                            a full set, two keys freed by ack and cancels, freed way reused, CAPACITY at ``r + 9``
+                                        a new key at ``r + 9``, ``r + 10`` and         and ``r + 10``, REPORTS_UNKNOWN
+                                        ``r + 11`` after a release, a late fill
+mq_hot_instrument_fills                 the mq_hot_instrument load with fills on the   zero stall, L and M exact
+                                        hot slot at full report rate
+reports_full_rate                       random orders and quotes at full load with     zero stall, L and M exact, order reports
+                                        quote and order reports at full rate
+squashed_beat_long_short                a DUPLICATE, an UNKNOWN_ID and a fenced order  LONG and SHORT at the limit and one past
+                                        each followed by orders at the long and short  right behind a squashed beat
+                                        limits
+replace_takes_old_out                   replaces that fit the long, short and gross    headroom exactly zero
+                                        limits only with the old order taken out
+replace_breaks_limit                    replaces past the long, short and gross        LONG, SHORT and GROSS drops in both modes,
+                                        limits with the old order taken out            the old order kept
+update_during_long_hot                  band updates during a 256-entry message and    every update at its marker, no SLVERR,
+                                        between back-to-back quotes on the updated     ``UPDATES_APPLIED``
+                                        instrument at full load
 ================================ ====== ============================================== ===========================================
 
 Planned tests
@@ -183,27 +236,14 @@ written from the specification once its part lands.
 ============================== ==================================================================
 test                           what it will check
 ============================== ==================================================================
-multiplier_change_fill         a fill after the instrument's multiplier changed returns the
-                               notional charged at acceptance
-slot_release                   a slot is freed only when empty, flat and its live version is
-                               acknowledged, and a late fill for an older version still moves
-                               the position
-fill_at_every_offset           a fill for the live version at every cycle offset of an
-                               in-flight requote, with the exposure invariant at quiescence
 kill_mid_message               kill while the trading engine pauses inside a message, the abort
                                and the mass cancels within their bound
 throttle_idle_burst            a long idle time, then a burst, with the level capped at one
                                millisecond's worth
 watchdog_time_step             a forward time step longer than the watchdog period fires nothing
 audit_sustained                one-beat messages at full rate, the drop counter against the model
-restore_concentrated_bank      a dropped 256-entry reject-mode message concentrated in one slot
-                               bank while other accounts stream, with the ingress holds
 alternating_accounts_credits   one-beat messages of alternating accounts with report credits
 ============================== ==================================================================
-
-The exposure invariant (account exposure equals the sum of its live slot
-exposures at every quiescent point) is not checked yet. The ports do not show
-slot or headroom state, so it is planned as a bound checker.
 
 Running the tests
 -----------------

@@ -973,6 +973,7 @@ package ptr_tests_pkg;
         env.cycles(40);
         while (observed < env.egress.kept.size()) env.exchange.observe(env.egress.kept[observed++]);
         env.exchange.random_activity(2);
+        env.exchange.random_order_activity(1);
         env.egress.ready_percent = $urandom_range(100, 30);
       end
     join
@@ -1382,19 +1383,24 @@ package ptr_tests_pkg;
                           int unsigned side, int unsigned qty, int price, int unsigned version,
                           output longint taken_edge);
     report_t report = env.exchange.build(2, 0, account, instrument, side, 0, qty, price, version);
-    longint sent_before = env.exchange.sent;
-    int waited = 0;
     report.delay = 0;
+    report_now(env, report, taken_edge);
+  endtask
+
+  // Report sent at once, returns the edge that took its last beat
+  task automatic report_now(ptr_env env, report_t report, output longint taken_edge);
+    int taken_before = env.exchange.taken_edges.size();
+    int waited = 0;
     env.exchange.push(report);
     taken_edge = -1;
-    while (env.exchange.sent == sent_before && waited < ReportWaitLimit) begin
+    while (env.exchange.taken_edges.size() == taken_before && waited < ReportWaitLimit) begin
       @(posedge env.ctrl.clk);
-      #(DriveDelay);
+      #(2 * DriveDelay);
       waited++;
     end
-    env.check(env.exchange.sent != sent_before, $sformatf(
-              "fill report not taken within %0d edges", ReportWaitLimit));
-    if (env.exchange.sent != sent_before) taken_edge = env.edge_now();
+    env.check(env.exchange.taken_edges.size() != taken_before, $sformatf(
+              "report not taken within %0d edges", ReportWaitLimit));
+    if (env.exchange.taken_edges.size() != taken_before) taken_edge = env.exchange.taken_edges[$];
   endtask
 
   function automatic void expect_entry_drop(ptr_expect item, int count, int bad_entry,
@@ -1438,8 +1444,8 @@ package ptr_tests_pkg;
     env.engine.wait_accepted(doomed, 2);
     fill_now(env, account, 30, 0, 8, 10, version, fill_edge);
     env.drain();
-    env.check(fill_edge > doomed.first_edge && fill_edge < doomed.last_edge, $sformatf(
-              "fill taken at edge %0d, outside the message at edges %0d to %0d",
+    env.check(fill_edge > doomed.first_edge && fill_edge + 9 <= doomed.last_edge, $sformatf(
+              "fill taken at edge %0d, not applied inside the message at edges %0d to %0d",
               fill_edge,
               doomed.first_edge,
               doomed.last_edge
@@ -1562,8 +1568,9 @@ package ptr_tests_pkg;
     fill_edges.push_back(taken);
     env.drain();
     foreach (fill_edges[i]) begin
-      env.check(fill_edges[i] > doomed.first_edge && fill_edges[i] < doomed.last_edge, $sformatf(
-                "fill %0d taken at edge %0d, outside the message at %0d to %0d",
+      env.check(fill_edges[i] > doomed.first_edge && fill_edges[i] + 9 <= doomed.last_edge,
+                $sformatf(
+                "fill %0d taken at edge %0d, not applied inside the message at %0d to %0d",
                 i,
                 fill_edges[i],
                 doomed.first_edge,
@@ -1592,6 +1599,8 @@ package ptr_tests_pkg;
     finish_checks(env);
   endtask
 
+  `include "ptr_tests_exposure.svh"
+
   task automatic run_test(string name, ptr_env env);
     case (name)
       "neutralize_basic": test_neutralize_basic(env);
@@ -1619,6 +1628,19 @@ package ptr_tests_pkg;
       "credits_during_messages": test_credits_during_messages(env);
       "order_set_full": test_order_set_full(env);
       "slot_set_full": test_slot_set_full(env);
+      "bank_hammer": test_bank_hammer(env);
+      "restore_bank_concentrated": test_restore_bank_concentrated(env);
+      "write_queue_full": test_write_queue_full(env);
+      "undo_log_full": test_undo_log_full(env);
+      "fill_at_every_offset": test_fill_at_every_offset(env);
+      "multiplier_change_live_quote": test_multiplier_change_live_quote(env);
+      "slot_release": test_slot_release(env);
+      "mq_hot_instrument_fills": test_mq_hot_instrument_fills(env);
+      "reports_full_rate": test_reports_full_rate(env);
+      "squashed_beat_long_short": test_squashed_beat_long_short(env);
+      "replace_takes_old_out": test_replace_takes_old_out(env);
+      "replace_breaks_limit": test_replace_breaks_limit(env);
+      "update_during_long_hot": test_update_during_long_hot(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask

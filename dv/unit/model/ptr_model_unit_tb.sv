@@ -935,6 +935,109 @@ module ptr_model_unit_tb;
       check(!scratch.set_full(keys[4]), "freed slot makes room in set 9");
     end
 
+    // Reports apply between the beats of r + 8 and r + 9, and an entry of a fenced message at
+    // r + 7 or r + 8 still leaves the report only the position
+    begin
+      bit [31:0] version;
+      longint start;
+      longint r;
+      longint key;
+      key = longint'({16'd6, 32'd7});
+      account(6, 64'd1_000_000_000, 10000, 10000, 1'b1);
+      words = {header(4, 0, 1, seq, 6, 32'h9991), quote(7, 2000, 0, 4, 0)};
+      t = send(words);
+      version = {24'(seq), 8'd0};
+      seq++;
+      model.egress_q.delete();
+      idle(40);
+      start = model.headroom(6);
+      fill_report(6, 7, 1'b0, 1, version);
+      r = edge_now - 1;
+      idle(8);
+      check(model.headroom(6) == start, "report applied before r + 9");
+      idle(1);
+      check(model.headroom(6) == start + 20000 && model.slots[key].bid_quantity == 3,
+            "report applied at r + 9");
+
+      // Doom a message of account 6, then fill against fenced messages
+      words = {header(4, 0, 1, seq, 6, 32'h9992), quote(5, 1400, 0, 1, 0)};
+      t = send(words);
+      seq++;
+      check(model.notice_q.size() > 0 && model.notice_q[0].data[87:80] == 8'h0b,
+            "doomed message dropped for its entry");
+      model.notice_q.delete();
+
+      // Fill A at r1 ahead of a fenced entry at r1 + 6, fill B at r2 with one at r2 + 7
+      start = model.headroom(6);
+      fill_report(6, 7, 1'b0, 1, version);
+      r = edge_now - 1;
+      if (LaneCount > 1) idle(1);
+      fill_report(6, 7, 1'b0, 1, version);
+      idle(int'(r + 6 - edge_now) - (LaneCount == 1 ? 1 : 0));
+      words = {header(4, 0, 1, seq, 6, 32'h9993), quote(7, 2000, 0, 9, 0)};
+      t = send(words);
+      seq++;
+      r = r + 2;
+      idle(int'(r + 7 - edge_now) - (LaneCount == 1 ? 1 : 0));
+      words = {header(4, 0, 1, seq, 6, 32'h9994), quote(7, 2000, 0, 9, 0)};
+      t = send(words);
+      seq++;
+      idle(12);
+      check(model.headroom(6) == start + 20000 && model.slots[key].bid_quantity == 2 &&
+              model.slots[key].position == 3,
+            "fill ahead of a fenced entry takes the live quote, one behind it the position only");
+      check(model.notice_q.size() > 0 && model.notice_q[0].data[87:80] == 8'h08 &&
+              model.notice_q[$].data[87:80] == 8'h08, "both fenced");
+      model.notice_q.delete();
+      expect_quiet("reports and fences");
+
+      // A packet of the wrong shape is counted and changes nothing
+      start = model.counters[CountReportsUnknown];
+      model.tick(edge_now, 1'b1);
+      model.report(edge_now, '0, '1, LaneCount == 1 ? 1'b1 : 1'b1);
+      edge_now++;
+      idle(10);
+      check(model.counters[CountReportsUnknown] == start + 1, "malformed report counted");
+
+      // Peek at a quiet point
+      idle(40);
+      csr(12'h300, 32'd6);
+      csr(12'h304, 32'd7);
+      csr(12'h308, 32'd1);
+      begin
+        bit [31:0] data;
+        bit [31:0] mask;
+        bit [ 1:0] resp;
+        void'(model.csr_read(edge_now, 12'h30c, data, mask, resp));
+        check(mask[0] == 1'b0, "peek busy unknown right after the start");
+        idle(70);
+        void'(model.csr_read(edge_now, 12'h30c, data, mask, resp));
+        check(mask[1:0] == 2'b11 && data[1:0] == 2'b10, "peek found the slot and is done");
+        void'(model.csr_read(edge_now, 12'h32c, data, mask, resp));
+        check(mask == '1 && data == 32'd2, "peek live quantities");
+        void'(model.csr_read(edge_now, 12'h310, data, mask, resp));
+        check(mask == '1 && data == 32'(model.headroom(6)), "peek headroom");
+        void'(model.csr_read(edge_now, 12'h328, data, mask, resp));
+        check(data == 32'd3, "peek position");
+      end
+    end
+
+    // A freed way stays taken for new keys until r + 11
+    begin
+      ptr_model scratch;
+      longint keys[5];
+      scratch = new();
+      foreach (keys[k]) keys[k] = longint'({16'(k), 32'(scratch.slot_set(16'(k), 32'd9))});
+      for (int k = 0; k < 4; k++) scratch.put_slot(keys[k], scratch.empty_slot());
+      scratch.now = 100;
+      scratch.free_way(keys[2], 100);
+      scratch.now = 110;
+      check(scratch.set_full(keys[4]), "freed way taken at r + 10");
+      check(!scratch.set_full(keys[2]), "freed way kept for its own key");
+      scratch.now = 111;
+      check(!scratch.set_full(keys[4]), "freed way free at r + 11");
+    end
+
     $display("model unit: %0d checks, %0d failures", checks, failures);
     if (failures == 0) $display("TEST PASSED");
     else $fatal(1, "model unit: %0d failures", failures);

@@ -1543,6 +1543,8 @@ package ptr_env_pkg;
         return;
       end
       touched_keys(accounts, keys);
+      if (watchdog < edge_now() + 100 * keys.size() + 20000)
+        watchdog = edge_now() + 100 * keys.size() + 20000;
       foreach (accounts[account]) begin
         longint unsigned gross = 0;
         longint unsigned exposure = 0;

@@ -32,6 +32,12 @@ package ptr_scoreboard_pkg;
     bit flagged_early[2];
     bit flagged_late[2];
 
+    // Notice hold
+    localparam int NoticeHoldCount = 8;
+    bit notice_hold;
+    bit flagged_hold;
+    int notice_waiting;
+
     function new(ptr_model reference_model);
       model = reference_model;
       errors = 0;
@@ -264,6 +270,23 @@ package ptr_scoreboard_pkg;
                               bit [DataWidth/8-1:0] keep, bit last);
       if (!after_reset(e)) return;
       stream_edge(Notice, "notice", e, tvalid, tready, data, keep, last, 1'b0);
+    endfunction
+
+    // Notice hold of the ingress: with 8 or more notices counted from t_last + 6 and not yet
+    // fully sent at edge e, ingress ready is low in the cycle after e
+    function void ready_edge(longint e, bit ing_ready);
+      bit counted[int];
+      if (!after_reset(e)) return;
+      if (notice_hold && ing_ready && !flagged_hold) begin
+        fail($sformatf("ingress ready high at edge %0d with %0d notices waiting", e, notice_waiting));
+        flagged_hold = 1'b1;
+      end
+      if (!notice_hold) flagged_hold = 1'b0;
+      foreach (model.notice_q[i]) begin
+        if (model.notice_q[i].t_last + NoticeDelay - 1 <= e) counted[model.notice_q[i].message] = 1'b1;
+      end
+      notice_waiting = counted.size();
+      notice_hold = notice_waiting >= NoticeHoldCount;
     endfunction
 
     function void final_check();

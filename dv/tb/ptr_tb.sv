@@ -167,6 +167,7 @@ module ptr_tb;
                            is_high(egr.tlast), is_high(egr.tuser));
     scoreboard.notice_edge(e, is_high(ntc.tvalid), is_high(ntc.tready), ntc.tdata, ntc.tkeep,
                            is_high(ntc.tlast));
+    scoreboard.ready_edge(e, is_high(ing.tready));
 
     // Responses against the model
     if (is_high(csr.bvalid) && is_high(csr.bready)) begin

@@ -1152,6 +1152,7 @@ package ptr_tests_pkg;
     int overflow;
 
     env.watchdog = 400000;
+    env.exposure_account_limit = 16;
     env.bring_up(instruments);
     for (int a = 0; a < accounts; a++) begin
       env.cfg_acct(a, 64'd1 << 40, 32'h7fff_ffff, 32'h7fff_ffff, ModeNeutralize);

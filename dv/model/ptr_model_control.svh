@@ -7,6 +7,7 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     reset_flag = 1'b0;
     if (ing_tready) init_seen = 1'b1;
 
+    pool.step(e);
     apply_due_reports(e);
 
     // Direct registers

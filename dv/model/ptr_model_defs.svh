@@ -238,6 +238,12 @@ typedef struct {
   longint reuse_edge;
 } freed_way_t;
 
+// Slot write for the write pool
+typedef struct {
+  longint key;
+  int bank;
+} pool_write_t;
+
 // Open single order
 typedef struct {
   bit [31:0] instrument;

@@ -228,6 +228,7 @@ virtual class ptr_model_entry extends ptr_model_state;
   // Take back the quote writes and headroom deltas of a message
   function void restore(ptr_model_message msg);
     account_t acct;
+    if (msg.undo_slot.size() > 0) pool_inexact(now + SelectDelay + FenceBase + 300);
     foreach (msg.undo_slot[key]) begin
       slot_t prior;
       slot_t slot;
@@ -371,6 +372,7 @@ virtual class ptr_model_entry extends ptr_model_state;
     quantity = first[95:80];
     report_reference = second[31:0];
     counters[CountReportsIn]++;
+    pool_inexact(r + 24);
 
     if (kind == 8'd0) begin
       key = slot_key(account, instrument);

@@ -53,6 +53,10 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
     msg.flags = header[95:80];
     msg.client = header[127:96];
     msg.single_order = msg.msg_type == TypeNewOrder || msg.msg_type == TypeReplace;
+    if (msg.single_order || msg.msg_type == TypeCancel) begin
+      order_edges.push_back(e);
+      if (order_edges.size() > 16) void'(order_edges.pop_front());
+    end
     msg.reject_mode = account_valid(msg.account) && account_row(msg.account).reject_mode;
 
     // Type and count
@@ -130,6 +134,7 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
     index = current.beats_seen;
     if (!framing_ok(index, keep, last)) begin
       counters[CountFramingErrors]++;
+      pool_inexact(e + 16);
       current.beats_seen++;
       late_reject(e, ReasonLength, data, keep);
       finish(e, 1'b0);
@@ -145,6 +150,9 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
     bit [DataWidth-1:0] out;
     out = data;
     current.beats_seen++;
+    note_pool_reads(e, index, data);
+    collect_writes = 1'b1;
+    beat_write_list.delete();
     if (current.header_reason == ReasonNone && !current.late) begin
       for (int lane = 0; lane < LaneCount; lane++) begin
         int position;
@@ -158,6 +166,8 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
         end
       end
     end
+    collect_writes = 1'b0;
+    pool.beat_writes(e, beat_write_list);
     note_beat_touches(e, index, data);
     current.out_data.push_back(out);
     current.out_keep.push_back(keep);
@@ -171,6 +181,28 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
       void'(current.out_edge.pop_back());
       late_reject(e, ReasonNone, data, keep);
     end
+  endfunction
+
+  // Lane reads of the slot table at ingest, for the write pool
+  function void note_pool_reads(longint e, int index, bit [DataWidth-1:0] data);
+    int banks[LaneCount];
+    bit framer_passed;
+    bit slot_message;
+    framer_passed = current.header_reason != ReasonType && current.header_reason != ReasonLength &&
+        current.header_reason != ReasonSession && current.header_reason != ReasonSequence;
+    slot_message = current.msg_type == TypeMassQuote || current.single_order;
+    for (int lane = 0; lane < LaneCount; lane++) begin
+      int position;
+      bit [WordBits-1:0] entry;
+      banks[lane] = -1;
+      position = index * LaneCount + lane;
+      if (!framer_passed || !slot_message || position < 1 || position > int'(current.count))
+        continue;
+      entry = word_of(data, lane);
+      if (longint'(entry[31:0]) >= longint'(InstrumentCount)) continue;
+      banks[lane] = int'(slot_set(current.account, entry[31:0]) & (SlotBankCount - 1));
+    end
+    pool.beat_reads(e, banks);
   endfunction
 
   // Quote entries that touch their slots for the in-flight rule of reports, whatever their

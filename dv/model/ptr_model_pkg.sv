@@ -10,6 +10,7 @@ package ptr_model_pkg;
   `include "ptr_model_defs.svh"
   `include "ptr_model_message.svh"
   `include "ptr_model_kill_state.svh"
+  `include "ptr_model_pool.svh"
   `include "ptr_model_state.svh"
   `include "ptr_model_entry.svh"
   `include "ptr_model_message_flow.svh"

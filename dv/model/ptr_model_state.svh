@@ -25,6 +25,13 @@ virtual class ptr_model_state;
   longint touch_edges[longint][$];
   longint restored_until[longint];
 
+  // Quote-slot write pool, and the slot writes of the beat being judged
+  ptr_model_pool pool;
+  longint pool_inexact_until;
+  longint order_edges[$];
+  bit collect_writes;
+  pool_write_t beat_write_list[$];
+
   // Peek
   bit [31:0] reg_peek_account;
   bit [31:0] reg_peek_instrument;
@@ -124,6 +131,12 @@ virtual class ptr_model_state;
     slots.delete();
     slot_set_used.delete();
     freed_ways.delete();
+    if (pool == null) pool = new();
+    pool.clear();
+    pool_inexact_until = now + 16;
+    order_edges.delete();
+    collect_writes = 1'b0;
+    beat_write_list.delete();
     pending_reports.delete();
     touch_edges.delete();
     restored_until.delete();
@@ -315,6 +328,12 @@ virtual class ptr_model_state;
         if (freed_ways[i].key == key) freed_ways.delete(i);
       end
     end
+    if (collect_writes) begin
+      pool_write_t write;
+      write.key  = key;
+      write.bank = int'(slot_key_set(key) & (SlotBankCount - 1));
+      beat_write_list.push_back(write);
+    end
     slots[key] = slot;
   endfunction
 
@@ -387,6 +406,25 @@ virtual class ptr_model_state;
       if (int'(k >> 32) == account) sum += slots[k].notional + slots[k].open_notional;
     end
     return longint'(sum);
+  endfunction
+
+  // Reports and restores write the pool at edges the specification does not give
+  function void pool_inexact(longint last_edge);
+    if (last_edge > pool_inexact_until) pool_inexact_until = last_edge;
+  endfunction
+
+  // Holds of ingress ready other than the write pool and the notices that might apply in the
+  // cycle that starts at c, judged conservatively
+  function bit other_hold_possible(longint c);
+    int recent_orders;
+    if (!init_seen || c - last_reset_edge < 64) return 1'b1;
+    if (kill_inject_q.size() > 0 || kill_abort_q.size() > 0 || c - kill_change_edge < 64)
+      return 1'b1;
+    if (egress_q.size() + 64 >= 16384 / KeepWidth - 32) return 1'b1;
+    foreach (fence_until[a]) if (fence_until[a] + 8 >= c) return 1'b1;
+    recent_orders = 0;
+    foreach (order_edges[i]) if (order_edges[i] + 64 >= c) recent_orders++;
+    return recent_orders >= 8;
   endfunction
 
   function void note_stall();

@@ -38,6 +38,11 @@ package ptr_scoreboard_pkg;
     bit flagged_hold;
     int notice_waiting;
 
+    // Write pool hold
+    localparam int PoolErrorLimit = 10;
+    int pool_errors;
+    longint pool_hold_cycles;
+
     function new(ptr_model reference_model);
       model = reference_model;
       errors = 0;
@@ -285,6 +290,25 @@ package ptr_scoreboard_pkg;
       foreach (model.notice_q[i]) begin
         if (model.notice_q[i].t_last + NoticeDelay - 1 <= e) counted[model.notice_q[i].message] = 1'b1;
       end
+
+      // Write pool hold of the cycle that started at e - 1, both ways where nothing else can hold
+      if (model.init_seen && e > model.pool_inexact_until) begin
+        bit pool_hold;
+        pool_hold = model.pool.hold(e - 1);
+        if (pool_hold && ing_ready) begin
+          pool_errors++;
+          if (pool_errors <= PoolErrorLimit)
+            fail($sformatf("ingress ready high at edge %0d with the write pool count %0d", e,
+                           model.pool.count_after[e-2]));
+        end
+        if (!pool_hold && !ing_ready && !notice_hold && !model.other_hold_possible(e - 1)) begin
+          pool_errors++;
+          if (pool_errors <= PoolErrorLimit)
+            fail($sformatf("ingress ready low at edge %0d with no hold, write pool count %0d", e,
+                           model.pool.count_after.exists(e - 2) ? model.pool.count_after[e-2] : -1));
+        end
+        if (pool_hold) pool_hold_cycles++;
+      end
       notice_waiting = counted.size();
       notice_hold = notice_waiting >= NoticeHoldCount;
     endfunction
@@ -316,7 +340,10 @@ package ptr_scoreboard_pkg;
       end else begin
         $display("[scoreboard] M not measured, no message met its exact conditions");
       end
-      $display("[scoreboard] ingress stall cycles %0d", stall_cycles);
+      $display("[scoreboard] ingress stall cycles %0d, write pool hold predicted in %0d cycles",
+               stall_cycles, pool_hold_cycles);
+      $display("[scoreboard] write pool count at most %0d", model.pool.count_max);
+      if (model.pool.overflowed) fail("the model's write pool ran out of entries");
       if (model.unpredictable != 0) begin
         $display("[scoreboard] %0d model predictions were not exact", model.unpredictable);
       end

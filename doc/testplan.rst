@@ -79,6 +79,15 @@ Checks made in every test
   sum must equal the model's. A quiet point has no open message, no report
   waiting, no fence running and no ingress or report beat for 32 edges. A
   block that does not answer peeks fails the check.
+* Ingress ready is compared with two holds of the specification at every
+  edge. The model counts the notices waiting from ``t_last + 6``, and ready
+  must be low after 8 of them. It also steps the quote-slot write pool edge by
+  edge from the lane reads and slot writes of every beat, and ready must be
+  low exactly when the pool count is above ``9 × LaneCount``. The pool check
+  pauses for a while after a report, a restore or a framing error, whose pool
+  writes have no specified edge, and the high-to-low direction is checked only
+  where no other hold (egress, notices, kill, restore, open-order queues) can
+  apply.
 * A watchdog fails the test when it runs past its cycle budget.
 
 What the model does not predict

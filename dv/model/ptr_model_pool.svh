@@ -14,6 +14,8 @@ class ptr_model_pool;
   int entry_bank[PoolSize];
   bit pending[PoolSize][Copies];
   int pointer[BankCount];
+  int live_in_bank[BankCount];
+  int live_total;
 
   // Lane reads by acceptance edge (bank per lane, -1 for none) and writes by edge
   int reads_at[longint][LaneCount];
@@ -34,7 +36,11 @@ class ptr_model_pool;
       live[i] = 1'b0;
       for (int c = 0; c < Copies; c++) pending[i][c] = 1'b0;
     end
-    foreach (pointer[b]) pointer[b] = 0;
+    foreach (pointer[b]) begin
+      pointer[b] = 0;
+      live_in_bank[b] = 0;
+    end
+    live_total = 0;
     reads_at.delete();
     read_count_at.delete();
     writes_at.delete();
@@ -69,9 +75,13 @@ class ptr_model_pool;
     bit written[PoolSize];
     bit was_live[PoolSize];
     int opened[longint];
-    int reads;
     int live_count;
 
+    // Nothing live and nothing to write: only the count moves
+    if (live_total == 0 && !writes_at.exists(x)) begin
+      count_reads(x, 0);
+      return;
+    end
     foreach (live[i]) begin
       was_live[i] = live[i];
       written[i]  = 1'b0;
@@ -116,6 +126,7 @@ class ptr_model_pool;
     // Each bank drains one entry into the copies free for it, those not reading it this cycle
     for (int b = 0; b < BankCount; b++) begin
       bit free[Copies];
+      if (live_in_bank[b] == 0) continue;
       for (int lane = 0; lane < LaneCount; lane++) free[lane] = !lane_reads_bank(x - 1, lane, b);
       free[LaneCount] = 1'b1;
       for (int n = 0; n < PoolSize; n++) begin
@@ -136,13 +147,23 @@ class ptr_model_pool;
 
     // Written entries are pending in every copy
     live_count = 0;
+    foreach (live_in_bank[b]) live_in_bank[b] = 0;
     for (int i = 0; i < PoolSize; i++) begin
       if (written[i]) for (int c = 0; c < Copies; c++) pending[i][c] = 1'b1;
       live[i] = 1'b0;
       for (int c = 0; c < Copies; c++) if (pending[i][c]) live[i] = 1'b1;
-      if (live[i]) live_count++;
+      if (live[i]) begin
+        live_count++;
+        live_in_bank[entry_bank[i]]++;
+      end
     end
+    live_total = live_count;
+    count_reads(x, live_count);
+  endfunction
 
+  // Count after edge x: the reads of the last five beats and the live entries
+  function void count_reads(longint x, int live_count);
+    int reads;
     reads = 0;
     for (longint t = x - ReadWindow; t <= x - 1; t++) begin
       if (read_count_at.exists(t)) reads += read_count_at[t];

@@ -41,7 +41,8 @@ function automatic int unsigned version_of(ptr_msg msg, int entry);
   return {msg.seq_num[23:0], 8'(entry)};
 endfunction
 
-// Nothing in flight: engine and exchange idle and the model quiet
+// Nothing in flight: engine and exchange idle and the model quiet, where the exposure
+// invariant is checked
 task automatic settle(ptr_env env);
   int waited = 0;
   env.drain();
@@ -50,6 +51,7 @@ task automatic settle(ptr_env env);
     waited++;
   end
   env.check(env.model.exposure_quiet(env.edge_now()), "no quiet point reached");
+  env.check_exposure();
 endtask
 
 // A report and a message started from one edge E. With both ports free, the report's last beat
@@ -407,7 +409,6 @@ task automatic test_fill_at_every_offset(ptr_env env);
               headroom
               ));
     env.cycles(48);
-    env.check_exposure();
   end
   env.check(bid_live == 8, "the fills before the write did not all land");
   probe_headroom_reject(env, account);
@@ -458,7 +459,6 @@ task automatic test_multiplier_change_live_quote(ptr_env env);
   env.check(env.model.headroom(account) == 100_000, $sformatf(
             "model headroom %0d after the cancels, worked out 100000", env.model.headroom(account)
             ));
-  env.check_exposure();
   probe_headroom(env, account);
 
   // A new quote is charged at the new multiplier: 10 x 100 x 3

@@ -774,6 +774,13 @@ package ptr_env_pkg;
       end
     endfunction
 
+    // A report of the wrong shape, which the gate counts and discards
+    function void malformed(report_shape_e shape);
+      report_t report = build(2, 0, 0, 0, 0, 0, 1, 0, 0);
+      report.shape = shape;
+      push(report);
+    endfunction
+
     // Partial fills and cancels of random open single orders
     function void random_order_activity(int reports);
       longint keys[$];

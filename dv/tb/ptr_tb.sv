@@ -242,8 +242,8 @@ module ptr_tb;
   // Entry counters once the traffic has drained. The model gives no value after a kill or when
   // slot sets overflow unnamed, and the check says so rather than passing quietly.
   task automatic check_entry_counters();
-    bit [11:0] addresses[2] = '{RegEntryIn, RegEntryRejected};
-    string names[2] = '{"ENTRY_IN", "ENTRY_REJECTED"};
+    bit [11:0] addresses[4] = '{RegEntryIn, RegEntryRejected, RegReportsIn, RegReportsUnknown};
+    string names[4] = '{"ENTRY_IN", "ENTRY_REJECTED", "REPORTS_IN", "REPORTS_UNKNOWN"};
     int waited = 0;
     while (!model.counters_quiet(
         e

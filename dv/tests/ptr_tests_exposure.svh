@@ -599,7 +599,10 @@ task automatic test_reports_full_rate(ptr_env env);
       @(posedge env.ctrl.clk);
       while (observed < env.egress.kept.size()) env.exchange.observe(env.egress.kept[observed++]);
       if (env.exchange.queue.size() < 2) begin
-        if ($urandom_range(1) != 0) env.exchange.random_order_activity(1);
+        int unsigned pick = $urandom_range(39);
+        if (pick == 0) env.exchange.malformed(ShapeBadLast);
+        else if (pick == 1) env.exchange.malformed(ShapeBadKeep);
+        else if (pick < 20) env.exchange.random_order_activity(1);
         else env.exchange.random_activity(1);
       end
     end

@@ -974,6 +974,7 @@ package ptr_tests_pkg;
         while (observed < env.egress.kept.size()) env.exchange.observe(env.egress.kept[observed++]);
         env.exchange.random_activity(2);
         env.exchange.random_order_activity(1);
+        if ($urandom_range(15) == 0) env.exchange.malformed(ShapeBadKeep);
         env.egress.ready_percent = $urandom_range(100, 30);
       end
     join

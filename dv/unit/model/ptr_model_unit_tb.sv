@@ -1038,6 +1038,46 @@ module ptr_model_unit_tb;
       check(!scratch.set_full(keys[4]), "freed way free at r + 11");
     end
 
+    // Write pool: every entry on one slot keeps the count at 5 x LaneCount + 1, distinct slots
+    // in one bank that the lanes keep reading pass the hold
+    begin
+      ptr_model_pool pool;
+      int banks[LaneCount];
+      pool_write_t writes[$];
+      pool_write_t write;
+      int steady;
+      pool = new();
+      foreach (banks[lane]) banks[lane] = 1;
+      steady = 0;
+      for (longint x = 0; x < 60; x++) begin
+        pool.step(x);
+        if (x >= 20 && pool.count_after[x] == 5 * LaneCount + 1) steady++;
+        pool.beat_reads(x, banks);
+        writes.delete();
+        for (int lane = 0; lane < LaneCount; lane++) begin
+          write.key  = 77;
+          write.bank = 1;
+          writes.push_back(write);
+        end
+        pool.beat_writes(x, writes);
+      end
+      check(steady == 40, $sformatf("one-slot count steady at 5 x LaneCount + 1 in %0d of 40 edges",
+                                    steady));
+      pool.clear();
+      for (longint x = 0; x < 60; x++) begin
+        pool.step(x);
+        pool.beat_reads(x, banks);
+        writes.delete();
+        for (int lane = 0; lane < LaneCount; lane++) begin
+          write.key  = 1000 + x * LaneCount + lane;
+          write.bank = 1;
+          writes.push_back(write);
+        end
+        pool.beat_writes(x, writes);
+      end
+      check(pool.hold(60), "distinct slots in a bank read every cycle hold the ingress");
+    end
+
     $display("model unit: %0d checks, %0d failures", checks, failures);
     if (failures == 0) $display("TEST PASSED");
     else $fatal(1, "model unit: %0d failures", failures);

@@ -814,8 +814,8 @@ package ptr_env_pkg;
     function void report_beat(report_t report, int b, output data_t data, output keep_t keep,
                               output bit last);
       data = '0;
-      if (ReportBeats == 1) data[255:0] = report.data;
-      else data[127:0] = (b == 0) ? report.data[127:0] : report.data[255:128];
+      if (ReportBeats == 1) data = data_t'(report.data);
+      else data = data_t'((b == 0) ? report.data[127:0] : report.data[255:128]);
       keep = ReportKeep;
       last = (b == ReportBeats - 1);
       case (report.shape)
@@ -1120,8 +1120,8 @@ package ptr_env_pkg;
         reg_read(RegPeekPosition, value, resp);
         result.position = value;
         reg_read(RegPeekLive, value, resp);
-        result.live_bid = value[15:0];
-        result.live_ask = value[31:16];
+        result.live_bid = 32'(value[15:0]);
+        result.live_ask = 32'(value[31:16]);
         reg_read(RegPeekOpenBuy, value, resp);
         result.open_buy = value;
         reg_read(RegPeekOpenSell, value, resp);

@@ -271,7 +271,7 @@ virtual class ptr_model_entry extends ptr_model_state;
       0: begin
         if (LaneCount > 1) begin
           if (last && keep == ReportLastKeep) begin
-            packet = data[255:0];
+            packet = 256'(data);
             queue_report(e, packet);
           end else begin
             counters[CountReportsUnknown]++;

@@ -5,8 +5,8 @@ class ptr_model_pool;
   localparam int PoolSize = (LaneCount > 1) ? 64 : 22;
   localparam int BankCount = SlotBankCount;
   localparam int HoldAbove = 9 * LaneCount;
-  localparam int ReadWindow = 5;
-  localparam int WriteDelay = 6;
+  localparam longint ReadWindow = 5;
+  localparam longint WriteDelay = 6;
 
   // Pool entries
   bit live[PoolSize];

@@ -119,6 +119,8 @@ package ptr_env_pkg;
   localparam bit [11:0] RegPeekVersion = 12'h338;
   localparam bit [11:0] RegPeekFlags = 12'h33c;
   localparam int unsigned PeekPollLimit = 40;
+  // Up to this many keys every slot field is peeked, and the testbench compares each with the model
+  localparam int FullPeekLimit = 200;
 
   localparam bit [31:0] IdValue = 32'h5054_5231;
 
@@ -1566,7 +1568,7 @@ package ptr_env_pkg;
         foreach (keys[key]) begin
           peek_t result;
           if (int'(key >> 32) != account) continue;
-          host.peek(account, 32'(key), result, 1'b0);
+          host.peek(account, 32'(key), result, keys.size() <= FullPeekLimit);
           peeks++;
           if (!result.answered) begin
             peek_unanswered = 1'b1;

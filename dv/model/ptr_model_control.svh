@@ -289,14 +289,21 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     return 1'b1;
   endfunction
 
-  // A start while a peek may still be busy may be ignored, so nothing after it is predicted
+  // A start while a peek may still be busy may be ignored, so nothing after it is predicted.
+  // The host starts a peek only after it read busy clear, and the testbench passes that on.
   function void start_peek(longint e);
-    peek_exact = exposure_quiet(e) && (e - peek_start_edge > PeekLimit);
+    peek_exact = exposure_quiet(e) && (peek_done_seen || e - peek_start_edge > PeekLimit);
     peek_start_edge = e;
+    peek_done_seen = 1'b0;
+  endfunction
+
+  function void peek_status_seen(longint read_edge, bit busy);
+    if (!busy && read_edge > peek_start_edge) peek_done_seen = 1'b1;
   endfunction
 
   function bit peek_known(longint e);
-    return peek_exact && e > peek_start_edge + PeekLimit && last_activity < peek_start_edge;
+    return peek_exact && (peek_done_seen || e > peek_start_edge + PeekLimit) &&
+        last_activity < peek_start_edge;
   endfunction
 
   function bit [31:0] peek_value(bit [11:0] addr);

@@ -37,6 +37,7 @@ virtual class ptr_model_state;
   bit [31:0] reg_peek_instrument;
   longint peek_start_edge;
   bit peek_exact;
+  bit peek_done_seen;
 
   // Sequence state per session
   bit sequence_known[SessionCount];
@@ -144,6 +145,7 @@ virtual class ptr_model_state;
     reg_peek_instrument = '0;
     peek_start_edge = -1000;
     peek_exact = 1'b0;
+    peek_done_seen = 1'b1;
     last_report_edge = -1000;
     last_ingress_edge = -1000;
     orders.delete();

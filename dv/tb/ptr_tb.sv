@@ -99,6 +99,7 @@ module ptr_tb;
   // Expected AXI4-Lite responses
   typedef struct {
     bit        known;
+    longint    edge_taken;
     bit [11:0] addr;
     bit [31:0] data;
     bit [31:0] mask;
@@ -138,6 +139,7 @@ module ptr_tb;
     if (ar_hs) begin
       csr_expect_t expect_read;
       expect_read.addr = csr.araddr;
+      expect_read.edge_taken = e;
       expect_read.known =
           model.csr_read(e, csr.araddr, expect_read.data, expect_read.mask, expect_read.resp);
       read_expect.push_back(expect_read);
@@ -188,6 +190,8 @@ module ptr_tb;
         $error("read response without a read at edge %0d", e);
       end else begin
         automatic csr_expect_t want = read_expect.pop_front();
+        if (want.addr == RegPeekStatus && csr.rresp == 2'b00)
+          model.peek_status_seen(want.edge_taken, csr.rdata[0]);
         if (want.known && (csr.rresp !== want.resp ||
                            (csr.rdata & want.mask) !== (want.data & want.mask))) begin
           env.csr_errors++;

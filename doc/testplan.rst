@@ -83,9 +83,10 @@ Checks made in every test
   edge. The model counts the notices waiting from ``t_last + 6``, and ready
   must be low after 8 of them. It also steps the quote-slot write pool edge by
   edge from the lane reads and slot writes of every beat, and ready must be
-  low exactly when the pool count is above ``9 × LaneCount``. The pool check
-  pauses for a while after a report, a restore or a framing error, whose pool
-  writes have no specified edge, and the high-to-low direction is checked only
+  low exactly when the pool count is above ``9 × LaneCount + 8``. The pool
+  check pauses for a while after a report, a peek, a restore or a framing
+  error, whose pool reads and writes have no specified edge, and the
+  high-to-low direction is checked only
   where no other hold (egress, notices, kill, restore, open-order queues) can
   apply.
 * A watchdog fails the test when it runs past its cycle budget.

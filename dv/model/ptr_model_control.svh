@@ -292,6 +292,7 @@ virtual class ptr_model_control extends ptr_model_message_flow;
   // A start while a peek may still be busy may be ignored, so nothing after it is predicted.
   // The host starts a peek only after it read busy clear, and the testbench passes that on.
   function void start_peek(longint e);
+    pool_inexact(e + PeekLimit + 16);
     peek_exact = exposure_quiet(e) && (peek_done_seen || e - peek_start_edge > PeekLimit);
     peek_start_edge = e;
     peek_done_seen = 1'b0;

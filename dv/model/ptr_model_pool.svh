@@ -2,9 +2,9 @@
 class ptr_model_pool;
 
   localparam int Copies = LaneCount + 1;
-  localparam int PoolSize = (LaneCount > 1) ? 64 : 22;
+  localparam int PoolSize = (LaneCount > 1) ? 72 : 30;
   localparam int BankCount = SlotBankCount;
-  localparam int HoldAbove = 9 * LaneCount;
+  localparam int HoldAbove = 9 * LaneCount + 8;
   localparam longint ReadWindow = 5;
   localparam longint WriteDelay = 6;
 

@@ -1076,6 +1076,28 @@ module ptr_model_unit_tb;
         pool.beat_writes(x, writes);
       end
       check(pool.hold(60), "distinct slots in a bank read every cycle hold the ingress");
+
+      // 4 x LaneCount + 8 hot slots in a bank read every cycle never hold, one more does
+      for (int extra = 0; extra < 2; extra++) begin
+        int ring;
+        bit held;
+        ring = 4 * LaneCount + 8 + extra;
+        held = 1'b0;
+        pool.clear();
+        for (longint x = 0; x < 200; x++) begin
+          pool.step(x);
+          if (pool.hold(x)) held = 1'b1;
+          pool.beat_reads(x, banks);
+          writes.delete();
+          for (int lane = 0; lane < LaneCount; lane++) begin
+            write.key  = 2000 + (x * LaneCount + lane) % ring;
+            write.bank = 1;
+            writes.push_back(write);
+          end
+          pool.beat_writes(x, writes);
+        end
+        check(held == (extra == 1), $sformatf("%0d hot slots in a read bank: hold %0b", ring, held));
+      end
     end
 
     $display("model unit: %0d checks, %0d failures", checks, failures);

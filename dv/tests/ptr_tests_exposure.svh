@@ -193,9 +193,11 @@ task automatic test_bank_hammer(ptr_env env);
   longint stalls_before;
   env.bring_up();
   cfg_bank_instruments(env, bank, instruments);
-  for (int a = 4; a < accounts; a++) begin
+
+  // Neutralize mode throughout, so no restore pauses the exact check of the pool hold
+  for (int a = 0; a < accounts; a++) begin
     env.cfg_acct(a, 64'(150_000 + $urandom_range(150_000)), 32'h7fff_ffff, 32'h7fff_ffff,
-                 (a % 8 == 7) ? ModeReject : ModeNeutralize);
+                 ModeNeutralize);
   end
   env.cycles(16);
   env.engine.set_full_load();

@@ -8,6 +8,7 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     if (ing_tready) init_seen = 1'b1;
 
     pool.step(e);
+    if (pool.hold(e - 1)) pool_held_at[e] = 1'b1;
     apply_due_reports(e);
 
     // Direct registers

@@ -28,6 +28,7 @@ virtual class ptr_model_state;
   // Quote-slot write pool, and the slot writes of the beat being judged
   ptr_model_pool pool;
   longint pool_inexact_until;
+  bit pool_held_at[longint];
   longint order_edges[$];
   bit collect_writes;
   pool_write_t beat_write_list[$];
@@ -134,6 +135,7 @@ virtual class ptr_model_state;
     freed_ways.delete();
     if (pool == null) pool = new();
     pool.clear();
+    pool_held_at.delete();
     pool_inexact_until = now + 16;
     order_edges.delete();
     collect_writes = 1'b0;

@@ -20,6 +20,7 @@ rtl/ptr_dec_buf.sv
 rtl/ptr_dec_ntc.sv
 rtl/ptr_ord_bank.sv
 rtl/ptr_ord.sv
+rtl/ptr_xrp.sv
 rtl/lib/ptr_csa.sv
 rtl/ptr_slot_relate.sv
 rtl/ptr_slot_quantity.sv

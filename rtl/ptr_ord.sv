@@ -1,13 +1,15 @@
 // Open single-order table
 //
 // Orders are kept by account and client id in a 4-way table whose set is a hash of the key, and
-// the set's low bits pick one of the banks. The first beat of every new order, cancel and replace
-// reads its set in cycle 1, and the select stage turns the ways into DUPLICATE, UNKNOWN_ID or a
-// full set. An accepted order reaches its bank's write queue in cycle 6, so a lookup also watches
-// the orders decided while it travels from cycle 1 to 5 and folds in those that were accepted.
+// the set's low bits pick one of the banks. Each bank has a copy read by the first beat of every
+// new order, cancel and replace and a copy read by single-order execution reports, and both
+// take every write. A lookup folds in the table writes that land while it travels, and the
+// verdicts it cannot see yet are handled by the conservative rules of the specification, so the
+// reasons leave from flops at edge 4.
 module ptr_ord
   import ptr_pkg::*;
   import ptr_cfg_pkg::*;
+  import ptr_slot_pkg::slot_report_t;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -16,11 +18,19 @@ module ptr_ord
     input instr_rec_t [LaneCount-1:0] ref_ord_instr_s2_i,
     input verdict_t                   acct_ord_verdict_s6_i,
 
-    output reason_e                 ord_acct_reason_s5_o,
-    output logic    [LaneCount-1:0] ord_acct_capacity_s5_o,
+    input logic                            xrp_ord_valid_i,
+    input report_type_e                    xrp_ord_type_i,
+    input logic         [AccountWidth-1:0] xrp_ord_account_i,
+    input logic         [            31:0] xrp_ord_client_i,
+    input logic         [    QtyWidth-1:0] xrp_ord_quantity_i,
+
+    output reason_e                      ord_acct_reason_s5_o,
+    output logic         [LaneCount-1:0] ord_acct_capacity_s5_o,
     output ord_replace_t [LaneCount-1:0] ord_slot_replace_s3_o,
-    output logic                    ord_ing_hold_o,
-    output logic                    ord_init_done_o
+    output slot_report_t                 ord_xrp_report_o,
+    output logic                         ord_xrp_unknown_o,
+    output logic                         ord_ing_hold_o,
+    output logic                         ord_init_done_o
 );
 
   localparam int unsigned Ways = 4;
@@ -32,17 +42,30 @@ module ptr_ord
   localparam int unsigned RowWidth = $clog2(Rows);
   localparam logic [RowWidth-1:0] LastRow = RowWidth'(Rows - 1);
   localparam int unsigned ClientWidth = 32;
+  localparam int unsigned UnitWidth = PriceWidth + MultiplierWidth;
 
-  // A bank that is read in every cycle never drains, so keys that all land in one bank can fill
-  // its queue, and the hold then closes the ingress until it drains. Beyond the hold level the
-  // queue must take one write per beat already accepted: five in the pipeline, the one in cycle 6
-  // and the one accepted at the hold edge.
+  // Copies of each bank
+  localparam int unsigned CopyOrder = 0;
+  localparam int unsigned CopyReport = 1;
+  localparam int unsigned Copies = 2;
+  localparam int unsigned PortCommit = 0;
+  localparam int unsigned PortReport = 1;
+  localparam int unsigned WritePorts = 2;
+
+  // Once a queue reaches the hold level, beats accepted up to the edge after the hold still
+  // commit (seven writes), reports add four writes in those cycles while their reads leave the
+  // report copy three drains, and later a report write can meet the next report's read.
+  localparam int unsigned HoldLevel = 7;
+  localparam int unsigned HoldMargin = (StageSelect + 2) + 4 - 3 + 1;
   localparam int unsigned QueueDepth = 16;
   localparam int unsigned LevelWidth = $clog2(QueueDepth + 1);
-  localparam int unsigned HoldLevel = QueueDepth - 8;
 
   if (SetCount * Ways != OrderCount || Rows * OrderBankCount != SetCount) begin : g_bad_shape
     $error("ptr_ord needs OrderCount to split evenly into sets and banks");
+  end
+
+  if (HoldLevel + HoldMargin > QueueDepth) begin : g_bad_queue
+    $error("ptr_ord queue too shallow for its hold level");
   end
 
   typedef struct packed {
@@ -50,17 +73,33 @@ module ptr_ord
     logic [ClientWidth-1:0]  client_id;
   } order_key_t;
 
+  // The unit notional |price| x multiplier prices a fill, and the notional is what a replace
+  // takes over
   typedef struct packed {
     logic valid;
     order_key_t key;
     logic [InstrumentWidth-1:0] instrument;
     logic sell;
-    logic [PriceWidth-1:0] price;
     logic [QtyWidth-1:0] quantity;
-    logic [MultiplierWidth-1:0] multiplier;
+    logic [UnitWidth-1:0] unit;
+    logic [NotionalWidth-1:0] notional;
   } order_rec_t;
 
   localparam int unsigned RecordWidth = $bits(order_rec_t);
+
+  typedef struct packed {
+    logic valid;
+    logic [SetWidth-1:0] set;
+    logic [WayIndexWidth-1:0] way;
+    order_rec_t record;
+  } table_write_t;
+
+  typedef struct packed {
+    logic found;
+    logic [WayIndexWidth-1:0] found_way;
+    logic [Ways-1:0] used;
+    order_rec_t record;
+  } ord_view_t;
 
   // Per-beat context, every beat carries its message header
   typedef struct packed {
@@ -68,6 +107,7 @@ module ptr_ord
     logic new_order;
     logic cancel;
     logic replace;
+    logic framer_ok;
     logic [LaneCount-1:0] entry_valid;
     order_key_t key;
     logic [SetWidth-1:0] set;
@@ -77,24 +117,37 @@ module ptr_ord
     logic [QtyWidth-1:0] quantity;
   } ord_beat_t;
 
-  // What a lookup knows of its set. The matches name the order at the select stage, whose
-  // outcome arrives one cycle later.
-  typedef struct packed {
-    logic found;
-    logic [WayIndexWidth-1:0] found_way;
-    logic [Ways-1:0] used;
-    logic match_key;
-    logic match_set;
-  } ord_view_t;
+  function automatic logic [SetWidth-1:0] order_set(order_key_t key);
+    return key.client_id[SetWidth-1:0] ^ key.client_id[2*SetWidth-1:SetWidth]
+        ^ SetWidth'(key.account);
+  endfunction
 
-  // Write leaving the select stage, applied when its verdict passes
-  typedef struct packed {
-    logic insert;
-    logic [SetWidth-1:0] set;
-    logic [WayIndexWidth-1:0] way;
-    logic [LaneCount-1:0] entry_valid;
-    order_rec_t record;
-  } ord_write_t;
+  // A write to the set of a view marks its way, and finds or loses the view's key
+  function automatic ord_view_t fold_write(ord_view_t view, order_key_t key,
+                                           logic [SetWidth-1:0] set, table_write_t write);
+    ord_view_t folded;
+    folded = view;
+    if (write.valid && write.set == set) begin
+      folded.used[write.way] = write.record.valid;
+      if (write.record.valid && write.record.key == key) begin
+        folded.found = 1'b1;
+        folded.found_way = write.way;
+        folded.record = write.record;
+      end else if (view.found && view.found_way == write.way) begin
+        folded.found = 1'b0;
+      end
+    end
+    return folded;
+  endfunction
+
+  function automatic logic [WayIndexWidth-1:0] free_way_of(logic [Ways-1:0] used);
+    logic [WayIndexWidth-1:0] way_index;
+    way_index = '0;
+    for (int way = Ways - 1; way >= 0; way--) begin
+      if (!used[way]) way_index = WayIndexWidth'(way);
+    end
+    return way_index;
+  endfunction
 
   // Init engine
   logic                init_busy_q;
@@ -112,47 +165,24 @@ module ptr_ord
 
   assign ord_init_done_o = !init_busy_q;
 
-  // Commit, cycle 6
-  logic       commit_candidate_q;
-  ord_write_t commit_q;
-  logic       commit_valid;
-  // Only the message reason and the entry rejects tell whether the order passed
-  /* verilator lint_off UNUSEDSIGNAL */
-  verdict_t   verdict_s6;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Table writes of this cycle, a commit and a report update. They never name the same way.
+  table_write_t commit_write;
+  table_write_t report_write;
 
-  assign verdict_s6 = acct_ord_verdict_s6_i;
-  assign commit_valid = commit_candidate_q && verdict_s6.valid && (verdict_s6.msg_reason == RsnNone)
-      && ((verdict_s6.entry_reject & commit_q.entry_valid) == '0);
-
-  // Fold of the order decided in the cycle before
-  function automatic ord_view_t fold_commit(ord_view_t view, logic valid, logic insert,
-                                            logic [WayIndexWidth-1:0] way);
-    ord_view_t folded;
-    folded = view;
-    if (valid && view.match_key) begin
-      folded.found = 1'b1;
-      folded.found_way = way;
-    end
-    if (valid && view.match_set && insert) begin
-      folded.used[way] = 1'b1;
-    end
-    folded.match_key = 1'b0;
-    folded.match_set = 1'b0;
-    return folded;
+  function automatic ord_view_t fold_cycle(ord_view_t view, order_key_t key,
+                                           logic [SetWidth-1:0] set);
+    return fold_write(fold_write(view, key, set, commit_write), key, set, report_write);
   endfunction
 
   // Ingest, cycle 1
-  // Only the header, the entry flags and the data are used here
+  // Only the header, the flags, the framer reason and the data are used here
   /* verilator lint_off UNUSEDSIGNAL */
-  beat_t                        beat_s1;
-  order_entry_t                 entry_s1;
+  beat_t        beat_s1;
+  order_entry_t entry_s1;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                         valid_s1;
-  ord_beat_t                    ctx_s1;
-  logic                         lookup_s1;
-  logic         [BankWidth-1:0] bank_s1;
-  logic         [ RowWidth-1:0] row_s1;
+  logic         valid_s1;
+  ord_beat_t    ctx_s1;
+  logic         lookup_s1;
 
   assign beat_s1  = ing_ord_beat_s1_i;
   assign valid_s1 = beat_s1.valid;
@@ -172,12 +202,11 @@ module ptr_ord
     ctx_s1.new_order = beat_s1.msg.header.msg_type == MsgNewOrder;
     ctx_s1.cancel = beat_s1.msg.header.msg_type == MsgCancel;
     ctx_s1.replace = beat_s1.msg.header.msg_type == MsgReplace;
+    ctx_s1.framer_ok = beat_s1.msg_reason == RsnNone;
     ctx_s1.entry_valid = beat_s1.entry_valid;
     ctx_s1.key.account = beat_s1.msg.header.account[AccountWidth-1:0];
     ctx_s1.key.client_id = beat_s1.msg.header.client_id;
-    ctx_s1.set = beat_s1.msg.header.client_id[SetWidth-1:0]
-        ^ beat_s1.msg.header.client_id[2*SetWidth-1:SetWidth]
-        ^ SetWidth'(beat_s1.msg.header.account);
+    ctx_s1.set = order_set(ctx_s1.key);
     ctx_s1.instrument = entry_s1.instrument[InstrumentWidth-1:0];
     ctx_s1.sell = entry_s1.side[0];
     ctx_s1.price = entry_s1.price;
@@ -186,23 +215,23 @@ module ptr_ord
 
   assign lookup_s1 = valid_s1 && ctx_s1.first
       && (ctx_s1.new_order || ctx_s1.cancel || ctx_s1.replace);
-  assign bank_s1 = ctx_s1.set[BankWidth-1:0];
-  assign row_s1 = ctx_s1.set[SetWidth-1:BankWidth];
 
   // Beat pipeline
-  logic                            valid_s2;
-  logic                            valid_s3;
-  logic                            valid_s4;
-  logic                            valid_s5;
-  logic                            lookup_s2;
-  logic      [      BankWidth-1:0] bank_s2;
-  ord_beat_t                       ctx_s2;
-  ord_beat_t                       ctx_s3;
-  ord_beat_t                       ctx_s4;
-  ord_beat_t                       ctx_s5;
-  logic      [MultiplierWidth-1:0] multiplier_s3;
-  logic      [MultiplierWidth-1:0] multiplier_s4;
-  logic      [MultiplierWidth-1:0] multiplier_s5;
+  logic                      valid_s2;
+  logic                      valid_s3;
+  logic                      valid_s4;
+  logic                      valid_s5;
+  logic                      lookup_s2;
+  logic                      lookup_s3;
+  logic                      lookup_s4;
+  ord_beat_t                 ctx_s2;
+  ord_beat_t                 ctx_s3;
+  ord_beat_t                 ctx_s4;
+  // The select stage reads the key, the flags and the entry fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  ord_beat_t                 ctx_s5;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [BankWidth-1:0] bank_s2;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -222,23 +251,31 @@ module ptr_ord
     if (valid_s1) begin
       ctx_s2    <= ctx_s1;
       lookup_s2 <= lookup_s1;
-      bank_s2   <= bank_s1;
+      bank_s2   <= ctx_s1.set[BankWidth-1:0];
     end
     if (valid_s2) begin
-      ctx_s3 <= ctx_s2;
+      ctx_s3    <= ctx_s2;
+      lookup_s3 <= lookup_s2;
     end
     if (valid_s3) begin
-      ctx_s4        <= ctx_s3;
-      multiplier_s4 <= multiplier_s3;
+      ctx_s4    <= ctx_s3;
+      lookup_s4 <= lookup_s3;
     end
     if (valid_s4) begin
-      ctx_s5        <= ctx_s4;
-      multiplier_s5 <= multiplier_s4;
+      ctx_s5 <= ctx_s4;
     end
   end
 
-  // Multiplier of the entry lane, as the lane judges it
+  // Notional and unit notional of the entry lane, as the lane computes them
   logic [MultiplierWidth-1:0] multiplier_s2;
+  logic [  NotionalWidth-1:0] notional_sum_s3;
+  logic [  NotionalWidth-1:0] notional_carry_s3;
+  logic [    UnitWidth+1-1:0] unit_sum_s3;
+  logic [    UnitWidth+1-1:0] unit_carry_s3;
+  logic [  NotionalWidth-1:0] notional_s4;
+  logic [  NotionalWidth-1:0] notional_s5;
+  logic [      UnitWidth-1:0] unit_s4;
+  logic [      UnitWidth-1:0] unit_s5;
 
   always_comb begin
     multiplier_s2 = '0;
@@ -249,194 +286,420 @@ module ptr_ord
     end
   end
 
+  ptr_mul #(
+      .AWidth (PriceWidth),
+      .BWidth (QtyWidth),
+      .CWidth (MultiplierWidth),
+      .ASigned(1'b1)
+  ) u_notional_mul (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .en_i     ({valid_s2, valid_s1}),
+      .a_i      (ctx_s1.price),
+      .b_i      (ctx_s1.quantity),
+      .c_i      (multiplier_s2),
+      .p_sum_o  (notional_sum_s3),
+      .p_carry_o(notional_carry_s3)
+  );
+
+  ptr_mul #(
+      .AWidth (PriceWidth),
+      .BWidth (1),
+      .CWidth (MultiplierWidth),
+      .ASigned(1'b1)
+  ) u_unit_mul (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .en_i     ({valid_s2, valid_s1}),
+      .a_i      (ctx_s1.price),
+      .b_i      (1'b1),
+      .c_i      (multiplier_s2),
+      .p_sum_o  (unit_sum_s3),
+      .p_carry_o(unit_carry_s3)
+  );
+
+  // The product of a 32-bit magnitude and a 16-bit multiplier fits UnitWidth bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [UnitWidth:0] unit_total_s3;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign unit_total_s3 = unit_sum_s3 + unit_carry_s3;
+
   always_ff @(posedge clk_i) begin
-    if (valid_s2) begin
-      multiplier_s3 <= multiplier_s2;
+    if (valid_s3) begin
+      notional_s4 <= notional_sum_s3 + notional_carry_s3;
+      unit_s4     <= unit_total_s3[UnitWidth-1:0];
+    end
+    if (valid_s4) begin
+      notional_s5 <= notional_s4;
+      unit_s5     <= unit_s4;
     end
   end
 
-  // Order at the select stage, whose outcome every younger lookup folds in a cycle later
-  logic                      candidate_s5;
-  order_key_t                candidate_key;
-  logic       [SetWidth-1:0] candidate_set;
+  // Report lookups in flight, stages 1 to 5. Stage 5 holds the update leaving the report path.
+  // A replace whose entry meets a fill, cancel or exchange reject of its key in stages 2 to 5
+  // has raced that report.
+  typedef struct packed {
+    logic valid;
+    logic changes;
+    report_type_e rpt_type;
+    logic [QtyWidth-1:0] quantity;
+    order_key_t key;
+    logic [SetWidth-1:0] set;
+  } report_ctx_t;
 
-  assign candidate_s5 = valid_s5 && (ctx_s5.new_order || ctx_s5.replace)
-      && (ctx_s5.entry_valid != '0);
-  assign candidate_key = ctx_s5.key;
-  assign candidate_set = ctx_s5.set;
+  report_ctx_t report_s1;
+  report_ctx_t report_s2;
+  report_ctx_t report_s3;
+  report_ctx_t report_s4;
+  // The last stage only meets replaces
+  /* verilator lint_off UNUSEDSIGNAL */
+  report_ctx_t report_s5;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic ord_view_t match_candidate(ord_view_t view, order_key_t own_key,
-                                                logic [SetWidth-1:0] own_set);
-    ord_view_t matched;
-    matched = view;
-    matched.match_key = candidate_s5 && (own_key == candidate_key);
-    matched.match_set = candidate_s5 && (own_set == candidate_set);
-    return matched;
+  always_comb begin
+    report_s1.valid = xrp_ord_valid_i;
+    report_s1.rpt_type = xrp_ord_type_i;
+    report_s1.quantity = xrp_ord_quantity_i;
+    report_s1.changes = xrp_ord_valid_i && (xrp_ord_type_i == RptFill
+        || xrp_ord_type_i == RptCancel || xrp_ord_type_i == RptReject);
+    report_s1.key.account = xrp_ord_account_i;
+    report_s1.key.client_id = xrp_ord_client_i;
+    report_s1.set = order_set(report_s1.key);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_s2 <= '0;
+      report_s3 <= '0;
+      report_s4 <= '0;
+      report_s5 <= '0;
+    end else begin
+      report_s2 <= report_s1;
+      report_s3 <= report_s2;
+      report_s4 <= report_s3;
+      report_s5 <= report_s4;
+    end
+  end
+
+  function automatic logic report_race(order_key_t key);
+    return (report_s2.changes && report_s2.key == key) || (report_s3.changes && report_s3.key == key)
+        || (report_s4.changes && report_s4.key == key) || (report_s5.changes && report_s5.key == key);
   endfunction
 
   // Banks
-  logic [OrderBankCount-1:0][      Ways-1:0][RecordWidth-1:0] bank_rdata;
-  logic [OrderBankCount-1:0][LevelWidth-1:0]                  bank_level;
-  logic [OrderBankCount-1:0]                                  bank_hold;
+  logic [OrderBankCount-1:0][Copies-1:0][      Ways-1:0][RecordWidth-1:0] bank_rdata;
+  logic [OrderBankCount-1:0][Copies-1:0][LevelWidth-1:0]                  bank_level;
+  logic [OrderBankCount-1:0]                                              bank_hold;
+  logic [     BankWidth-1:0]                                              report_bank_s2;
 
   for (genvar bank = 0; bank < OrderBankCount; bank++) begin : g_bank
-    logic bank_read;
-    logic bank_write;
+    logic [    Copies-1:0]                    read_valid;
+    logic [    Copies-1:0][     RowWidth-1:0] read_row;
+    logic [WritePorts-1:0]                    write_valid;
+    logic [WritePorts-1:0][     RowWidth-1:0] write_row;
+    logic [WritePorts-1:0][WayIndexWidth-1:0] write_way;
+    logic [WritePorts-1:0][  RecordWidth-1:0] write_data;
 
-    // The report path will take a write slot here, behind the order path
-    assign bank_read  = lookup_s1 && (bank_s1 == BankWidth'(bank));
-    assign bank_write = commit_valid && (commit_q.set[BankWidth-1:0] == BankWidth'(bank));
+    assign read_valid[CopyOrder] = lookup_s1 && (ctx_s1.set[BankWidth-1:0] == BankWidth'(bank));
+    assign read_row[CopyOrder] = ctx_s1.set[SetWidth-1:BankWidth];
+    assign read_valid[CopyReport] = report_s1.valid
+        && (report_s1.set[BankWidth-1:0] == BankWidth'(bank));
+    assign read_row[CopyReport] = report_s1.set[SetWidth-1:BankWidth];
+
+    assign write_valid[PortCommit] = commit_write.valid
+        && (commit_write.set[BankWidth-1:0] == BankWidth'(bank));
+    assign write_row[PortCommit] = commit_write.set[SetWidth-1:BankWidth];
+    assign write_way[PortCommit] = commit_write.way;
+    assign write_data[PortCommit] = commit_write.record;
+    assign write_valid[PortReport] = report_write.valid
+        && (report_write.set[BankWidth-1:0] == BankWidth'(bank));
+    assign write_row[PortReport] = report_write.set[SetWidth-1:BankWidth];
+    assign write_way[PortReport] = report_write.way;
+    assign write_data[PortReport] = report_write.record;
 
     ptr_ord_bank #(
         .Rows      (Rows),
         .Ways      (Ways),
         .Width     (RecordWidth),
+        .Copies    (Copies),
+        .WritePorts(WritePorts),
         .QueueDepth(QueueDepth)
     ) u_bank (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
         .init_i       (init_busy_q),
         .init_row_i   (init_row_q),
-        .read_valid_i (bank_read),
-        .read_row_i   (row_s1),
+        .read_valid_i (read_valid),
+        .read_row_i   (read_row),
         .read_data_o  (bank_rdata[bank]),
-        .write_valid_i(bank_write),
-        .write_row_i  (commit_q.set[SetWidth-1:BankWidth]),
-        .write_way_i  (commit_q.way),
-        .write_data_i (commit_q.record),
+        .write_valid_i(write_valid),
+        .write_row_i  (write_row),
+        .write_way_i  (write_way),
+        .write_data_i (write_data),
         .queue_level_o(bank_level[bank])
     );
 
-    assign bank_hold[bank] = bank_level[bank] >= LevelWidth'(HoldLevel);
+    always_comb begin
+      bank_hold[bank] = 1'b0;
+      for (int unsigned copy = 0; copy < Copies; copy++) begin
+        if (bank_level[bank][copy] >= LevelWidth'(HoldLevel)) bank_hold[bank] = 1'b1;
+      end
+    end
   end
 
   assign ord_ing_hold_o = |bank_hold;
 
-  // Lookup, cycle 2
-  ord_view_t view_s1;
-  ord_view_t view_s2_q;
-  ord_view_t view_s2;
-
-  assign view_s1 = match_candidate('0, ctx_s1.key, ctx_s1.set);
-
-  always_ff @(posedge clk_i) begin
-    if (valid_s1) begin
-      view_s2_q <= view_s1;
-    end
-  end
-
-  // Only the valid flag and the key of a way are compared
-  /* verilator lint_off UNUSEDSIGNAL */
-  order_rec_t way_record;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always_comb begin
-    view_s2 = view_s2_q;
-    view_s2.found = 1'b0;
-    view_s2.found_way = '0;
-    view_s2.used = '0;
+  function automatic ord_view_t view_of_row(logic [Ways-1:0][RecordWidth-1:0] row, order_key_t key);
+    ord_view_t  view;
+    order_rec_t way_record;
+    view = '0;
     for (int unsigned way = 0; way < Ways; way++) begin
-      way_record = order_rec_t'(bank_rdata[bank_s2][way]);
-      view_s2.used[way] = way_record.valid;
-      if (way_record.valid && (way_record.key == ctx_s2.key)) begin
-        view_s2.found = 1'b1;
-        view_s2.found_way = WayIndexWidth'(way);
+      way_record = order_rec_t'(row[way]);
+      view.used[way] = way_record.valid;
+      if (way_record.valid && way_record.key == key) begin
+        view.found = 1'b1;
+        view.found_way = WayIndexWidth'(way);
+        view.record = way_record;
       end
     end
-    if (!lookup_s2) begin
-      view_s2 = view_s2_q;
-    end
-    view_s2 = match_candidate(fold_commit(view_s2, commit_valid, commit_q.insert, commit_q.way),
-                              ctx_s2.key, ctx_s2.set);
-  end
+    return view;
+  endfunction
 
-  // Resolve and sum, cycles 3 and 4
+  // Lookup, cycle 2
+  ord_view_t view_s2;
   ord_view_t view_s3_q;
-  ord_view_t view_s3;
-  ord_view_t view_s4_q;
-  ord_view_t view_s4;
-  ord_view_t view_s5_q;
+
+  always_comb begin
+    view_s2 = '0;
+    if (lookup_s2) begin
+      view_s2 = fold_cycle(view_of_row(bank_rdata[bank_s2][CopyOrder], ctx_s2.key), ctx_s2.key,
+                           ctx_s2.set);
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (valid_s2) begin
       view_s3_q <= view_s2;
     end
-    if (valid_s3) begin
-      view_s4_q <= view_s3;
-    end
-    if (valid_s4) begin
-      view_s5_q <= view_s4;
-    end
   end
 
-  assign view_s3 = match_candidate(
-      fold_commit(view_s3_q, commit_valid, commit_q.insert, commit_q.way), ctx_s3.key, ctx_s3.set
-  );
-  assign view_s4 = match_candidate(
-      fold_commit(view_s4_q, commit_valid, commit_q.insert, commit_q.way), ctx_s4.key, ctx_s4.set
-  );
+  // Resolve, cycle 3. The entry beat of a small-build order takes the view its header left.
+  ord_view_t view_s3;
+  ord_view_t message_view_q;
+  ord_view_t message_view;
+  // The hand-over reads only the order's fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  ord_view_t handover_view;
+  /* verilator lint_on UNUSEDSIGNAL */
+  ord_view_t header_view_s4;
+  ord_view_t view_s4_q;
 
-  // Select, cycle 5. Later beats of a small-build order take the view its header had.
-  ord_view_t                     view_s5;
-  ord_view_t                     message_view_q;
-  logic      [WayIndexWidth-1:0] free_way_s5;
-  logic                          set_full_s5;
+  order_key_t message_key_q;
+  logic [SetWidth-1:0] message_set_q;
 
+  assign view_s3 = fold_cycle(view_s3_q, ctx_s3.key, ctx_s3.set);
+  assign message_view = fold_cycle(message_view_q, message_key_q, message_set_q);
+
+  // A small-build entry right behind its header meets the header at cycle 4
   always_comb begin
-    if (ctx_s5.first) begin
-      view_s5 = fold_commit(view_s5_q, commit_valid, commit_q.insert, commit_q.way);
+    if (ctx_s3.first) begin
+      handover_view = view_s3;
+    end else if (valid_s4 && ctx_s4.first) begin
+      handover_view = header_view_s4;
     end else begin
-      view_s5 = message_view_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (valid_s5 && ctx_s5.first) begin
-      message_view_q <= view_s5;
+      handover_view = message_view;
     end
   end
 
   always_comb begin
-    free_way_s5 = '0;
-    for (int way = Ways - 1; way >= 0; way--) begin
-      if (!view_s5.used[way]) begin
-        free_way_s5 = WayIndexWidth'(way);
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      ord_slot_replace_s3_o[lane] = '0;
+      if (valid_s3 && ctx_s3.replace && ctx_s3.entry_valid[lane] && handover_view.found) begin
+        ord_slot_replace_s3_o[lane].valid = 1'b1;
+        ord_slot_replace_s3_o[lane].sell = handover_view.record.sell;
+        ord_slot_replace_s3_o[lane].instrument = handover_view.record.instrument;
+        ord_slot_replace_s3_o[lane].quantity = handover_view.record.quantity;
+        ord_slot_replace_s3_o[lane].notional = handover_view.record.notional;
       end
     end
   end
 
-  assign set_full_s5 = &view_s5.used;
-
-  always_comb begin
-    ord_acct_reason_s5_o = RsnNone;
-    if (valid_s5 && ctx_s5.new_order && view_s5.found) begin
-      ord_acct_reason_s5_o = RsnDuplicate;
-    end else if (valid_s5 && (ctx_s5.cancel || ctx_s5.replace) && !view_s5.found) begin
-      ord_acct_reason_s5_o = RsnUnknownId;
+  always_ff @(posedge clk_i) begin
+    if (valid_s3) begin
+      view_s4_q <= view_s3;
     end
   end
 
-  // The replaced order is not handed to the slot path yet
-  assign ord_slot_replace_s3_o = '0;
+  // Sum, cycle 4. The beat at the select stage is undecided, and so is the one committing for
+  // the hand-over of a large-build replace, so both count as the conservative rules say.
+  typedef struct packed {
+    logic ok;
+    logic new_order;
+    logic insert;
+    order_key_t key;
+    logic [SetWidth-1:0] set;
+    logic [WayIndexWidth-1:0] way;
+  } ord_flight_t;
 
-  assign ord_acct_capacity_s5_o = (valid_s5 && ctx_s5.new_order && !view_s5.found && set_full_s5)
-      ? ctx_s5.entry_valid : '0;
+  ord_flight_t                     flight_s5;
+  // Two edges ahead only the key matters
+  /* verilator lint_off UNUSEDSIGNAL */
+  ord_flight_t                     flight_s6_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                            write_insert_s5_q;
+  logic        [WayIndexWidth-1:0] write_way_s5_q;
 
-  // Write of the order at the select stage
-  ord_write_t write_s5;
+  assign flight_s5.ok = valid_s5 && (ctx_s5.new_order || ctx_s5.replace)
+      && (ctx_s5.entry_valid != '0) && ctx_s5.framer_ok && (ord_acct_reason_s5_o == RsnNone)
+      && (ord_acct_capacity_s5_o == '0);
+  assign flight_s5.new_order = ctx_s5.new_order;
+  assign flight_s5.insert = write_insert_s5_q;
+  assign flight_s5.key = ctx_s5.key;
+  assign flight_s5.set = ctx_s5.set;
+  assign flight_s5.way = write_way_s5_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flight_s6_q <= '0;
+    end else begin
+      flight_s6_q <= flight_s5;
+    end
+  end
+
+  ord_view_t                     view_s4;
+  logic                          pending_new_s4;
+  logic                          pending_any_s4;
+  logic      [WayIndexWidth-1:0] free_way_s4;
+  logic                          set_full_s4;
+  reason_e                       header_reason_s4;
+  logic                          header_capacity_s4;
+  reason_e                       reason_s4;
+  logic      [    LaneCount-1:0] capacity_s4;
+  logic                          race_s4;
+  reason_e                       message_reason_q;
+  logic                          message_capacity_q;
+
+  assign view_s4 = fold_cycle(view_s4_q, ctx_s4.key, ctx_s4.set);
 
   always_comb begin
-    write_s5.insert = ctx_s5.new_order;
+    header_view_s4 = view_s4;
+    pending_new_s4 = flight_s5.ok && flight_s5.new_order && (flight_s5.key == ctx_s4.key);
+    pending_any_s4 = (flight_s5.ok && (flight_s5.key == ctx_s4.key))
+        || (flight_s6_q.ok && (flight_s6_q.key == ctx_s4.key));
+    if (flight_s5.ok && flight_s5.insert && (flight_s5.set == ctx_s4.set)) begin
+      header_view_s4.used[flight_s5.way] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    free_way_s4 = '0;
+    for (int way = Ways - 1; way >= 0; way--) begin
+      if (!header_view_s4.used[way]) begin
+        free_way_s4 = WayIndexWidth'(way);
+      end
+    end
+  end
+
+  assign set_full_s4 = &header_view_s4.used;
+
+  always_comb begin
+    header_reason_s4   = RsnNone;
+    header_capacity_s4 = 1'b0;
+    if (ctx_s4.new_order && (header_view_s4.found || pending_new_s4)) begin
+      header_reason_s4 = RsnDuplicate;
+    end else if (ctx_s4.cancel && !(header_view_s4.found || pending_new_s4)) begin
+      header_reason_s4 = RsnUnknownId;
+    end else if (ctx_s4.replace && (!header_view_s4.found || pending_any_s4)) begin
+      header_reason_s4 = RsnUnknownId;
+    end else if (ctx_s4.new_order && set_full_s4) begin
+      header_capacity_s4 = 1'b1;
+    end
+  end
+
+  assign race_s4 = ctx_s4.replace && (ctx_s4.entry_valid != '0) && report_race(ctx_s4.key);
+
+  always_comb begin
+    reason_s4   = RsnNone;
+    capacity_s4 = '0;
+    if (valid_s4) begin
+      reason_s4 = ctx_s4.first ? (lookup_s4 ? header_reason_s4 : RsnNone) : message_reason_q;
+      if (reason_s4 == RsnNone && race_s4) begin
+        reason_s4 = RsnUnknownId;
+      end
+      if (reason_s4 == RsnNone
+          && (ctx_s4.first ? (lookup_s4 && header_capacity_s4) : message_capacity_q)) begin
+        capacity_s4 = ctx_s4.entry_valid;
+      end
+    end
+  end
+
+  // The message view follows every table write until the next header takes it over
+  always_ff @(posedge clk_i) begin
+    if (valid_s4 && ctx_s4.first) begin
+      message_key_q      <= ctx_s4.key;
+      message_set_q      <= ctx_s4.set;
+      message_view_q     <= header_view_s4;
+      message_reason_q   <= lookup_s4 ? header_reason_s4 : RsnNone;
+      message_capacity_q <= lookup_s4 && header_capacity_s4;
+    end else begin
+      message_view_q <= message_view;
+    end
+  end
+
+  // Write of the entry beat, taken from the view of its message
+  // The write takes only the way
+  /* verilator lint_off UNUSEDSIGNAL */
+  ord_view_t write_view_s4;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign write_view_s4 = ctx_s4.first ? header_view_s4 : message_view;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ord_acct_reason_s5_o   <= RsnNone;
+      ord_acct_capacity_s5_o <= '0;
+    end else begin
+      ord_acct_reason_s5_o   <= reason_s4;
+      ord_acct_capacity_s5_o <= capacity_s4;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_s4) begin
+      write_insert_s5_q <= ctx_s4.new_order;
+      write_way_s5_q <= ctx_s4.new_order ? (ctx_s4.first ? free_way_s4 : free_way_of(
+          write_view_s4.used
+      )) : write_view_s4.found_way;
+    end
+  end
+
+  // Select, cycle 5, and the commit in cycle 6
+  logic                         candidate_s5;
+  logic                         commit_candidate_q;
+  logic                         commit_valid;
+  // Only the message reason and the entry rejects tell whether the order passed
+  /* verilator lint_off UNUSEDSIGNAL */
+  verdict_t                     verdict_s6;
+  /* verilator lint_on UNUSEDSIGNAL */
+  table_write_t                 commit_q;
+  logic         [LaneCount-1:0] commit_entry_valid_q;
+  table_write_t                 write_s5;
+
+  assign candidate_s5 = valid_s5 && (ctx_s5.new_order || ctx_s5.replace)
+      && (ctx_s5.entry_valid != '0);
+
+  always_comb begin
+    write_s5 = '0;
+    write_s5.valid = 1'b1;
     write_s5.set = ctx_s5.set;
-    write_s5.way = ctx_s5.new_order ? free_way_s5 : view_s5.found_way;
-    write_s5.entry_valid = ctx_s5.entry_valid;
+    write_s5.way = write_way_s5_q;
     write_s5.record.valid = 1'b1;
     write_s5.record.key = ctx_s5.key;
     write_s5.record.instrument = ctx_s5.instrument;
     write_s5.record.sell = ctx_s5.sell;
-    write_s5.record.price = ctx_s5.price;
     write_s5.record.quantity = ctx_s5.quantity;
-    write_s5.record.multiplier = multiplier_s5;
+    write_s5.record.unit = unit_s5;
+    write_s5.record.notional = notional_s5;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -449,7 +712,170 @@ module ptr_ord
 
   always_ff @(posedge clk_i) begin
     if (candidate_s5) begin
-      commit_q <= write_s5;
+      commit_q             <= write_s5;
+      commit_entry_valid_q <= ctx_s5.entry_valid;
+    end
+  end
+
+  assign verdict_s6 = acct_ord_verdict_s6_i;
+  assign commit_valid = commit_candidate_q && verdict_s6.valid && (verdict_s6.msg_reason == RsnNone)
+      && ((verdict_s6.entry_reject & commit_entry_valid_q) == '0);
+
+  always_comb begin
+    commit_write = commit_q;
+    commit_write.valid = commit_valid;
+  end
+
+  // Report path. Stage 2 matches the report copy's row, stage 3 settles the order and starts
+  // both products, stage 4 finishes them, and stage 5 hands the result over.
+  ord_view_t report_view_s2;
+  ord_view_t report_view_s3_q;
+  // The key of the found order is the report's own
+  /* verilator lint_off UNUSEDSIGNAL */
+  ord_view_t report_view_s3;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk_i) begin
+    if (report_s1.valid) begin
+      report_bank_s2 <= report_s1.set[BankWidth-1:0];
+    end
+  end
+
+  assign report_view_s2 = fold_cycle(
+      view_of_row(
+          bank_rdata[report_bank_s2][CopyReport], report_s2.key
+      ),
+      report_s2.key,
+      report_s2.set
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (report_s2.valid) begin
+      report_view_s3_q <= report_view_s2;
+    end
+  end
+
+  assign report_view_s3 = fold_cycle(report_view_s3_q, report_s3.key, report_s3.set);
+
+  // Quantity that leaves the order and what stays
+  logic [QtyWidth-1:0] leave_s3;
+  logic [QtyWidth-1:0] stay_s3;
+  logic [QtyWidth-1:0] open_s3;
+
+  always_comb begin
+    open_s3  = report_view_s3.record.quantity;
+    leave_s3 = '0;
+    case (report_s3.rpt_type)
+      RptFill: leave_s3 = (report_s3.quantity < open_s3) ? report_s3.quantity : open_s3;
+      RptCancel, RptReject: leave_s3 = open_s3;
+      default: leave_s3 = '0;
+    endcase
+    stay_s3 = open_s3 - leave_s3;
+  end
+
+  // Both products in carry-save form
+  logic [QtyWidth-1:0][NotionalWidth-1:0] leave_rows;
+  logic [QtyWidth-1:0][NotionalWidth-1:0] stay_rows;
+  logic [NotionalWidth-1:0] leave_sum_s3;
+  logic [NotionalWidth-1:0] leave_carry_s3;
+  logic [NotionalWidth-1:0] stay_sum_s3;
+  logic [NotionalWidth-1:0] stay_carry_s3;
+
+  for (genvar row = 0; row < QtyWidth; row++) begin : g_rows
+    assign leave_rows[row] = leave_s3[row] ? NotionalWidth'(report_view_s3.record.unit) << row : '0;
+    assign stay_rows[row] = stay_s3[row] ? NotionalWidth'(report_view_s3.record.unit) << row : '0;
+  end
+
+  ptr_csa #(
+      .Width(NotionalWidth),
+      .Rows (QtyWidth)
+  ) u_leave_csa (
+      .rows_i (leave_rows),
+      .sum_o  (leave_sum_s3),
+      .carry_o(leave_carry_s3)
+  );
+
+  ptr_csa #(
+      .Width(NotionalWidth),
+      .Rows (QtyWidth)
+  ) u_stay_csa (
+      .rows_i (stay_rows),
+      .sum_o  (stay_sum_s3),
+      .carry_o(stay_carry_s3)
+  );
+
+  typedef struct packed {
+    logic found;
+    logic [WayIndexWidth-1:0] way;
+    order_rec_t record;
+    logic [QtyWidth-1:0] leave;
+    logic [QtyWidth-1:0] stay;
+    logic [NotionalWidth-1:0] leave_sum;
+    logic [NotionalWidth-1:0] leave_carry;
+    logic [NotionalWidth-1:0] stay_sum;
+    logic [NotionalWidth-1:0] stay_carry;
+  } report_settle_t;
+
+  report_settle_t settle_s4_q;
+
+  always_ff @(posedge clk_i) begin
+    if (report_s3.valid) begin
+      settle_s4_q <= '{
+          found: report_view_s3.found,
+          way: report_view_s3.found_way,
+          record: report_view_s3.record,
+          leave: leave_s3,
+          stay: stay_s3,
+          leave_sum: leave_sum_s3,
+          leave_carry: leave_carry_s3,
+          stay_sum: stay_sum_s3,
+          stay_carry: stay_carry_s3
+      };
+    end
+  end
+
+  // Result and table update, registered at edge 4 of the report
+  slot_report_t result_s4;
+  table_write_t update_s4;
+
+  always_comb begin
+    result_s4 = '0;
+    result_s4.valid = report_s4.valid && settle_s4_q.found;
+    result_s4.order = 1'b1;
+    result_s4.rpt_type = report_s4.rpt_type;
+    result_s4.account = report_s4.key.account;
+    result_s4.instrument = settle_s4_q.record.instrument;
+    result_s4.sell = settle_s4_q.record.sell;
+    result_s4.quantity = settle_s4_q.leave;
+    result_s4.version = report_s4.key.client_id;
+    result_s4.notional = settle_s4_q.leave_sum + settle_s4_q.leave_carry;
+    if (!result_s4.valid) begin
+      result_s4 = '0;
+    end
+
+    update_s4 = '0;
+    update_s4.valid = report_s4.changes && settle_s4_q.found;
+    update_s4.set = report_s4.set;
+    update_s4.way = settle_s4_q.way;
+    update_s4.record = settle_s4_q.record;
+    update_s4.record.valid = (report_s4.rpt_type == RptFill) && (settle_s4_q.stay != '0);
+    update_s4.record.quantity = settle_s4_q.stay;
+    update_s4.record.notional = settle_s4_q.stay_sum + settle_s4_q.stay_carry;
+  end
+
+  logic unknown_s4;
+
+  assign unknown_s4 = report_s4.valid && !settle_s4_q.found;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ord_xrp_report_o  <= '0;
+      ord_xrp_unknown_o <= 1'b0;
+      report_write      <= '0;
+    end else begin
+      ord_xrp_report_o  <= result_s4;
+      ord_xrp_unknown_o <= unknown_s4;
+      report_write      <= update_s4;
     end
   end
 

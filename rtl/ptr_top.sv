@@ -132,6 +132,16 @@ module ptr_top
   logic                                                 acct_thr_configured_s3;
   ord_replace_t [     LaneCount-1:0]                    ord_slot_replace_s3;
   slot_report_t                                         xrp_slot_report;
+  logic                                                 xrp_ord_valid;
+  report_type_e                                         xrp_ord_type;
+  logic         [  AccountWidth-1:0]                    xrp_ord_account;
+  logic         [              31:0]                    xrp_ord_client;
+  logic         [      QtyWidth-1:0]                    xrp_ord_quantity;
+  slot_report_t                                         ord_xrp_report;
+  logic                                                 ord_xrp_unknown;
+  logic                                                 xrp_stat_reports_in;
+  logic                                                 xrp_stat_reports_unknown;
+  logic                                                 rpt_tready;
   logic                                                 slot_stat_report_unknown;
   logic                                                 csr_slot_peek_valid;
   peek_request_t                                        csr_slot_peek;
@@ -173,6 +183,8 @@ module ptr_top
     top_csr_stat = dec_csr_stat;
     top_csr_stat[StatFrameErrors] = StatStepWidth'(ing_stat_frame_error);
     top_csr_stat[StatStallCycles] = StatStepWidth'(ing_stat_stall);
+    top_csr_stat[StatReportsIn] = StatStepWidth'(xrp_stat_reports_in);
+    top_csr_stat[StatReportsLost] = StatStepWidth'(xrp_stat_reports_unknown);
   end
 
   // Register file
@@ -307,6 +319,28 @@ module ptr_top
       .data_o(top_beat_s6)
   );
 
+  // Execution reports
+  ptr_xrp u_xrp (
+      .clk_i                     (clk_i),
+      .rst_ni                    (rst_n),
+      .rpt_tvalid_i              (rpt_tvalid_i),
+      .rpt_tready_o              (rpt_tready),
+      .rpt_tdata_i               (rpt_tdata_i),
+      .rpt_tkeep_i               (rpt_tkeep_i),
+      .rpt_tlast_i               (rpt_tlast_i),
+      .top_xrp_init_done_i       (top_init_done),
+      .xrp_ord_valid_o           (xrp_ord_valid),
+      .xrp_ord_type_o            (xrp_ord_type),
+      .xrp_ord_account_o         (xrp_ord_account),
+      .xrp_ord_client_o          (xrp_ord_client),
+      .xrp_ord_quantity_o        (xrp_ord_quantity),
+      .ord_xrp_report_i          (ord_xrp_report),
+      .ord_xrp_unknown_i         (ord_xrp_unknown),
+      .xrp_slot_report_o         (xrp_slot_report),
+      .xrp_stat_reports_in_o     (xrp_stat_reports_in),
+      .xrp_stat_reports_unknown_o(xrp_stat_reports_unknown)
+  );
+
   // Open orders
   ptr_ord u_ord (
       .clk_i                 (clk_i),
@@ -314,9 +348,16 @@ module ptr_top
       .ing_ord_beat_s1_i     (ing_beat_s1),
       .ref_ord_instr_s2_i    (ref_lane_instr_s2),
       .acct_ord_verdict_s6_i (slot_verdict_s6),
+      .xrp_ord_valid_i       (xrp_ord_valid),
+      .xrp_ord_type_i        (xrp_ord_type),
+      .xrp_ord_account_i     (xrp_ord_account),
+      .xrp_ord_client_i      (xrp_ord_client),
+      .xrp_ord_quantity_i    (xrp_ord_quantity),
       .ord_acct_reason_s5_o  (ord_acct_reason_s5),
       .ord_acct_capacity_s5_o(ord_acct_capacity_s5),
       .ord_slot_replace_s3_o (ord_slot_replace_s3),
+      .ord_xrp_report_o      (ord_xrp_report),
+      .ord_xrp_unknown_o     (ord_xrp_unknown),
       .ord_ing_hold_o        (ord_ing_hold),
       .ord_init_done_o       (ord_init_done)
   );
@@ -391,6 +432,7 @@ module ptr_top
   // Handshake outputs are gated with the internal reset. A synchronizer that starts low in
   // simulation never gives the units a reset edge, and the outputs must be low from the first edge.
   assign ing_tready_o  = rst_n && ing_tready;
+  assign rpt_tready_o  = rst_n && rpt_tready;
   assign egr_tvalid_o  = rst_n && egr_tvalid;
   assign ntc_tvalid_o  = rst_n && ntc_tvalid;
   assign csr_awready_o = rst_n && csr_awready;
@@ -403,14 +445,11 @@ module ptr_top
   assign kill_acct_hit_s4   = 1'b0;
   assign thr_acct_reject_s4 = 1'b0;
 
-  // Reports and peeks have no source yet
-  assign xrp_slot_report     = '0;
+  // Peeks have no source yet
   assign csr_slot_peek_valid = 1'b0;
   assign csr_slot_peek       = '0;
 
-  // Execution reports and audit have no unit yet, so the report ingress stays closed and the
-  // audit master stays idle
-  assign rpt_tready_o  = 1'b0;
+  // Audit has no unit yet, so the audit master stays idle
   assign aud_awvalid_o = 1'b0;
   assign aud_awaddr_o  = '0;
   assign aud_awlen_o   = '0;
@@ -424,14 +463,10 @@ module ptr_top
   assign aud_wlast_o   = 1'b0;
   assign aud_bready_o  = 1'b0;
 
-  // Inputs and outputs without a consumer until the report, kill and audit units land
+  // Inputs and outputs without a consumer until the kill and audit units land
   logic unused_ports;
 
   assign unused_ports = ^{
-    rpt_tvalid_i,
-    rpt_tdata_i,
-    rpt_tkeep_i,
-    rpt_tlast_i,
     aud_awready_i,
     aud_wready_i,
     aud_bvalid_i,

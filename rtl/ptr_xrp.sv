@@ -24,13 +24,13 @@ module ptr_xrp
 
     input logic top_xrp_init_done_i,
 
-    output logic                    xrp_ord_valid_o,
-    output report_type_e            xrp_ord_type_o,
-    output logic [AccountWidth-1:0] xrp_ord_account_o,
-    output logic [            31:0] xrp_ord_client_o,
-    output logic [    QtyWidth-1:0] xrp_ord_quantity_o,
-    input  slot_report_t            ord_xrp_report_i,
-    input  logic                    ord_xrp_unknown_i,
+    output logic                            xrp_ord_valid_o,
+    output report_type_e                    xrp_ord_type_o,
+    output logic         [AccountWidth-1:0] xrp_ord_account_o,
+    output logic         [            31:0] xrp_ord_client_o,
+    output logic         [    QtyWidth-1:0] xrp_ord_quantity_o,
+    input  slot_report_t                    ord_xrp_report_i,
+    input  logic                            ord_xrp_unknown_i,
 
     output slot_report_t xrp_slot_report_o,
     output logic         xrp_stat_reports_in_o,
@@ -69,11 +69,11 @@ module ptr_xrp
 
   // Framing
   logic [ReportBeatWidth-1:0] beat_q;
-  logic                      discard_q;
-  logic                      beat_last;
-  logic                      shape_ok;
-  logic                      report_done;
-  logic                      malformed_end;
+  logic                       discard_q;
+  logic                       beat_last;
+  logic                       shape_ok;
+  logic                       report_done;
+  logic                       malformed_end;
 
   assign beat_last = beat_q == ReportBeatWidth'(ReportBeats - 1);
   assign shape_ok = (rpt_tlast_i == beat_last) && (rpt_tkeep_i == (beat_last ? KeepLast : KeepAll));

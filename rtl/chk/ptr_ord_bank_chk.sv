@@ -1,51 +1,65 @@
-// Assertions for one open-order bank and its write queue
+// Assertions for one open-order bank and its shared write queue
 module ptr_ord_bank_chk #(
-    parameter  int unsigned Ways       = 4,
-    parameter  int unsigned Width      = 64,
-    parameter  int unsigned QueueDepth = 16,
-    localparam int unsigned LevelWidth = $clog2(QueueDepth + 1)
+    parameter  int unsigned Ways          = 4,
+    parameter  int unsigned Width         = 64,
+    parameter  int unsigned Copies        = 2,
+    parameter  int unsigned WritePorts    = 2,
+    parameter  int unsigned QueueDepth    = 16,
+    parameter  int unsigned RowWidth      = 8,
+    localparam int unsigned WayIndexWidth = (Ways > 1) ? $clog2(Ways) : 1,
+    localparam int unsigned LevelWidth    = $clog2(QueueDepth + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                             init_i,
-    input logic                             read_valid_i,
-    input logic [      Ways-1:0][Width-1:0] read_data_o,
-    input logic                             write_valid_i,
-    input logic                             drain,
-    input logic                             push,
-    input logic                             merge,
-    input logic [QueueDepth-1:0]            queue_valid_q,
-    input logic [QueueDepth-1:0]            write_match,
-    input logic [LevelWidth-1:0]            level_q
+    input logic                                                init_i,
+    input logic [    Copies-1:0]                               read_valid_i,
+    input logic [    Copies-1:0][         Ways-1:0][Width-1:0] read_data_o,
+    input logic [WritePorts-1:0]                               write_valid_i,
+    input logic [WritePorts-1:0][     RowWidth-1:0]            write_row_i,
+    input logic [WritePorts-1:0][WayIndexWidth-1:0]            write_way_i,
+    input logic [    Copies-1:0]                               drain,
+    input logic [    Copies-1:0][   LevelWidth-1:0]            level
 );
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) init_i |-> !read_valid_i && !write_valid_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      init_i |-> read_valid_i == '0 && write_valid_i == '0)
   else $error("bank read or written during init");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) drain |-> !read_valid_i && !init_i)
-  else $error("queue drained in a read cycle");
+  for (genvar copy = 0; copy < Copies; copy++) begin : g_copy
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        drain[copy] |-> !read_valid_i[copy] && !init_i)
+    else $error("copy %0d drained in a read cycle", copy);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(level_q) == $countones(queue_valid_q))
-  else $error("queue level out of step with its entries");
+    // The hold keeps every copy inside the queue, so no push overwrites a pending entry
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(level[copy]) <= QueueDepth)
+    else $error("copy %0d queue level past the queue depth", copy);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      push |-> 32'(level_q) < QueueDepth || drain)
-  else $error("write pushed into a full queue");
+    assert property (@(posedge clk_i) disable iff (!rst_ni) read_valid_i[copy] |=> !$isunknown(
+        read_data_o[copy]
+    ))
+    else $error("copy %0d read data unknown", copy);
+  end
 
-  // Each row and way has one entry at most, so a write merges into one
-  assert property (@(posedge clk_i) disable iff (!rst_ni) merge |-> $onehot(write_match))
-  else $error("write matches several queue entries");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) read_valid_i |=> !$isunknown(read_data_o))
-  else $error("read data unknown");
+  // Writes of one cycle never name the same row and way, so live entries stay unique
+  for (genvar first = 0; first < WritePorts; first++) begin : g_port
+    for (genvar second = first + 1; second < WritePorts; second++) begin : g_other
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          write_valid_i[first] && write_valid_i[second] |->
+          write_row_i[first] != write_row_i[second] || write_way_i[first] != write_way_i[second])
+      else $error("two writes to one row and way in a cycle");
+    end
+  end
 
 endmodule
 
 bind ptr_ord_bank ptr_ord_bank_chk #(
     .Ways      (Ways),
     .Width     (Width),
-    .QueueDepth(QueueDepth)
+    .Copies    (Copies),
+    .WritePorts(WritePorts),
+    .QueueDepth(QueueDepth),
+    .RowWidth  (RowWidth)
 ) u_ord_bank_chk (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
@@ -53,10 +67,8 @@ bind ptr_ord_bank ptr_ord_bank_chk #(
     .read_valid_i (read_valid_i),
     .read_data_o  (read_data_o),
     .write_valid_i(write_valid_i),
+    .write_row_i  (write_row_i),
+    .write_way_i  (write_way_i),
     .drain        (drain),
-    .push         (push),
-    .merge        (merge),
-    .queue_valid_q(queue_valid_q),
-    .write_match  (write_match),
-    .level_q      (level_q)
+    .level        (level)
 );

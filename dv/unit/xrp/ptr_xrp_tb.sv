@@ -25,21 +25,21 @@ module ptr_xrp_tb;
   always #5 clk = ~clk;
 
   // Design under test
-  logic                 rpt_tvalid = 1'b0;
-  logic                 rpt_tready;
-  logic [DataWidth-1:0] rpt_tdata = '0;
-  logic [KeepWidth-1:0] rpt_tkeep = '0;
-  logic                 rpt_tlast = 1'b0;
-  logic                 ord_valid;
-  report_type_e         ord_type;
-  logic [AccountWidth-1:0] ord_account;
-  logic [31:0]          ord_client;
-  logic [QtyWidth-1:0]  ord_quantity;
-  slot_report_t         ord_report = '0;
-  logic                 ord_unknown = 1'b0;
-  slot_report_t         slot_report;
-  logic                 stat_in;
-  logic                 stat_unknown;
+  logic                            rpt_tvalid = 1'b0;
+  logic                            rpt_tready;
+  logic         [   DataWidth-1:0] rpt_tdata = '0;
+  logic         [   KeepWidth-1:0] rpt_tkeep = '0;
+  logic                            rpt_tlast = 1'b0;
+  logic                            ord_valid;
+  report_type_e                    ord_type;
+  logic         [AccountWidth-1:0] ord_account;
+  logic         [            31:0] ord_client;
+  logic         [    QtyWidth-1:0] ord_quantity;
+  slot_report_t                    ord_report = '0;
+  logic                            ord_unknown = 1'b0;
+  slot_report_t                    slot_report;
+  logic                            stat_in;
+  logic                            stat_unknown;
 
   ptr_xrp u_dut (
       .clk_i                     (clk),
@@ -94,30 +94,30 @@ module ptr_xrp_tb;
     bit report_in;
   } expect_t;
 
-  expect_t expected[Horizon];
+  expect_t                          expected               [Horizon];
   // Answers of the stand-in order table, driven at the edge before the cycle they belong to
-  bit answer_valid[Horizon];
-  slot_report_t answer_report[Horizon];
-  bit answer_unknown[Horizon];
+  bit                               answer_valid           [Horizon];
+  slot_report_t                     answer_report          [Horizon];
+  bit                               answer_unknown         [Horizon];
 
   // Model of the specification's framing and ready rule
-  bit          accepted_last = 1'b0;
-  int unsigned beat_index = 0;
-  bit          discarding = 1'b0;
-  logic [RecordBits-1:0] record;
-  int unsigned count_in = 0;
-  int unsigned count_unknown = 0;
-  int unsigned seen_in = 0;
-  int unsigned seen_unknown = 0;
-  int unsigned seen_quote = 0;
-  int unsigned seen_order_found = 0;
-  int unsigned seen_order_missing = 0;
-  int unsigned seen_malformed = 0;
-  int unsigned seen_range = 0;
-  int unsigned seen_back_to_back = 0;
-  int unsigned seen_first_cycle = 0;
-  longint unsigned last_report_edge = 0;
-  bit          stand_in_found = 1'b1;
+  bit                               accepted_last = 1'b0;
+  int unsigned                      beat_index = 0;
+  bit                               discarding = 1'b0;
+  logic            [RecordBits-1:0] record;
+  int unsigned                      count_in = 0;
+  int unsigned                      count_unknown = 0;
+  int unsigned                      seen_in = 0;
+  int unsigned                      seen_unknown = 0;
+  int unsigned                      seen_quote = 0;
+  int unsigned                      seen_order_found = 0;
+  int unsigned                      seen_order_missing = 0;
+  int unsigned                      seen_malformed = 0;
+  int unsigned                      seen_range = 0;
+  int unsigned                      seen_back_to_back = 0;
+  int unsigned                      seen_first_cycle = 0;
+  longint unsigned                  last_report_edge = 0;
+  bit                               stand_in_found = 1'b1;
 
   function automatic logic [KeepWidth-1:0] keep_bytes(int unsigned bytes);
     logic [KeepWidth-1:0] keep;
@@ -190,8 +190,8 @@ module ptr_xrp_tb;
       return;
     end
     final_beat = beat_index == ReportBeats - 1;
-    shape_ok = (last == final_beat) && (keep == (final_beat ? keep_bytes(last_bytes)
-        : keep_bytes(BeatBytes)));
+    shape_ok = (last == final_beat) &&
+        (keep == (final_beat ? keep_bytes(last_bytes) : keep_bytes(BeatBytes)));
     if (!shape_ok) begin
       beat_index = 0;
       if (last) begin
@@ -222,7 +222,7 @@ module ptr_xrp_tb;
       beat_index = 0;
       discarding = 1'b0;
       clear_expectations();
-      ord_report <= '0;
+      ord_report  <= '0;
       ord_unknown <= 1'b0;
     end else begin
       int unsigned slot;
@@ -283,7 +283,8 @@ module ptr_xrp_tb;
         fail("slot report valid without a report due");
       end
       if (stat_unknown !== expected[slot].unknown) begin
-        fail($sformatf("unknown count pulse %b, expected %b", stat_unknown, expected[slot].unknown));
+        fail($sformatf("unknown count pulse %b, expected %b", stat_unknown, expected[slot].unknown
+             ));
       end
       if (stat_in !== expected[slot].report_in) begin
         fail($sformatf("report count pulse %b, expected %b", stat_in, expected[slot].report_in));
@@ -295,7 +296,7 @@ module ptr_xrp_tb;
       expected[slot] = '{default: '0};
 
       // The stand-in table answers in the cycle after this edge
-      ord_report <= answer_valid[slot] ? answer_report[slot] : '0;
+      ord_report  <= answer_valid[slot] ? answer_report[slot] : '0;
       ord_unknown <= answer_valid[slot] && answer_unknown[slot];
       answer_valid[slot] = 1'b0;
 
@@ -355,7 +356,7 @@ module ptr_xrp_tb;
   function automatic void add_beat(int unsigned gap, logic [DataWidth-1:0] data,
                                    logic [KeepWidth-1:0] keep, logic last);
     beat_item_t item;
-    item.gap = gap;
+    item.gap  = gap;
     item.data = data;
     item.keep = keep;
     item.last = last;
@@ -369,7 +370,8 @@ module ptr_xrp_tb;
   endfunction
 
   // A well-formed report, in the build's packing, with noise above the record
-  function automatic void add_report(int unsigned gap, int unsigned inner_gap, int unsigned flavour);
+  function automatic void add_report(int unsigned gap, int unsigned inner_gap,
+                                     int unsigned flavour);
     logic [RecordBits-1:0] fields;
     fields = random_record(flavour);
     for (int unsigned index = 0; index < ReportBeats; index++) begin
@@ -382,9 +384,9 @@ module ptr_xrp_tb;
           data[bit_index] = fields[index*DataWidth+bit_index];
         end
       end
-      add_beat(index == 0 ? gap : inner_gap, data,
-               final_beat ? keep_bytes(ReportRecordBytes - (ReportBeats - 1) * BeatBytes)
-               : keep_bytes(BeatBytes), final_beat);
+      add_beat(index == 0 ? gap : inner_gap, data, final_beat ? keep_bytes(
+               ReportRecordBytes - (ReportBeats - 1) * BeatBytes) : keep_bytes(BeatBytes),
+               final_beat);
     end
   endfunction
 
@@ -394,25 +396,30 @@ module ptr_xrp_tb;
     int unsigned bad_beat;
     int unsigned shape;
     shape = $urandom_range(3);
-    length = (shape == 0) ? ReportBeats + $urandom_range(1, 3)
-        : (shape == 1 && ReportBeats > 1) ? $urandom_range(1, ReportBeats - 1) : ReportBeats;
+    length = (shape == 0) ? ReportBeats + $urandom_range(1, 3) : (shape == 1 && ReportBeats > 1) ?
+        $urandom_range(1, ReportBeats - 1) : ReportBeats;
     if (shape == 1 && ReportBeats == 1) length = $urandom_range(2, 4);
     bad_beat = $urandom_range(length - 1);
     for (int unsigned index = 0; index < length; index++) begin
       logic [KeepWidth-1:0] keep;
       bit final_beat;
       final_beat = index == length - 1;
-      keep = (index == ReportBeats - 1) ? keep_bytes(ReportRecordBytes - (ReportBeats - 1)
-          * BeatBytes) : keep_bytes(BeatBytes);
+      keep = (index == ReportBeats - 1) ?
+          keep_bytes(ReportRecordBytes - (ReportBeats - 1) * BeatBytes) : keep_bytes(BeatBytes);
       if (shape >= 2 && index == bad_beat) begin
-        case ($urandom_range(3))
+        case ($urandom_range(
+            3
+        ))
           0: keep = '0;
           1: keep = keep_bytes(BeatBytes);
           2: keep = keep_bytes($urandom_range(1, BeatBytes - 1));
           default: keep = keep ^ (KeepWidth'(1) << $urandom_range(KeepWidth - 1));
         endcase
-        if (keep == ((index == ReportBeats - 1) ? keep_bytes(ReportRecordBytes - (ReportBeats - 1)
-            * BeatBytes) : keep_bytes(BeatBytes))) begin
+        if (keep == ((index == ReportBeats - 1) ? keep_bytes(
+                ReportRecordBytes - (ReportBeats - 1) * BeatBytes
+            ) : keep_bytes(
+                BeatBytes
+            ))) begin
           keep = keep ^ KeepWidth'(1);
         end
       end
@@ -444,8 +451,9 @@ module ptr_xrp_tb;
       int unsigned pick;
       pick = $urandom_range(99);
       stand_in_found = $urandom_range(3) != 0;
-      if (pick < 60) add_report($urandom_range(2) == 0 ? $urandom_range(1, 4) : 0,
-                                $urandom_range(4) == 0 ? $urandom_range(1, 2) : 0, 0);
+      if (pick < 60)
+        add_report($urandom_range(2) == 0 ? $urandom_range(1, 4) : 0, $urandom_range(4
+                   ) == 0 ? $urandom_range(1, 2) : 0, 0);
       else if (pick < 66) add_report(0, 0, 1);
       else if (pick < 72) add_report(0, 0, 2);
       else add_malformed($urandom_range(1) == 0 ? 0 : $urandom_range(1, 3));
@@ -477,7 +485,8 @@ module ptr_xrp_tb;
              count_in, seen_quote, seen_order_found, seen_order_missing, seen_range);
     $display("malformed %0d, back to back %0d, first cycle after reset %0d", seen_malformed,
              seen_back_to_back, seen_first_cycle);
-    if (seen_in != count_in) fail($sformatf("%0d reports counted, expected %0d", seen_in, count_in));
+    if (seen_in != count_in)
+      fail($sformatf("%0d reports counted, expected %0d", seen_in, count_in));
     if (seen_unknown != count_unknown) begin
       fail($sformatf("%0d unknown counted, expected %0d", seen_unknown, count_unknown));
     end

@@ -474,9 +474,8 @@ that starts it:
   number at least 8;
 * the kill unit is injecting mass cancels, which happens only between
   messages;
-* an open-order bank's write queue holds 8 of its 16 entries (a queue drains
-  only in cycles its bank is not read, so this needs many order messages whose
-  keys fall in one bank);
+* a copy of an open-order bank held 7 or more queued writes after the edge
+  before the one that starts the cycle (see below);
 * a quote-slot bank write queue holds more than ``2 × LaneCount + 4`` entries
   (6 small, 12 large), which needs several beats in a row whose entries fall
   in one bank while that bank is read;
@@ -515,7 +514,8 @@ The gate takes one report every two cycles. In the small build
 ``rpt_tready_o`` is high from the end of init. In the large build it is low in
 the cycle after each edge at which a report beat was accepted, and high
 otherwise from the end of init. The report path never waits for the order
-path, and the order path never waits for reports.
+path. The order path waits for reports only through the open-order bank hold
+in Ingress ready.
 
 * A quote fill always moves the position (bid fill up, ask fill down). When its
   version is the slot's live version it also lowers that side's live quantity
@@ -523,24 +523,86 @@ path, and the order path never waits for reports.
   ``|quoted price| × removed quantity × stored multiplier`` to headroom.
 * A quote cancel or exchange reject for the live version zeroes that side and
   returns its notional. For another version it does nothing.
-* An order fill moves the position and lowers the open quantity and notional.
-  An order cancel or exchange reject removes the rest of the order.
+* A single-order report (any kind but 0) acts on the open order with its
+  account and client id (the reference field). The report's instrument and
+  side are ignored, and the order's own are used. A fill takes the filled
+  quantity out of the order, or the open quantity when less is left, and the
+  position moves by the quantity taken. The open notional falls by
+  ``|price| × taken × multiplier``, with the price and multiplier stored with
+  the order. An order whose quantity reaches zero is removed. An order cancel
+  or exchange reject takes out the whole open quantity and removes the order.
 * An ack changes nothing except that it marks the version acknowledged.
 * A report for a slot or order that does not exist is counted and changes
-  nothing. Open orders are keyed by account and client id, and an order is
-  removed when it is fully filled, cancelled or rejected. An order's set is the
-  low ``S`` bits of ``client_id ^ (client_id >> S) ^ account``, where ``S`` is 9
+  nothing. So is a report whose account is not below the account count, and a
+  quote report whose instrument is not below the instrument count. A report
+  type other than 1 to 4 changes nothing either.
+* Open orders are keyed by account and client id. An order's set is the low
+  ``S`` bits of ``client_id ^ (client_id >> S) ^ account``, where ``S`` is 9
   in the small build and 12 in the large build, and each set holds 4 orders.
-  The two lowest bits of the set choose its bank. An
-  accepted replace rewrites the open order's instrument, side, price, quantity
-  and multiplier. A new order that
-  finds its set of the open-order table full is rejected with CAPACITY.
+  The two lowest bits of the set choose its bank. An accepted new order adds
+  an order, and an accepted replace rewrites the open order's instrument,
+  side, price, quantity and multiplier. A new order that finds its set of the
+  open-order table full is rejected with CAPACITY.
 
 A report whose last beat is accepted at edge ``r`` is applied between the beats
 accepted at edges ``r + 8`` and ``r + 9``. Every entry of a beat accepted at or
 before ``r + 8`` is judged without it, and every entry of a later beat with it,
 for the gross, long and short checks alike. Two reports are applied in arrival
 order.
+
+Single-order reports and order messages. The open-order table is read when a
+message starts and written only once its verdict is known, so a single-order
+report and an order message of the same account and client id that come close
+together are ordered by the rules below. Let ``r`` be the edge at which the
+report's last beat was accepted, and for an order message let ``f`` be the edge
+of its first beat and ``l`` the edge of the beat with its order entry
+(``f = l`` in the large build).
+
+* The report acts on the orders left by every earlier report and by every new
+  order and replace with ``l ≤ r − 3``.
+* The open-order checks of a message (DUPLICATE, UNKNOWN_ID and a full order
+  set) see the reports with ``r ≤ f − 1``. The order that a replace takes over
+  for its checks and its notional is the one left by the reports with
+  ``r ≤ l − 2``.
+* A replace is rejected with UNKNOWN_ID when a fill, cancel or exchange reject
+  of its account and client id has ``r`` from ``l − 1`` to ``l + 2``. In the
+  small build this is found on the entry beat, so it is a late rejection (see
+  Verdicts and egress).
+* Otherwise a report and a message that fall outside these windows do not see
+  each other. A new order or cancel is then judged without the report, and a
+  report for a new order not yet seen finds no order.
+
+For example, in the large build a fill accepted at edge 100 rejects a replace
+of its order accepted at edges 98 to 101, is seen by a replace accepted at edge
+102 or later, and acts on the order as rewritten by a replace accepted at edge
+97 or earlier.
+
+Single orders in flight. The open-order checks of a message whose first beat
+is accepted at edge ``f`` see every new order and replace with ``l ≤ f − 2``.
+A single order with ``l = f − 1``, or for a replace also ``l = f − 2``, is
+still undecided. It counts as below when it passed the framer's checks (TYPE to
+SEQUENCE) and its own open-order checks, whatever its later outcome.
+
+* A new order of the same account and client id with ``l = f − 1`` makes a new
+  order a DUPLICATE, and counts as open for a cancel.
+* A new order of the same set with ``l = f − 1`` holds a way in the full-set
+  check of a new order.
+* A new order or replace of the same account and client id with ``l = f − 1``
+  or ``l = f − 2`` makes a replace UNKNOWN_ID.
+
+Open-order banks. Each of the 4 banks keeps two copies of its rows. The
+first copy is read at edge ``f + 1`` by the first beat of every message of
+type 1 to 3, and the second at edge ``r + 1`` by every single-order report
+whose account is below the account count. An accepted new order or replace
+writes its bank at edge ``l + 6``, and a fill, cancel or exchange reject that
+found its order writes at edge ``r + 5``. Both copies take every write from one
+queue of 16 entries. At each edge a copy that is not read takes the oldest
+write it has not yet taken, so its level after edge ``e`` is its level after
+``e − 1``, plus the writes at ``e``, less one when it held a write and was not
+read at ``e``. The ingress hold in Ingress ready counts these levels. For
+example, one-beat cancels that all read one bank stop its first copy from
+draining, and fills of orders in that bank then raise the hold after seven of
+them.
 
 In-flight rule. A quote report acts on the live quote only when no quote entry
 of a beat accepted at edge ``r + 7`` or ``r + 8`` touches the same slot. An
@@ -793,6 +855,10 @@ two lanes of one beat on one slot  judged in lane order, the later lane sees the
 entries of consecutive beats on    judged in message order, exactly as if serial
 one slot
 a report and an entry on one slot  the report is ordered by the rule in Execution reports
+a single-order report and an order by the rules in Execution reports
+message of its client id
+two single orders of one client id by the in-flight rule in Execution reports
+close together
 two reports on one slot            applied in arrival order
 an update and a message            by the marker rule in Updates
 a commit and a full queue          SLVERR, nothing queued

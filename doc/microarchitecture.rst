@@ -27,8 +27,9 @@ ptr_dec     Verdicts, egress buffer, in-place rewrite, drops and notices.
 ptr_csr     AXI4-Lite register file, staging registers and the update queue.
 ptr_kill    Kill state by scope, watchdog and mass-cancel requests.
 ptr_thr     Session and account token buckets.
-ptr_ord     Open single-order table.
-ptr_xrp     Execution-report path.
+ptr_ord     Open single-order table, its report lookups and the replace
+            hand-over.
+ptr_xrp     Execution-report framing and parsing.
 ptr_aud     Audit records, host ring writer and statistics counters.
 =========== ====================================================================
 
@@ -99,9 +100,11 @@ account      one read per message             Records in two single-port copies 
 slot         one read and write per lane,     Banked by set index, one copy of the lane fields
              one report read-modify-write     per lane and one for reports, each draining its
                                               own write queue.
-order        one read per order message       4 banks by set, each of 4 single-port way RAMs
-                                              with a 16-entry write queue that drains when the
-                                              bank is not read. Reads see the queue laid over.
+order        one read per order message, one  4 banks by set, each with a copy for order
+             read and write per report        messages and one for reports, each of 4
+                                              single-port way RAMs. A 16-entry write queue per
+                                              bank is drained by each copy when it is not read.
+                                              Reads see the queue laid over.
 egress       one write and one read           16 KiB of single-port banks.
 ============ ================================ ===================================================
 
@@ -173,3 +176,43 @@ charge goes back to headroom through the loop's credit port. Later messages
 of the same account that start within the fence are rejected before their
 first select stage and change nothing. A replay that is not done four cycles
 before its fence ends holds the ingress until it is.
+
+Open orders and reports
+-----------------------
+
+An open order holds its key, instrument, side and open quantity, the unit
+notional ``|price| × multiplier`` and the open notional. With the unit notional
+a fill is priced by one multiply with the quantity, and with the open notional
+a replace hands over what it takes out without any multiply in the lookup.
+
+An order message reads the order copy of its bank at ingest. The lookup stage
+matches the key in the four ways, and each stage up to the sum stage folds in
+the table writes of its own cycle, the commits of decided orders and the
+report updates. The reasons and the full-set flag are registered at edge 4,
+because they feed the squash of the headroom loop. The order at the select
+stage is still undecided then, and a replace's hand-over in cycle 3 cannot see
+the two orders ahead of it, so those count by the conservative rules of the
+specification. In the small build the header's view is kept and follows every
+write until the entry beat arrives, which takes its way and hand-over from it.
+
+The report parser (ptr_xrp) checks each packet's shape and assembles the
+32-byte report. In the large build the ready drops for one cycle after every
+beat, which spaces reports two cycles apart as the two beats of the small build
+do. A single-order report reads the report copy at ``r + 1``, matches at
+``r + 2``, and at ``r + 3`` settles the order with that cycle's writes folded in
+and splits the open quantity into what leaves and what stays. Both products
+with the unit notional are built in carry-save form there and added at
+``r + 4``, so the slot path's report and the rewritten order are both
+registered at edge ``r + 4``. A quote report waits in a four-stage delay line,
+so the slot path gets every report in the cycle that ends at ``r + 5``. A
+replace that meets a report of its order in stages 2 to 5 of the report path
+would take over an order the report is still changing, so it is rejected.
+
+Each bank queues a write once, and each copy drains it through its own pointer
+in the cycles that copy is not read. An entry is free when both copies have
+passed it, and it is laid over reads while no younger entry names the same row
+and way. The hold level of 7 leaves room for what can still arrive. Beats
+accepted up to the edge after the hold commit up to seven writes, reports add
+four more in those cycles while their reads leave the report copy three drains,
+and after that a report's write can meet the next report's read, which is one
+more. That is 9 entries above the hold level, so 16 in all.

@@ -9,6 +9,7 @@
 module ptr_ord
   import ptr_pkg::*;
   import ptr_cfg_pkg::*;
+  import ptr_ord_pkg::*;
   import ptr_slot_pkg::slot_report_t;
 (
     input logic clk_i,
@@ -33,16 +34,15 @@ module ptr_ord
     output logic                         ord_init_done_o
 );
 
-  localparam int unsigned Ways = 4;
-  localparam int unsigned WayIndexWidth = $clog2(Ways);
+  localparam int unsigned Ways = OrderWays;
+  localparam int unsigned WayIndexWidth = OrderWayWidth;
   localparam int unsigned SetCount = OrderCount / Ways;
-  localparam int unsigned SetWidth = $clog2(SetCount);
+  localparam int unsigned SetWidth = OrderSetWidth;
   localparam int unsigned BankWidth = $clog2(OrderBankCount);
   localparam int unsigned Rows = SetCount / OrderBankCount;
   localparam int unsigned RowWidth = $clog2(Rows);
   localparam logic [RowWidth-1:0] LastRow = RowWidth'(Rows - 1);
-  localparam int unsigned ClientWidth = 32;
-  localparam int unsigned UnitWidth = PriceWidth + MultiplierWidth;
+  localparam int unsigned RecordWidth = OrderRecordWidth;
 
   // Copies of each bank
   localparam int unsigned CopyOrder = 0;
@@ -68,39 +68,6 @@ module ptr_ord
     $error("ptr_ord queue too shallow for its hold level");
   end
 
-  typedef struct packed {
-    logic [AccountWidth-1:0] account;
-    logic [ClientWidth-1:0]  client_id;
-  } order_key_t;
-
-  // The unit notional |price| x multiplier prices a fill, and the notional is what a replace
-  // takes over
-  typedef struct packed {
-    logic valid;
-    order_key_t key;
-    logic [InstrumentWidth-1:0] instrument;
-    logic sell;
-    logic [QtyWidth-1:0] quantity;
-    logic [UnitWidth-1:0] unit;
-    logic [NotionalWidth-1:0] notional;
-  } order_rec_t;
-
-  localparam int unsigned RecordWidth = $bits(order_rec_t);
-
-  typedef struct packed {
-    logic valid;
-    logic [SetWidth-1:0] set;
-    logic [WayIndexWidth-1:0] way;
-    order_rec_t record;
-  } table_write_t;
-
-  typedef struct packed {
-    logic found;
-    logic [WayIndexWidth-1:0] found_way;
-    logic [Ways-1:0] used;
-    order_rec_t record;
-  } ord_view_t;
-
   // Per-beat context, every beat carries its message header
   typedef struct packed {
     logic first;
@@ -116,38 +83,6 @@ module ptr_ord
     logic [PriceWidth-1:0] price;
     logic [QtyWidth-1:0] quantity;
   } ord_beat_t;
-
-  function automatic logic [SetWidth-1:0] order_set(order_key_t key);
-    return key.client_id[SetWidth-1:0] ^ key.client_id[2*SetWidth-1:SetWidth]
-        ^ SetWidth'(key.account);
-  endfunction
-
-  // A write to the set of a view marks its way, and finds or loses the view's key
-  function automatic ord_view_t fold_write(ord_view_t view, order_key_t key,
-                                           logic [SetWidth-1:0] set, table_write_t write);
-    ord_view_t folded;
-    folded = view;
-    if (write.valid && write.set == set) begin
-      folded.used[write.way] = write.record.valid;
-      if (write.record.valid && write.record.key == key) begin
-        folded.found = 1'b1;
-        folded.found_way = write.way;
-        folded.record = write.record;
-      end else if (view.found && view.found_way == write.way) begin
-        folded.found = 1'b0;
-      end
-    end
-    return folded;
-  endfunction
-
-  function automatic logic [WayIndexWidth-1:0] free_way_of(logic [Ways-1:0] used);
-    logic [WayIndexWidth-1:0] way_index;
-    way_index = '0;
-    for (int way = Ways - 1; way >= 0; way--) begin
-      if (!used[way]) way_index = WayIndexWidth'(way);
-    end
-    return way_index;
-  endfunction
 
   // Init engine
   logic                init_busy_q;
@@ -336,56 +271,31 @@ module ptr_ord
     end
   end
 
-  // Report lookups in flight, stages 1 to 5. Stage 5 holds the update leaving the report path.
-  // A replace whose entry meets a fill, cancel or exchange reject of its key in stages 2 to 5
-  // has raced that report.
-  typedef struct packed {
-    logic valid;
-    logic changes;
-    report_type_e rpt_type;
-    logic [QtyWidth-1:0] quantity;
-    order_key_t key;
-    logic [SetWidth-1:0] set;
-  } report_ctx_t;
 
-  report_ctx_t report_s1;
-  report_ctx_t report_s2;
-  report_ctx_t report_s3;
-  report_ctx_t report_s4;
-  // The last stage only meets replaces
-  /* verilator lint_off UNUSEDSIGNAL */
-  report_ctx_t report_s5;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Single-order reports
+  logic                                 report_read_valid;
+  logic [SetWidth-1:0]                  report_read_set;
+  logic [    Ways-1:0][RecordWidth-1:0] report_row_s2;
+  logic                                 report_race_s4;
 
-  always_comb begin
-    report_s1.valid = xrp_ord_valid_i;
-    report_s1.rpt_type = xrp_ord_type_i;
-    report_s1.quantity = xrp_ord_quantity_i;
-    report_s1.changes = xrp_ord_valid_i && (xrp_ord_type_i == RptFill
-        || xrp_ord_type_i == RptCancel || xrp_ord_type_i == RptReject);
-    report_s1.key.account = xrp_ord_account_i;
-    report_s1.key.client_id = xrp_ord_client_i;
-    report_s1.set = order_set(report_s1.key);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      report_s2 <= '0;
-      report_s3 <= '0;
-      report_s4 <= '0;
-      report_s5 <= '0;
-    end else begin
-      report_s2 <= report_s1;
-      report_s3 <= report_s2;
-      report_s4 <= report_s3;
-      report_s5 <= report_s4;
-    end
-  end
-
-  function automatic logic report_race(order_key_t key);
-    return (report_s2.changes && report_s2.key == key) || (report_s3.changes && report_s3.key == key)
-        || (report_s4.changes && report_s4.key == key) || (report_s5.changes && report_s5.key == key);
-  endfunction
+  ptr_ord_report u_report (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .xrp_ord_valid_i   (xrp_ord_valid_i),
+      .xrp_ord_type_i    (xrp_ord_type_i),
+      .xrp_ord_account_i (xrp_ord_account_i),
+      .xrp_ord_client_i  (xrp_ord_client_i),
+      .xrp_ord_quantity_i(xrp_ord_quantity_i),
+      .read_valid_o      (report_read_valid),
+      .read_set_o        (report_read_set),
+      .read_row_i        (report_row_s2),
+      .commit_write_i    (commit_write),
+      .race_key_i        (ctx_s4.key),
+      .race_o            (report_race_s4),
+      .report_write_o    (report_write),
+      .ord_xrp_report_o  (ord_xrp_report_o),
+      .ord_xrp_unknown_o (ord_xrp_unknown_o)
+  );
 
   // Banks
   logic [OrderBankCount-1:0][Copies-1:0][      Ways-1:0][RecordWidth-1:0] bank_rdata;
@@ -403,9 +313,9 @@ module ptr_ord
 
     assign read_valid[CopyOrder] = lookup_s1 && (ctx_s1.set[BankWidth-1:0] == BankWidth'(bank));
     assign read_row[CopyOrder] = ctx_s1.set[SetWidth-1:BankWidth];
-    assign read_valid[CopyReport] = report_s1.valid
-        && (report_s1.set[BankWidth-1:0] == BankWidth'(bank));
-    assign read_row[CopyReport] = report_s1.set[SetWidth-1:BankWidth];
+    assign read_valid[CopyReport] = report_read_valid
+        && (report_read_set[BankWidth-1:0] == BankWidth'(bank));
+    assign read_row[CopyReport] = report_read_set[SetWidth-1:BankWidth];
 
     assign write_valid[PortCommit] = commit_write.valid
         && (commit_write.set[BankWidth-1:0] == BankWidth'(bank));
@@ -450,21 +360,13 @@ module ptr_ord
 
   assign ord_ing_hold_o = |bank_hold;
 
-  function automatic ord_view_t view_of_row(logic [Ways-1:0][RecordWidth-1:0] row, order_key_t key);
-    ord_view_t  view;
-    order_rec_t way_record;
-    view = '0;
-    for (int unsigned way = 0; way < Ways; way++) begin
-      way_record = order_rec_t'(row[way]);
-      view.used[way] = way_record.valid;
-      if (way_record.valid && way_record.key == key) begin
-        view.found = 1'b1;
-        view.found_way = WayIndexWidth'(way);
-        view.record = way_record;
-      end
+  always_ff @(posedge clk_i) begin
+    if (report_read_valid) begin
+      report_bank_s2 <= report_read_set[BankWidth-1:0];
     end
-    return view;
-  endfunction
+  end
+
+  assign report_row_s2 = bank_rdata[report_bank_s2][CopyReport];
 
   // Lookup, cycle 2
   ord_view_t view_s2;
@@ -617,7 +519,7 @@ module ptr_ord
     end
   end
 
-  assign race_s4 = ctx_s4.replace && (ctx_s4.entry_valid != '0) && report_race(ctx_s4.key);
+  assign race_s4 = ctx_s4.replace && (ctx_s4.entry_valid != '0) && report_race_s4;
 
   always_comb begin
     reason_s4   = RsnNone;
@@ -726,157 +628,5 @@ module ptr_ord
     commit_write.valid = commit_valid;
   end
 
-  // Report path. Stage 2 matches the report copy's row, stage 3 settles the order and starts
-  // both products, stage 4 finishes them, and stage 5 hands the result over.
-  ord_view_t report_view_s2;
-  ord_view_t report_view_s3_q;
-  // The key of the found order is the report's own
-  /* verilator lint_off UNUSEDSIGNAL */
-  ord_view_t report_view_s3;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always_ff @(posedge clk_i) begin
-    if (report_s1.valid) begin
-      report_bank_s2 <= report_s1.set[BankWidth-1:0];
-    end
-  end
-
-  assign report_view_s2 = fold_cycle(
-      view_of_row(
-          bank_rdata[report_bank_s2][CopyReport], report_s2.key
-      ),
-      report_s2.key,
-      report_s2.set
-  );
-
-  always_ff @(posedge clk_i) begin
-    if (report_s2.valid) begin
-      report_view_s3_q <= report_view_s2;
-    end
-  end
-
-  assign report_view_s3 = fold_cycle(report_view_s3_q, report_s3.key, report_s3.set);
-
-  // Quantity that leaves the order and what stays
-  logic [QtyWidth-1:0] leave_s3;
-  logic [QtyWidth-1:0] stay_s3;
-  logic [QtyWidth-1:0] open_s3;
-
-  always_comb begin
-    open_s3  = report_view_s3.record.quantity;
-    leave_s3 = '0;
-    case (report_s3.rpt_type)
-      RptFill: leave_s3 = (report_s3.quantity < open_s3) ? report_s3.quantity : open_s3;
-      RptCancel, RptReject: leave_s3 = open_s3;
-      default: leave_s3 = '0;
-    endcase
-    stay_s3 = open_s3 - leave_s3;
-  end
-
-  // Both products in carry-save form
-  logic [QtyWidth-1:0][NotionalWidth-1:0] leave_rows;
-  logic [QtyWidth-1:0][NotionalWidth-1:0] stay_rows;
-  logic [NotionalWidth-1:0] leave_sum_s3;
-  logic [NotionalWidth-1:0] leave_carry_s3;
-  logic [NotionalWidth-1:0] stay_sum_s3;
-  logic [NotionalWidth-1:0] stay_carry_s3;
-
-  for (genvar row = 0; row < QtyWidth; row++) begin : g_rows
-    assign leave_rows[row] = leave_s3[row] ? NotionalWidth'(report_view_s3.record.unit) << row : '0;
-    assign stay_rows[row] = stay_s3[row] ? NotionalWidth'(report_view_s3.record.unit) << row : '0;
-  end
-
-  ptr_csa #(
-      .Width(NotionalWidth),
-      .Rows (QtyWidth)
-  ) u_leave_csa (
-      .rows_i (leave_rows),
-      .sum_o  (leave_sum_s3),
-      .carry_o(leave_carry_s3)
-  );
-
-  ptr_csa #(
-      .Width(NotionalWidth),
-      .Rows (QtyWidth)
-  ) u_stay_csa (
-      .rows_i (stay_rows),
-      .sum_o  (stay_sum_s3),
-      .carry_o(stay_carry_s3)
-  );
-
-  typedef struct packed {
-    logic found;
-    logic [WayIndexWidth-1:0] way;
-    order_rec_t record;
-    logic [QtyWidth-1:0] leave;
-    logic [QtyWidth-1:0] stay;
-    logic [NotionalWidth-1:0] leave_sum;
-    logic [NotionalWidth-1:0] leave_carry;
-    logic [NotionalWidth-1:0] stay_sum;
-    logic [NotionalWidth-1:0] stay_carry;
-  } report_settle_t;
-
-  report_settle_t settle_s4_q;
-
-  always_ff @(posedge clk_i) begin
-    if (report_s3.valid) begin
-      settle_s4_q <= '{
-          found: report_view_s3.found,
-          way: report_view_s3.found_way,
-          record: report_view_s3.record,
-          leave: leave_s3,
-          stay: stay_s3,
-          leave_sum: leave_sum_s3,
-          leave_carry: leave_carry_s3,
-          stay_sum: stay_sum_s3,
-          stay_carry: stay_carry_s3
-      };
-    end
-  end
-
-  // Result and table update, registered at edge 4 of the report
-  slot_report_t result_s4;
-  table_write_t update_s4;
-
-  always_comb begin
-    result_s4 = '0;
-    result_s4.valid = report_s4.valid && settle_s4_q.found;
-    result_s4.order = 1'b1;
-    result_s4.rpt_type = report_s4.rpt_type;
-    result_s4.account = report_s4.key.account;
-    result_s4.instrument = settle_s4_q.record.instrument;
-    result_s4.sell = settle_s4_q.record.sell;
-    result_s4.quantity = settle_s4_q.leave;
-    result_s4.version = report_s4.key.client_id;
-    result_s4.notional = settle_s4_q.leave_sum + settle_s4_q.leave_carry;
-    if (!result_s4.valid) begin
-      result_s4 = '0;
-    end
-
-    update_s4 = '0;
-    update_s4.valid = report_s4.changes && settle_s4_q.found;
-    update_s4.set = report_s4.set;
-    update_s4.way = settle_s4_q.way;
-    update_s4.record = settle_s4_q.record;
-    update_s4.record.valid = (report_s4.rpt_type == RptFill) && (settle_s4_q.stay != '0);
-    update_s4.record.quantity = settle_s4_q.stay;
-    update_s4.record.notional = settle_s4_q.stay_sum + settle_s4_q.stay_carry;
-  end
-
-  logic unknown_s4;
-
-  assign unknown_s4 = report_s4.valid && !settle_s4_q.found;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ord_xrp_report_o  <= '0;
-      ord_xrp_unknown_o <= 1'b0;
-      report_write      <= '0;
-    end else begin
-      ord_xrp_report_o  <= result_s4;
-      ord_xrp_unknown_o <= unknown_s4;
-      report_write      <= update_s4;
-    end
-  end
 
 endmodule

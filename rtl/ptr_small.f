@@ -18,7 +18,9 @@ rtl/ptr_csr.sv
 rtl/ptr_top.sv
 rtl/ptr_dec_buf.sv
 rtl/ptr_dec_ntc.sv
+rtl/ptr_ord_pkg.sv
 rtl/ptr_ord_bank.sv
+rtl/ptr_ord_report.sv
 rtl/ptr_ord.sv
 rtl/ptr_xrp.sv
 rtl/lib/ptr_csa.sv

@@ -92,7 +92,7 @@ bind ptr_ord ptr_ord_chk #(
     .init_busy_q(init_busy_q),
     .ord_init_done_o(ord_init_done_o),
     .lookup_s1(lookup_s1),
-    .report_lookup(report_s1.valid),
+    .report_lookup(report_read_valid),
     .commit_candidate_q(commit_candidate_q),
     .commit_valid(commit_valid),
     .report_write_valid(report_write.valid),

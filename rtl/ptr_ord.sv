@@ -52,9 +52,10 @@ module ptr_ord
   localparam int unsigned PortReport = 1;
   localparam int unsigned WritePorts = 2;
 
-  // Once a queue reaches the hold level, beats accepted up to the edge after the hold still
-  // commit (seven writes), reports add four writes in those cycles while their reads leave the
-  // report copy three drains, and later a report write can meet the next report's read.
+  // A copy at the hold level closes the ingress one edge later, so the beats accepted up to then
+  // still commit seven writes. Reports add four in those cycles while their own reads leave the
+  // report copy only three drains, and afterwards a report's write can meet the next report's
+  // read, which is one entry more.
   localparam int unsigned HoldLevel = 7;
   localparam int unsigned HoldMargin = (StageSelect + 2) + 4 - 3 + 1;
   localparam int unsigned QueueDepth = 16;
@@ -205,8 +206,8 @@ module ptr_ord
   logic [MultiplierWidth-1:0] multiplier_s2;
   logic [  NotionalWidth-1:0] notional_sum_s3;
   logic [  NotionalWidth-1:0] notional_carry_s3;
-  logic [    UnitWidth+1-1:0] unit_sum_s3;
-  logic [    UnitWidth+1-1:0] unit_carry_s3;
+  logic [        UnitWidth:0] unit_sum_s3;
+  logic [        UnitWidth:0] unit_carry_s3;
   logic [  NotionalWidth-1:0] notional_s4;
   logic [  NotionalWidth-1:0] notional_s5;
   logic [      UnitWidth-1:0] unit_s4;
@@ -270,7 +271,6 @@ module ptr_ord
       unit_s5     <= unit_s4;
     end
   end
-
 
   // Single-order reports
   logic                                 report_read_valid;

@@ -184,6 +184,9 @@ An open order holds its key, instrument, side and open quantity, the unit
 notional ``|price| × multiplier`` and the open notional. With the unit notional
 a fill is priced by one multiply with the quantity, and with the open notional
 a replace hands over what it takes out without any multiply in the lookup.
+Reports read only the unit notional and order messages only the open notional,
+so the report copy leaves out the open notional and the order copy the unit
+notional, which saves about a third of the table's RAM.
 
 An order message reads the order copy of its bank at ingest. The lookup stage
 matches the key in the four ways, and each stage up to the sum stage folds in

@@ -334,7 +334,9 @@ module ptr_ord
         .Width     (RecordWidth),
         .Copies    (Copies),
         .WritePorts(WritePorts),
-        .QueueDepth(QueueDepth)
+        .QueueDepth(QueueDepth),
+        .SliceLow  ({32'(ReportSliceLow), 32'(OrderSliceLow)}),
+        .SliceWidth({32'(ReportSliceWidth), 32'(OrderSliceWidth)})
     ) u_bank (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),

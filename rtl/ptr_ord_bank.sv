@@ -5,15 +5,18 @@
 // read, so the queue entry is freed when the slowest copy has written it. A read returns, a
 // cycle later, the RAM row with the newest queued or same-cycle write of each way laid over.
 module ptr_ord_bank #(
-    parameter  int unsigned Rows          = 128,
-    parameter  int unsigned Ways          = 4,
-    parameter  int unsigned Width         = 64,
-    parameter  int unsigned Copies        = 2,
-    parameter  int unsigned WritePorts    = 2,
-    parameter  int unsigned QueueDepth    = 16,
-    localparam int unsigned RowWidth      = (Rows > 1) ? $clog2(Rows) : 1,
-    localparam int unsigned WayIndexWidth = (Ways > 1) ? $clog2(Ways) : 1,
-    localparam int unsigned LevelWidth    = $clog2(QueueDepth + 1)
+    parameter  int unsigned                    Rows          = 128,
+    parameter  int unsigned                    Ways          = 4,
+    parameter  int unsigned                    Width         = 64,
+    parameter  int unsigned                    Copies        = 2,
+    parameter  int unsigned                    WritePorts    = 2,
+    parameter  int unsigned                    QueueDepth    = 16,
+    // Each copy stores the slice of a write from its low bit, and reads the rest as zero
+    parameter  logic        [Copies-1:0][31:0] SliceLow      = '0,
+    parameter  logic        [Copies-1:0][31:0] SliceWidth    = {Copies{32'(Width)}},
+    localparam int unsigned                    RowWidth      = (Rows > 1) ? $clog2(Rows) : 1,
+    localparam int unsigned                    WayIndexWidth = (Ways > 1) ? $clog2(Ways) : 1,
+    localparam int unsigned                    LevelWidth    = $clog2(QueueDepth + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -38,6 +41,12 @@ module ptr_ord_bank #(
 
   if ((QueueDepth & (QueueDepth - 1)) != 0) begin : g_bad_queue_depth
     $error("ptr_ord_bank needs a power-of-two queue depth");
+  end
+
+  for (genvar copy = 0; copy < Copies; copy++) begin : g_bad_slice
+    if (SliceLow[copy] + SliceWidth[copy] > Width || SliceWidth[copy] == 0) begin : g_check
+      $error("ptr_ord_bank copy slice outside the write");
+    end
   end
 
   typedef struct packed {
@@ -134,17 +143,20 @@ module ptr_ord_bank #(
 
   // Copies, each way in its own RAM: init first, then the read, then the queue head
   for (genvar copy = 0; copy < Copies; copy++) begin : g_copy
-    logic [Ways-1:0][Width-1:0] ram_rdata;
-    logic [Ways-1:0]            forward_hit;
-    logic [Ways-1:0][Width-1:0] forward_data;
-    logic [Ways-1:0]            forward_hit_q;
-    logic [Ways-1:0][Width-1:0] forward_data_q;
+    localparam int unsigned Low = SliceLow[copy];
+    localparam int unsigned StoreWidth = SliceWidth[copy];
+
+    logic [Ways-1:0][StoreWidth-1:0] ram_rdata;
+    logic [Ways-1:0]                 forward_hit;
+    logic [Ways-1:0][     Width-1:0] forward_data;
+    logic [Ways-1:0]                 forward_hit_q;
+    logic [Ways-1:0][     Width-1:0] forward_data_q;
 
     for (genvar way = 0; way < Ways; way++) begin : g_way
-      logic                ram_request;
-      logic                ram_write;
-      logic [RowWidth-1:0] ram_addr;
-      logic [   Width-1:0] ram_wdata;
+      logic                  ram_request;
+      logic                  ram_write;
+      logic [  RowWidth-1:0] ram_addr;
+      logic [StoreWidth-1:0] ram_wdata;
 
       always_comb begin
         ram_request = 1'b0;
@@ -161,13 +173,13 @@ module ptr_ord_bank #(
           ram_request = 1'b1;
           ram_write   = 1'b1;
           ram_addr    = head_entry[copy].row;
-          ram_wdata   = head_entry[copy].data;
+          ram_wdata   = head_entry[copy].data[Low+:StoreWidth];
         end
       end
 
       ptr_ram_1p #(
           .Depth(Rows),
-          .Width(Width)
+          .Width(StoreWidth)
       ) u_ram (
           .clk_i  (clk_i),
           .req_i  (ram_request),
@@ -217,7 +229,8 @@ module ptr_ord_bank #(
 
     always_comb begin
       for (int unsigned way = 0; way < Ways; way++) begin
-        read_data_o[copy][way] = forward_hit_q[way] ? forward_data_q[way] : ram_rdata[way];
+        read_data_o[copy][way] = forward_hit_q[way] ? forward_data_q[way]
+            : Width'(ram_rdata[way]) << Low;
       end
     end
   end

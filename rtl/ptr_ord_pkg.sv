@@ -16,18 +16,24 @@ package ptr_ord_pkg;
   } order_key_t;
 
   // The unit notional |price| x multiplier prices a fill, and the notional is what a replace
-  // takes over
+  // takes over. Reports need only the unit notional and order messages only the notional, so
+  // the two sit at either end and each copy of a bank stores the slice it reads.
   typedef struct packed {
+    logic [NotionalWidth-1:0] notional;
     logic valid;
     order_key_t key;
     logic [InstrumentWidth-1:0] instrument;
     logic sell;
     logic [QtyWidth-1:0] quantity;
     logic [UnitWidth-1:0] unit;
-    logic [NotionalWidth-1:0] notional;
   } order_rec_t;
 
   localparam int unsigned OrderRecordWidth = $bits(order_rec_t);
+  localparam int unsigned OrderCommonWidth = OrderRecordWidth - NotionalWidth - UnitWidth;
+  localparam int unsigned OrderSliceLow = UnitWidth;
+  localparam int unsigned OrderSliceWidth = OrderCommonWidth + NotionalWidth;
+  localparam int unsigned ReportSliceLow = 0;
+  localparam int unsigned ReportSliceWidth = UnitWidth + OrderCommonWidth;
 
   typedef struct packed {
     logic valid;

@@ -474,8 +474,9 @@ that starts it:
   number at least 8;
 * the kill unit is injecting mass cancels, which happens only between
   messages;
-* a copy of an open-order bank held 7 or more queued writes after the edge
-  before the one that starts the cycle (see below);
+* a copy of an open-order bank holds 7 or more queued writes after the edge
+  before (edge ``e − 1`` for the cycle that starts at edge ``e``), as
+  Execution reports counts them;
 * the quote-slot write pool count after the edge before (edge ``e − 1`` for
   the cycle that starts at edge ``e``) is above ``9 × LaneCount + 8`` (17
   small, 44 large). The count after edge ``x`` is the number of reads plus the number of

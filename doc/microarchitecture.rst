@@ -27,8 +27,9 @@ ptr_dec     Verdicts, egress buffer, in-place rewrite, drops and notices.
 ptr_csr     AXI4-Lite register file, staging registers and the update queue.
 ptr_kill    Kill state by scope, watchdog and mass-cancel requests.
 ptr_thr     Session and account token buckets.
-ptr_ord     Open single-order table.
-ptr_xrp     Execution-report path.
+ptr_ord     Open single-order table, its report lookups and the replace
+            hand-over.
+ptr_xrp     Execution-report framing and parsing.
 ptr_aud     Audit records, host ring writer and statistics counters.
 =========== ====================================================================
 
@@ -100,9 +101,11 @@ slot         one read and write per lane,     Banked by set index, one copy of t
                                               each way a pair of single-port RAMs (quote part,
                                               holding part). One write pool in flops, shared by
                                               every copy and bank (see Quote-slot storage).
-order        one read per order message       4 banks by set, each of 4 single-port way RAMs
-                                              with a 16-entry write queue that drains when the
-                                              bank is not read. Reads see the queue laid over.
+order        one read per order message, one  4 banks by set, each with a copy for order
+             read and write per report        messages and one for reports, each of 4
+                                              single-port way RAMs. A 16-entry write queue per
+                                              bank is drained by each copy when it is not read.
+                                              Reads see the queue laid over.
 egress       one write and one read           16 KiB of single-port banks.
 ============ ================================ ===================================================
 
@@ -392,7 +395,7 @@ single-port copies and a live-value table (``ptr_ram_1r1w``). The rates are
 written in cycle 1 of an update and the state in the cycle after a message's
 loop, so each RAM takes at most one read and one write per cycle.
 
-===== =============================================================
+===== ======================================================
 cycle work
 ===== ====================================================================
 1     RAM reads for the message's account. Rates of the session, with the
@@ -452,3 +455,46 @@ the specified rate. An error response halts the planner, and a control write
 restarts it at the head once every response is in. The statistics counters
 sit in the audit writer, one per event, and the register file reads them.
 
+=======
+Open orders and reports
+-----------------------
+
+An open order holds its key, instrument, side and open quantity, the unit
+notional ``|price| × multiplier`` and the open notional. With the unit notional
+a fill is priced by one multiply with the quantity, and with the open notional
+a replace hands over what it takes out without any multiply in the lookup.
+Reports read only the unit notional and order messages only the open notional,
+so the report copy leaves out the open notional and the order copy the unit
+notional, which saves about a third of the table's RAM.
+
+An order message reads the order copy of its bank at ingest. The lookup stage
+matches the key in the four ways, and each stage up to the sum stage folds in
+the table writes of its own cycle, the commits of decided orders and the
+report updates. The reasons and the full-set flag are registered at edge 4,
+because they feed the squash of the headroom loop. The order at the select
+stage is still undecided then, and a replace's hand-over in cycle 3 cannot see
+the two orders ahead of it, so those count by the conservative rules of the
+specification. In the small build the header's view is kept and follows every
+write until the entry beat arrives, which takes its way and hand-over from it.
+
+The report parser (ptr_xrp) checks each packet's shape and assembles the
+32-byte report. In the large build the ready drops for one cycle after every
+beat, which spaces reports two cycles apart as the two beats of the small build
+do. A single-order report (ptr_ord_report) reads the report copy at ``r + 1``, matches at
+``r + 2``, and at ``r + 3`` settles the order with that cycle's writes folded in
+and splits the open quantity into what leaves and what stays. Both products
+with the unit notional are built in carry-save form there and added at
+``r + 4``, so the slot path's report and the rewritten order are both
+registered at edge ``r + 4``. A quote report waits in a four-stage delay line,
+so the slot path gets every report in the cycle that ends at ``r + 5``. A
+replace that meets a report of its order in stages 2 to 5 of the report path
+would take over an order the report is still changing, so it is rejected.
+
+Each bank queues a write once, and each copy drains it through its own pointer
+in the cycles that copy is not read. An entry is free when both copies have
+passed it, and it is laid over reads while no younger entry names the same row
+and way. The hold level of 7 leaves room for what can still arrive. Beats
+accepted up to the edge after the hold commit up to seven writes, reports add
+four more in those cycles while their reads leave the report copy three drains,
+and after that a report's write can meet the next report's read, which is one
+more. That is 9 entries above the hold level, so 16 in all.

@@ -336,15 +336,41 @@ module ptr_kill
     return index;
   endfunction
 
-  function automatic logic [AccountWidth-1:0] first_account(input logic [AccountCount-1:0] bits);
-    logic [AccountWidth-1:0] index;
+  // The account search runs in two levels of GroupWidth bits, so its depth grows with the log
+  // of the account count rather than with the count
+  localparam int unsigned GroupWidth = 32;
+  localparam int unsigned GroupCount = (AccountCount + GroupWidth - 1) / GroupWidth;
+  localparam int unsigned GroupIndexWidth = (GroupCount > 1) ? $clog2(GroupCount) : 1;
+  localparam int unsigned MemberWidth = $clog2(GroupWidth);
+
+  function automatic logic [MemberWidth-1:0] first_member(input logic [GroupWidth-1:0] bits);
+    logic [MemberWidth-1:0] index;
     index = '0;
-    for (int a = AccountCount - 1; a >= 0; a--) begin
-      if (bits[a]) begin
-        index = AccountWidth'(a);
+    for (int m = GroupWidth - 1; m >= 0; m--) begin
+      if (bits[m]) begin
+        index = MemberWidth'(m);
       end
     end
     return index;
+  endfunction
+
+  function automatic logic [AccountWidth-1:0] first_account(input logic [AccountCount-1:0] bits);
+    logic [GroupCount*GroupWidth-1:0] padded;
+    logic [        GroupCount-1:0] group_any;
+    logic [   GroupIndexWidth-1:0] group;
+    logic [        GroupWidth-1:0] members;
+    padded = (GroupCount * GroupWidth)'(bits);
+    for (int g = 0; g < GroupCount; g++) begin
+      group_any[g] = |padded[g*GroupWidth+:GroupWidth];
+    end
+    group = '0;
+    for (int g = GroupCount - 1; g >= 0; g--) begin
+      if (group_any[g]) begin
+        group = GroupIndexWidth'(g);
+      end
+    end
+    members = padded[group*GroupWidth+:GroupWidth];
+    return AccountWidth'({group, first_member(members)});
   endfunction
 
   // Request choice: all-scope and session kills first, then the account in service, then the

@@ -27,8 +27,9 @@ ptr_dec     Verdicts, egress buffer, in-place rewrite, drops and notices.
 ptr_csr     AXI4-Lite register file, staging registers and the update queue.
 ptr_kill    Kill state by scope, watchdog and mass-cancel requests.
 ptr_thr     Session and account token buckets.
-ptr_ord     Open single-order table.
-ptr_xrp     Execution-report path.
+ptr_ord     Open single-order table, its report lookups and the replace
+            hand-over.
+ptr_xrp     Execution-report framing and parsing.
 ptr_aud     Audit records, host ring writer and statistics counters.
 =========== ====================================================================
 
@@ -55,7 +56,8 @@ cycle stage     work
                 the static checks and their reason. Forwarded slot values. Each
                 lane's delta for both outcomes and the corrections for the
                 previous beat's decision vectors.
-4     sum       Outcome sums of the beat with same-slot chaining.
+4     sum       Outcome sums of the beat with same-slot chaining. Message-level
+                reasons known so far, registered for the squash at select.
 5     select    Headroom loop, entry verdicts, slot writes issued, message
                 verdict, registered at edge 5.
 6     out       Verdict and beat reach the decision unit. A held message that
@@ -86,13 +88,11 @@ copies and banks. Arrays of 4,096 bits or fewer stay in flops.
 ============ ================================ ===================================================
 table        needs per cycle                  organization
 ============ ================================ ===================================================
-instrument   one read per lane, updates       Two dual-port copies in the large build, one copy
-                                              in the small build. Each read port is its own copy,
-                                              split into banks, and each bank holds one pending
-                                              write that drains when its bank is not read. Reads
-                                              of a pending row see the new data. Updates wait in
-                                              an 8-entry FIFO whose head is offered to every copy
-                                              that still needs it.
+instrument   one read per lane, updates       One copy per lane in four single-port banks. Each
+                                              bank has an 8-entry store of updates shared by the
+                                              lanes, and every lane writes it into its own copy
+                                              when it leaves that bank free. Reads of a stored
+                                              row see the new data.
 account      one read per message             Records in two single-port copies read by cycle
                                               parity, so the other copy is free for a write, with
                                               a 16-entry pending store. Headroom in flops.
@@ -101,9 +101,11 @@ slot         one read and write per lane,     Banked by set index, one copy of t
                                               each way a pair of single-port RAMs (quote part,
                                               holding part). One write pool in flops, shared by
                                               every copy and bank (see Quote-slot storage).
-order        one read per order message       4 banks by set, each of 4 single-port way RAMs
-                                              with a 16-entry write queue that drains when the
-                                              bank is not read. Reads see the queue laid over.
+order        one read per order message, one  4 banks by set, each with a copy for order
+             read and write per report        messages and one for reports, each of 4
+                                              single-port way RAMs. A 16-entry write queue per
+                                              bank is drained by each copy when it is not read.
+                                              Reads see the queue laid over.
 egress       one write and one read           16 KiB of single-port banks.
 ============ ================================ ===================================================
 
@@ -121,6 +123,19 @@ Each table unit applies the marker when it reaches the unit's own stage, and
 compares its address with every later read until the write has landed in every
 copy, so the message behind the marker and every later one see the new row,
 and none before it does.
+
+The instrument table applies an update exactly at its marker, so it never
+refuses one. The update goes into its bank's store in the marker's cycle, and
+every lane read compares its row with the store and with the update arriving
+in that cycle. A lane copy is written from the store whenever the lane does not
+read a new row of that bank. A lane that reads the same row as in the cycle
+before takes the record it returned then, so back-to-back quotes on one
+instrument leave every bank free for writes. The bypassed or reused record is
+registered with the read, because the store entry can leave before the data is
+used. What remains is a lane that reads changing rows of one bank in nearly
+every cycle. When a store reaches 7 entries we hold the ingress, and the held
+cycle frees every bank. Two more updates can arrive before the hold takes
+effect, so a store never overflows.
 
 Quote slots and the headroom loop
 ---------------------------------
@@ -160,20 +175,44 @@ that stops at that lane. The corrected headroom of a lane holds only the
 corrections for slots replaced by that lane or an earlier one, so a correction
 earned by a later lane can never make an earlier entry fit. Corrections and
 report credits enter in carry-save form, which keeps one carry-propagate
-subtract in the loop.
+subtract in the loop. Every compare of a lane against every sum that can stop
+at it is made at once (fifteen with four lanes), so the walk from lane to lane
+only picks sign bits.
 
 The long and short checks depend on the decisions of the two beats before, so
 the resolve stage computes them for every outcome of those beats on the slot,
-and the select stage picks the result with the actual decisions.
+and the sum and select stages pick the result with the actual decisions. Each
+of those beats can have accepted its entry, rejected it or been squashed, so
+there are nine results per lane. The three differ for a quote ahead of an
+order. An accepted quote leaves its own quantities live, a rejected one in
+neutralize mode leaves zero quantities, and a squashed one leaves the slot as
+it was. For example, with a live bid of 70 and a long limit of 100, a squashed
+requote followed by a buy of 40 must still count the 70 and fail LONG.
+
+A replace gets the order it takes over from the open-order table at resolve,
+on the lane of its order entry. The old quantity comes off the open quantity of
+its side in the long and short checks and in the slot write, and the old
+notional is the base of its gross check, so headroom moves by the new notional
+minus the old. The account unit rejects a replace that names another
+instrument or side than its order with UNKNOWN_ID, so the old order always
+sits in the slot that the replace writes.
 
 The loop sits in ptr_slot for now, next to the slot state it needs, and its
 verdicts join the account unit's at cycle 6. A beat that the account unit
-rejects at select (a fence, an open-order reason or a full order set) is
-squashed: its lanes are not judged and it writes nothing. A gross-limit update
-reaches the loop as a credit of the difference between the new and old limits,
-and restores share that credit port behind it. Report credits have a port of
-their own, because their cycle is fixed and can meet an update credit of
-another account.
+rejects at message level, or whose order finds a full order set, is squashed:
+its lanes are not judged and it writes nothing. The loop has one cycle per
+beat and the squash gates its decision vector, so the squash must come from
+flops. The account unit therefore decides every reason it can in the sum stage (the framer's reasons, ACCOUNT, KILL, THROTTLE, a fence set
+earlier, and a replace on another instrument or side) and registers the
+result. At select only two things are added, both from flops: a fence set by
+the beat just ahead, whose verdict is made in the sum cycle of ours and joins
+as its trigger and an account match, and the open-order reasons, which the
+open-order table registers. The fence table is checked in the sum stage with
+every fence that will still run at the next edge. A gross-limit update reaches
+the loop as a credit of the difference between the new and old limits, and
+restores share that credit port behind it. Report credits have a port of their
+own, because their cycle is fixed and can meet an update credit of another
+account.
 
 Execution reports
 -----------------
@@ -389,3 +428,153 @@ charge goes back to headroom through the loop's credit port. Later messages
 of the same account that start within the fence are rejected before their
 first select stage and change nothing. A replay that is not done four cycles
 before its fence ends holds the ingress until it is.
+
+Kill
+----
+
+ptr_kill keeps the kill state by scope in flops: the all-scope kill by host,
+by watchdog and by pin, one bit per session and one bit per account. Every
+source reaches this state at the edge after the kill edge ``k``, because the
+register file registers the ``KILL`` write and we give the synchronized pin one
+more flop to line it up. ``KILL_STATE``, ``STATUS`` and ``KILL_QUERY_RESULT``
+read this state.
+
+New messages are judged against a second copy that runs three edges behind, so
+a kill reaches exactly the messages whose first beat is accepted at or after
+``k + 4``. The scalar part is a plain delay line, and an account kill is a
+small step (account, kill or unkill) that travels down the same line and is
+applied to the second account array at ``k + 4``. The scope check of a first
+beat happens in cycle 1, and its result is piped to the throttle (cycle 3)
+and to the account unit (cycle 4).
+
+The watchdog counts edges since the last ``HEARTBEAT`` write or change of
+``WATCHDOG_PERIOD``. A heartbeat arrives a cycle after its W handshake, so the
+count in that cycle is forced to zero, which is how a heartbeat at the expiry
+edge wins. The count saturates, so a watchdog left expired for a long time
+still fires again after an unkill.
+
+Each kill also enters a seven-stage event line. Stage 4 marks its mass cancels
+as waiting at ``k + 6`` and stage 6 drives the framer's abort in the cycle that
+ends at ``k + 8``. The framer ignores the abort when no message is open or
+when the open message's last beat arrives at that very edge. Waiting mass
+cancels sit in one bit per session and one bit per account, so any number of
+kills fits. A request is offered to the framer as long as something waits:
+session bits first, then the account in service, then the lowest waiting
+account, which takes a copy of the enabled sessions and is served over them.
+The framer holds ``ing_tready_o`` low for one cycle before each injected beat,
+so with one-beat traffic the first mass cancel enters at ``k + 8``.
+
+Throttle
+--------
+
+ptr_thr keeps four buckets per message: the message and entry buckets of its
+session and of its account. Session buckets live in flops. Account buckets
+are split into rates (message rate, entry rate, enabled) and state (two levels
+and the refill time), each in a one-read, one-write RAM built from two
+single-port copies and a live-value table (``ptr_ram_1r1w``). The rates are
+written in cycle 1 of an update and the state in the cycle after a message's
+loop, so each RAM takes at most one read and one write per cycle.
+
+===== ======================================================
+cycle work
+===== ====================================================================
+1     RAM reads for the message's account. Rates of the session, with the
+      update of the same cycle laid over. Relations with the two messages
+      ahead and with the updates in flight.
+2     Refill time and capped elapsed time. The stored time competes with the
+      times of the two messages ahead when they are eligible for the same
+      bucket, because they have not written it back yet.
+3     Refill amounts (``elapsed × R``) and caps (``R × 1,000,000``), the
+      eligibility of the message (framer reason, account configured, kill),
+      and the refill time to write back.
+4     The loop: level, refill, compare, take, write-back. The reject goes
+      straight to the account unit's select register.
+===== ====================================================================
+
+The elapsed time is the minimum over the candidates of ``t − x`` capped, which
+equals ``t`` minus the latest candidate, so we never need a message's result
+to find the next message's refill. Only the level goes round the loop. A
+message reads the result of the message just ahead on the same account from
+the loop register, and the records of older messages are picked up while its
+RAM read is in flight, so every level it sees is exact.
+
+Cycle 3 also works out, per bucket, the cap less the refill amount and the
+need less the refill amount. The loop then compares the level with these two
+directly, in parallel with the two adds that give the refilled and the taken
+level, so one carry chain and a four-way AND are all that go round it.
+
+An update does not touch the state RAM. It sets a fresh bit for its buckets
+when it reaches cycle 4, in order with the messages, and the next message on
+that bucket starts from a full level and a refill time of zero. The rates it
+wrote in cycle 1 are laid over the RAM read of a message in the same cycle.
+The init engine clears both account RAMs, one row per cycle, and holds
+``top_init_done`` until it has finished (1,024 cycles in the large build).
+=======
+Notices and audit
+-----------------
+
+The decision unit keeps, for the open message, one reason nibble per entry
+(the notice), an accept bit per entry and the set of entry reasons seen (the
+audit record), and the number of entries judged. At the message's end the
+notice goes into a 32-entry queue and the record to the audit writer.
+
+The notice formatter builds each word of the byte string from a bitmap word
+and a window of two reason words, shifted by the bitmap length. A notice never
+takes more beats than its message took at the ingress, so with the notice port
+ready the backlog never exceeds the longest notice (19 beats small, 5 large).
+The worst case is one long notice followed by one-beat notices, which keeps up
+to 19 notices waiting, so the queue holds 32 and the ingress hold starts at
+24, leaving room for the notices of the messages already in the pipeline.
+
+The audit writer keeps an 8-record FIFO. Its planner takes the head record,
+checks the ring room against its own write offset, and emits one 16-byte beat
+per cycle into a data queue. It pushes an address at every burst start (the
+record start, the ring end or a 4 KiB boundary) and remembers each burst in a
+response queue until its response. A 32-byte record takes two cycles, which is
+the specified rate. An error response halts the planner, and a control write
+restarts it at the head once every response is in. The statistics counters
+sit in the audit writer, one per event, and the register file reads them.
+
+=======
+Open orders and reports
+-----------------------
+
+An open order holds its key, instrument, side and open quantity, the unit
+notional ``|price| × multiplier`` and the open notional. With the unit notional
+a fill is priced by one multiply with the quantity, and with the open notional
+a replace hands over what it takes out without any multiply in the lookup.
+Reports read only the unit notional and order messages only the open notional,
+so the report copy leaves out the open notional and the order copy the unit
+notional, which saves about a third of the table's RAM.
+
+An order message reads the order copy of its bank at ingest. The lookup stage
+matches the key in the four ways, and each stage up to the sum stage folds in
+the table writes of its own cycle, the commits of decided orders and the
+report updates. The reasons and the full-set flag are registered at edge 4,
+because they feed the squash of the headroom loop. The order at the select
+stage is still undecided then, and a replace's hand-over in cycle 3 cannot see
+the two orders ahead of it, so those count by the conservative rules of the
+specification. In the small build the header's view is kept and follows every
+write until the entry beat arrives, which takes its way and hand-over from it.
+
+The report parser (ptr_xrp) checks each packet's shape and assembles the
+32-byte report. In the large build the ready drops for one cycle after every
+beat, which spaces reports two cycles apart as the two beats of the small build
+do. A single-order report (ptr_ord_report) reads the report copy at ``r + 1``, matches at
+``r + 2``, and at ``r + 3`` settles the order with that cycle's writes folded in
+and splits the open quantity into what leaves and what stays. Both products
+with the unit notional are built in carry-save form there and added at
+``r + 4``, so the slot path's report and the rewritten order are both
+registered at edge ``r + 4``. A quote report waits in a four-stage delay line,
+so the slot path gets every report in the cycle that ends at ``r + 5``. A
+replace that meets a report of its order in stages 2 to 5 of the report path
+would take over an order the report is still changing, so it is rejected.
+
+Each bank queues a write once, and each copy drains it through its own pointer
+in the cycles that copy is not read. An entry is free when both copies have
+passed it, and it is laid over reads while no younger entry names the same row
+and way. The hold level of 7 leaves room for what can still arrive. Beats
+accepted up to the edge after the hold commit up to seven writes, reports add
+four more in those cycles while their reads leave the report copy three drains,
+and after that a report's write can meet the next report's read, which is one
+more. That is 9 entries above the hold level, so 16 in all.

@@ -151,6 +151,7 @@ module ptr_slot
       };
       if (beat_order_s1) begin
         ingest_s1[lane].quantity.order = 1'b1;
+        ingest_s1[lane].quantity.sell  = order.side != '0;
         if (order.side != '0) begin
           ingest_s1[lane].quantity.ask = order.qty;
         end else begin
@@ -442,6 +443,21 @@ module ptr_slot
       relate_judge_s3[lane] = lookup_s3[lane].slot_ok;
       slot_s3[lane] = SlotWidth'(lookup_s3[lane].id);
       quantity_s3[lane] = lookup_s3[lane].quantity;
+      if (ord_slot_replace_s3_i[lane].valid) begin
+        quantity_s3[lane].replaced = ord_slot_replace_s3_i[lane].quantity;
+      end
+    end
+  end
+
+  // Notional of the order a replace takes over, the old value of its gross check
+  logic [LaneCount-1:0][NotionalWidth-1:0] replaced_notional_s4;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_s3) begin
+      for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+        replaced_notional_s4[lane] <= ord_slot_replace_s3_i[lane].valid ?
+            ord_slot_replace_s3_i[lane].notional : '0;
+      end
     end
   end
 
@@ -477,7 +493,7 @@ module ptr_slot
       end
       write_info_s3[lane].key = lookup_s3[lane].key;
       write_info_s3[lane].id = lookup_s3[lane].id;
-      write_info_s3[lane].quantity = lookup_s3[lane].quantity;
+      write_info_s3[lane].quantity = quantity_s3[lane];
       write_info_s3[lane].quote = entry_quote_s3[lane];
       write_info_s3[lane].multiplier = multiplier_s3[lane];
       write_info_s3[lane].replace = ord_slot_replace_s3_i[lane];
@@ -486,10 +502,10 @@ module ptr_slot
   end
 
   // Lane relations and the long and short checks
-  quantity_effect_t [LaneCount-1:0]                quantity_far_s3;
-  quantity_effect_t [LaneCount-1:0]                quantity_near_s3;
-  slot_relation_t   [LaneCount-1:0]                relation_s4;
-  logic             [LaneCount-1:0][1:0][1:0][7:0] quantity_reason_s4;
+  quantity_effect_t  [LaneCount-1:0] quantity_far_s3;
+  quantity_effect_t  [LaneCount-1:0] quantity_near_s3;
+  slot_relation_t    [LaneCount-1:0] relation_s4;
+  quantity_reasons_t [LaneCount-1:0] quantity_reason_s4;
 
   ptr_slot_relate u_relate (
       .clk_i                    (clk_i),
@@ -567,7 +583,7 @@ module ptr_slot
       slot_loop_lane_s4[lane].prev2_valid = relation_s4[lane].prev2_valid;
       slot_loop_lane_s4[lane].prev2_lane = relation_s4[lane].prev2_lane;
       slot_loop_lane_s4[lane].base = write_info_s4[lane].touch ?
-          write_info_s4[lane].settled.quote.notional : '0;
+          write_info_s4[lane].settled.quote.notional : replaced_notional_s4[lane];
       slot_loop_lane_s4[lane].quantity_prev1_valid = relation_s4[lane].quantity_prev1_valid;
       slot_loop_lane_s4[lane].quantity_prev1_lane = relation_s4[lane].quantity_prev1_lane;
       slot_loop_lane_s4[lane].quantity_prev2_valid = relation_s4[lane].quantity_prev2_valid;

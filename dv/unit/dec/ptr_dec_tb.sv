@@ -22,6 +22,7 @@ module ptr_dec_tb;
   localparam int unsigned SidePosWidth = $clog2(SideDepth) + 1;
   localparam int unsigned SideCycles = 60000;
   localparam int unsigned SideChunk = 400;
+  localparam int NoticeHoldLevel = 24;
 
   // Corner counters, every one must be hit
   typedef enum int unsigned {
@@ -87,6 +88,8 @@ module ptr_dec_tb;
   logic ntc_tlast;
   logic hold;
   logic [StatCount-1:0][StatStepWidth-1:0] stat;
+  logic aud_valid;
+  logic [AuditRecordBeats*AuditDataWidth-1:0] aud_record;
 
   ptr_dec u_dut (
       .clk_i                (clk),
@@ -107,7 +110,9 @@ module ptr_dec_tb;
       .ntc_tkeep_o          (ntc_tkeep),
       .ntc_tlast_o          (ntc_tlast),
       .dec_ing_hold_o       (hold),
-      .dec_csr_stat_o       (stat)
+      .dec_aud_valid_o      (aud_valid),
+      .dec_aud_record_o     (aud_record),
+      .dec_aud_stat_o       (stat)
   );
 
   initial clk = 1'b0;
@@ -205,6 +210,12 @@ module ptr_dec_tb;
   longint m_beat_edges[$];
   egr_exp_t m_held[$];
   logic [7:0] m_reasons[MaxEntries];
+  int m_judged;
+  bit m_accepted[MaxEntries];
+
+  // Audit records expected in message order
+  logic [AuditRecordBeats*AuditDataWidth-1:0] aud_queue[$];
+  int records_checked;
 
   // Accepted beats by edge, for the delayed drive of cycles 1 and 6
   offer_t accepted_at[longint];
@@ -232,8 +243,10 @@ module ptr_dec_tb;
     int words;
     int beats;
     int entries;
-    entries = (int'(header.count) > MaxEntries) ? MaxEntries : int'(header.count);
-    words   = 3 + (entries + 15) / 16;
+    int bitmap_bytes;
+    entries = m_judged;
+    bitmap_bytes = (entries + 7) / 8;
+    words = 1 + (bitmap_bytes + entries + 15) / 16;
     if (int'(header.count) > MaxEntries) corners[CornerNoticeCountClamp]++;
     for (int word = 0; word < words; word++) begin
       for (int index = 0; index < WordBytes; index++) begin
@@ -252,10 +265,10 @@ module ptr_dec_tb;
     bytes[9]  = header.account[15:8];
     bytes[10] = reason;
     bytes[11] = flags;
-    for (int entry = 0; entry < MaxEntries; entry++) begin
+    for (int entry = 0; entry < entries; entry++) begin
       if (m_reasons[entry] != 0) begin
         bytes[WordBytes+entry/8][entry%8] = 1'b1;
-        bytes[3*WordBytes+entry] = m_reasons[entry];
+        bytes[WordBytes+bitmap_bytes+entry] = m_reasons[entry];
       end
     end
     beats = (words + LaneCount - 1) / LaneCount;
@@ -281,6 +294,32 @@ module ptr_dec_tb;
     notice_add_at[due-1]++;
   endtask
   // verilator lint_on UNUSEDSIGNAL
+
+  // Audit record of the finished message, byte by byte from the Audit table
+  task automatic add_record(input beat_t beat, input logic [7:0] reason, input logic [7:0] flags);
+    logic [AuditRecordBeats*AuditDataWidth-1:0] record;
+    logic [7:0] bytes[AuditRecordBeats*16];
+    foreach (bytes[index]) bytes[index] = 8'h00;
+    for (int index = 0; index < 8; index++) bytes[index] = beat.msg.sof_time[index*8+:8];
+    bytes[8] = beat.msg.header.msg_type;
+    bytes[9] = beat.msg.header.session;
+    bytes[10] = beat.msg.header.count[7:0];
+    bytes[11] = beat.msg.header.count[15:8];
+    for (int index = 0; index < 4; index++) begin
+      bytes[12+index] = beat.msg.header.seq_num[index*8+:8];
+      bytes[20+index] = beat.msg.header.client_id[index*8+:8];
+    end
+    bytes[16] = beat.msg.header.account[7:0];
+    bytes[17] = beat.msg.header.account[15:8];
+    bytes[18] = reason;
+    bytes[19] = flags;
+    for (int entry = 0; entry < MaxEntries; entry++) begin
+      if (m_reasons[entry] != 0) bytes[24+(m_reasons[entry]-8'h10)/8][(m_reasons[entry]-8'h10)%8] = 1'b1;
+      if (m_accepted[entry]) bytes[26+entry/8][entry%8] = 1'b1;
+    end
+    foreach (bytes[index]) record[index*8+:8] = bytes[index];
+    aud_queue.push_back(record);
+  endtask
 
   // Model of one accepted beat, following the Verdicts and egress and Reject notices rules.
   // The beat index, tag, time and inject flag serve other units, and the verdict valid mirrors
@@ -316,7 +355,11 @@ module ptr_dec_tb;
       m_beat_edges.delete();
       m_held.delete();
       m_id++;
-      for (int entry = 0; entry < MaxEntries; entry++) m_reasons[entry] = 0;
+      for (int entry = 0; entry < MaxEntries; entry++) begin
+        m_reasons[entry] = 0;
+        m_accepted[entry] = 0;
+      end
+      m_judged = 0;
     end
 
     reason = min_reason(beat.msg_reason, verdict.msg_reason);
@@ -326,7 +369,11 @@ module ptr_dec_tb;
     is_order = beat.msg.header.msg_type == MsgNewOrder || beat.msg.header.msg_type == MsgReplace;
     if (judged) begin
       for (int lane = 0; lane < LaneCount; lane++) begin
-        if (beat.entry_valid[lane]) exp_entry_in++;
+        if (beat.entry_valid[lane]) begin
+          exp_entry_in++;
+          m_judged++;
+          if (!rejected[lane]) m_accepted[beat.entry_index[lane]] = 1;
+        end
         if (rejected[lane]) begin
           exp_entry_reject++;
           m_reasons[beat.entry_index[lane]] = verdict.entry_reason[lane];
@@ -444,6 +491,7 @@ module ptr_dec_tb;
         exp_notices++;
         add_notice(beat.msg.header, notice_reason, flags, edge_now + ReleaseDelay + 1);
       end
+      add_record(beat, notice_reason, flags);
     end
   endtask
   // verilator lint_on UNUSEDSIGNAL
@@ -657,6 +705,50 @@ module ptr_dec_tb;
     offers[start].gap = 0;
   endtask
 
+  // One rejected message of the given count, every entry rejected, or rejected at its header
+  task automatic gen_rejected(input int count, input bit at_header);
+    msg_header_t header;
+    int beats;
+    header = '0;
+    header.msg_type = (count == 0) ? MsgCancel : MsgMassQuote;
+    header.count = 16'(count);
+    header.seq_num = next_seq++;
+    header.account = 16'($urandom_range(0, AccountCount - 1));
+    header.client_id = $urandom;
+    beats = (count + LaneCount) / LaneCount;
+    for (int index = 0; index < beats; index++) begin
+      offer_t offer;
+      offer = blank_offer(header, ModeNeutralize);
+      offer.beat.first = index == 0;
+      offer.beat.last = index == beats - 1;
+      offer.beat.index = BeatIndexWidth'(index);
+      offer.beat.data = random_data();
+      if (index == 0) offer.beat.data[127:0] = header;
+      offer.beat.keep = '1;
+      if (at_header) offer.verdict.msg_reason = RsnUnknownId;
+      for (int lane = 0; lane < LaneCount; lane++) begin
+        int position;
+        position = index * LaneCount + lane;
+        if (position != 0 && position <= count) begin
+          offer.beat.entry_valid[lane] = 1'b1;
+          offer.beat.entry_index[lane] = EntryIndexWidth'(position - 1);
+          offer.verdict.entry_reject[lane] = 1'b1;
+          offer.verdict.entry_reason[lane] = 8'($urandom_range(8'h10, 8'h1b));
+        end
+      end
+      offers.push_back(offer);
+    end
+  endtask
+
+  // A long rejected message and then one-beat messages that are all rejected, at full load
+  task automatic gen_reject_stream();
+    gen_rejected(MaxEntries, 0);
+    for (int message = 0; message < 300; message++) begin
+      if (LaneCount > 1 && $urandom_range(0, 1) == 0) gen_rejected(LaneCount - 1, 0);
+      else gen_rejected(0, 1);
+    end
+  endtask
+
   task automatic gen_messages(input int count);
     for (int message = 0; message < count; message++) begin
       int pick;
@@ -762,7 +854,7 @@ module ptr_dec_tb;
 
       // Hold, the counts after this edge decide the ready of the next cycle
       expect_hold = (held_count >= int'(EgressCreditLimit))
-          || (notice_count >= int'(NoticeCreditLimit));
+          || (notice_count >= NoticeHoldLevel);
       if (hold !== expect_hold) begin
         $error("edge %0d: hold %b, model %b (held %0d, notices %0d)", edge_now, hold, expect_hold,
                held_count, notice_count);
@@ -770,7 +862,24 @@ module ptr_dec_tb;
       end
       if (hold && phase == PhaseFullLoad) hold_in_full_load++;
       if (held_count >= int'(EgressCreditLimit)) corners[CornerHoldEgress]++;
-      if (notice_count >= int'(NoticeCreditLimit)) corners[CornerHoldNotice]++;
+      if (notice_count >= NoticeHoldLevel) corners[CornerHoldNotice]++;
+
+      // Audit records leave with the message end in cycle 6
+      if (aud_valid) begin
+        if (aud_queue.size() == 0) begin
+          $error("edge %0d: audit record without a message", edge_now);
+          errors++;
+        end else begin
+          logic [AuditRecordBeats*AuditDataWidth-1:0] expect_record;
+          expect_record = aud_queue.pop_front();
+          records_checked++;
+          if (aud_record !== expect_record) begin
+            $error("edge %0d: audit record differs:\n %h\n %h", edge_now, aud_record,
+                   expect_record);
+            errors++;
+          end
+        end
+      end
       ready = !hold;
 
       for (int index = 0; index < StatCount; index++) begin
@@ -999,6 +1108,22 @@ module ptr_dec_tb;
       if (cycles > MaxCycles) $fatal(1, "directed stimulus stuck");
     end
 
+    // One-beat messages, all rejected, behind a long rejected one must not hold the ingress
+    phase = PhaseRandomReady;
+    cycles = 0;
+    while ((egr_queue.size() != 0 || ntc_queue.size() != 0 || hold) && cycles < DrainCycles) begin
+      @(posedge clk);
+      cycles++;
+    end
+    phase = PhaseFullLoad;
+    for (int round = 0; round < 3; round++) gen_reject_stream();
+    cycles = 0;
+    while (offers.size() != 0 || offer_valid) begin
+      @(posedge clk);
+      cycles++;
+      if (cycles > MaxCycles) $fatal(1, "reject stream stuck");
+    end
+
     // Let the backlog leave before ready goes high for the final drain
     phase  = PhaseRandomReady;
     cycles = 0;
@@ -1046,6 +1171,11 @@ module ptr_dec_tb;
       $error("entry and notice statistics %0d/%0d/%0d, expected %0d/%0d/%0d",
              got_stat[StatEntryIn], got_stat[StatEntryReject], got_stat[StatNotices], exp_entry_in,
              exp_entry_reject, exp_notices);
+      errors++;
+    end
+    if (aud_queue.size() != 0 || records_checked != exp_msg_in) begin
+      $error("%0d audit records checked for %0d messages, %0d left", records_checked, exp_msg_in,
+             aud_queue.size());
       errors++;
     end
     for (int corner = 0; corner < CornerCount; corner++) begin

@@ -81,86 +81,127 @@ module ptr_slot_queue
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Lowest set bit of a vector, by a parallel prefix OR, so that a pick
+  // over the whole pool stays a few gates deep
+  function automatic logic [Depth-1:0] lowest_one(input logic [Depth-1:0] bits);
+    logic [Depth-1:0] below;
+    below = bits << 1;
+    for (int unsigned step = 1; step < Depth; step = step * 2) begin
+      below = below | (below << step);
+    end
+    return bits & ~below;
+  endfunction
+
+  // Free entries, and how many free entries lie below each, from the
+  // registers alone by a parallel prefix sum. The k-th free entry is where
+  // the k-th opening of the cycle goes.
+  logic [Depth-1:0] free;
+  logic [Depth-1:0][CountWidth-1:0] free_rank;
+  logic [CountWidth-1:0] free_count;
+  logic [Ports-1:0][Depth-1:0] free_at_rank;
+
+  assign free = ~live;
+
+  always_comb begin
+    logic [Depth-1:0][CountWidth-1:0] sum;
+    for (int unsigned index = 0; index < Depth; index++) begin
+      sum[index] = CountWidth'(free[index]);
+    end
+    for (int unsigned step = 1; step < Depth; step = step * 2) begin
+      logic [Depth-1:0][CountWidth-1:0] next;
+      for (int unsigned index = 0; index < Depth; index++) begin
+        next[index] = (index >= step) ? sum[index] + sum[index-step] : sum[index];
+      end
+      sum = next;
+    end
+    for (int unsigned index = 0; index < Depth; index++) begin
+      free_rank[index] = (index == 0) ? '0 : sum[index-1];
+    end
+    free_count = sum[Depth-1];
+    for (int unsigned rank = 0; rank < Ports; rank++) begin
+      for (int unsigned index = 0; index < Depth; index++) begin
+        free_at_rank[rank][index] = free[index] && free_rank[index] == CountWidth'(rank);
+      end
+    end
+  end
+
   // Openings. A write opens an entry when no live entry and no earlier write
   // of the cycle has its slot, and its rank among the openings picks the free
   // index of the same rank.
   slot_id_t [Ports-1:0] write_id;
+  logic [Ports-1:0][Depth-1:0] id_match;
+  logic [Ports-1:0][Ports-1:0] same_slot;
   logic [Ports-1:0] write_live_hit;
   logic [Ports-1:0] open;
   logic [Ports-1:0][CountWidth-1:0] open_rank;
-  logic [Depth-1:0][CountWidth-1:0] free_rank;
   logic [Ports-1:0][Depth-1:0] open_at;
   logic [Depth-1:0] opened;
   slot_id_t [Depth-1:0] opened_id;
   logic [CountWidth-1:0] open_count;
-  logic [CountWidth-1:0] free_count;
 
   always_comb begin
-    logic [CountWidth-1:0] rank;
-    rank = '0;
     for (int unsigned port = 0; port < Ports; port++) begin
       write_id[port] = '{set: write_i[port].set, way: write_i[port].way};
-      write_live_hit[port] = 1'b0;
+    end
+    for (int unsigned port = 0; port < Ports; port++) begin
       for (int unsigned index = 0; index < Depth; index++) begin
-        if (live[index] && id_q[index] == write_id[port]) begin
-          write_live_hit[port] = 1'b1;
-        end
+        id_match[port][index] = id_q[index] == write_id[port];
       end
-      open[port] = write_i[port].valid && !write_live_hit[port];
+      write_live_hit[port] = |(id_match[port] & live);
+      for (int unsigned earlier = 0; earlier < Ports; earlier++) begin
+        same_slot[port][earlier] = earlier < port && write_i[port].valid
+            && write_i[earlier].valid && write_id[earlier] == write_id[port];
+      end
+      open[port] = write_i[port].valid && !write_live_hit[port] && same_slot[port] == '0;
+    end
+    for (int unsigned port = 0; port < Ports; port++) begin
+      open_rank[port] = '0;
       for (int unsigned earlier = 0; earlier < port; earlier++) begin
-        if (write_i[earlier].valid && write_id[earlier] == write_id[port]) begin
-          open[port] = 1'b0;
-        end
+        open_rank[port] = open_rank[port] + CountWidth'(open[earlier]);
       end
-      open_rank[port] = rank;
-      rank = rank + CountWidth'(open[port]);
     end
-    open_count = rank;
-  end
-
-  always_comb begin
-    logic [CountWidth-1:0] count;
-    count = '0;
-    for (int unsigned index = 0; index < Depth; index++) begin
-      free_rank[index] = count;
-      count = count + CountWidth'(!live[index]);
-    end
-    free_count = count;
+    open_count = open_rank[Ports-1] + CountWidth'(open[Ports-1]);
   end
 
   always_comb begin
     opened = '0;
     opened_id = '0;
     for (int unsigned port = 0; port < Ports; port++) begin
+      open_at[port] = '0;
+      for (int unsigned rank = 0; rank < Ports; rank++) begin
+        if (open[port] && open_rank[port] == CountWidth'(rank)) begin
+          open_at[port] = free_at_rank[rank];
+        end
+      end
+      opened = opened | open_at[port];
       for (int unsigned index = 0; index < Depth; index++) begin
-        open_at[port][index] = open[port] && !live[index] && free_rank[index] == open_rank[port];
         if (open_at[port][index]) begin
-          opened[index] = 1'b1;
-          opened_id[index] = write_id[port];
+          opened_id[index] = opened_id[index] | write_id[port];
         end
       end
     end
   end
 
-  // Each write lands in the live entry of its slot or in the entry opened for
-  // it this cycle
+  // Each write lands in the live entry of its slot, in the entry it opens, or
+  // in the entry that an earlier write of the cycle opened for its slot
   logic [Ports-1:0][Depth-1:0] target;
   logic [Depth-1:0] written;
 
   always_comb begin
     written = '0;
     for (int unsigned port = 0; port < Ports; port++) begin
-      for (int unsigned index = 0; index < Depth; index++) begin
-        target[port][index] = write_i[port].valid && (live[index] || opened[index])
-            && ((live[index] ? id_q[index] : opened_id[index]) == write_id[port]);
-        if (target[port][index]) begin
-          written[index] = 1'b1;
+      target[port] = (write_i[port].valid ? (id_match[port] & live) : '0) | open_at[port];
+      for (int unsigned earlier = 0; earlier < port; earlier++) begin
+        if (same_slot[port][earlier]) begin
+          target[port] = target[port] | open_at[earlier];
         end
       end
+      written = written | target[port];
     end
   end
 
-  // Drains, one entry per bank and cycle
+  // Drains, one entry per bank and cycle, the first eligible one at or after
+  // the pointer, else the first eligible one
   logic [Banks-1:0][IndexWidth-1:0] pointer_q;
   logic [Banks-1:0][Depth-1:0] drain_pick;
   logic [Banks-1:0][IndexWidth-1:0] drain_index;
@@ -170,38 +211,25 @@ module ptr_slot_queue
     drained = '0;
     for (int unsigned bank = 0; bank < Banks; bank++) begin
       logic [Depth-1:0] eligible;
-      logic found_high;
-      logic found_any;
-      logic [IndexWidth-1:0] first_high;
-      logic [IndexWidth-1:0] first_any;
+      logic [Depth-1:0] high;
       for (int unsigned index = 0; index < Depth; index++) begin
         eligible[index] = drain_enable_i && live[index]
             && set_bank(id_q[index].set) == BankWidth'(bank)
             && |(pending_q[index] & free_i[bank]);
+        high[index] = IndexWidth'(index) >= pointer_q[bank];
       end
-      found_high = 1'b0;
-      found_any = 1'b0;
-      first_high = '0;
-      first_any = '0;
-      for (int unsigned index = Depth; index > 0; index--) begin
-        if (eligible[index-1]) begin
-          found_any = 1'b1;
-          first_any = IndexWidth'(index - 1);
-          if (IndexWidth'(index - 1) >= pointer_q[bank]) begin
-            found_high = 1'b1;
-            first_high = IndexWidth'(index - 1);
-          end
-        end
-      end
-      drain_valid_o[bank] = found_any;
-      drain_index[bank] = found_high ? first_high : first_any;
+      drain_pick[bank] = ((eligible & high) != '0) ? lowest_one(eligible & high)
+          : lowest_one(eligible);
+      drain_valid_o[bank] = eligible != '0;
+      drain_index[bank] = '0;
+      drain_copy_o[bank] = '0;
       for (int unsigned index = 0; index < Depth; index++) begin
-        drain_pick[bank][index] = found_any && drain_index[bank] == IndexWidth'(index);
         if (drain_pick[bank][index]) begin
-          drained[index] = pending_q[index] & free_i[bank];
+          drain_index[bank] = drain_index[bank] | IndexWidth'(index);
+          drain_copy_o[bank] = drain_copy_o[bank] | (pending_q[index] & free_i[bank]);
+          drained[index] = drained[index] | (pending_q[index] & free_i[bank]);
         end
       end
-      drain_copy_o[bank] = found_any ? (pending_q[drain_index[bank]] & free_i[bank]) : '0;
     end
   end
 
@@ -256,24 +284,50 @@ module ptr_slot_queue
         id_q[index] <= opened_id[index];
       end
       if (written[index]) begin
+        logic [Ports-1:0] quote_by;
+        logic [Ports-1:0] holding_by;
+        logic [Ports-1:0] quote_last;
+        logic [Ports-1:0] holding_last;
+        logic quote_later;
+        logic holding_later;
         slot_parts_t parts;
         slot_record_t record;
-        parts = opened[index] ? '0 : parts_q[index];
-        record = record_q[index];
         for (int unsigned port = 0; port < Ports; port++) begin
-          if (target[port][index]) begin
-            if (write_i[port].parts.quote) begin
-              record.valid = write_i[port].record.valid;
-              record.account = write_i[port].record.account;
-              record.instrument = write_i[port].record.instrument;
-              record.quote = write_i[port].record.quote;
-            end
-            if (write_i[port].parts.holding) begin
-              record.holding = write_i[port].record.holding;
-            end
-            parts.quote = parts.quote || write_i[port].parts.quote;
-            parts.holding = parts.holding || write_i[port].parts.holding;
+          quote_by[port] = target[port][index] && write_i[port].parts.quote;
+          holding_by[port] = target[port][index] && write_i[port].parts.holding;
+        end
+        // The last port that writes a part wins it
+        quote_later = 1'b0;
+        holding_later = 1'b0;
+        for (int unsigned port = Ports; port > 0; port--) begin
+          quote_last[port-1] = quote_by[port-1] && !quote_later;
+          holding_last[port-1] = holding_by[port-1] && !holding_later;
+          quote_later = quote_later || quote_by[port-1];
+          holding_later = holding_later || holding_by[port-1];
+        end
+        parts = opened[index] ? '0 : parts_q[index];
+        parts.quote = parts.quote || quote_later;
+        parts.holding = parts.holding || holding_later;
+        record = '0;
+        for (int unsigned port = 0; port < Ports; port++) begin
+          if (quote_last[port]) begin
+            record.valid = record.valid | write_i[port].record.valid;
+            record.account = record.account | write_i[port].record.account;
+            record.instrument = record.instrument | write_i[port].record.instrument;
+            record.quote = record.quote | write_i[port].record.quote;
           end
+          if (holding_last[port]) begin
+            record.holding = record.holding | write_i[port].record.holding;
+          end
+        end
+        if (!quote_later) begin
+          record.valid = record_q[index].valid;
+          record.account = record_q[index].account;
+          record.instrument = record_q[index].instrument;
+          record.quote = record_q[index].quote;
+        end
+        if (!holding_later) begin
+          record.holding = record_q[index].holding;
         end
         parts_q[index] <= parts;
         record_q[index] <= record;
@@ -283,9 +337,8 @@ module ptr_slot_queue
 
   // Outputs
   always_comb begin
-    live_count_o = '0;
+    live_count_o = CountWidth'($countones(live));
     for (int unsigned index = 0; index < Depth; index++) begin
-      live_count_o = live_count_o + CountWidth'(live[index]);
       entry_set_o[index] = id_q[index].set;
       entry_way_o[index] = id_q[index].way;
     end

@@ -423,14 +423,7 @@ module ptr_slot_store
     end
   end
 
-  always_comb begin
-    reserve_count = '0;
-    for (int unsigned stage = 0; stage < WriteDelay; stage++) begin
-      for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-        reserve_count = reserve_count + ReserveWidth'(reserve_q[stage][lane]);
-      end
-    end
-  end
+  assign reserve_count = ReserveWidth'($countones(reserve_q));
 
   assign occupancy = OccupancyWidth'(pool_live_count) + OccupancyWidth'(reserve_count);
   assign store_hold_o = 32'(occupancy) > HoldMark;

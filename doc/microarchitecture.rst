@@ -188,6 +188,17 @@ reservation line    ``WriteDelay × LaneCount`` read flags 20 b          5 b
 drain pointers      one per bank, ``log2 PoolDepth`` b    16 × 7 b      4 × 5 b
 =================== ===================================== ============= ==========
 
+Synthesized alone at full size (``make synth BUILD=large TOP=ptr_slot_store``)
+the large store has 33,842 registers, 30,024 of them in the pool and most of
+the rest the row selects of the RAM wrappers, and 1.18 million cells; the small
+one (``BUILD=small``) has 12,372 registers. The split of each way into a quote
+RAM and a holding RAM, and the wider lane fields and the report copy, tile into
+36 macros per lane way and 24 per report way: 10,752 macros of 4.31 mm² in
+the large build, 1.15 mm² of it the report copy, against 1,024 macros of
+2.82 mm² for the lane copies before. The macro area grows with the stored bits
+(281 lane bits against 217, and the report copy), while the small macros make
+the count grow tenfold, which layout will have to place.
+
 Write pool. The writes wait in one pool of ``PoolDepth`` entries shared by
 every bank and every copy, so a write's payload is stored once. An entry holds
 the slot (set and way), the parts written, the whole record and one pending

@@ -59,6 +59,21 @@ module ptr_slot_store_chk
     end
   end
 
+  // The bound on the pool rests on the ingress and the restore path obeying
+  // the hold: a lane reads two cycles after a cycle with the hold low (the
+  // ingress registers its ready), and a restore row follows a cycle with room
+  for (genvar lane = 0; lane < LaneCount; lane++) begin : g_obey
+    read_obeys_hold_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        read_ram[lane] |-> !$past(store_hold_o, 2))
+    else $error("lane %0d reads although the hold was up two cycles before", lane);
+
+    restore_obeys_low_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        restore_i[lane].valid |-> $past(store_low_o))
+    else $error("lane %0d restores without room in the cycle before", lane);
+  end
+
   hold_low_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) store_low_o == !store_hold_o);
 

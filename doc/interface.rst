@@ -479,8 +479,8 @@ that starts it:
   keys fall in one bank);
 * the quote-slot write pool count after the edge before (edge ``e − 1`` for
   the cycle that starts at edge ``e``) is above ``9 × LaneCount + 8`` (17
-  small, 44 large). The count after edge ``x`` is the number of reads plus the number of
-  live pool entries:
+  small, 44 large). The count after edge ``x`` is the number of reads plus
+  the number of live pool entries:
 
   - An entry is read at ingest when its message is a mass quote, new order or
     replace that the framer gave no message reason at its header (type,
@@ -503,9 +503,8 @@ that starts it:
   - A copy is free for a bank in a cycle in which it does not read that bank.
     The report copy is read in the cycles in which the report path reads a
     slot for a report or a peek, at the edges that Execution reports and the
-    peek registers give.
-    In each cycle each bank drains the first entry, in index order from its
-    pointer and wrapping, that is live, lies in the bank and is pending in a
+    peek registers give. In each cycle after init each bank drains the first
+    entry, in index order from its pointer and wrapping, that is live, lies in the bank and is pending in a
     copy that is free for the bank. The entry stops being pending in those
     free copies, unless a write goes to it in the same cycle, and the bank's
     pointer (0 after reset) moves to the index after it. An entry is live while

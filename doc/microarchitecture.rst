@@ -305,7 +305,9 @@ index, that a slot never has two live entries, that every write lands in
 exactly one entry, that an order write of lane ``l`` to set ``s`` follows a
 read of ``s`` by lane ``l`` exactly ``WriteDelay`` cycles before, that drain
 pointers stay in range, that drains go only into free copies and never during
-init, and that no write comes during init.
+init, that no write comes during init, and that the premises of the bound hold:
+a lane reads only two cycles after a cycle with the hold low, and a restore row
+comes only after a cycle with ``store_low_o`` high.
 
 Restore
 -------

@@ -188,7 +188,8 @@ code   name         condition
 0x07   THROTTLE     not enough tokens in a session or account bucket
 0x08   FENCE        account fenced after a dropped reject-mode message
 0x09   DUPLICATE    new order whose client id is already open
-0x0a   UNKNOWN_ID   cancel or replace whose client id is not open
+0x0a   UNKNOWN_ID   cancel or replace whose client id is not open, or replace
+                    whose instrument or side differs from the open order's
 0x0b   ENTRY        reject-message mode, an entry was rejected
 ====== ============ ============================================================
 
@@ -296,6 +297,19 @@ a buy order is position plus open buys plus the live bid quantity plus the
 order quantity, and the gross check uses ``new`` with ``old`` zero. A replace
 is judged with the order it replaces taken out, so that order's open quantity
 no longer counts in the worst case of its side and its notional is ``old``.
+When it is accepted, the slot's open quantity of that side changes by the new
+quantity minus the old one.
+
+A replace must keep the instrument and side of the order it replaces. One that
+names another instrument or side is rejected with UNKNOWN_ID, as if no order
+with its client id were open on that instrument and side, because the old
+order's quantity would otherwise have to leave another slot. For example, with
+a buy of 30 open on instrument 7 and no quote, a replace to a buy of 50 on
+instrument 7 has a worst-case long of position plus open buys minus 30 plus
+50, and its gross check takes the open order's notional as ``old``. A replace
+to a sell on instrument 7, or to a buy on instrument 8, is dropped whole with
+UNKNOWN_ID. In the small build the order entry arrives in the beat after the
+header, so this rejection is a late one (see Verdicts and egress).
 
 The host keeps every maximum notional and every gross limit below ``2^62``, so
 an entry that passes its static checks has a notional below ``2^63`` and
@@ -379,9 +393,22 @@ one that revealed the rejection. A fenced message is dropped whole, makes no
 slot or headroom change at all and sets no fence itself. Since the fence is
 known before a fenced message's first select stage, nothing of it ever needs
 undoing. A single order dropped for its entry, and any message rejected at its
-header, has written nothing, so it sets no fence. A slot that the restored
-message created is freed by the restore, unless a report has moved its
-position meanwhile.
+header, has written nothing, so it sets no fence.
+
+A restore writes back the quote fields alone, with the slot's key and whether
+it holds a slot, and never the position or the open orders. So a slot that the
+restored message created is freed by the restore, and a position that a report
+moved on it in the meantime is dropped with it.
+
+The restored quote gets back its live quantities and notional, but its prices,
+multiplier and version read 0 and its version is open, because the take-back
+keeps only what the lanes' copies of the table hold. A report acts on the live
+quote only when its stored multiplier is not 0, so no report reaches the
+restored quote, and it stays live and counts in exposure until the slot is next
+quoted. A quote report whose slot has its quote restored in the three cycles
+before the report is applied (the cycles that end at edges ``r + 10`` to
+``r + 12``) acts only on the position and frees nothing, so a report and a
+restore on one slot meet in either order.
 
 Reject notices
 --------------
@@ -475,19 +502,23 @@ that starts it:
 * the notices not yet fully transferred, counted from edge ``t_last + 6``,
   number at least 24 (with ``ntc_tready_i`` high this never happens, because a
   notice takes no more beats than its message, so at most 19 notices wait);
-* the kill unit is injecting mass cancels, which happens only between
-  messages;
-* an open-order bank's write queue holds 8 of its 16 entries (a queue drains
-  only in cycles its bank is not read, so this needs many order messages whose
-  keys fall in one bank);
+* mass cancels of a kill were waiting in the cycle that ends at that edge, and
+  after the edge no message is open at the ingress or the open one is being
+  discarded;
+* a copy of an open-order bank holds 7 or more queued writes after the edge
+  before (edge ``e − 1`` for the cycle that starts at edge ``e``), as
+  Execution reports counts them;
 * the quote-slot write pool count after the edge before (edge ``e − 1`` for
-  the cycle that starts at edge ``e``) is above ``9 × LaneCount`` (9 small, 36
-  large). The count after edge ``x`` is the number of reads plus the number of
-  live pool entries:
+  the cycle that starts at edge ``e``) is above ``9 × LaneCount + 8`` (17
+  small, 44 large). The count after edge ``x`` is the number of reads plus
+  the number of live pool entries:
 
-  - An entry is read at ingest when its message passed the framer's header
-    checks, is a mass quote, new order or replace, and the entry's instrument
-    is below ``InstrumentCount``. The entries of the beat accepted at edge
+  - An entry is read at ingest when its message is a mass quote, new order or
+    replace that the framer gave no message reason at its header (type,
+    length, session and sequence all pass), the message is not injected, the
+    entry's beat has no framing error and follows none in its message, the
+    entry lies within the header's count, and the entry's instrument is below
+    ``InstrumentCount``. The entries of the beat accepted at edge
     ``t`` are read in the cycle that ends at edge ``t + 1``, from lane copy
     ``j`` for lane ``j``, in the bank given by the low bits of their set. The
     reads counted after edge ``x`` are those of the beats accepted at edges
@@ -495,22 +526,26 @@ that starts it:
   - Every slot write (an entry's write at edge ``t + 6``, a report's write, a
     restore's write) goes to the live entry of its slot (set and way) if there
     is one, else to the entry that an earlier write of the same edge opened for
-    that slot, else it opens an entry at the lowest index (of 64 large, 22
+    that slot, else it opens an entry at the lowest index (of 72 large, 30
     small) not live after the edge before, the writes of one edge taken in
     the order entry writes by lane, report write, restore writes by lane. It
     makes the entry pending in every copy (the lane copies and the report
     copy).
   - A copy is free for a bank in a cycle in which it does not read that bank.
-    In each cycle each bank drains the first entry, in index order from its
-    pointer and wrapping, that is live, lies in the bank and is pending in a
+    The report copy is read in the cycles in which the report path reads a
+    slot for a report or a peek, at the edges that Execution reports and the
+    peek registers give. In each cycle after init each bank drains the first
+    entry, in index order from its pointer and wrapping, that is live, lies in the bank and is pending in a
     copy that is free for the bank. The entry stops being pending in those
     free copies, unless a write goes to it in the same cycle, and the bank's
     pointer (0 after reset) moves to the index after it. An entry is live while
     it is pending in some copy.
 
-  With every entry on one slot the count stays at ``5 × LaneCount + 1``, so
-  this needs many distinct slots written in banks that their lanes keep
-  reading;
+  With every entry on one slot the count stays at ``5 × LaneCount + 1``, and
+  a bank that its lanes read in every cycle holds no more than the slots
+  written in it, so this needs more than ``4 × LaneCount + 8`` distinct slots
+  (12 small, 24 large) written in banks that their lanes keep reading, or
+  dense writes and restores to distinct slots;
 * a restore has not finished 4 cycles before its fence ends;
 * some bank store of the instrument table holds 7 or more updates (see
   Updates), which needs updates for one bank while a lane reads changing rows
@@ -549,7 +584,8 @@ The gate takes one report every two cycles. In the small build
 ``rpt_tready_o`` is high from the end of init. In the large build it is low in
 the cycle after each edge at which a report beat was accepted, and high
 otherwise from the end of init. The report path never waits for the order
-path, and the order path never waits for reports.
+path. The order path waits for reports only through the open-order bank hold
+in Ingress ready.
 
 * A quote fill always moves the position (bid fill up, ask fill down). When its
   version is the slot's live version it also lowers that side's live quantity
@@ -557,18 +593,27 @@ path, and the order path never waits for reports.
   ``|quoted price| × removed quantity × stored multiplier`` to headroom.
 * A quote cancel or exchange reject for the live version zeroes that side and
   returns its notional. For another version it does nothing.
-* An order fill moves the position and lowers the open quantity and notional.
-  An order cancel or exchange reject removes the rest of the order.
+* A single-order report (any kind but 0) acts on the open order with its
+  account and client id (the reference field). The report's instrument and
+  side are ignored, and the order's own are used. A fill takes the filled
+  quantity out of the order, or the open quantity when less is left, and the
+  position moves by the quantity taken. The open notional falls by
+  ``|price| × taken × multiplier``, with the price and multiplier stored with
+  the order. An order whose quantity reaches zero is removed. An order cancel
+  or exchange reject takes out the whole open quantity and removes the order.
 * An ack changes nothing except that it marks the version acknowledged.
 * A report for a slot or order that does not exist is counted and changes
-  nothing. Open orders are keyed by account and client id, and an order is
-  removed when it is fully filled, cancelled or rejected. An order's set is the
-  low ``S`` bits of ``client_id ^ (client_id >> S) ^ account``, where ``S`` is 9
+  nothing. So is a report whose account is not below the account count, and a
+  quote report whose instrument is not below the instrument count. A report
+  type other than 1 to 4 changes nothing either.
+* Open orders are keyed by account and client id. An order's set is the low
+  ``S`` bits of ``client_id ^ (client_id >> S) ^ account``, where ``S`` is 9
   in the small build and 12 in the large build, and each set holds 4 orders.
-  The two lowest bits of the set choose its bank. An
-  accepted replace rewrites the open order's instrument, side, price, quantity
-  and multiplier. A new order that
-  finds its set of the open-order table full is rejected with CAPACITY.
+  The two lowest bits of the set choose its bank. An accepted new order adds
+  an order, and an accepted replace rewrites the open order's price, quantity
+  and multiplier, and keeps its instrument and side (see Exposure). A new
+  order that finds its set of the open-order table full is rejected with
+  CAPACITY.
 
 A report whose last beat is accepted at edge ``r`` is applied between the beats
 accepted at edges ``r + 8`` and ``r + 9``. Every entry of a beat accepted at or
@@ -576,21 +621,92 @@ before ``r + 8`` is judged without it, and every entry of a later beat with it,
 for the gross, long and short checks alike. Two reports are applied in arrival
 order.
 
+Single-order reports and order messages. The open-order table is read when a
+message starts and written only once its verdict is known, so a single-order
+report and an order message of the same account and client id that come close
+together are ordered by the rules below. Let ``r`` be the edge at which the
+report's last beat was accepted, and for an order message let ``f`` be the edge
+of its first beat and ``l`` the edge of the beat with its order entry
+(``f = l`` in the large build).
+
+* The report acts on the orders left by every earlier report and by every new
+  order and replace with ``l ≤ r − 3``.
+* The open-order checks of a message (DUPLICATE, UNKNOWN_ID and a full order
+  set) see the reports with ``r ≤ f − 1``. The order that a replace takes over
+  for its checks and its notional is the one left by the reports with
+  ``r ≤ l − 2``.
+* A replace is rejected with UNKNOWN_ID when a fill, cancel or exchange reject
+  of its account and client id has ``r`` from ``l − 1`` to ``l + 2``. In the
+  small build this is found on the entry beat, so it is a late rejection (see
+  Verdicts and egress).
+* Otherwise a report and a message that fall outside these windows do not see
+  each other. A new order or cancel is then judged without the report, and a
+  report for a new order not yet seen finds no order.
+
+For example, in the large build a fill accepted at edge 100 rejects a replace
+of its order accepted at edges 98 to 101, is seen by a replace accepted at edge
+102 or later, and acts on the order as rewritten by a replace accepted at edge
+97 or earlier.
+
+Single orders in flight. The open-order checks of a message whose first beat
+is accepted at edge ``f`` see every new order and replace with ``l ≤ f − 2``.
+A single order with ``l = f − 1``, or for a replace also ``l = f − 2``, is
+still undecided. It counts as below when it passed the framer's checks (TYPE to
+SEQUENCE) and its own open-order checks, whatever its later outcome.
+
+* A new order of the same account and client id with ``l = f − 1`` makes a new
+  order a DUPLICATE, and counts as open for a cancel.
+* A new order of the same set with ``l = f − 1`` holds a way in the full-set
+  check of a new order.
+* A new order or replace of the same account and client id with ``l = f − 1``
+  or ``l = f − 2`` makes a replace UNKNOWN_ID.
+
+Open-order banks. Each of the 4 banks keeps two copies of its rows. The
+first copy is read at edge ``f + 1`` by the first beat of every message of
+type 1 to 3, and the second at edge ``r + 1`` by every single-order report
+whose account is below the account count. An accepted new order or replace
+writes its bank at edge ``l + 6``, and a fill, cancel or exchange reject that
+found its order writes at edge ``r + 5``. Both copies take every write from one
+queue of 16 entries. At each edge a copy that is not read takes the oldest
+write it has not yet taken, so its level after edge ``e`` is its level after
+``e − 1``, plus the writes at ``e``, less one when it held a write and was not
+read at ``e``. The ingress hold in Ingress ready counts these levels. For
+example, one-beat cancels that all read one bank stop its first copy from
+draining, and fills of orders in that bank then raise the hold after seven of
+them.
+
 In-flight rule. A quote report acts on the live quote only when no quote entry
-of a beat accepted at edge ``r + 7`` or ``r + 8`` touches the same slot. An
+of a beat accepted at edges ``r + 4`` to ``r + 8`` touches the same slot. An
 entry touches a slot when its message passed the framer's checks, its account
 and instrument are configured, and it was not rejected with CAPACITY, whatever
 its later outcome. When such an entry exists, the report moves only the
-position, exactly as if that entry had replaced the quote. This is
-conservative, because an entry that is later rejected at message level leaves
-the old quote live with its full quantity until the slot is next quoted,
-cancelled or filled. The reference model applies the same rule.
+position, exactly as if that entry had replaced the quote, and it neither
+closes the version nor frees the slot. This is conservative, because an entry
+that is later rejected at message level leaves the old quote live with its full
+quantity until the slot is next quoted, cancelled or filled. The reference
+model applies the same rule. The window starts at ``r + 4`` because the
+removed notional is multiplied out from the quote as it stands after the beat
+accepted at ``r + 3``.
+
+A report finds its slot when the slot holds the report's account and
+instrument after the beats accepted up to edge ``r + 5`` have been applied. A
+slot that a beat accepted at ``r + 6`` to ``r + 8`` creates is not found, so
+such a report is counted as one for no slot. Single-order reports follow the
+same rule, with quantity and notional as they leave the open order: a fill
+moves the position, and a fill, cancel or exchange reject lowers the open
+quantity of its side and the open-order notional and returns that notional to
+headroom.
 
 A quote version is closed when an ack, a cancel or an exchange reject for that
 version is applied while it is the live version, and a new quote written to the
-slot opens its own version. A slot is freed when the report that makes its
-live quantities, open quantities and position all zero with a closed version is
-applied. The freed way can be taken by a new key in a beat accepted at or after
+slot opens its own version. A slot that an order creates holds no quote (prices,
+quantities, multiplier and version 0) and its version is closed. A slot is
+freed when a report that finds it, and to which the in-flight rule does not
+apply, leaves its live quantities, open quantities and position all zero with a
+closed version. That holds for a report that changes nothing too, for example
+an ack for another version. An order entry of a beat accepted at ``r + 7`` or
+``r + 8`` on a slot that the report frees creates the slot again, as an order
+does on a key without a slot, so the slot comes back holding no quote. The freed way can be taken by a new key in a beat accepted at or after
 edge ``r + 11``, and a beat accepted at ``r + 9`` or ``r + 10`` still finds the
 way taken, although for its checks the slot holds nothing.
 
@@ -606,8 +722,11 @@ The pin is synchronized by two flops. While the synchronized pin is high the
 all-scope kill is set. The watchdog sets the all-scope kill when
 ``WATCHDOG_PERIOD`` clock cycles pass without a write to ``HEARTBEAT``. It
 counts cycles, not time of day, so a time step cannot fire it. A period of 0
-turns it off. An unkill clears the kill of its scope. An all-scope unkill while
-the synchronized pin is high has no effect.
+turns it off, and a write that changes the period restarts the count as a
+heartbeat does. An unkill clears the kill of its scope. An all-scope unkill
+while the synchronized pin is high has no effect. An all-scope unkill clears a
+watchdog kill, and with no heartbeat since its expiry the watchdog sets it again
+at the same edge.
 
 Let ``k`` be the edge at which a kill is set (the ``KILL`` write's W
 handshake, the second synchronizer flop, or the watchdog expiry).
@@ -616,20 +735,35 @@ handshake, the second synchronizer flop, or the watchdog expiry).
   this kill.
 * Every message in scope whose first beat is accepted at or after ``k + 4`` is
   rejected with KILL and dropped whole.
-* A message open at the ingress at edge ``k`` (first beat accepted, last not
-  yet) that is in scope and has not received its last beat by edge ``k + 8`` is
-  aborted as for a framing error. Its remaining beats are discarded. This counts
-  as an abort in either mode, so its writes are taken back and it sets a fence,
-  and a held reject-mode message ended this way is never sent.
-* After that, for each affected session (the enabled sessions for the
-  all-scope and for an account kill, the one session for a session kill), the
-  gate injects one mass cancel into the pipeline, with ``ing_tready_o`` low for
-  its beats. Its header has type 5, the session, count 0, sequence 0,
-  account ``0xffff`` (or the account for an account kill), flags ``0x8000`` and
-  client id 0. It is never rejected and follows every earlier message on
-  egress.
-* With ``egr_tready_i`` high every mass cancel leaves by edge
-  ``k + 8 + SessionCount + L + 4``.
+* A message still open at the ingress at edge ``k + 8`` (first beat accepted,
+  last not yet, and not already discarding after an error) is aborted at that
+  edge as for a framing error, whatever its scope, so that the mass cancels
+  never wait for the trading engine. Its notice gives reason KILL unless the
+  header already gave one. Its remaining beats are discarded. This
+  counts as an abort in either mode, so its writes are taken back and it sets
+  a fence, and a held reject-mode message ended this way is never sent.
+* For each affected session (the enabled sessions for the all-scope and for an
+  account kill, the one session for a session kill), the gate injects one mass
+  cancel into the pipeline, with ``ing_tready_o`` low for its beats. Its header
+  has type 5, the session, count 0, sequence 0, account ``0xffff`` (or the
+  account for an account kill), flags ``0x8000`` and client id 0. It is never
+  rejected and follows every earlier message on egress.
+* The mass cancels of a kill wait for injection from edge ``k + 6`` and are
+  injected one per cycle whenever no message is open at the ingress. A message
+  whose remaining beats are being discarded (after an abort or a framing
+  error) does not hold them back, so its later beats wait behind them. The
+  first enters at edge ``k + 8``, or at ``k + 9`` behind a message that ends or
+  is aborted at ``k + 8``.
+* With ``egr_tready_i`` high, and no mass cancel of another kill waiting, every
+  mass cancel leaves by edge ``k + 8 + SessionCount + L + 4``.
+
+Waiting mass cancels are kept as one per session for the all-scope and session
+kills and one per account for the account kills, so a kill that finds the same
+mass cancel still waiting adds no second one. Those of the all-scope and
+session kills go first, in session order. Then the accounts follow in account
+order, each over the sessions enabled when its turn comes. For example, an
+account kill of account 9 while an all-scope kill of 8 enabled sessions is
+still being injected waits for those 8 and then sends its own 8.
 
 Throttle
 --------
@@ -639,18 +773,18 @@ are kept in micro-tokens (one token is 1,000,000), so the refill needs no
 divide. A bucket's rate ``R`` is in tokens per millisecond, which is ``R``
 micro-tokens per nanosecond.
 
-At each message's first beat, with start-of-frame time ``t``, the message's four
-buckets are refilled: ``elapsed`` is ``t − last`` when ``t > last`` and 0
-otherwise, capped at 1,000,000. The level becomes
-``min(level + elapsed × R, R × 1,000,000)``, so it never holds more than one
-millisecond's worth, and ``last`` becomes ``max(last, t)``. A time step
-backwards therefore refills nothing. The message passes when both message
+At the first beat of each message that passes every check before THROTTLE, with
+start-of-frame time ``t``, the message's four buckets are refilled: ``elapsed``
+is ``t − last`` when ``t > last`` and 0 otherwise, capped at 1,000,000. The
+level becomes ``min(level + elapsed × R, R × 1,000,000)``, so it never holds
+more than one millisecond's worth, and ``last`` becomes ``max(last, t)``. A time
+step backwards therefore refills nothing. The message passes when both message
 buckets hold at least one token and both entry buckets at least ``count``
 tokens. It then takes those tokens from all four. Otherwise it is rejected with
-THROTTLE and takes nothing. Messages rejected by an earlier check take nothing.
-A bucket not enabled always passes and is not changed. Configuring a bucket
-fills it to one millisecond's worth, and its first refill after that only sets
-``last``.
+THROTTLE and takes nothing. Messages rejected by an earlier check, and injected
+mass cancels, neither refill nor take anything. A bucket not enabled always
+passes and is not changed. Configuring a bucket fills it to one millisecond's
+worth, and its first refill after that only sets ``last``.
 
 Updates
 -------
@@ -892,7 +1026,12 @@ two lanes of one beat on one slot  judged in lane order, the later lane sees the
 entries of consecutive beats on    judged in message order, exactly as if serial
 one slot
 a report and an entry on one slot  the report is ordered by the rule in Execution reports
+a single-order report and an order by the rules in Execution reports
+message of its client id
+two single orders of one client id by the in-flight rule in Execution reports
+close together
 two reports on one slot            applied in arrival order
+a report and a restore on one slot by the rule in Restore
 an update and a message            by the marker rule in Updates
 a commit and a full queue          SLVERR, nothing queued
 a kill and a message in flight     by the rules in Kill

@@ -27,8 +27,9 @@ ptr_dec     Verdicts, egress buffer, in-place rewrite, drops and notices.
 ptr_csr     AXI4-Lite register file, staging registers and the update queue.
 ptr_kill    Kill state by scope, watchdog and mass-cancel requests.
 ptr_thr     Session and account token buckets.
-ptr_ord     Open single-order table.
-ptr_xrp     Execution-report path.
+ptr_ord     Open single-order table, its report lookups and the replace
+            hand-over.
+ptr_xrp     Execution-report framing and parsing.
 ptr_aud     Audit records, host ring writer and statistics counters.
 =========== ====================================================================
 
@@ -55,7 +56,8 @@ cycle stage     work
                 the static checks and their reason. Forwarded slot values. Each
                 lane's delta for both outcomes and the corrections for the
                 previous beat's decision vectors.
-4     sum       Outcome sums of the beat with same-slot chaining.
+4     sum       Outcome sums of the beat with same-slot chaining. Message-level
+                reasons known so far, registered for the squash at select.
 5     select    Headroom loop, entry verdicts, slot writes issued, message
                 verdict, registered at edge 5.
 6     out       Verdict and beat reach the decision unit. A held message that
@@ -99,9 +101,11 @@ slot         one read and write per lane,     Banked by set index, one copy of t
                                               each way a pair of single-port RAMs (quote part,
                                               holding part). One write pool in flops, shared by
                                               every copy and bank (see Quote-slot storage).
-order        one read per order message       4 banks by set, each of 4 single-port way RAMs
-                                              with a 16-entry write queue that drains when the
-                                              bank is not read. Reads see the queue laid over.
+order        one read per order message, one  4 banks by set, each with a copy for order
+             read and write per report        messages and one for reports, each of 4
+                                              single-port way RAMs. A 16-entry write queue per
+                                              bank is drained by each copy when it is not read.
+                                              Reads see the queue laid over.
 egress       one write and one read           16 KiB of single-port banks.
 ============ ================================ ===================================================
 
@@ -140,12 +144,22 @@ A quote slot is found by a hash of account and instrument into a set of four
 ways. Every lane reads its own copy of the table at ingest, and the lookup
 stage matches the key against the row and against the slots that the four
 beats ahead have claimed, so a key that is still on its way to the table is
-found too, and picks a way. A key that finds its set full is rejected with
-CAPACITY. The resolve stage lays the writes of the beats three and four ahead
+found too, and picks a way (ptr_slot_lookup). A key that finds its set full
+is rejected with CAPACITY. The resolve stage lays the writes of the beats three and four ahead
 over the RAM data, so the loop sees every slot settled up to beat n-3. Once
 the loop has decided, the write stage builds each new slot record and sends it
 to every copy, where a per-bank queue holds it until the bank has a cycle
 without a read.
+
+A write names the parts of the record it changes. A quote entry writes the
+quote part (prices, live quantities, the multiplier it was judged with, its
+notional, its version ``{sequence[23:0], entry index}`` and a clear closed
+flag), and an order entry writes the holding part (open quantity of its side
+and open-order notional, less the replaced order when a replace stays on the
+same instrument). A write that creates a slot names both parts, so a way taken
+over from a freed slot starts with nothing held. The pipeline lays writes over
+part by part in the same way, so an order write never needs the prices that
+the lane copies do not keep.
 
 Headroom is the gross limit minus account exposure, a signed 64-bit value per
 account, kept in flops. An entry's accept delta is its notional minus the
@@ -161,17 +175,106 @@ that stops at that lane. The corrected headroom of a lane holds only the
 corrections for slots replaced by that lane or an earlier one, so a correction
 earned by a later lane can never make an earlier entry fit. Corrections and
 report credits enter in carry-save form, which keeps one carry-propagate
-subtract in the loop.
+subtract in the loop. Every compare of a lane against every sum that can stop
+at it is made at once (fifteen with four lanes), so the walk from lane to lane
+only picks sign bits.
 
 The long and short checks depend on the decisions of the two beats before, so
 the resolve stage computes them for every outcome of those beats on the slot,
-and the select stage picks the result with the actual decisions.
+and the sum and select stages pick the result with the actual decisions. Each
+of those beats can have accepted its entry, rejected it or been squashed, so
+there are nine results per lane. The three differ for a quote ahead of an
+order. An accepted quote leaves its own quantities live, a rejected one in
+neutralize mode leaves zero quantities, and a squashed one leaves the slot as
+it was. For example, with a live bid of 70 and a long limit of 100, a squashed
+requote followed by a buy of 40 must still count the 70 and fail LONG.
+
+A replace gets the order it takes over from the open-order table at resolve,
+on the lane of its order entry. The old quantity comes off the open quantity of
+its side in the long and short checks and in the slot write, and the old
+notional is the base of its gross check, so headroom moves by the new notional
+minus the old. The account unit rejects a replace that names another
+instrument or side than its order with UNKNOWN_ID, so the old order always
+sits in the slot that the replace writes.
 
 The loop sits in ptr_slot for now, next to the slot state it needs, and its
 verdicts join the account unit's at cycle 6. A beat that the account unit
-rejects at select (a fence, an open-order reason or a full order set) is
-squashed: its lanes are not judged and it writes nothing. A gross-limit update
-reaches the loop as a credit of the difference between the new and old limits.
+rejects at message level, or whose order finds a full order set, is squashed:
+its lanes are not judged and it writes nothing. The loop has one cycle per
+beat and the squash gates its decision vector, so the squash must come from
+flops. The account unit therefore decides every reason it can in the sum stage (the framer's reasons, ACCOUNT, KILL, THROTTLE, a fence set
+earlier, and a replace on another instrument or side) and registers the
+result. At select only two things are added, both from flops: a fence set by
+the beat just ahead, whose verdict is made in the sum cycle of ours and joins
+as its trigger and an account match, and the open-order reasons, which the
+open-order table registers. The fence table is checked in the sum stage with
+every fence that will still run at the next edge. A gross-limit update reaches
+the loop as a credit of the difference between the new and old limits, and
+restores share that credit port behind it. Report credits have a port of their
+own, because their cycle is fixed and can meet an update credit of another
+account.
+
+Execution reports
+-----------------
+
+A report reaches ptr_slot in the cycle that ends at edge ``r + 5``, already
+parsed and, for a single order, resolved by the open-order table. ptr_slot_report
+runs a read-modify-write on the report copy that never stalls the lanes and
+that the lanes never stall:
+
+=========== ==================================================================
+cycle ends  work
+=========== ==================================================================
+``r + 5``   Report arrives, set hash. It waits four cycles in a delay line.
+``r + 9``   Read of the report copy. Peeks use this port in the other cycles.
+``r + 10``  Row back with every earlier write. The key is matched in the row as
+            it comes, whose price and multiplier enter two multipliers, and
+            the lane writes and restores of this cycle are laid over.
+``r + 11``  The write of a report two cycles older, issued at ``r + 10``, is
+            laid over, then the writes of this cycle. Fill and live quantity
+            enter the multipliers. The slot is matched again and the new
+            holding part (position, open quantities, open-order notional) is
+            registered.
+``r + 12``  In-flight check against the beats in cycles 4 to 8, new quote
+            from the products, and the write, ordered behind the lane writes
+            of the cycle.
+``r + 13``  Credit to the loop from a register, and the count of a report
+            for no slot.
+=========== ==================================================================
+
+We check the timing against the lanes as follows. A lane reads its copy in
+cycle 1 with the writes of that cycle forwarded, and lays over the writes of
+cycles 2 and 3 in its resolve stage, so the beat accepted at ``t`` sees a write
+issued in the cycle that ends at ``c`` in its checks when ``c ≤ t + 3``. The
+report write at ``r + 12`` is thus seen by the beat at ``r + 9`` and not by
+``r + 8``. The write stage of a beat lays over the writes of the two cycles
+before its own, so the beats at ``r + 7`` and ``r + 8``, which write after the
+report, build their records on top of it and lose none of its changes. A credit
+presented in a cycle is added behind the beat in select and ahead of the beat
+in sum, so the credit register at ``r + 13`` reaches the beat at ``r + 9`` and
+not the one at ``r + 8``.
+
+The removed notional needs the quote of the slot as the copy returns it at
+``r + 10``, because the multiply takes two stages and no write of that cycle
+should sit in front of it. A quote entry of the beats at ``r + 4`` to
+``r + 6`` can still rewrite the quote after the read, which is why the
+in-flight window of the specification starts at ``r + 4``. A report that
+arrived two cycles earlier writes in the cycle our row comes back. Its write is
+laid over a cycle later from a register, to keep its logic off the path into
+the multipliers, but ahead of the live quantity, so our fill sees what it
+left. Reports never change a price or multiplier, so the first multiply stage
+needs nothing of it. A restore of the same cycle keeps the quote part, as in
+the store.
+
+The write at ``r + 12`` must hold no data of the lane writes of its own cycle,
+or its logic would sit between the write stage and the lanes' resolve stage.
+Its quote part comes from registers, because a quote written after ``r + 10``
+leaves the report only the position. Its holding part is registered at
+``r + 11`` and offered to the write stage at ``r + 12`` as a pending write.
+A lane that writes the holding part of the same slot in that cycle lays the
+pending holding part under its own change, and the report then leaves the
+holding part to it. The write is therefore decided by comparing slots and parts
+only.
 
 Quote-slot storage
 ------------------
@@ -192,12 +295,23 @@ lane copy RAM       copies × banks × ways × 2 RAMs of     4×16×4×2,     1�
                     ``rows`` words (quote, holding part)  121 + 160 b   115 + 160 b
 report copy RAM     banks × ways × 2 RAMs of ``rows``     16×4×2,       4×4×2,
                     words                                 234 + 160 b   228 + 160 b
-write pool          ``PoolDepth`` entries of set, way,    64 × 417 b    22 × 405 b
+write pool          ``PoolDepth`` entries of set, way,    72 × 417 b    30 × 405 b
                     parts, whole record, pending bit per
                     copy
 reservation line    ``WriteDelay × LaneCount`` read flags 20 b          5 b
-drain pointers      one per bank, ``log2 PoolDepth`` b    16 × 6 b      4 × 5 b
+drain pointers      one per bank, ``log2 PoolDepth`` b    16 × 7 b      4 × 5 b
 =================== ===================================== ============= ==========
+
+Synthesized alone at full size (``make synth BUILD=large TOP=ptr_slot_store``)
+the large store has 33,842 registers, 30,024 of them in the pool and most of
+the rest the row selects of the RAM wrappers, and 1.18 million cells; the small
+one (``BUILD=small``) has 12,372 registers. The split of each way into a quote
+RAM and a holding RAM, and the wider lane fields and the report copy, tile into
+36 macros per lane way and 24 per report way: 10,752 macros of 4.31 mm² in
+the large build, 1.15 mm² of it the report copy, against 1,024 macros of
+2.82 mm² for the lane copies before. The macro area grows with the stored bits
+(281 lane bits against 217, and the report copy), while the small macros make
+the count grow tenfold, which layout will have to place.
 
 Write pool. The writes wait in one pool of ``PoolDepth`` entries shared by
 every bank and every copy, so a write's payload is stored once. An entry holds
@@ -239,7 +353,9 @@ edge ``k`` and returns in cycle ``k + 1`` that row with the pool after edge
 (``s``, way). The copy being read cannot drain that bank in cycle ``k``, so
 everything it has not drained is still live after edge ``k``, and the pool
 after edge ``k`` holds the writes of cycle ``k`` too. A read made while init
-runs returns zero.
+runs returns zero. So a report read in cycle ``k`` sees every write taken at
+edge ``k`` or before, whichever port it came through, and the report path
+picks its read edge by that rule.
 
 Reservations and occupancy. A lane that reads at ingest (cycle 1) writes, if
 at all, one slot of the same set at the write stage, ``WriteDelay = 5`` cycles
@@ -261,12 +377,18 @@ pool passes the mark, and the undo walk, which reads a row while
 =============== ================================================== ========= =======
 constant        value and bound                                    large     small
 =============== ================================================== ========= =======
-``HoldMark``    ``(WriteDelay + 4) × LaneCount``: the reservations 36        9
-                of five beats plus four live entries per lane, so
-                every entry on one slot (``5 × LaneCount + 1``)
-                and four slots in one bank read in every cycle by
-                every lane (``5 × LaneCount + 4``) never hold
-``PoolDepth``   ``HoldMark + 5 × LaneCount + 8``. When ``O`` first 64        22
+``HoldMark``    ``(WriteDelay + 4) × LaneCount + 8``: the          44        17
+                reservations of five beats plus ``4 × LaneCount +
+                8`` live entries, so every entry on one slot (``5 ×
+                LaneCount + 1``) and four slots in one bank read in
+                every cycle by every lane (``5 × LaneCount + 4``)
+                never hold. A bank its lanes read in every cycle
+                never drains in their copies, so up to ``4 ×
+                LaneCount + 8`` distinct slots written in it (12
+                small, 24 large) never hold, and random full load
+                (at most 7 live large, 5 small in latency_full_load)
+                has room
+``PoolDepth``   ``HoldMark + 5 × LaneCount + 8``. When ``O`` first 72        30
                 passes the mark it can grow by ``2 × LaneCount +
                 1`` at that edge, ``2 × LaneCount + 1`` at the next
                 and ``LaneCount + 1`` at the one after (two more
@@ -297,7 +419,9 @@ index, that a slot never has two live entries, that every write lands in
 exactly one entry, that an order write of lane ``l`` to set ``s`` follows a
 read of ``s`` by lane ``l`` exactly ``WriteDelay`` cycles before, that drain
 pointers stay in range, that drains go only into free copies and never during
-init, and that no write comes during init.
+init, that no write comes during init, and that the premises of the bound hold:
+a lane reads only two cycles after a cycle with the hold low, and a restore row
+comes only after a cycle with ``store_low_o`` high.
 
 Restore
 -------
@@ -307,12 +431,98 @@ the previous record of each slot it writes. The log is a ring deep enough for
 four of the longest messages. When a message has to be taken back (a reject-mode
 mass quote with a rejected entry, or a mass quote with a framing error after
 its first beat), its rows are replayed newest first, one row per cycle, so
-each slot ends with the record it had before the message. The message's whole
+each slot ends with the quote it had before the message. A replay writes the
+quote part alone, so positions and open quantities that reports moved in the
+meantime stay, and a slot that the message created is freed. The log is
+filled by the write stage, which knows the quote only as the lane copies hold
+it, so a replayed quote comes back without prices, multiplier and version. To
+restore them, the lane view would have to carry the whole quote part. The message's whole
 charge goes back to headroom through the loop's credit port. Later messages
 of the same account that start within the fence are rejected before their
 first select stage and change nothing. A replay that is not done four cycles
 before its fence ends holds the ingress until it is.
 
+Kill
+----
+
+ptr_kill keeps the kill state by scope in flops: the all-scope kill by host,
+by watchdog and by pin, one bit per session and one bit per account. Every
+source reaches this state at the edge after the kill edge ``k``, because the
+register file registers the ``KILL`` write and we give the synchronized pin one
+more flop to line it up. ``KILL_STATE``, ``STATUS`` and ``KILL_QUERY_RESULT``
+read this state.
+
+New messages are judged against a second copy that runs three edges behind, so
+a kill reaches exactly the messages whose first beat is accepted at or after
+``k + 4``. The scalar part is a plain delay line, and an account kill is a
+small step (account, kill or unkill) that travels down the same line and is
+applied to the second account array at ``k + 4``. The scope check of a first
+beat happens in cycle 1, and its result is piped to the throttle (cycle 3)
+and to the account unit (cycle 4).
+
+The watchdog counts edges since the last ``HEARTBEAT`` write or change of
+``WATCHDOG_PERIOD``. A heartbeat arrives a cycle after its W handshake, so the
+count in that cycle is forced to zero, which is how a heartbeat at the expiry
+edge wins. The count saturates, so a watchdog left expired for a long time
+still fires again after an unkill.
+
+Each kill also enters a seven-stage event line. Stage 4 marks its mass cancels
+as waiting at ``k + 6`` and stage 6 drives the framer's abort in the cycle that
+ends at ``k + 8``. The framer ignores the abort when no message is open or
+when the open message's last beat arrives at that very edge. Waiting mass
+cancels sit in one bit per session and one bit per account, so any number of
+kills fits. A request is offered to the framer as long as something waits:
+session bits first, then the account in service, then the lowest waiting
+account, which takes a copy of the enabled sessions and is served over them.
+The framer holds ``ing_tready_o`` low for one cycle before each injected beat,
+so with one-beat traffic the first mass cancel enters at ``k + 8``.
+
+Throttle
+--------
+
+ptr_thr keeps four buckets per message: the message and entry buckets of its
+session and of its account. Session buckets live in flops. Account buckets
+are split into rates (message rate, entry rate, enabled) and state (two levels
+and the refill time), each in a one-read, one-write RAM built from two
+single-port copies and a live-value table (``ptr_ram_1r1w``). The rates are
+written in cycle 1 of an update and the state in the cycle after a message's
+loop, so each RAM takes at most one read and one write per cycle.
+
+===== ======================================================
+cycle work
+===== ====================================================================
+1     RAM reads for the message's account. Rates of the session, with the
+      update of the same cycle laid over. Relations with the two messages
+      ahead and with the updates in flight.
+2     Refill time and capped elapsed time. The stored time competes with the
+      times of the two messages ahead when they are eligible for the same
+      bucket, because they have not written it back yet.
+3     Refill amounts (``elapsed × R``) and caps (``R × 1,000,000``), the
+      eligibility of the message (framer reason, account configured, kill),
+      and the refill time to write back.
+4     The loop: level, refill, compare, take, write-back. The reject goes
+      straight to the account unit's select register.
+===== ====================================================================
+
+The elapsed time is the minimum over the candidates of ``t − x`` capped, which
+equals ``t`` minus the latest candidate, so we never need a message's result
+to find the next message's refill. Only the level goes round the loop. A
+message reads the result of the message just ahead on the same account from
+the loop register, and the records of older messages are picked up while its
+RAM read is in flight, so every level it sees is exact.
+
+Cycle 3 also works out, per bucket, the cap less the refill amount and the
+need less the refill amount. The loop then compares the level with these two
+directly, in parallel with the two adds that give the refilled and the taken
+level, so one carry chain and a four-way AND are all that go round it.
+
+An update does not touch the state RAM. It sets a fresh bit for its buckets
+when it reaches cycle 4, in order with the messages, and the next message on
+that bucket starts from a full level and a refill time of zero. The rates it
+wrote in cycle 1 are laid over the RAM read of a message in the same cycle.
+The init engine clears both account RAMs, one row per cycle, and holds
+``top_init_done`` until it has finished (1,024 cycles in the large build).
+=======
 Notices and audit
 -----------------
 
@@ -338,3 +548,46 @@ the specified rate. An error response halts the planner, and a control write
 restarts it at the head once every response is in. The statistics counters
 sit in the audit writer, one per event, and the register file reads them.
 
+=======
+Open orders and reports
+-----------------------
+
+An open order holds its key, instrument, side and open quantity, the unit
+notional ``|price| × multiplier`` and the open notional. With the unit notional
+a fill is priced by one multiply with the quantity, and with the open notional
+a replace hands over what it takes out without any multiply in the lookup.
+Reports read only the unit notional and order messages only the open notional,
+so the report copy leaves out the open notional and the order copy the unit
+notional, which saves about a third of the table's RAM.
+
+An order message reads the order copy of its bank at ingest. The lookup stage
+matches the key in the four ways, and each stage up to the sum stage folds in
+the table writes of its own cycle, the commits of decided orders and the
+report updates. The reasons and the full-set flag are registered at edge 4,
+because they feed the squash of the headroom loop. The order at the select
+stage is still undecided then, and a replace's hand-over in cycle 3 cannot see
+the two orders ahead of it, so those count by the conservative rules of the
+specification. In the small build the header's view is kept and follows every
+write until the entry beat arrives, which takes its way and hand-over from it.
+
+The report parser (ptr_xrp) checks each packet's shape and assembles the
+32-byte report. In the large build the ready drops for one cycle after every
+beat, which spaces reports two cycles apart as the two beats of the small build
+do. A single-order report (ptr_ord_report) reads the report copy at ``r + 1``, matches at
+``r + 2``, and at ``r + 3`` settles the order with that cycle's writes folded in
+and splits the open quantity into what leaves and what stays. Both products
+with the unit notional are built in carry-save form there and added at
+``r + 4``, so the slot path's report and the rewritten order are both
+registered at edge ``r + 4``. A quote report waits in a four-stage delay line,
+so the slot path gets every report in the cycle that ends at ``r + 5``. A
+replace that meets a report of its order in stages 2 to 5 of the report path
+would take over an order the report is still changing, so it is rejected.
+
+Each bank queues a write once, and each copy drains it through its own pointer
+in the cycles that copy is not read. An entry is free when both copies have
+passed it, and it is laid over reads while no younger entry names the same row
+and way. The hold level of 7 leaves room for what can still arrive. Beats
+accepted up to the edge after the hold commit up to seven writes, reports add
+four more in those cycles while their reads leave the report copy three drains,
+and after that a report's write can meet the next report's read, which is one
+more. That is 9 entries above the hold level, so 16 in all.

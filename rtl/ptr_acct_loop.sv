@@ -24,6 +24,7 @@ module ptr_acct_loop
     input lane_result_t [LaneCount-1:0] lane_loop_result_s4_i,
 
     input loop_credit_t acct_loop_credit_i,
+    input loop_credit_t acct_loop_report_credit_i,
 
     input logic [LaneCount-1:0] acct_loop_squash_s5_i,
 
@@ -63,7 +64,7 @@ module ptr_acct_loop
   logic [LaneCount-1:0] sel_touch_s5;
   logic [LaneCount-1:0] sel_quantity_prev1_valid_s5;
   logic [LaneCount-1:0][LaneIndexWidth-1:0] sel_quantity_prev1_lane_s5;
-  logic [LaneCount-1:0][1:0][7:0] sel_reason_s5;
+  logic [LaneCount-1:0][OutcomeCount-1:0][7:0] sel_reason_s5;
   logic [LaneCount-1:0][NotionalWidth:0] sel_new_s5;
   logic [LaneCount-1:0][NotionalWidth:0] sel_before_s5;
 
@@ -73,6 +74,7 @@ module ptr_acct_loop
   loop_value_t out_head_s6;
   loop_value_t [LaneCount-1:0] out_start_s6;
   vector_t out_write_s6;
+  vector_t out_squash_s6;
   logic [LaneCount-1:0][NotionalWidth:0] out_after_s6;
   loop_verdict_t out_verdict_s6;
   logic out_first_s6;
@@ -299,18 +301,42 @@ module ptr_acct_loop
       && (acct_loop_credit_i.account == sum_beat_s4.account);
   assign credit_store = acct_loop_credit_i.valid && !credit_select && !credit_sum;
 
+  // Report credits take the same way on their own port
+  logic report_select;
+  logic report_sum;
+  logic report_store;
+
+  assign report_select = acct_loop_report_credit_i.valid && sel_valid_s5
+      && (acct_loop_report_credit_i.account == sel_account_s5);
+  assign report_sum = acct_loop_report_credit_i.valid && !report_select && sum_beat_s4.valid
+      && (acct_loop_report_credit_i.account == sum_beat_s4.account);
+  assign report_store = acct_loop_report_credit_i.valid && !report_select && !report_sum;
+
   assign sum_head_s4 = (sum_forward_s4 ? out_head_s6 : loop_value_t'(headroom_q[sum_index_s4]))
-      + (credit_sum ? acct_loop_credit_i.amount : '0);
+      + (credit_sum ? acct_loop_credit_i.amount : '0)
+      + (report_sum ? acct_loop_report_credit_i.amount : '0);
+
+  // Outcome of a lane decided in select, as the quantity checks index it
+  function automatic logic [OutcomeWidth-1:0] lane_outcome(input vector_t write,
+                                                           input vector_t squash,
+                                                           input logic [LaneIndexWidth-1:0] lane);
+    if (squash[lane]) begin
+      return OutcomeWidth'(OutcomeSquashed);
+    end
+    return write[lane] ? OutcomeWidth'(OutcomeAccepted) : OutcomeWidth'(OutcomeRejected);
+  endfunction
 
   // Quantity checks of the beat two ahead are settled here
-  logic [LaneCount-1:0][1:0][7:0] sum_reason_s4;
+  logic [LaneCount-1:0][OutcomeCount-1:0][7:0] sum_reason_s4;
 
   always_comb begin
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-      logic far;
-      far = sum_lane_s4[lane].quantity_prev2_valid
-          && out_write_s6[sum_lane_s4[lane].quantity_prev2_lane];
-      for (int unsigned near = 0; near < 2; near++) begin
+      logic [OutcomeWidth-1:0] far;
+      far = OutcomeWidth'(OutcomeRejected);
+      if (sum_lane_s4[lane].quantity_prev2_valid) begin
+        far = lane_outcome(out_write_s6, out_squash_s6, sum_lane_s4[lane].quantity_prev2_lane);
+      end
+      for (int unsigned near = 0; near < OutcomeCount; near++) begin
         if (sum_result_s4[lane].reason != RsnNone) begin
           sum_reason_s4[lane][near] = sum_result_s4[lane].reason;
         end else if (sum_lane_s4[lane].capacity) begin
@@ -374,15 +400,31 @@ module ptr_acct_loop
     end
   end
 
+  // Every compare is made at once, so the walk below only picks sign bits and the subtracts
+  // stay off its chain from lane to lane
+  logic [CompareCount-1:0] sel_fit_s5;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      for (int unsigned prefix = 0; prefix < (2 ** lane); prefix++) begin
+        sel_fit_s5[(2**lane)-1+prefix] =
+            (sel_start_s5[lane] - sel_compare_s5[(2**lane)-1+prefix]) >= 0;
+      end
+    end
+  end
+
   always_comb begin
     vector_t write;
     write = '0;
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
       logic [7:0] reason;
-      logic near;
+      logic [OutcomeWidth-1:0] near;
       logic fit;
       int unsigned prefix;
-      near   = sel_quantity_prev1_valid_s5[lane] && out_write_s6[sel_quantity_prev1_lane_s5[lane]];
+      near = OutcomeWidth'(OutcomeRejected);
+      if (sel_quantity_prev1_valid_s5[lane]) begin
+        near = lane_outcome(out_write_s6, out_squash_s6, sel_quantity_prev1_lane_s5[lane]);
+      end
       reason = sel_reason_s5[lane][near];
       prefix = 0;
       for (int unsigned earlier = 0; earlier < lane; earlier++) begin
@@ -390,7 +432,7 @@ module ptr_acct_loop
           prefix = prefix + (2 ** earlier);
         end
       end
-      fit = (sel_start_s5[lane] - sel_compare_s5[(2**lane)-1+prefix]) >= 0;
+      fit = sel_fit_s5[(2**lane)-1+prefix];
       if (!sel_live_s5[lane]) begin
         reason = RsnNone;
       end else if ((reason == RsnNone) && !fit) begin
@@ -416,7 +458,8 @@ module ptr_acct_loop
   loop_value_t sel_plain_start_s5;
   loop_value_t sel_held_head_s5;
 
-  assign sel_credit_s5 = credit_select ? acct_loop_credit_i.amount : '0;
+  assign sel_credit_s5 = (credit_select ? acct_loop_credit_i.amount : '0)
+      + (report_select ? acct_loop_report_credit_i.amount : '0);
   assign sel_plain_start_s5 = sel_after_prev_s5 ? out_head_s6 : sel_head_s5;
   assign sel_held_head_s5 = sel_plain_start_s5 + sel_credit_s5;
 
@@ -496,6 +539,7 @@ module ptr_acct_loop
         out_start_s6[lane] <= sel_candidate_start_s5[lane][sel_write_s5];
       end
       out_write_s6 <= sel_write_s5;
+      out_squash_s6 <= acct_loop_squash_s5_i;
       out_first_s6 <= sel_first_s5;
       out_charge_start_s6 <= sel_held_head_s5;
       out_after_s6 <= sel_after_s5;
@@ -507,11 +551,24 @@ module ptr_acct_loop
   logic [HeadroomIndexWidth-1:0] store_index;
   logic [HeadroomIndexWidth-1:0] credit_index;
   logic signed [HeadroomWidth-1:0] credit_old;
+  logic signed [HeadroomWidth-1:0] credit_new;
+  logic [HeadroomIndexWidth-1:0] report_index;
+  logic signed [HeadroomWidth-1:0] report_old;
+  logic signed [HeadroomWidth-1:0] report_new;
 
   assign store_index = HeadroomIndexWidth'(out_account_s6);
   assign credit_index = HeadroomIndexWidth'(acct_loop_credit_i.account);
   assign credit_old   = (out_valid_s6 && (store_index == credit_index)) ?
       HeadroomWidth'(out_head_s6) : headroom_q[credit_index];
+  assign report_index = HeadroomIndexWidth'(acct_loop_report_credit_i.account);
+  assign report_old   = (out_valid_s6 && (store_index == report_index)) ?
+      HeadroomWidth'(out_head_s6) : headroom_q[report_index];
+
+  // Two stored credits of one account land together
+  assign credit_new = credit_old + HeadroomWidth'(acct_loop_credit_i.amount)
+      + ((report_store && report_index == credit_index) ?
+         HeadroomWidth'(acct_loop_report_credit_i.amount) : '0);
+  assign report_new = report_old + HeadroomWidth'(acct_loop_report_credit_i.amount);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -521,7 +578,9 @@ module ptr_acct_loop
     end else begin
       for (int unsigned account = 0; account < HeadroomDepth; account++) begin
         if (credit_store && (credit_index == HeadroomIndexWidth'(account))) begin
-          headroom_q[account] <= credit_old + HeadroomWidth'(acct_loop_credit_i.amount);
+          headroom_q[account] <= credit_new;
+        end else if (report_store && (report_index == HeadroomIndexWidth'(account))) begin
+          headroom_q[account] <= report_new;
         end else if (out_valid_s6 && (store_index == HeadroomIndexWidth'(account))) begin
           headroom_q[account] <= HeadroomWidth'(out_head_s6);
         end

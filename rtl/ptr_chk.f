@@ -12,9 +12,15 @@ rtl/chk/ptr_top_chk.sv
 rtl/chk/ptr_ord_bank_chk.sv
 rtl/chk/ptr_ord_chk.sv
 rtl/chk/ptr_fence_chk.sv
-rtl/chk/ptr_slot_chk.sv
+rtl/chk/ptr_slot_bank_chk.sv
+rtl/chk/ptr_slot_queue_chk.sv
+rtl/chk/ptr_slot_store_chk.sv
 rtl/chk/ptr_acct_loop_chk.sv
 rtl/chk/ptr_slot_undo_chk.sv
 rtl/chk/ptr_slot_return_chk.sv
 rtl/chk/ptr_slot_account_chk.sv
+rtl/chk/ptr_slot_report_chk.sv
+rtl/chk/ptr_slot_peek_chk.sv
+rtl/chk/ptr_kill_chk.sv
+rtl/chk/ptr_thr_chk.sv
 rtl/chk/ptr_aud_chk.sv

@@ -129,10 +129,29 @@ module ptr_top
   logic                                                 ord_ing_hold;
   logic                                                 ord_init_done;
   logic                                                 kill_acct_hit_s4;
+  logic                                                 kill_thr_hit_s3;
+  logic                                                 kill_ing_inject_valid;
+  logic         [               7:0]                    kill_ing_inject_session;
+  logic         [              15:0]                    kill_ing_inject_account;
+  logic                                                 kill_ing_abort;
+  logic                                                 kill_csr_active;
+  logic         [  CsrDataWidth-1:0]                    kill_csr_state;
+  logic                                                 kill_csr_query_result;
   logic                                                 thr_acct_reject_s4;
+  logic                                                 thr_init_done;
   logic                                                 acct_thr_configured_s3;
   ord_replace_t [     LaneCount-1:0]                    ord_slot_replace_s3;
   slot_report_t                                         xrp_slot_report;
+  logic                                                 xrp_ord_valid;
+  report_type_e                                         xrp_ord_type;
+  logic         [  AccountWidth-1:0]                    xrp_ord_account;
+  logic         [              31:0]                    xrp_ord_client;
+  logic         [      QtyWidth-1:0]                    xrp_ord_quantity;
+  slot_report_t                                         ord_xrp_report;
+  logic                                                 ord_xrp_unknown;
+  logic                                                 xrp_stat_reports_in;
+  logic                                                 xrp_stat_reports_unknown;
+  logic                                                 rpt_tready;
   logic                                                 slot_stat_report_unknown;
   logic                                                 csr_slot_peek_valid;
   peek_request_t                                        csr_slot_peek;
@@ -148,8 +167,6 @@ module ptr_top
   logic         [  CsrDataWidth-1:0]                    aud_csr_head;
   logic         [  CsrDataWidth-1:0]                    aud_csr_drops;
   logic                                                 aud_csr_error;
-  logic                                                 xrp_stat_reports_in;
-  logic                                                 xrp_stat_reports_unknown;
   logic                                                 aud_awvalid;
   logic                                                 aud_wvalid;
   logic                                                 aud_bready;
@@ -178,7 +195,8 @@ module ptr_top
   logic                                                 egr_tvalid;
   logic                                                 ntc_tvalid;
 
-  assign top_init_done = ref_init_done && acct_init_done && ord_init_done && slot_init_done;
+  assign top_init_done = ref_init_done && acct_init_done && ord_init_done && slot_init_done
+      && thr_init_done;
   assign top_ing_hold  = dec_ing_hold || ord_ing_hold || slot_ing_hold || ref_ing_hold;
 
   // Register file
@@ -216,9 +234,9 @@ module ptr_top
       .csr_kill_heartbeat_o      (csr_kill_heartbeat),
       .csr_kill_watchdog_period_o(csr_kill_watchdog_period),
       .csr_kill_query_account_o  (csr_kill_query_account),
-      .kill_csr_active_i         (1'b0),
-      .kill_csr_state_i          ('0),
-      .kill_csr_query_result_i   (1'b0),
+      .kill_csr_active_i         (kill_csr_active),
+      .kill_csr_state_i          (kill_csr_state),
+      .kill_csr_query_result_i   (kill_csr_query_result),
       .csr_aud_enable_o          (csr_aud_enable),
       .csr_aud_base_o            (csr_aud_base),
       .csr_aud_size_o            (csr_aud_size),
@@ -254,16 +272,52 @@ module ptr_top
       .ing_csr_update_pop_o     (ing_csr_update_pop),
       .ref_ing_update_ready_i   (ref_ing_update_ready),
       .acct_ing_update_ready_i  (acct_ing_update_ready && slot_ing_update_ready),
-      .kill_ing_inject_valid_i  (1'b0),
-      .kill_ing_inject_session_i('0),
-      .kill_ing_inject_account_i('0),
+      .kill_ing_inject_valid_i  (kill_ing_inject_valid),
+      .kill_ing_inject_session_i(kill_ing_inject_session),
+      .kill_ing_inject_account_i(kill_ing_inject_account),
       .ing_kill_inject_ready_o  (ing_kill_inject_ready),
-      .kill_ing_abort_i         (1'b0),
+      .kill_ing_abort_i         (kill_ing_abort),
       .ing_kill_open_o          (ing_kill_open),
       .ing_beat_s1_o            (ing_beat_s1),
       .ing_update_s1_o          (ing_update_s1),
       .ing_stat_frame_error_o   (ing_stat_frame_error),
       .ing_stat_stall_o         (ing_stat_stall)
+  );
+
+  // Kill state, watchdog and mass cancels
+  ptr_kill u_kill (
+      .clk_i                     (clk_i),
+      .rst_ni                    (rst_n),
+      .csr_kill_command_valid_i  (csr_kill_command_valid),
+      .csr_kill_command_i        (csr_kill_command),
+      .csr_kill_heartbeat_i      (csr_kill_heartbeat),
+      .csr_kill_watchdog_period_i(csr_kill_watchdog_period),
+      .csr_kill_query_account_i  (csr_kill_query_account),
+      .csr_kill_session_enable_i (csr_ing_session_enable),
+      .top_kill_pin_i            (kill_sync),
+      .ing_kill_beat_s1_i        (ing_beat_s1),
+      .kill_ing_inject_valid_o   (kill_ing_inject_valid),
+      .kill_ing_inject_session_o (kill_ing_inject_session),
+      .kill_ing_inject_account_o (kill_ing_inject_account),
+      .ing_kill_inject_ready_i   (ing_kill_inject_ready),
+      .kill_ing_abort_o          (kill_ing_abort),
+      .kill_thr_hit_s3_o         (kill_thr_hit_s3),
+      .kill_acct_hit_s4_o        (kill_acct_hit_s4),
+      .kill_csr_active_o         (kill_csr_active),
+      .kill_csr_state_o          (kill_csr_state),
+      .kill_csr_query_result_o   (kill_csr_query_result)
+  );
+
+  // Token buckets
+  ptr_thr u_thr (
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_n),
+      .ing_thr_beat_s1_i       (ing_beat_s1),
+      .ing_thr_update_s1_i     (ing_update_s1),
+      .acct_thr_configured_s3_i(acct_thr_configured_s3),
+      .kill_thr_hit_s3_i       (kill_thr_hit_s3),
+      .thr_acct_reject_s4_o    (thr_acct_reject_s4),
+      .thr_init_done_o         (thr_init_done)
   );
 
   // Instrument table
@@ -321,6 +375,28 @@ module ptr_top
       .data_o(top_beat_s6)
   );
 
+  // Execution reports
+  ptr_xrp u_xrp (
+      .clk_i                     (clk_i),
+      .rst_ni                    (rst_n),
+      .rpt_tvalid_i              (rpt_tvalid_i),
+      .rpt_tready_o              (rpt_tready),
+      .rpt_tdata_i               (rpt_tdata_i),
+      .rpt_tkeep_i               (rpt_tkeep_i),
+      .rpt_tlast_i               (rpt_tlast_i),
+      .top_xrp_init_done_i       (top_init_done),
+      .xrp_ord_valid_o           (xrp_ord_valid),
+      .xrp_ord_type_o            (xrp_ord_type),
+      .xrp_ord_account_o         (xrp_ord_account),
+      .xrp_ord_client_o          (xrp_ord_client),
+      .xrp_ord_quantity_o        (xrp_ord_quantity),
+      .ord_xrp_report_i          (ord_xrp_report),
+      .ord_xrp_unknown_i         (ord_xrp_unknown),
+      .xrp_slot_report_o         (xrp_slot_report),
+      .xrp_stat_reports_in_o     (xrp_stat_reports_in),
+      .xrp_stat_reports_unknown_o(xrp_stat_reports_unknown)
+  );
+
   // Open orders
   ptr_ord u_ord (
       .clk_i                 (clk_i),
@@ -328,9 +404,16 @@ module ptr_top
       .ing_ord_beat_s1_i     (ing_beat_s1),
       .ref_ord_instr_s2_i    (ref_lane_instr_s2),
       .acct_ord_verdict_s6_i (slot_verdict_s6),
+      .xrp_ord_valid_i       (xrp_ord_valid),
+      .xrp_ord_type_i        (xrp_ord_type),
+      .xrp_ord_account_i     (xrp_ord_account),
+      .xrp_ord_client_i      (xrp_ord_client),
+      .xrp_ord_quantity_i    (xrp_ord_quantity),
       .ord_acct_reason_s5_o  (ord_acct_reason_s5),
       .ord_acct_capacity_s5_o(ord_acct_capacity_s5),
       .ord_slot_replace_s3_o (ord_slot_replace_s3),
+      .ord_xrp_report_o      (ord_xrp_report),
+      .ord_xrp_unknown_o     (ord_xrp_unknown),
       .ord_ing_hold_o        (ord_ing_hold),
       .ord_init_done_o       (ord_init_done)
   );
@@ -345,6 +428,7 @@ module ptr_top
       .lane_acct_result_s4_i  (lane_acct_result_s4),
       .ord_acct_reason_s5_i   (ord_acct_reason_s5),
       .ord_acct_capacity_s5_i (ord_acct_capacity_s5),
+      .ord_acct_replace_s3_i  (ord_slot_replace_s3),
       .loop_acct_reject_s5_i  (slot_acct_reject_s5),
       .kill_acct_hit_s4_i     (kill_acct_hit_s4),
       .thr_acct_reject_s4_i   (thr_acct_reject_s4),
@@ -447,6 +531,7 @@ module ptr_top
   // Handshake outputs are gated with the internal reset. A synchronizer that starts low in
   // simulation never gives the units a reset edge, and the outputs must be low from the first edge.
   assign ing_tready_o  = rst_n && ing_tready;
+  assign rpt_tready_o  = rst_n && rpt_tready;
   assign egr_tvalid_o  = rst_n && egr_tvalid;
   assign ntc_tvalid_o  = rst_n && ntc_tvalid;
   assign csr_awready_o = rst_n && csr_awready;
@@ -458,34 +543,13 @@ module ptr_top
   assign aud_wvalid_o  = rst_n && aud_wvalid;
   assign aud_bready_o  = rst_n && aud_bready;
 
-  // Kill and throttle have no unit yet
-  assign kill_acct_hit_s4   = 1'b0;
-  assign thr_acct_reject_s4 = 1'b0;
-
-  // Reports have no source yet, so the report ingress stays closed
-  assign xrp_slot_report          = '0;
-  assign xrp_stat_reports_in      = 1'b0;
-  assign xrp_stat_reports_unknown = 1'b0;
-  assign rpt_tready_o             = 1'b0;
-
-  // Inputs and outputs without a consumer until the report, kill and audit units land
+  // Inputs without a consumer
   logic unused_ports;
 
   assign unused_ports = ^{
-    rpt_tvalid_i,
-    rpt_tdata_i,
-    rpt_tkeep_i,
-    rpt_tlast_i,
     csr_awprot_i,
     csr_arprot_i,
-    ing_kill_inject_ready,
-    ing_kill_open,
-    csr_kill_command_valid,
-    csr_kill_command,
-    csr_kill_heartbeat,
-    csr_kill_watchdog_period,
-    csr_kill_query_account,
-    acct_thr_configured_s3
+    ing_kill_open
   };
 
 endmodule

@@ -1,0 +1,351 @@
+// Write pool of the quote-slot table
+//
+// One pool of entries holds the writes that some copy of the table has not
+// taken yet. An entry holds one slot (set and way), the parts written, the
+// whole record and a pending bit per copy, and it is live while any pending
+// bit is set. Entries never move.
+//
+// Merge rule. The writes of a cycle are taken in port order. A write goes into
+// the live entry of its slot, else into the entry an earlier write of the
+// cycle opened for the slot, else it opens the lowest index that was not live
+// after the previous edge, several openings of a cycle taking the free indices
+// in port order. It copies the parts it names into the record, adds them to
+// the entry's parts and makes the entry pending in every copy. A slot so never
+// has two live entries.
+//
+// Drain rule. Each bank has a pointer. In each cycle with drains enabled the
+// bank takes the first entry from its pointer on, wrapping, that is live, lies
+// in the bank and is pending in a copy that is free for the bank. The free
+// copies with that pending bit write the entry and clear the bit, unless a
+// write goes to the entry in the same cycle, and the pointer moves past it.
+module ptr_slot_queue
+  import ptr_slot_pkg::*;
+#(
+    parameter  int unsigned Depth      = 16,
+    parameter  int unsigned Ports      = 3,
+    parameter  int unsigned Copies     = 2,
+    parameter  int unsigned Banks      = 4,
+    localparam int unsigned IndexWidth = (Depth > 1) ? $clog2(Depth) : 1,
+    localparam int unsigned CountWidth = $clog2(Depth + 1),
+    localparam int unsigned BankWidth  = (Banks > 1) ? $clog2(Banks) : 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input slot_write_t [Ports-1:0] write_i,
+
+    input logic                          drain_enable_i,
+    input logic [Banks-1:0][Copies-1:0]  free_i,
+
+    output logic        [Depth-1:0]                    live_o,
+    output logic        [Depth-1:0][SlotSetWidth-1:0]  entry_set_o,
+    output logic        [Depth-1:0][SlotWayWidth-1:0]  entry_way_o,
+    output slot_parts_t [Depth-1:0]                    entry_parts_o,
+    output slot_record_t [Depth-1:0]                   entry_record_o,
+    output logic        [CountWidth-1:0]               live_count_o,
+
+    output logic         [Banks-1:0]                   drain_valid_o,
+    output logic         [Banks-1:0][Copies-1:0]       drain_copy_o,
+    output logic         [Banks-1:0][SlotSetWidth-1:0] drain_set_o,
+    output logic         [Banks-1:0][SlotWayWidth-1:0] drain_way_o,
+    output slot_parts_t  [Banks-1:0]                   drain_parts_o,
+    output slot_record_t [Banks-1:0]                   drain_record_o
+);
+
+  if (Banks < 2 || (Banks & (Banks - 1)) != 0 || Banks > (1 << SlotSetWidth)) begin : g_bad_banks
+    $error("ptr_slot_queue needs a power-of-two bank count of at least two");
+  end
+
+  typedef struct packed {
+    logic [SlotSetWidth-1:0] set;
+    logic [SlotWayWidth-1:0] way;
+  } slot_id_t;
+
+  // Entries
+  logic         [Depth-1:0][Copies-1:0] pending_q;
+  slot_id_t     [Depth-1:0]             id_q;
+  slot_parts_t  [Depth-1:0]             parts_q;
+  slot_record_t [Depth-1:0]             record_q;
+  logic         [Depth-1:0]             live;
+
+  always_comb begin
+    for (int unsigned index = 0; index < Depth; index++) begin
+      live[index] = |pending_q[index];
+    end
+  end
+
+  // A bank is named by the low bits of the set
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [BankWidth-1:0] set_bank(input logic [SlotSetWidth-1:0] set);
+    return BankWidth'(set);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Lowest set bit of a vector, by a parallel prefix OR, so that a pick
+  // over the whole pool stays a few gates deep
+  function automatic logic [Depth-1:0] lowest_one(input logic [Depth-1:0] bits);
+    logic [Depth-1:0] below;
+    below = bits << 1;
+    for (int unsigned step = 1; step < Depth; step = step * 2) begin
+      below = below | (below << step);
+    end
+    return bits & ~below;
+  endfunction
+
+  // Free entries, and how many free entries lie below each, from the
+  // registers alone by a parallel prefix sum. The k-th free entry is where
+  // the k-th opening of the cycle goes.
+  logic [Depth-1:0] free;
+  logic [Depth-1:0][CountWidth-1:0] free_rank;
+  logic [CountWidth-1:0] free_count;
+  logic [Ports-1:0][Depth-1:0] free_at_rank;
+
+  assign free = ~live;
+
+  always_comb begin
+    logic [Depth-1:0][CountWidth-1:0] sum;
+    for (int unsigned index = 0; index < Depth; index++) begin
+      sum[index] = CountWidth'(free[index]);
+    end
+    for (int unsigned step = 1; step < Depth; step = step * 2) begin
+      logic [Depth-1:0][CountWidth-1:0] next;
+      for (int unsigned index = 0; index < Depth; index++) begin
+        next[index] = (index >= step) ? sum[index] + sum[index-step] : sum[index];
+      end
+      sum = next;
+    end
+    for (int unsigned index = 0; index < Depth; index++) begin
+      free_rank[index] = (index == 0) ? '0 : sum[index-1];
+    end
+    free_count = sum[Depth-1];
+    for (int unsigned rank = 0; rank < Ports; rank++) begin
+      for (int unsigned index = 0; index < Depth; index++) begin
+        free_at_rank[rank][index] = free[index] && free_rank[index] == CountWidth'(rank);
+      end
+    end
+  end
+
+  // Openings. A write opens an entry when no live entry and no earlier write
+  // of the cycle has its slot, and its rank among the openings picks the free
+  // index of the same rank.
+  slot_id_t [Ports-1:0] write_id;
+  logic [Ports-1:0][Depth-1:0] id_match;
+  logic [Ports-1:0][Ports-1:0] same_slot;
+  logic [Ports-1:0] write_live_hit;
+  logic [Ports-1:0] open;
+  logic [Ports-1:0][CountWidth-1:0] open_rank;
+  logic [Ports-1:0][Depth-1:0] open_at;
+  logic [Depth-1:0] opened;
+  slot_id_t [Depth-1:0] opened_id;
+  logic [CountWidth-1:0] open_count;
+
+  always_comb begin
+    for (int unsigned port = 0; port < Ports; port++) begin
+      write_id[port] = '{set: write_i[port].set, way: write_i[port].way};
+    end
+    for (int unsigned port = 0; port < Ports; port++) begin
+      for (int unsigned index = 0; index < Depth; index++) begin
+        id_match[port][index] = id_q[index] == write_id[port];
+      end
+      write_live_hit[port] = |(id_match[port] & live);
+      for (int unsigned earlier = 0; earlier < Ports; earlier++) begin
+        same_slot[port][earlier] = earlier < port && write_i[port].valid
+            && write_i[earlier].valid && write_id[earlier] == write_id[port];
+      end
+      open[port] = write_i[port].valid && !write_live_hit[port] && same_slot[port] == '0;
+    end
+    for (int unsigned port = 0; port < Ports; port++) begin
+      open_rank[port] = '0;
+      for (int unsigned earlier = 0; earlier < port; earlier++) begin
+        open_rank[port] = open_rank[port] + CountWidth'(open[earlier]);
+      end
+    end
+    open_count = open_rank[Ports-1] + CountWidth'(open[Ports-1]);
+  end
+
+  always_comb begin
+    opened = '0;
+    opened_id = '0;
+    for (int unsigned port = 0; port < Ports; port++) begin
+      open_at[port] = '0;
+      for (int unsigned rank = 0; rank < Ports; rank++) begin
+        if (open[port] && open_rank[port] == CountWidth'(rank)) begin
+          open_at[port] = free_at_rank[rank];
+        end
+      end
+      opened = opened | open_at[port];
+      for (int unsigned index = 0; index < Depth; index++) begin
+        if (open_at[port][index]) begin
+          opened_id[index] = opened_id[index] | write_id[port];
+        end
+      end
+    end
+  end
+
+  // Each write lands in the live entry of its slot, in the entry it opens, or
+  // in the entry that an earlier write of the cycle opened for its slot
+  logic [Ports-1:0][Depth-1:0] target;
+  logic [Depth-1:0] written;
+
+  always_comb begin
+    written = '0;
+    for (int unsigned port = 0; port < Ports; port++) begin
+      target[port] = (write_i[port].valid ? (id_match[port] & live) : '0) | open_at[port];
+      for (int unsigned earlier = 0; earlier < port; earlier++) begin
+        if (same_slot[port][earlier]) begin
+          target[port] = target[port] | open_at[earlier];
+        end
+      end
+      written = written | target[port];
+    end
+  end
+
+  // Drains, one entry per bank and cycle, the first eligible one at or after
+  // the pointer, else the first eligible one
+  logic [Banks-1:0][IndexWidth-1:0] pointer_q;
+  logic [Banks-1:0][Depth-1:0] drain_pick;
+  logic [Banks-1:0][IndexWidth-1:0] drain_index;
+  logic [Depth-1:0][Copies-1:0] drained;
+
+  always_comb begin
+    drained = '0;
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      logic [Depth-1:0] eligible;
+      logic [Depth-1:0] high;
+      for (int unsigned index = 0; index < Depth; index++) begin
+        eligible[index] = drain_enable_i && live[index]
+            && set_bank(id_q[index].set) == BankWidth'(bank)
+            && |(pending_q[index] & free_i[bank]);
+        high[index] = IndexWidth'(index) >= pointer_q[bank];
+      end
+      drain_pick[bank] = ((eligible & high) != '0) ? lowest_one(eligible & high)
+          : lowest_one(eligible);
+      drain_valid_o[bank] = eligible != '0;
+      drain_index[bank] = '0;
+      drain_copy_o[bank] = '0;
+      for (int unsigned index = 0; index < Depth; index++) begin
+        if (drain_pick[bank][index]) begin
+          drain_index[bank] = drain_index[bank] | IndexWidth'(index);
+          drain_copy_o[bank] = drain_copy_o[bank] | (pending_q[index] & free_i[bank]);
+          drained[index] = drained[index] | (pending_q[index] & free_i[bank]);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      drain_set_o[bank] = '0;
+      drain_way_o[bank] = '0;
+      drain_parts_o[bank] = '0;
+      drain_record_o[bank] = '0;
+      for (int unsigned index = 0; index < Depth; index++) begin
+        if (drain_pick[bank][index]) begin
+          drain_set_o[bank] |= id_q[index].set;
+          drain_way_o[bank] |= id_q[index].way;
+          drain_parts_o[bank] |= parts_q[index];
+          drain_record_o[bank] |= record_q[index];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pointer_q <= '0;
+    end else begin
+      for (int unsigned bank = 0; bank < Banks; bank++) begin
+        if (drain_valid_o[bank]) begin
+          pointer_q[bank] <= (32'(drain_index[bank]) + 1 == Depth) ? '0
+              : drain_index[bank] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Entry state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+    end else begin
+      for (int unsigned index = 0; index < Depth; index++) begin
+        if (written[index]) begin
+          pending_q[index] <= '1;
+        end else begin
+          pending_q[index] <= pending_q[index] & ~drained[index];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned index = 0; index < Depth; index++) begin
+      if (opened[index]) begin
+        id_q[index] <= opened_id[index];
+      end
+      if (written[index]) begin
+        logic [Ports-1:0] quote_by;
+        logic [Ports-1:0] holding_by;
+        logic [Ports-1:0] quote_last;
+        logic [Ports-1:0] holding_last;
+        logic quote_later;
+        logic holding_later;
+        slot_parts_t parts;
+        slot_record_t record;
+        for (int unsigned port = 0; port < Ports; port++) begin
+          quote_by[port] = target[port][index] && write_i[port].parts.quote;
+          holding_by[port] = target[port][index] && write_i[port].parts.holding;
+        end
+        // The last port that writes a part wins it
+        quote_later = 1'b0;
+        holding_later = 1'b0;
+        for (int unsigned port = Ports; port > 0; port--) begin
+          quote_last[port-1] = quote_by[port-1] && !quote_later;
+          holding_last[port-1] = holding_by[port-1] && !holding_later;
+          quote_later = quote_later || quote_by[port-1];
+          holding_later = holding_later || holding_by[port-1];
+        end
+        parts = opened[index] ? '0 : parts_q[index];
+        parts.quote = parts.quote || quote_later;
+        parts.holding = parts.holding || holding_later;
+        record = '0;
+        for (int unsigned port = 0; port < Ports; port++) begin
+          if (quote_last[port]) begin
+            record.valid = record.valid | write_i[port].record.valid;
+            record.account = record.account | write_i[port].record.account;
+            record.instrument = record.instrument | write_i[port].record.instrument;
+            record.quote = record.quote | write_i[port].record.quote;
+          end
+          if (holding_last[port]) begin
+            record.holding = record.holding | write_i[port].record.holding;
+          end
+        end
+        if (!quote_later) begin
+          record.valid = record_q[index].valid;
+          record.account = record_q[index].account;
+          record.instrument = record_q[index].instrument;
+          record.quote = record_q[index].quote;
+        end
+        if (!holding_later) begin
+          record.holding = record_q[index].holding;
+        end
+        parts_q[index] <= parts;
+        record_q[index] <= record;
+      end
+    end
+  end
+
+  // Outputs
+  always_comb begin
+    live_count_o = CountWidth'($countones(live));
+    for (int unsigned index = 0; index < Depth; index++) begin
+      entry_set_o[index] = id_q[index].set;
+      entry_way_o[index] = id_q[index].way;
+    end
+  end
+
+  assign live_o = live;
+  assign entry_parts_o = parts_q;
+  assign entry_record_o = record_q;
+
+endmodule

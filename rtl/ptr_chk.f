@@ -11,6 +11,7 @@ rtl/chk/ptr_dec_chk.sv
 rtl/chk/ptr_top_chk.sv
 rtl/chk/ptr_ord_bank_chk.sv
 rtl/chk/ptr_ord_chk.sv
+rtl/chk/ptr_xrp_chk.sv
 rtl/chk/ptr_fence_chk.sv
 rtl/chk/ptr_slot_bank_chk.sv
 rtl/chk/ptr_slot_queue_chk.sv

@@ -587,6 +587,24 @@ before ``r + 8`` is judged without it, and every entry of a later beat with it,
 for the gross, long and short checks alike. Two reports are applied in arrival
 order.
 
+In-flight rule. A quote report acts on the live quote only when no quote entry
+of a beat accepted at edge ``r + 7`` or ``r + 8`` touches the same slot. An
+entry touches a slot when its message passed the framer's checks, its account
+and instrument are configured, and it was not rejected with CAPACITY, whatever
+its later outcome. When such an entry exists, the report moves only the
+position, exactly as if that entry had replaced the quote. This is
+conservative, because an entry that is later rejected at message level leaves
+the old quote live with its full quantity until the slot is next quoted,
+cancelled or filled. The reference model applies the same rule.
+
+A quote version is closed when an ack, a cancel or an exchange reject for that
+version is applied while it is the live version, and a new quote written to the
+slot opens its own version. A slot is freed when the report that makes its
+live quantities, open quantities and position all zero with a closed version is
+applied. The freed way can be taken by a new key in a beat accepted at or after
+edge ``r + 11``, and a beat accepted at ``r + 9`` or ``r + 10`` still finds the
+way taken, although for its checks the slot holds nothing.
+
 Single-order reports and order messages. The open-order table is read when a
 message starts and written only once its verdict is known, so a single-order
 report and an order message of the same account and client id that come close
@@ -617,8 +635,9 @@ of its order accepted at edges 98 to 101, is seen by a replace accepted at edge
 Single orders in flight. The open-order checks of a message whose first beat
 is accepted at edge ``f`` see every new order and replace with ``l ≤ f − 2``.
 A single order with ``l = f − 1``, or for a replace also ``l = f − 2``, is
-still undecided. It counts as below when it passed the framer's checks (TYPE to
-SEQUENCE) and its own open-order checks, whatever its later outcome.
+still undecided. It counts in the ways listed below when it passed the framer's
+checks (TYPE to SEQUENCE) and its own open-order checks, whatever its later
+outcome.
 
 * A new order of the same account and client id with ``l = f − 1`` makes a new
   order a DUPLICATE, and counts as open for a cancel.
@@ -640,24 +659,6 @@ read at ``e``. The ingress hold in Ingress ready counts these levels. For
 example, one-beat cancels that all read one bank stop its first copy from
 draining, and fills of orders in that bank then raise the hold after seven of
 them.
-
-In-flight rule. A quote report acts on the live quote only when no quote entry
-of a beat accepted at edge ``r + 7`` or ``r + 8`` touches the same slot. An
-entry touches a slot when its message passed the framer's checks, its account
-and instrument are configured, and it was not rejected with CAPACITY, whatever
-its later outcome. When such an entry exists, the report moves only the
-position, exactly as if that entry had replaced the quote. This is
-conservative, because an entry that is later rejected at message level leaves
-the old quote live with its full quantity until the slot is next quoted,
-cancelled or filled. The reference model applies the same rule.
-
-A quote version is closed when an ack, a cancel or an exchange reject for that
-version is applied while it is the live version, and a new quote written to the
-slot opens its own version. A slot is freed when the report that makes its
-live quantities, open quantities and position all zero with a closed version is
-applied. The freed way can be taken by a new key in a beat accepted at or after
-edge ``r + 11``, and a beat accepted at ``r + 9`` or ``r + 10`` still finds the
-way taken, although for its checks the slot holds nothing.
 
 Kill
 ----

@@ -337,9 +337,10 @@ write until the entry beat arrives, which takes its way and hand-over from it.
 The report parser (ptr_xrp) checks each packet's shape and assembles the
 32-byte report. In the large build the ready drops for one cycle after every
 beat, which spaces reports two cycles apart as the two beats of the small build
-do. A single-order report (ptr_ord_report) reads the report copy at ``r + 1``, matches at
-``r + 2``, and at ``r + 3`` settles the order with that cycle's writes folded in
-and splits the open quantity into what leaves and what stays. Both products
+do. A single-order report (ptr_ord_report) reads the report copy at
+``r + 1``, matches at ``r + 2``, and at ``r + 3`` settles the order with that
+cycle's writes folded in and splits the open quantity into what leaves and what
+stays. Both products
 with the unit notional are built in carry-save form there and added at
 ``r + 4``, so the slot path's report and the rewritten order are both
 registered at edge ``r + 4``. A quote report waits in a four-stage delay line,

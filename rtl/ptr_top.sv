@@ -111,6 +111,7 @@ module ptr_top
   logic                                                 ing_stat_stall;
   logic                                                 ref_ing_update_ready;
   logic                                                 ref_init_done;
+  logic                                                 ref_ing_hold;
   instr_rec_t   [     LaneCount-1:0]                    ref_lane_instr_s2;
   lane_result_t [     LaneCount-1:0]                    lane_acct_result_s4;
   verdict_t                                             acct_dec_verdict_s6;
@@ -128,7 +129,16 @@ module ptr_top
   logic                                                 ord_ing_hold;
   logic                                                 ord_init_done;
   logic                                                 kill_acct_hit_s4;
+  logic                                                 kill_thr_hit_s3;
+  logic                                                 kill_ing_inject_valid;
+  logic         [               7:0]                    kill_ing_inject_session;
+  logic         [              15:0]                    kill_ing_inject_account;
+  logic                                                 kill_ing_abort;
+  logic                                                 kill_csr_active;
+  logic         [  CsrDataWidth-1:0]                    kill_csr_state;
+  logic                                                 kill_csr_query_result;
   logic                                                 thr_acct_reject_s4;
+  logic                                                 thr_init_done;
   logic                                                 acct_thr_configured_s3;
   ord_replace_t [     LaneCount-1:0]                    ord_slot_replace_s3;
   slot_report_t                                         xrp_slot_report;
@@ -148,7 +158,18 @@ module ptr_top
   logic                                                 slot_csr_peek_done;
   peek_result_t                                         slot_csr_peek;
   logic                                                 top_ing_hold;
-  logic         [     StatCount-1:0][StatStepWidth-1:0] dec_csr_stat;
+  logic         [     StatCount-1:0][StatStepWidth-1:0] dec_aud_stat;
+  logic                                                 dec_aud_valid;
+  logic         [AuditRecordBeats*AuditDataWidth-1:0]   dec_aud_record;
+  logic         [     StatCount-1:0][ CsrDataWidth-1:0] aud_csr_stat;
+  logic                                                 csr_aud_size_write;
+  logic                                                 csr_aud_control_write;
+  logic         [  CsrDataWidth-1:0]                    aud_csr_head;
+  logic         [  CsrDataWidth-1:0]                    aud_csr_drops;
+  logic                                                 aud_csr_error;
+  logic                                                 aud_awvalid;
+  logic                                                 aud_wvalid;
+  logic                                                 aud_bready;
   logic         [  SessionCount-1:0]                    csr_ing_session_enable;
   logic         [  SessionCount-1:0]                    csr_ing_seq_resync;
   logic                                                 csr_ing_update_valid;
@@ -173,19 +194,10 @@ module ptr_top
   logic                                                 ing_tready;
   logic                                                 egr_tvalid;
   logic                                                 ntc_tvalid;
-  logic         [     StatCount-1:0][StatStepWidth-1:0] top_csr_stat;
 
-  assign top_init_done = ref_init_done && acct_init_done && ord_init_done && slot_init_done;
-  assign top_ing_hold  = dec_ing_hold || ord_ing_hold || slot_ing_hold;
-
-  // Statistics
-  always_comb begin
-    top_csr_stat = dec_csr_stat;
-    top_csr_stat[StatFrameErrors] = StatStepWidth'(ing_stat_frame_error);
-    top_csr_stat[StatStallCycles] = StatStepWidth'(ing_stat_stall);
-    top_csr_stat[StatReportsIn] = StatStepWidth'(xrp_stat_reports_in);
-    top_csr_stat[StatReportsLost] = StatStepWidth'(xrp_stat_reports_unknown);
-  end
+  assign top_init_done = ref_init_done && acct_init_done && ord_init_done && slot_init_done
+      && thr_init_done;
+  assign top_ing_hold  = dec_ing_hold || ord_ing_hold || slot_ing_hold || ref_ing_hold;
 
   // Register file
   ptr_csr u_csr (
@@ -209,7 +221,6 @@ module ptr_top
       .csr_rdata_o               (csr_rdata_o),
       .csr_rresp_o               (csr_rresp_o),
       .top_csr_init_done_i       (top_init_done),
-      .top_csr_stat_i            (top_csr_stat),
       .top_csr_kill_pin_i        (kill_sync),
       .csr_ing_session_enable_o  (csr_ing_session_enable),
       .csr_ing_seq_resync_o      (csr_ing_seq_resync),
@@ -223,15 +234,23 @@ module ptr_top
       .csr_kill_heartbeat_o      (csr_kill_heartbeat),
       .csr_kill_watchdog_period_o(csr_kill_watchdog_period),
       .csr_kill_query_account_o  (csr_kill_query_account),
-      .kill_csr_active_i         (1'b0),
-      .kill_csr_state_i          ('0),
-      .kill_csr_query_result_i   (1'b0),
+      .kill_csr_active_i         (kill_csr_active),
+      .kill_csr_state_i          (kill_csr_state),
+      .kill_csr_query_result_i   (kill_csr_query_result),
       .csr_aud_enable_o          (csr_aud_enable),
       .csr_aud_base_o            (csr_aud_base),
       .csr_aud_size_o            (csr_aud_size),
       .csr_aud_tail_o            (csr_aud_tail),
-      .aud_csr_head_i            ('0),
-      .aud_csr_drops_i           ('0)
+      .csr_aud_size_write_o      (csr_aud_size_write),
+      .csr_aud_control_write_o   (csr_aud_control_write),
+      .aud_csr_head_i            (aud_csr_head),
+      .aud_csr_drops_i           (aud_csr_drops),
+      .aud_csr_error_i           (aud_csr_error),
+      .aud_csr_stat_i            (aud_csr_stat),
+      .csr_slot_peek_valid_o     (csr_slot_peek_valid),
+      .csr_slot_peek_o           (csr_slot_peek),
+      .slot_csr_peek_done_i      (slot_csr_peek_done),
+      .slot_csr_peek_i           (slot_csr_peek)
   );
 
   // Framer
@@ -253,16 +272,52 @@ module ptr_top
       .ing_csr_update_pop_o     (ing_csr_update_pop),
       .ref_ing_update_ready_i   (ref_ing_update_ready),
       .acct_ing_update_ready_i  (acct_ing_update_ready && slot_ing_update_ready),
-      .kill_ing_inject_valid_i  (1'b0),
-      .kill_ing_inject_session_i('0),
-      .kill_ing_inject_account_i('0),
+      .kill_ing_inject_valid_i  (kill_ing_inject_valid),
+      .kill_ing_inject_session_i(kill_ing_inject_session),
+      .kill_ing_inject_account_i(kill_ing_inject_account),
       .ing_kill_inject_ready_o  (ing_kill_inject_ready),
-      .kill_ing_abort_i         (1'b0),
+      .kill_ing_abort_i         (kill_ing_abort),
       .ing_kill_open_o          (ing_kill_open),
       .ing_beat_s1_o            (ing_beat_s1),
       .ing_update_s1_o          (ing_update_s1),
       .ing_stat_frame_error_o   (ing_stat_frame_error),
       .ing_stat_stall_o         (ing_stat_stall)
+  );
+
+  // Kill state, watchdog and mass cancels
+  ptr_kill u_kill (
+      .clk_i                     (clk_i),
+      .rst_ni                    (rst_n),
+      .csr_kill_command_valid_i  (csr_kill_command_valid),
+      .csr_kill_command_i        (csr_kill_command),
+      .csr_kill_heartbeat_i      (csr_kill_heartbeat),
+      .csr_kill_watchdog_period_i(csr_kill_watchdog_period),
+      .csr_kill_query_account_i  (csr_kill_query_account),
+      .csr_kill_session_enable_i (csr_ing_session_enable),
+      .top_kill_pin_i            (kill_sync),
+      .ing_kill_beat_s1_i        (ing_beat_s1),
+      .kill_ing_inject_valid_o   (kill_ing_inject_valid),
+      .kill_ing_inject_session_o (kill_ing_inject_session),
+      .kill_ing_inject_account_o (kill_ing_inject_account),
+      .ing_kill_inject_ready_i   (ing_kill_inject_ready),
+      .kill_ing_abort_o          (kill_ing_abort),
+      .kill_thr_hit_s3_o         (kill_thr_hit_s3),
+      .kill_acct_hit_s4_o        (kill_acct_hit_s4),
+      .kill_csr_active_o         (kill_csr_active),
+      .kill_csr_state_o          (kill_csr_state),
+      .kill_csr_query_result_o   (kill_csr_query_result)
+  );
+
+  // Token buckets
+  ptr_thr u_thr (
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_n),
+      .ing_thr_beat_s1_i       (ing_beat_s1),
+      .ing_thr_update_s1_i     (ing_update_s1),
+      .acct_thr_configured_s3_i(acct_thr_configured_s3),
+      .kill_thr_hit_s3_i       (kill_thr_hit_s3),
+      .thr_acct_reject_s4_o    (thr_acct_reject_s4),
+      .thr_init_done_o         (thr_init_done)
   );
 
   // Instrument table
@@ -273,6 +328,7 @@ module ptr_top
       .ing_ref_update_s1_i   (ing_update_s1),
       .ref_lane_instr_s2_o   (ref_lane_instr_s2),
       .ref_ing_update_ready_o(ref_ing_update_ready),
+      .ref_ing_hold_o        (ref_ing_hold),
       .ref_init_done_o       (ref_init_done)
   );
 
@@ -372,6 +428,7 @@ module ptr_top
       .lane_acct_result_s4_i  (lane_acct_result_s4),
       .ord_acct_reason_s5_i   (ord_acct_reason_s5),
       .ord_acct_capacity_s5_i (ord_acct_capacity_s5),
+      .ord_acct_replace_s3_i  (ord_slot_replace_s3),
       .loop_acct_reject_s5_i  (slot_acct_reject_s5),
       .kill_acct_hit_s4_i     (kill_acct_hit_s4),
       .thr_acct_reject_s4_i   (thr_acct_reject_s4),
@@ -426,7 +483,49 @@ module ptr_top
       .ntc_tkeep_o          (ntc_tkeep_o),
       .ntc_tlast_o          (ntc_tlast_o),
       .dec_ing_hold_o       (dec_ing_hold),
-      .dec_csr_stat_o       (dec_csr_stat)
+      .dec_aud_valid_o      (dec_aud_valid),
+      .dec_aud_record_o     (dec_aud_record),
+      .dec_aud_stat_o       (dec_aud_stat)
+  );
+
+  // Audit records and statistics
+  ptr_aud u_aud (
+      .clk_i                    (clk_i),
+      .rst_ni                   (rst_n),
+      .dec_aud_valid_i          (dec_aud_valid),
+      .dec_aud_record_i         (dec_aud_record),
+      .csr_aud_enable_i         (csr_aud_enable),
+      .csr_aud_base_i           (csr_aud_base),
+      .csr_aud_size_i           (csr_aud_size),
+      .csr_aud_tail_i           (csr_aud_tail),
+      .csr_aud_size_write_i     (csr_aud_size_write),
+      .csr_aud_control_write_i  (csr_aud_control_write),
+      .aud_csr_head_o           (aud_csr_head),
+      .aud_csr_drops_o          (aud_csr_drops),
+      .aud_csr_error_o          (aud_csr_error),
+      .dec_aud_stat_i           (dec_aud_stat),
+      .ing_aud_frame_error_i    (ing_stat_frame_error),
+      .ing_aud_stall_i          (ing_stat_stall),
+      .xrp_aud_reports_in_i     (xrp_stat_reports_in),
+      .xrp_aud_reports_unknown_i(xrp_stat_reports_unknown),
+      .slot_aud_report_unknown_i(slot_stat_report_unknown),
+      .aud_csr_stat_o           (aud_csr_stat),
+      .aud_awvalid_o            (aud_awvalid),
+      .aud_awready_i            (aud_awready_i),
+      .aud_awaddr_o             (aud_awaddr_o),
+      .aud_awlen_o              (aud_awlen_o),
+      .aud_awsize_o             (aud_awsize_o),
+      .aud_awburst_o            (aud_awburst_o),
+      .aud_awcache_o            (aud_awcache_o),
+      .aud_awprot_o             (aud_awprot_o),
+      .aud_wvalid_o             (aud_wvalid),
+      .aud_wready_i             (aud_wready_i),
+      .aud_wdata_o              (aud_wdata_o),
+      .aud_wstrb_o              (aud_wstrb_o),
+      .aud_wlast_o              (aud_wlast_o),
+      .aud_bvalid_i             (aud_bvalid_i),
+      .aud_bready_o             (aud_bready),
+      .aud_bresp_i              (aud_bresp_i)
   );
 
   // Handshake outputs are gated with the internal reset. A synchronizer that starts low in
@@ -440,54 +539,17 @@ module ptr_top
   assign csr_bvalid_o  = rst_n && csr_bvalid;
   assign csr_arready_o = rst_n && csr_arready;
   assign csr_rvalid_o  = rst_n && csr_rvalid;
+  assign aud_awvalid_o = rst_n && aud_awvalid;
+  assign aud_wvalid_o  = rst_n && aud_wvalid;
+  assign aud_bready_o  = rst_n && aud_bready;
 
-  // Kill and throttle have no unit yet
-  assign kill_acct_hit_s4   = 1'b0;
-  assign thr_acct_reject_s4 = 1'b0;
-
-  // Peeks have no source yet
-  assign csr_slot_peek_valid = 1'b0;
-  assign csr_slot_peek       = '0;
-
-  // Audit has no unit yet, so the audit master stays idle
-  assign aud_awvalid_o = 1'b0;
-  assign aud_awaddr_o  = '0;
-  assign aud_awlen_o   = '0;
-  assign aud_awsize_o  = '0;
-  assign aud_awburst_o = '0;
-  assign aud_awcache_o = '0;
-  assign aud_awprot_o  = '0;
-  assign aud_wvalid_o  = 1'b0;
-  assign aud_wdata_o   = '0;
-  assign aud_wstrb_o   = '0;
-  assign aud_wlast_o   = 1'b0;
-  assign aud_bready_o  = 1'b0;
-
-  // Inputs and outputs without a consumer until the kill and audit units land
+  // Inputs without a consumer
   logic unused_ports;
 
   assign unused_ports = ^{
-    aud_awready_i,
-    aud_wready_i,
-    aud_bvalid_i,
-    aud_bresp_i,
     csr_awprot_i,
     csr_arprot_i,
-    ing_kill_inject_ready,
-    ing_kill_open,
-    csr_kill_command_valid,
-    csr_kill_command,
-    csr_kill_heartbeat,
-    csr_kill_watchdog_period,
-    csr_kill_query_account,
-    csr_aud_enable,
-    csr_aud_base,
-    csr_aud_size,
-    csr_aud_tail,
-    acct_thr_configured_s3,
-    slot_stat_report_unknown,
-    slot_csr_peek_done,
-    slot_csr_peek
+    ing_kill_open
   };
 
 endmodule

@@ -99,6 +99,7 @@ module ptr_tb;
   // Expected AXI4-Lite responses
   typedef struct {
     bit        known;
+    longint    edge_taken;
     bit [11:0] addr;
     bit [31:0] data;
     bit [31:0] mask;
@@ -111,6 +112,8 @@ module ptr_tb;
   int quiet_edges;
   int quiet_reports;
   int x_reports;
+  int ready_reports;
+  bit report_taken_before;
 
   function automatic bit is_high(logic value);
     return value === 1'b1;
@@ -136,6 +139,7 @@ module ptr_tb;
     if (ar_hs) begin
       csr_expect_t expect_read;
       expect_read.addr = csr.araddr;
+      expect_read.edge_taken = e;
       expect_read.known =
           model.csr_read(e, csr.araddr, expect_read.data, expect_read.mask, expect_read.resp);
       read_expect.push_back(expect_read);
@@ -148,13 +152,24 @@ module ptr_tb;
     if (aw_hs && w_hs) write_expect.push_back(model.csr_write(e, csr.awaddr, csr.wdata));
 
     if (ing_hs) model.ingress(e, ing.tdata, ing.tkeep, ing.tlast, ctrl.tod_ns);
-    if (rpt_hs) model.report(e, rpt.tdata, rpt.tlast);
+    if (rpt_hs) model.report(e, rpt.tdata, rpt.tkeep, rpt.tlast);
+
+    // Report ready by the rule of the build, once init has ended
+    if (rst_n && quiet_edges == 0 && model.init_seen &&
+        is_high(rpt.tready) != model.report_ready_expected(report_taken_before)) begin
+      env.test_errors++;
+      if (ready_reports++ < ReportErrorLimit)
+        $error("rpt_tready_o is %0b at edge %0d, expected %0b", is_high(rpt.tready), e,
+               model.report_ready_expected(report_taken_before));
+    end
+    report_taken_before = rpt_hs;
 
     scoreboard.ingress_edge(e, is_high(ing.tvalid), is_high(ing.tready));
     scoreboard.egress_edge(e, is_high(egr.tvalid), is_high(egr.tready), egr.tdata, egr.tkeep,
                            is_high(egr.tlast), is_high(egr.tuser));
     scoreboard.notice_edge(e, is_high(ntc.tvalid), is_high(ntc.tready), ntc.tdata, ntc.tkeep,
                            is_high(ntc.tlast));
+    scoreboard.ready_edge(e, is_high(ing.tready));
 
     // Responses against the model
     if (is_high(csr.bvalid) && is_high(csr.bready)) begin
@@ -175,6 +190,8 @@ module ptr_tb;
         $error("read response without a read at edge %0d", e);
       end else begin
         automatic csr_expect_t want = read_expect.pop_front();
+        if (want.addr == RegPeekStatus && csr.rresp == 2'b00)
+          model.peek_status_seen(want.edge_taken, csr.rdata[0]);
         if (want.known && (csr.rresp !== want.resp ||
                            (csr.rdata & want.mask) !== (want.data & want.mask))) begin
           env.csr_errors++;
@@ -229,8 +246,8 @@ module ptr_tb;
   // Entry counters once the traffic has drained. The model gives no value after a kill or when
   // slot sets overflow unnamed, and the check says so rather than passing quietly.
   task automatic check_entry_counters();
-    bit [11:0] addresses[2] = '{RegEntryIn, RegEntryRejected};
-    string names[2] = '{"ENTRY_IN", "ENTRY_REJECTED"};
+    bit [11:0] addresses[4] = '{RegEntryIn, RegEntryRejected, RegReportsIn, RegReportsUnknown};
+    string names[4] = '{"ENTRY_IN", "ENTRY_REJECTED", "REPORTS_IN", "REPORTS_UNKNOWN"};
     int waited = 0;
     while (!model.counters_quiet(
         e
@@ -301,6 +318,7 @@ module ptr_tb;
 
     ptr_tests_pkg::run_test(name, env);
     env.drain();
+    env.check_exposure(env.exposure_account_limit);
     check_entry_counters();
 
     scoreboard.final_check();

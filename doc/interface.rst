@@ -621,60 +621,6 @@ before ``r + 8`` is judged without it, and every entry of a later beat with it,
 for the gross, long and short checks alike. Two reports are applied in arrival
 order.
 
-Single-order reports and order messages. The open-order table is read when a
-message starts and written only once its verdict is known, so a single-order
-report and an order message of the same account and client id that come close
-together are ordered by the rules below. Let ``r`` be the edge at which the
-report's last beat was accepted, and for an order message let ``f`` be the edge
-of its first beat and ``l`` the edge of the beat with its order entry
-(``f = l`` in the large build).
-
-* The report acts on the orders left by every earlier report and by every new
-  order and replace with ``l ≤ r − 3``.
-* The open-order checks of a message (DUPLICATE, UNKNOWN_ID and a full order
-  set) see the reports with ``r ≤ f − 1``. The order that a replace takes over
-  for its checks and its notional is the one left by the reports with
-  ``r ≤ l − 2``.
-* A replace is rejected with UNKNOWN_ID when a fill, cancel or exchange reject
-  of its account and client id has ``r`` from ``l − 1`` to ``l + 2``. In the
-  small build this is found on the entry beat, so it is a late rejection (see
-  Verdicts and egress).
-* Otherwise a report and a message that fall outside these windows do not see
-  each other. A new order or cancel is then judged without the report, and a
-  report for a new order not yet seen finds no order.
-
-For example, in the large build a fill accepted at edge 100 rejects a replace
-of its order accepted at edges 98 to 101, is seen by a replace accepted at edge
-102 or later, and acts on the order as rewritten by a replace accepted at edge
-97 or earlier.
-
-Single orders in flight. The open-order checks of a message whose first beat
-is accepted at edge ``f`` see every new order and replace with ``l ≤ f − 2``.
-A single order with ``l = f − 1``, or for a replace also ``l = f − 2``, is
-still undecided. It counts as below when it passed the framer's checks (TYPE to
-SEQUENCE) and its own open-order checks, whatever its later outcome.
-
-* A new order of the same account and client id with ``l = f − 1`` makes a new
-  order a DUPLICATE, and counts as open for a cancel.
-* A new order of the same set with ``l = f − 1`` holds a way in the full-set
-  check of a new order.
-* A new order or replace of the same account and client id with ``l = f − 1``
-  or ``l = f − 2`` makes a replace UNKNOWN_ID.
-
-Open-order banks. Each of the 4 banks keeps two copies of its rows. The
-first copy is read at edge ``f + 1`` by the first beat of every message of
-type 1 to 3, and the second at edge ``r + 1`` by every single-order report
-whose account is below the account count. An accepted new order or replace
-writes its bank at edge ``l + 6``, and a fill, cancel or exchange reject that
-found its order writes at edge ``r + 5``. Both copies take every write from one
-queue of 16 entries. At each edge a copy that is not read takes the oldest
-write it has not yet taken, so its level after edge ``e`` is its level after
-``e − 1``, plus the writes at ``e``, less one when it held a write and was not
-read at ``e``. The ingress hold in Ingress ready counts these levels. For
-example, one-beat cancels that all read one bank stop its first copy from
-draining, and fills of orders in that bank then raise the hold after seven of
-them.
-
 In-flight rule. A quote report acts on the live quote only when no quote entry
 of a beat accepted at edges ``r + 4`` to ``r + 8`` touches the same slot. An
 entry touches a slot when its message passed the framer's checks, its account
@@ -709,6 +655,61 @@ an ack for another version. An order entry of a beat accepted at ``r + 7`` or
 does on a key without a slot, so the slot comes back holding no quote. The freed way can be taken by a new key in a beat accepted at or after
 edge ``r + 11``, and a beat accepted at ``r + 9`` or ``r + 10`` still finds the
 way taken, although for its checks the slot holds nothing.
+
+Single-order reports and order messages. The open-order table is read when a
+message starts and written only once its verdict is known, so a single-order
+report and an order message of the same account and client id that come close
+together are ordered by the rules below. Let ``r`` be the edge at which the
+report's last beat was accepted, and for an order message let ``f`` be the edge
+of its first beat and ``l`` the edge of the beat with its order entry
+(``f = l`` in the large build).
+
+* The report acts on the orders left by every earlier report and by every new
+  order and replace with ``l ≤ r − 3``.
+* The open-order checks of a message (DUPLICATE, UNKNOWN_ID and a full order
+  set) see the reports with ``r ≤ f − 1``. The order that a replace takes over
+  for its checks and its notional is the one left by the reports with
+  ``r ≤ l − 2``.
+* A replace is rejected with UNKNOWN_ID when a fill, cancel or exchange reject
+  of its account and client id has ``r`` from ``l − 1`` to ``l + 2``. In the
+  small build this is found on the entry beat, so it is a late rejection (see
+  Verdicts and egress).
+* Otherwise a report and a message that fall outside these windows do not see
+  each other. A new order or cancel is then judged without the report, and a
+  report for a new order not yet seen finds no order.
+
+For example, in the large build a fill accepted at edge 100 rejects a replace
+of its order accepted at edges 98 to 101, is seen by a replace accepted at edge
+102 or later, and acts on the order as rewritten by a replace accepted at edge
+97 or earlier.
+
+Single orders in flight. The open-order checks of a message whose first beat
+is accepted at edge ``f`` see every new order and replace with ``l ≤ f − 2``.
+A single order with ``l = f − 1``, or for a replace also ``l = f − 2``, is
+still undecided. It counts in the ways listed below when it passed the framer's
+checks (TYPE to SEQUENCE) and its own open-order checks, whatever its later
+outcome.
+
+* A new order of the same account and client id with ``l = f − 1`` makes a new
+  order a DUPLICATE, and counts as open for a cancel.
+* A new order of the same set with ``l = f − 1`` holds a way in the full-set
+  check of a new order.
+* A new order or replace of the same account and client id with ``l = f − 1``
+  or ``l = f − 2`` makes a replace UNKNOWN_ID.
+
+Open-order banks. Each of the 4 banks keeps two copies of its rows. The
+first copy is read at edge ``f + 1`` by the first beat of every message of
+type 1 to 3, and the second at edge ``r + 1`` by every single-order report
+whose account is below the account count. An accepted new order or replace
+writes its bank at edge ``l + 6``, and a fill, cancel or exchange reject that
+found its order writes at edge ``r + 5``. Both copies take every write from one
+queue of 16 entries. At each edge a copy that is not read takes the oldest
+write it has not yet taken, so its level after edge ``e`` is its level after
+``e − 1``, plus the writes at ``e``, less one when it held a write and was not
+read at ``e``. The ingress hold in Ingress ready counts these levels. For
+example, one-beat cancels that all read one bank stop its first copy from
+draining, and fills of orders in that bank then raise the hold after seven of
+them.
 
 Kill
 ----

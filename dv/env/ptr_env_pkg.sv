@@ -907,21 +907,66 @@ package ptr_env_pkg;
     int beats;
   } burst_t;
 
+  typedef struct {
+    bit [127:0] data;
+    bit [15:0]  strb;
+    bit         last;
+  } audit_beat_t;
+
   class ptr_dma_mem;
     virtual ptr_tb_audit_if vif;
     virtual ptr_tb_ctrl_if ctrl;
     bit [7:0] mem[longint unsigned];
     burst_t bursts[$];
+    audit_beat_t early[$];
     int responses;
     int ready_percent;
     int beat_in_burst;
     int errors;
     longint records_beats;
+    longint burst_count;
+
+    // Data may come before its address when set, so wready is not held back by awready
+    bit early_data;
+
+    // Holds wready low, to keep a burst outstanding
+    bit w_hold;
+
+    // Ring window that every burst must stay inside, none when the size is 0
+    longint unsigned ring_base;
+    longint unsigned ring_size;
 
     function new(virtual ptr_tb_audit_if vif, virtual ptr_tb_ctrl_if ctrl);
       this.vif = vif;
       this.ctrl = ctrl;
       ready_percent = 100;
+    endfunction
+
+    function void fail(string text);
+      errors++;
+      $error("[audit memory] edge %0d: %s", ctrl.edge_count, text);
+    endfunction
+
+    function void check_burst(burst_t burst);
+      longint unsigned last_byte = burst.addr + 64'(16 * burst.beats) - 1;
+      if (burst.addr[3:0] != 0) fail($sformatf("burst address 0x%0h not 16-byte aligned", burst.addr));
+      if (burst.addr[63:12] != last_byte[63:12])
+        fail($sformatf("burst at 0x%0h of %0d beats crosses a 4 KB boundary", burst.addr, burst.beats));
+      if (ring_size != 0 && (burst.addr < ring_base || last_byte >= ring_base + ring_size))
+        fail($sformatf("burst at 0x%0h of %0d beats leaves the ring", burst.addr, burst.beats));
+    endfunction
+
+    function void write_beat(audit_beat_t beat);
+      longint unsigned addr = bursts[0].addr + 16 * beat_in_burst;
+      for (int i = 0; i < 16; i++) if (beat.strb[i]) mem[addr+64'(i)] = beat.data[8*i+:8];
+      records_beats++;
+      beat_in_burst++;
+      if ((beat_in_burst == bursts[0].beats) != beat.last) fail("wlast does not match awlen");
+      if (beat_in_burst == bursts[0].beats) begin
+        void'(bursts.pop_front());
+        beat_in_burst = 0;
+        responses++;
+      end
     endfunction
 
     task run();
@@ -933,6 +978,8 @@ package ptr_env_pkg;
         @(posedge vif.clk);
         if (ctrl.rst_n !== 1'b1) begin
           bursts.delete();
+          early.delete();
+          burst_count = 0;
           responses = 0;
           beat_in_burst = 0;
         end else begin
@@ -941,34 +988,184 @@ package ptr_env_pkg;
             burst_t burst;
             burst.addr  = vif.awaddr;
             burst.beats = int'(vif.awlen) + 1;
-            if (vif.awburst != 2'b01 || vif.awsize != 3'd4) begin
-              $error("audit burst not INCR of 16-byte beats");
-              errors++;
-            end
+            if (vif.awburst != 2'b01 || vif.awsize != 3'd4) fail("burst not INCR of 16-byte beats");
+            check_burst(burst);
             bursts.push_back(burst);
+            burst_count++;
           end
-          if (vif.wvalid === 1'b1 && vif.wready === 1'b1 && bursts.size() > 0) begin
-            longint unsigned addr = bursts[0].addr + 16 * beat_in_burst;
-            for (int i = 0; i < 16; i++) if (vif.wstrb[i]) mem[addr+64'(i)] = vif.wdata[8*i+:8];
-            records_beats++;
-            beat_in_burst++;
-            if ((beat_in_burst == bursts[0].beats) != (vif.wlast === 1'b1)) begin
-              $error("audit wlast does not match awlen");
-              errors++;
-            end
-            if (beat_in_burst == bursts[0].beats) begin
-              void'(bursts.pop_front());
-              beat_in_burst = 0;
-              responses++;
-            end
+          if (vif.wvalid === 1'b1 && vif.wready === 1'b1) begin
+            audit_beat_t beat;
+            beat.data = vif.wdata;
+            beat.strb = vif.wstrb;
+            beat.last = vif.wlast === 1'b1;
+            early.push_back(beat);
           end
+          while (early.size() > 0 && bursts.size() > 0) write_beat(early.pop_front());
+          if (early.size() > 0 && !early_data) fail("write data without a burst address");
         end
         #(DriveDelay);
         vif.awready = ($urandom_range(99) < ready_percent);
-        vif.wready  = (bursts.size() > 0) && ($urandom_range(99) < ready_percent);
+        vif.wready = (bursts.size() > 0 || early_data) && !w_hold &&
+            ($urandom_range(99) < ready_percent);
         vif.bvalid  = (responses > 0);
         vif.bresp   = 2'b00;
       end
+    endtask
+  endclass
+
+  // Host side of the audit ring: takes records from tail to head and matches each one with the
+  // model's next record. A model record passed over is one that the gate dropped, so the drop
+  // counter must equal the records passed over once the ring is quiet.
+  class ptr_audit_ring;
+    ptr_host host;
+    ptr_dma_mem dma;
+    ptr_model_pkg::ptr_model model;
+    bit enabled;
+    bit consume;
+    longint unsigned base;
+    int unsigned size;
+    int unsigned tail;
+    int matched;
+    int passed_over;
+    int errors;
+    int model_resets;
+
+    function new(ptr_host host, ptr_dma_mem dma);
+      this.host = host;
+      this.dma  = dma;
+      consume   = 1'b1;
+    endfunction
+
+    function void fail(string text);
+      errors++;
+      $error("[audit ring] %s", text);
+    endfunction
+
+    function bit [7:0] ring_byte(int unsigned offset);
+      longint unsigned addr = base + 64'((offset) % size);
+      return dma.mem.exists(addr) ? dma.mem[addr] : 8'h00;
+    endfunction
+
+    static function int unsigned record_length(int unsigned count);
+      return (count > 176) ? 64 : (count > 48) ? 48 : 32;
+    endfunction
+
+    // Follow the ring registers as the model holds them, so a test that programs the ring
+    // itself is checked as well. A reset empties the ring and the model's records.
+    function void follow_registers();
+      if (model == null) return;
+      if (model.reset_calls != model_resets) begin
+        model_resets = model.reset_calls;
+        enabled = 1'b0;
+      end
+      if (enabled || !model.reg_audit_control[0] || model.reg_audit_size < 256) return;
+      enabled = 1'b1;
+      base = {model.reg_audit_base_high, model.reg_audit_base_low[31:4], 4'h0};
+      size = model.reg_audit_size;
+      tail = model.reg_audit_tail;
+      matched = 0;
+      passed_over = 0;
+      dma.ring_base = base;
+      dma.ring_size = 64'(size);
+    endfunction
+
+    // Program and enable a ring with no traffic in flight
+    task start(longint unsigned ring_base, int unsigned ring_size);
+      host.write(RegAuditControl, 0);
+      host.write(RegAuditBaseLow, ring_base[31:0]);
+      host.write(RegAuditBaseHigh, ring_base[63:32]);
+      host.write(RegAuditSize, ring_size);
+      host.write(RegAuditTail, 0);
+      model.exp_audit_q.delete();
+      enabled = 1'b0;
+      host.write(RegAuditControl, 1);
+      follow_registers();
+    endtask
+
+    function void check_record(bit [511:0] seen, int unsigned length, int unsigned offset);
+      bit [511:0] mask;
+      int found = -1;
+      for (int i = 0; i < model.exp_audit_q.size(); i++) begin
+        bit [511:0] want = model.exp_audit_q[i].data;
+        if (want[143:64] == seen[143:64] && want[191:160] == seen[191:160]) begin
+          found = i;
+          break;
+        end
+      end
+      if (found < 0) begin
+        fail($sformatf("record at offset %0d matches no message: %h", offset, seen[255:0]));
+        return;
+      end
+      passed_over += found;
+      repeat (found) void'(model.exp_audit_q.pop_front());
+      begin
+        ptr_model_pkg::exp_audit_t want = model.exp_audit_q.pop_front();
+        mask = '0;
+        for (int b = 0; b < 8 * int'(length); b++) mask[b] = 1'b1;
+        if (!want.time_known) mask[63:0] = '0;
+        if (want.length != length) begin
+          fail($sformatf("record at offset %0d is %0d bytes, expected %0d", offset, length,
+                         want.length));
+        end else if ((seen & mask) != (want.data & mask)) begin
+          fail($sformatf("record at offset %0d differs\n  seen     %h\n  expected %h", offset,
+                         seen & mask, want.data & mask));
+        end
+        matched++;
+      end
+    endfunction
+
+    // Take every record up to the head and hand the space back
+    task take();
+      bit [31:0] head;
+      follow_registers();
+      if (!enabled) return;
+      host.read(RegAuditHead, head);
+      if (head >= size || head[3:0] != 0) begin
+        fail($sformatf("AUDIT_HEAD 0x%0h outside a ring of %0d bytes", head, size));
+        return;
+      end
+      while (tail != head) begin
+        bit [511:0] seen;
+        int unsigned length;
+        int unsigned used = (head - tail + size) % size;
+        for (int b = 0; b < 32; b++) seen[8*b+:8] = ring_byte(tail + b);
+        length = record_length(32'(seen[95:80]));
+        if (length > used) begin
+          fail($sformatf("record at offset %0d of %0d bytes runs past the head at %0d", tail,
+                         length, head));
+          break;
+        end
+        for (int b = 32; b < 64; b++) seen[8*b+:8] = (b < int'(length)) ? ring_byte(tail + b) : 8'h00;
+        check_record(seen, length, tail);
+        tail = (tail + length) % size;
+      end
+      if (consume) host.write(RegAuditTail, tail);
+    endtask
+
+    // With the ring quiet, every model record not found in it must be counted as dropped
+    task final_check(int quiet = 64);
+      bit [31:0] head;
+      bit [31:0] drops;
+      bit [31:0] seen_head = 32'hffff_ffff;
+      int still = 0;
+      follow_registers();
+      if (!enabled) return;
+      while (still < quiet) begin
+        host.read(RegAuditHead, head);
+        if (head == seen_head) still += 8;
+        else still = 0;
+        seen_head = head;
+        repeat (8) @(posedge dma.vif.clk);
+      end
+      take();
+      host.read(RegAuditDrops, drops);
+      if (drops != 32'(passed_over + model.exp_audit_q.size()))
+        fail($sformatf("AUDIT_DROPS %0d, but %0d records were passed over and %0d never written",
+                       drops, passed_over, model.exp_audit_q.size()));
+      $display("[audit ring] %0d records matched, %0d dropped by the count of AUDIT_DROPS",
+               matched, drops);
+      passed_over += model.exp_audit_q.size();
+      model.exp_audit_q.delete();
     endtask
   endclass
 
@@ -977,6 +1174,9 @@ package ptr_env_pkg;
     virtual ptr_tb_ctrl_if ctrl;
     longint unsigned now;
     int phase;
+
+    // Value seen by the gate at each edge
+    longint unsigned at_edge[longint];
 
     function new(virtual ptr_tb_ctrl_if ctrl);
       this.ctrl = ctrl;
@@ -990,8 +1190,11 @@ package ptr_env_pkg;
     task run();
       ctrl.tod_ns <= now;
       forever begin
+        longint unsigned sampled;
         @(posedge ctrl.clk);
+        sampled = ctrl.tod_ns;
         #(DriveDelay);
+        at_edge[ctrl.edge_count] = sampled;
         now += (phase == 7) ? 4 : 3;
         phase = (phase + 1) % 8;
         ctrl.tod_ns = now;
@@ -1014,6 +1217,7 @@ package ptr_env_pkg;
     ptr_exchange exchange;
     ptr_host host;
     ptr_dma_mem dma;
+    ptr_audit_ring audit;
     ptr_time_source clock;
 
     ptr_model_pkg::ptr_model model;
@@ -1057,6 +1261,7 @@ package ptr_env_pkg;
       exchange = new(report_vif, ctrl);
       host = new(csr_vif);
       dma = new(audit_vif, ctrl);
+      audit = new(host, dma);
       clock = new(ctrl);
       watchdog = 200000;
       last_egress_edge = -1;
@@ -1254,6 +1459,11 @@ package ptr_env_pkg;
       cycles(16);
     endtask
 
+    task audit_ring(longint unsigned base, int unsigned size);
+      audit.model = model;
+      audit.start(base, size);
+    endtask
+
     // Wait for the engine to finish and the outputs to go quiet
     task drain(int quiet = 64);
       int still = 0;
@@ -1264,6 +1474,10 @@ package ptr_env_pkg;
         if (egress.beats + notices.beats == seen) still++;
         else still = 0;
       end
+      audit.model = model;
+      audit.final_check();
+      test_errors += audit.errors;
+      audit.errors = 0;
     endtask
   endclass
 

@@ -50,8 +50,9 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     // Neutralize beats are committed once no late rejection can drop them whole
     if (current != null && e > current.t_first + CommitThreshold) commit_current();
 
-    // Injected mass cancels go in between messages while ingress is held
-    if (kill_inject_q.size() > 0 && current == null && !discard_to_last && !ing_tready) begin
+    // Injected mass cancels go in between messages while ingress is held. The rest of an aborted
+    // message may still be discarded behind them, since their bound does not wait for its tlast.
+    if (kill_inject_q.size() > 0 && current == null && !ing_tready) begin
       inject_mass_cancels(e);
     end
 

@@ -112,12 +112,12 @@ does not exist yet, or a test that exists and is listed as a known failure in
        banks tokens and bursts past its rate.
      - minor
      - The level is capped at one millisecond's worth.
-     - *throttle_idle_burst*
+     - *throttle_time_step*
    * - 14
      - A watchdog on the time input fires on a forward time step.
      - minor
      - The watchdog counts clock cycles.
-     - *watchdog_time_step*
+     - *watchdog_expiry*
    * - 15
      - Lane copies from two-port register files need about 640 macros in the
        small build, which is placed and routed whole.

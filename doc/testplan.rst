@@ -40,8 +40,9 @@ host              AXI4-Lite master with independent read and write channels (add
                   and data presented together), staging and commit of instrument,
                   account and throttle updates, kill, unkill, tick classes and
                   session enables
-audit memory      AXI4 slave on the audit write channels, checks INCR 16-byte bursts
-                  and ``wlast``
+audit memory      AXI4 slave on the audit write channels, checks INCR 16-byte bursts,
+                  ``wlast``, bursts inside the ring and none across 4 KB; it can take
+                  write data before its address, or hold ``wready`` low
 time source       ``tod_ns_i`` advancing by 3 or 4 ns per cycle (25 ns every 8 cycles),
                   with steps forward and back
 control           ``rst_ni`` asserted between edges at any cycle and released at an
@@ -66,6 +67,10 @@ Checks made in every test
   and compared with the model's counts. The large build counts several
   entries per cycle, so a lost increment shows here. After a kill the model
   has no count and the log says that the counters were not checked.
+* When the audit ring is enabled, the host takes the records from tail to head
+  and compares each with the model's record of its message, every byte
+  (the time too, except for injected mass cancels). Once the ring is quiet,
+  ``AUDIT_DROPS`` must equal the number of model records that the ring lacks.
 * A watchdog fails the test when it runs past its cycle budget.
 
 What the model does not predict
@@ -88,6 +93,13 @@ counts every prediction that was not exact.
   judged without the kill.
 * A kill abort and its extra zero-keep beat have a deadline, not an exact
   edge.
+* The injected mass cancels have a deadline, not an exact edge. The model
+  injects them at the first edge after the abort at which the ingress is held,
+  while the rest of an aborted message may still be discarded behind them,
+  because their bound does not wait for that message's ``tlast``.
+* Audit records are predicted per message, but which of them the gate drops
+  for a full record FIFO is not, so the audit check counts the records that
+  the ring lacks instead. The tests enable the ring with no traffic in flight.
 * Open-order sets and quote-slot sets are predicted exactly from the
   specification's hashes. Orders and slots leave their tables only through
   execution reports (and a restore frees the slots its message created), so a
@@ -142,7 +154,7 @@ latency_full_load                       random mixed traffic at full load, egres
                                         set and bank
 mq_hot_instrument                       256-entry mass quotes on one slot at full      zero stall
                                         load
-random_traffic                          long random run with gaps, modes, limits,      every report accepted
+random_traffic                          long random run with gaps, modes, limits,      every report accepted, every audit record
                                         updates, egress ready and reports
 same_instrument_twice                   one instrument twice in a beat, the second     lane order within a beat
                                         entry fitting only when the first is rejected
@@ -172,6 +184,48 @@ slot_set_full                           five one-entry mass quotes whose keys   
                                         set by the specification's hash, requotes of   account bits reversed into the set, room
                                         the first four and the fifth, and the fifth    in the next set
                                         account in the next set, in both modes
+kill_mid_message                        a host kill of each scope in each mode while   abort of the open message, KILL from
+                                        the engine pauses inside a message of the      ``k + 4`` by scope, one mass cancel per
+                                        killed account, then unkill                    affected session by ``k + 8 + S + L + 4``
+kill_pin                                the pin raised inside a cycle, messages        first killed start at ``k + 4``, pin over
+                                        starting at ``k + 3`` and ``k + 4``, an        all-scope unkill, pin bits of ``STATUS``
+                                        all-scope unkill while the pin is high         and ``KILL_STATE``
+watchdog_expiry                         heartbeats inside the period across a 5 ms     no kill on a time step, expiry, watchdog
+                                        time step, then none, with steps both ways     bit, period 0 turns it off
+unkill                                  session and account kills side by side, the    one scope's unkill leaves the other,
+                                        unkill of each scope, the pin against unkill   ``KILL_QUERY_RESULT``
+kill_during_hold                        a whole reject-mode message held by a stalled  the held message still sent, the open one
+                                        egress at the kill, and one still open at it   never sent
+kill_during_restore                     a kill right after a reject-mode message is    headroom back whole, GROSS one past the
+                                        dropped for its last entry                     limit after unkill
+kill_reports_busy                       kill and unkill while reports stream           every report accepted
+throttle_window_boundary                a 4-entry message exactly 5,000 cycles         last token in its own start-of-frame cycle
+                                        (15,625 ns) after a 256-entry one that emptied passes, one cycle earlier THROTTLE, a
+                                        its bucket, and one cycle earlier on another   refused message takes nothing
+                                        account
+throttle_session_and_account            one message spends a session and an account    THROTTLE from either bucket and from the
+                                        bucket, then message and entry buckets of      message bucket, buckets turned off
+                                        either kind run out
+throttle_256_entries                    256-entry messages against entry rates of 256  level exactly the count, one past it
+                                        and 255
+throttle_time_step                      steps of −1 ms and +10 ms, then small steps    no refill backwards, level capped at one
+                                        both ways during traffic                       millisecond's worth
+throttle_full_load                      random traffic at full load against small      THROTTLE decisions under backpressure
+                                        buckets, random egress ready, forward steps
+audit_sustained                         full load of messages of two beats or more,    no drop and zero stall, then drops counted
+                                        master always ready, then one-beat messages    exactly
+audit_backpressure                      master never ready, then ready at random, at   drops counted, zero stall, L and M kept
+                                        full load
+audit_ring_wrap                         a 256-byte ring emptied by the host at random  bursts split at the ring end, records
+                                        while records of 32, 48 and 64 bytes are       dropped on a full ring
+                                        written
+audit_time_step                         time steps forward and back during traffic     every time stamp the start-of-frame time
+audit_reset_outstanding                 reset with a burst outstanding, then a         ``AUDIT_HEAD`` and ``AUDIT_DROPS`` 0, no
+                                        register read and write in the first cycle     burst while audit is off, a fresh ring
+                                        after ``rst_ni`` rises
+notices_keep_pace                       every message rejected at full load: header    zero stall, one notice per message
+                                        rejects, dropped orders, mass quotes with
+                                        every entry rejected, in both modes
 ================================ ====== ============================================== ===========================================
 
 Planned tests
@@ -190,12 +244,6 @@ slot_release                   a slot is freed only when empty, flat and its liv
                                the position
 fill_at_every_offset           a fill for the live version at every cycle offset of an
                                in-flight requote, with the exposure invariant at quiescence
-kill_mid_message               kill while the trading engine pauses inside a message, the abort
-                               and the mass cancels within their bound
-throttle_idle_burst            a long idle time, then a burst, with the level capped at one
-                               millisecond's worth
-watchdog_time_step             a forward time step longer than the watchdog period fires nothing
-audit_sustained                one-beat messages at full rate, the drop counter against the model
 restore_concentrated_bank      a dropped 256-entry reject-mode message concentrated in one slot
                                bank while other accounts stream, with the ingress holds
 alternating_accounts_credits   one-beat messages of alternating accounts with report credits

@@ -1592,6 +1592,8 @@ package ptr_tests_pkg;
     finish_checks(env);
   endtask
 
+  `include "ptr_tests_control.svh"
+
   task automatic run_test(string name, ptr_env env);
     case (name)
       "neutralize_basic": test_neutralize_basic(env);
@@ -1619,6 +1621,24 @@ package ptr_tests_pkg;
       "credits_during_messages": test_credits_during_messages(env);
       "order_set_full": test_order_set_full(env);
       "slot_set_full": test_slot_set_full(env);
+      "kill_mid_message": test_kill_mid_message(env);
+      "kill_pin": test_kill_pin(env);
+      "watchdog_expiry": test_watchdog_expiry(env);
+      "unkill": test_unkill(env);
+      "kill_during_hold": test_kill_during_hold(env);
+      "kill_during_restore": test_kill_during_restore(env);
+      "kill_reports_busy": test_kill_reports_busy(env);
+      "throttle_window_boundary": test_throttle_window_boundary(env);
+      "throttle_session_and_account": test_throttle_session_and_account(env);
+      "throttle_256_entries": test_throttle_256_entries(env);
+      "throttle_time_step": test_throttle_time_step(env);
+      "throttle_full_load": test_throttle_full_load(env);
+      "audit_sustained": test_audit_sustained(env);
+      "audit_backpressure": test_audit_backpressure(env);
+      "audit_ring_wrap": test_audit_ring_wrap(env);
+      "audit_time_step": test_audit_time_step(env);
+      "audit_reset_outstanding": test_audit_reset_outstanding(env);
+      "notices_keep_pace": test_notices_keep_pace(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask

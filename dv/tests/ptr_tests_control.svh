@@ -265,6 +265,31 @@ task automatic test_watchdog_expiry(ptr_env env);
   env.cycles(WatchdogCycles * 2);
   void'(send_expect(env, short_quote(env, 0, 1), OutPass));
   finish_checks(env);
+
+  // A heartbeat at the expiry edge wins, and one an edge later is too late
+  env.host.write(RegWatchdogPeriod, WatchdogCycles);
+  for (int late = 0; late < 2; late++) begin
+    longint start;
+    ptr_msg msg = short_quote(env, 0, 2);
+    env.host.write(RegHeartbeat, 1);
+    start = env.model.watchdog_start;
+    wait_edge(env, start + WatchdogCycles - 1 + late);
+    env.host.write(RegHeartbeat, 1);
+    env.cycles(8);
+    if (env.model.watchdog_start == start + WatchdogCycles + late) begin
+      void'(send_expect(env, msg, late ? OutDropped : OutPass, late ? ReasonKill : -1));
+    end else begin
+      $display("heartbeat taken at edge %0d, not %0d, so the model alone judges",
+               env.model.watchdog_start, start + WatchdogCycles + late);
+      env.engine.send(msg);
+    end
+    finish_checks(env);
+  end
+  env.host.write(RegWatchdogPeriod, 0);
+  env.host.unkill(ScopeAll);
+  env.cycles(8);
+  void'(send_expect(env, short_quote(env, 0, 0), OutPass));
+  finish_checks(env);
 endtask
 
 task automatic test_unkill(ptr_env env);

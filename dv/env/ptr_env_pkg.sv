@@ -949,9 +949,11 @@ package ptr_env_pkg;
 
     function void check_burst(burst_t burst);
       longint unsigned last_byte = burst.addr + 64'(16 * burst.beats) - 1;
-      if (burst.addr[3:0] != 0) fail($sformatf("burst address 0x%0h not 16-byte aligned", burst.addr));
+      if (burst.addr[3:0] != 0)
+        fail($sformatf("burst address 0x%0h not 16-byte aligned", burst.addr));
       if (burst.addr[63:12] != last_byte[63:12])
-        fail($sformatf("burst at 0x%0h of %0d beats crosses a 4 KB boundary", burst.addr, burst.beats));
+        fail($sformatf(
+             "burst at 0x%0h of %0d beats crosses a 4 KB boundary", burst.addr, burst.beats));
       if (ring_size != 0 && (burst.addr < ring_base || last_byte >= ring_base + ring_size))
         fail($sformatf("burst at 0x%0h of %0d beats leaves the ring", burst.addr, burst.beats));
     endfunction
@@ -1007,8 +1009,8 @@ package ptr_env_pkg;
         vif.awready = ($urandom_range(99) < ready_percent);
         vif.wready = (bursts.size() > 0 || early_data) && !w_hold &&
             ($urandom_range(99) < ready_percent);
-        vif.bvalid  = (responses > 0);
-        vif.bresp   = 2'b00;
+        vif.bvalid = (responses > 0);
+        vif.bresp = 2'b00;
       end
     endtask
   endclass
@@ -1104,11 +1106,15 @@ package ptr_env_pkg;
         for (int b = 0; b < 8 * int'(length); b++) mask[b] = 1'b1;
         if (!want.time_known) mask[63:0] = '0;
         if (want.length != length) begin
-          fail($sformatf("record at offset %0d is %0d bytes, expected %0d", offset, length,
-                         want.length));
+          fail($sformatf(
+               "record at offset %0d is %0d bytes, expected %0d", offset, length, want.length));
         end else if ((seen & mask) != (want.data & mask)) begin
-          fail($sformatf("record at offset %0d differs\n  seen     %h\n  expected %h", offset,
-                         seen & mask, want.data & mask));
+          fail($sformatf(
+               "record at offset %0d differs\n  seen     %h\n  expected %h",
+               offset,
+               seen & mask,
+               want.data & mask
+               ));
         end
         matched++;
       end
@@ -1131,11 +1137,12 @@ package ptr_env_pkg;
         for (int b = 0; b < 32; b++) seen[8*b+:8] = ring_byte(tail + b);
         length = record_length(32'(seen[95:80]));
         if (length > used) begin
-          fail($sformatf("record at offset %0d of %0d bytes runs past the head at %0d", tail,
-                         length, head));
+          fail($sformatf(
+               "record at offset %0d of %0d bytes runs past the head at %0d", tail, length, head));
           break;
         end
-        for (int b = 32; b < 64; b++) seen[8*b+:8] = (b < int'(length)) ? ring_byte(tail + b) : 8'h00;
+        for (int b = 32; b < 64; b++)
+        seen[8*b+:8] = (b < int'(length)) ? ring_byte(tail + b) : 8'h00;
         check_record(seen, length, tail);
         tail = (tail + length) % size;
       end
@@ -1160,8 +1167,12 @@ package ptr_env_pkg;
       take();
       host.read(RegAuditDrops, drops);
       if (drops != 32'(passed_over + model.exp_audit_q.size()))
-        fail($sformatf("AUDIT_DROPS %0d, but %0d records were passed over and %0d never written",
-                       drops, passed_over, model.exp_audit_q.size()));
+        fail($sformatf(
+             "AUDIT_DROPS %0d, but %0d records were passed over and %0d never written",
+             drops,
+             passed_over,
+             model.exp_audit_q.size()
+             ));
       $display("[audit ring] %0d records matched, %0d dropped by the count of AUDIT_DROPS",
                matched, drops);
       passed_over += model.exp_audit_q.size();

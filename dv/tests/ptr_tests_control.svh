@@ -63,12 +63,15 @@ endfunction
 // Every injected mass cancel that left after edge k left by the specified bound
 function automatic void check_inject_bound(ptr_env env, longint k, longint since);
   foreach (env.egress.kept[i]) begin
-    word_t header = env.egress.kept[i].header();
+    word_t  header = env.egress.kept[i].header();
     longint edge_out = env.egress.kept[i].first_edge;
     if (header[95] && header[7:0] == TypeMassCancel && edge_out > since)
       env.check(edge_out <= k + KillInjectSlack, $sformatf(
-                "mass cancel of session %0d left at edge %0d, bound %0d", header[15:8], edge_out,
-                k + KillInjectSlack));
+                "mass cancel of session %0d left at edge %0d, bound %0d",
+                header[15:8],
+                edge_out,
+                k + KillInjectSlack
+                ));
   end
 endfunction
 
@@ -80,14 +83,19 @@ function automatic void check_injected(ptr_env env, int counts_before[], int uns
     int seen = injected_count(env, s, field) - counts_before[s];
     env.check(seen == want, $sformatf(
               "%0d mass cancels injected for session %0d after a kill of scope %0d, expected %0d",
-              seen, s, scope, want));
+              seen,
+              s,
+              scope,
+              want
+              ));
   end
 endfunction
 
 task automatic count_injected(ptr_env env, int unsigned scope, int unsigned account,
                               ref int counts[]);
   counts = new[SessionCount];
-  foreach (counts[s]) counts[s] = injected_count(env, s, (scope == ScopeAccount) ? account : 'hffff);
+  foreach (counts[s])
+    counts[s] = injected_count(env, s, (scope == ScopeAccount) ? account : 'hffff);
 endtask
 
 // Kill issued while the trading engine pauses inside a message of the victim account
@@ -167,8 +175,8 @@ task automatic test_kill_pin(ptr_env env);
   ptr_msg msg;
 
   env.bring_up();
-  for (int i = 0; i < 6; i++) void'(send_expect(env, short_quote(env, i % SessionCount, i % 4),
-                                                OutPass));
+  for (int i = 0; i < 6; i++)
+    void'(send_expect(env, short_quote(env, i % SessionCount, i % 4), OutPass));
   env.engine.wait_idle();
   count_injected(env, ScopeAll, 0, injected);
 
@@ -177,7 +185,7 @@ task automatic test_kill_pin(ptr_env env);
   drive_pin(env, p, 1'b1);
   k = p + 2;
   early = env.engine.mass_cancel(0, 0);
-  late  = env.engine.mass_cancel(0, 1);
+  late = env.engine.mass_cancel(0, 1);
   send_at(env, early, k + 3);
   late.gap_before = 0;
   env.engine.send(late, 1);
@@ -188,8 +196,11 @@ task automatic test_kill_pin(ptr_env env);
   env.check(early.first_edge == k + 3, $sformatf(
             "message before the kill started at %0d, not %0d", early.first_edge, k + 3));
   if (late.first_edge != k + 4)
-    $display("message at the kill edge started at %0d, not %0d, so the edge itself was not tried",
-             late.first_edge, k + 4);
+    $display(
+        "message at the kill edge started at %0d, not %0d, so the edge itself was not tried",
+        late.first_edge,
+        k + 4
+    );
   check_injected(env, injected, ScopeAll, 0, 0);
   check_inject_bound(env, k, k);
 
@@ -388,9 +399,10 @@ task automatic test_kill_during_restore(ptr_env env);
 
   // Four entries of 20,000 each, then one outside its collar
   for (int j = 0; j < 4; j++) cases.push_back(quote_case(j, 990, 1010, 10, 10, 0));
-  for (int j = 4; j < 4 * LaneCount + 8; j++) cases.push_back(quote_case(j % 16, 990, 1010, 0, 0, 0));
+  for (int j = 4; j < 4 * LaneCount + 8; j++)
+    cases.push_back(quote_case(j % 16, 990, 1010, 0, 0, 0));
   cases.push_back(quote_case(5, 800, 1010, 10, 10, ReasonCollar));
-  item = send_cases(env, 0, 2, cases);
+  item   = send_cases(env, 0, 2, cases);
   doomed = item.msg;
   item.entry_reasons.delete();
   env.engine.wait_accepted(doomed, doomed.beat_count());
@@ -421,8 +433,8 @@ task automatic test_kill_reports_busy(ptr_env env);
   env.exchange.random_activity(60);
   env.cycles(20);
   env.host.kill(ScopeAll);
-  for (int i = 0; i < 6; i++) void'(send_expect(env, short_quote(env, 0, i % 4), OutDropped,
-                                                ReasonKill));
+  for (int i = 0; i < 6; i++)
+    void'(send_expect(env, short_quote(env, 0, i % 4), OutDropped, ReasonKill));
   env.cycles(30);
   env.host.unkill(ScopeAll);
   env.cycles(8);
@@ -439,7 +451,7 @@ endtask
 // exactly 15,625 ns of the time source, the time in which 256 entries a millisecond refill 4.
 task automatic test_throttle_window_boundary(ptr_env env);
   localparam longint Window = 5000;
-  ptr_msg full[2];
+  ptr_msg full [2];
   ptr_msg probe[2];
   env.bring_up();
   env.host.cfg_throttle(1, 0, 1000, 256);
@@ -669,8 +681,8 @@ task automatic test_audit_time_step(ptr_env env);
     valid_message(env, i % 4, 12);
     if (i % 10 == 9) begin
       env.cycles($urandom_range(30, 1));
-      env.clock.step((i % 20 == 9) ? -longint'($urandom_range(5_000_000)) :
-                                     longint'($urandom_range(5_000_000)));
+      env.clock.step((i % 20 == 9) ? -longint'($urandom_range(5_000_000)) : longint'($urandom_range(
+                     5_000_000)));
     end
   end
   env.drain();
@@ -679,7 +691,7 @@ endtask
 
 task automatic test_audit_reset_outstanding(ptr_env env);
   bit [31:0] value;
-  bit [1:0] resp;
+  bit [ 1:0] resp;
   bit [31:0] head;
   env.bring_up();
   env.audit_ring(AuditBase, 4096);
@@ -720,8 +732,8 @@ task automatic test_audit_reset_outstanding(ptr_env env);
   env.audit_ring(AuditBase, 4096);
   for (int i = 0; i < 40; i++) valid_message(env, i % 4, 12);
   env.drain();
-  env.check(env.audit.matched == 40, $sformatf("%0d records after reset, expected 40",
-                                               env.audit.matched));
+  env.check(env.audit.matched == 40, $sformatf(
+            "%0d records after reset, expected 40", env.audit.matched));
 endtask
 
 // Every message rejected, at full load, with the compact notice layout
@@ -744,10 +756,11 @@ task automatic test_notices_keep_pace(ptr_env env);
     env.engine.send(msg);
   end
   env.drain();
-  env.check(env.notices.kept.size() == 600, $sformatf("%0d notices for 600 rejected messages",
-                                                      env.notices.kept.size()));
+  env.check(env.notices.kept.size() == 600, $sformatf(
+            "%0d notices for 600 rejected messages", env.notices.kept.size()));
   env.check(env.egress.kept.size() == 100, $sformatf(
             "%0d messages on egress, expected the 100 neutralized mass quotes of accounts 0 and 1",
-            env.egress.kept.size()));
+            env.egress.kept.size()
+            ));
   env.check(env.stall_cycles == 0, $sformatf("%0d ingress stall cycles", env.stall_cycles));
 endtask

@@ -304,7 +304,34 @@ task automatic test_watchdog_expiry(ptr_env env);
 endtask
 
 task automatic test_unkill(ptr_env env);
+  longint edge_before;
+  ptr_msg early;
+  ptr_msg late;
   env.bring_up();
+
+  // A host kill taken at edge k: a start at k + 3 passes and one at k + 4 is killed
+  wait_edge(env, env.edge_now() + 2);
+  edge_before = env.edge_now();
+  fork
+    env.host.kill(ScopeAccount, 0, 2);
+  join_none
+  early = env.engine.mass_cancel(0, 2);
+  late  = env.engine.mass_cancel(0, 2);
+  send_at(env, early, edge_before + 4);
+  late.gap_before = 0;
+  env.engine.send(late, 1);
+  env.engine.wait_accepted(late);
+  if (env.model.kill_change_edge == edge_before + 1 && early.first_edge == edge_before + 4 &&
+      late.first_edge == edge_before + 5) begin
+    void'(expect_msg(early, OutPass));
+    void'(expect_msg(late, OutDropped, ReasonKill));
+  end else begin
+    $display("kill taken at edge %0d, messages at %0d and %0d, so the model alone judges them",
+             env.model.kill_change_edge, early.first_edge, late.first_edge);
+  end
+  finish_checks(env);
+  env.host.unkill(ScopeAccount, 0, 2);
+  env.cycles(8);
 
   // Session and account kills side by side
   env.host.kill(ScopeSession, 0);

@@ -192,8 +192,10 @@ kill_pin                                the pin raised inside a cycle, messages 
                                         all-scope unkill while the pin is high         and ``KILL_STATE``
 watchdog_expiry                         heartbeats inside the period across a 5 ms     no kill on a time step, expiry, watchdog
                                         time step, then none, with steps both ways     bit, period 0 turns it off
-unkill                                  session and account kills side by side, the    one scope's unkill leaves the other,
-                                        unkill of each scope, the pin against unkill   ``KILL_QUERY_RESULT``
+unkill                                  starts at ``k + 3`` and ``k + 4`` of a host    first killed start at ``k + 4``, one
+                                        kill, session and account kills side by side,  scope's unkill leaves the other,
+                                        the unkill of each scope, the pin against      ``KILL_QUERY_RESULT``
+                                        unkill
 kill_during_hold                        a whole reject-mode message held by a stalled  the held message still sent, the open one
                                         egress at the kill, and one still open at it   never sent
 kill_during_restore                     a kill right after a reject-mode message is    headroom back whole, GROSS one past the

@@ -214,10 +214,10 @@ does not exist yet, or a test that exists and is listed as a known failure in
        is then either wrongly given CAPACITY or given a way that V2 is still
        written into.
      - serious
-     - Open. The plan must fix the report's read and write edges (read after
-       every write of beats up to ``r + 6`` has landed), and the specification
-       must give the first beat that can take a freed way as an edge from
-       ``r``, as it did before.
+     - The specification keeps edge ``r + 11`` as the first start that can
+       take a freed way, which a report read after the write of beat
+       ``r + 6`` (edge ``r + 12``) still meets, because a lane read in the
+       cycle ending at ``r + 12`` sees the pool after that edge.
      - *slot_release*, a freed way tried by beats ``r + 9`` to ``r + 15``
    * - W-3
      - The specification defines ``ing_tready_o`` from the pool count, which
@@ -229,9 +229,10 @@ does not exist yet, or a test that exists and is listed as a known failure in
        at one edge or the next, and so whether the ingress is ready in that
        cycle. A testbench cannot predict it.
      - minor
-     - Specify the edge and bank of a report's read and of a peek's read
-       relative to their accepting edges, and list the header checks that stop
-       the lane reads.
+     - The specification now lists the checks that start a lane read and
+       ties report-copy reads to the report path's edges. Execution reports
+       and the peek registers still give no read edge, so the count stays
+       unpredictable near the mark while reports or peeks touch a bank.
      - *restore_concentrated_bank* with reports streaming
    * - W-4
      - Small build, a mass quote of account 0 cycling over instruments 0, 4,
@@ -243,8 +244,7 @@ does not exist yet, or a test that exists and is listed as a known failure in
        the ingress stalls about one cycle in six. The plan's bound covers four
        slots in one bank.
      - minor
-     - None in the plan. The specification names the condition, but it falls
-       short of zero stall at full load in the requirements. Two lane copies
-       read by beat parity in the small build would remove it at twice the
-       lane RAM.
-     - *slot_bank_hot_five*
+     - The hold mark is raised by 8, so up to 12 distinct slots (small) and
+       24 (large) in a bank that every lane reads in every cycle never hold.
+       A thirteenth still holds the ingress, as the specification states.
+     - *slot_bank_hot*, 12 and 13 slots in one bank

@@ -531,7 +531,9 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     discard_to_last = 1'b1;
   endfunction
 
-  // Put the abort flag on the last egress beat of the message, or send a zero-keep beat
+  // The kill abort is revealed at edge k + 8, so a beat taken at that edge is the revealing beat
+  // and leaves with the abort flag. A beat taken earlier has passed its select stage by the
+  // decision at k + 13 and leaves as it is, and the abort follows as a zero-keep beat.
   function void mark_abort_beat(longint decided);
     exp_beat_t beat;
     longint deadline;
@@ -539,7 +541,7 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     deadline   = decided + longint'(SessionCount) + LatencyL + 4;
     last_index = egress_q.size() - 1;
     if (last_index >= 0 && egress_q[last_index].message == current.id &&
-        egress_q[last_index].due > decided + SelectDelay) begin
+        egress_q[last_index].due == decided + LatencyL) begin
       egress_q[last_index].last = 1'b1;
       egress_q[last_index].user = 1'b1;
       return;

@@ -233,7 +233,7 @@ does not exist yet, or a test that exists and is listed as a known failure in
        ties report-copy reads to the report path's edges. Execution reports
        and the peek registers still give no read edge, so the count stays
        unpredictable near the mark while reports or peeks touch a bank.
-     - *restore_concentrated_bank* with reports streaming
+     - *restore_bank_concentrated* with reports streaming
    * - W-4
      - Small build, a mass quote of account 0 cycling over instruments 0, 4,
        8, 12 and 16 at full load. Every entry falls in bank 0 and the one lane

@@ -115,7 +115,10 @@ counts every prediction that was not exact.
   are exact, and a message whose first beat is accepted before ``k + 4`` is
   judged without the kill.
 * A kill abort and its extra zero-keep beat have a deadline, not an exact
-  edge.
+  edge. The model takes the abort as revealed at edge ``k + 8``, so a beat of
+  the message taken at that edge leaves with the abort flag, and when the
+  message's last beat came earlier it leaves unchanged and the zero-keep beat
+  follows.
 * The injected mass cancels have a deadline, not an exact edge. The model
   injects them at the first edge after the abort at which the ingress is held,
   while the rest of an aborted message may still be discarded behind them,

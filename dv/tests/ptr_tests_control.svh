@@ -460,6 +460,7 @@ task automatic test_kill_reports_busy(ptr_env env);
   env.exchange.random_activity(60);
   env.cycles(20);
   env.host.kill(ScopeAll);
+  env.cycles(6);
   for (int i = 0; i < 6; i++)
     void'(send_expect(env, short_quote(env, 0, i % 4), OutDropped, ReasonKill));
   env.cycles(30);
@@ -692,7 +693,7 @@ task automatic test_audit_ring_wrap(ptr_env env);
       traffic_done = 1;
     end
     while (!traffic_done) begin
-      env.cycles($urandom_range(60, 5));
+      env.cycles(($urandom_range(3) == 0) ? $urandom_range(400, 150) : $urandom_range(60, 5));
       env.audit.take();
     end
   join

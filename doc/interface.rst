@@ -393,9 +393,22 @@ one that revealed the rejection. A fenced message is dropped whole, makes no
 slot or headroom change at all and sets no fence itself. Since the fence is
 known before a fenced message's first select stage, nothing of it ever needs
 undoing. A single order dropped for its entry, and any message rejected at its
-header, has written nothing, so it sets no fence. A slot that the restored
-message created is freed by the restore, unless a report has moved its
-position meanwhile.
+header, has written nothing, so it sets no fence.
+
+A restore writes back the quote fields alone, with the slot's key and whether
+it holds a slot, and never the position or the open orders. So a slot that the
+restored message created is freed by the restore, and a position that a report
+moved on it in the meantime is dropped with it.
+
+The restored quote gets back its live quantities and notional, but its prices,
+multiplier and version read 0 and its version is open, because the take-back
+keeps only what the lanes' copies of the table hold. A report acts on the live
+quote only when its stored multiplier is not 0, so no report reaches the
+restored quote, and it stays live and counts in exposure until the slot is next
+quoted. A quote report whose slot has its quote restored in the three cycles
+before the report is applied (the cycles that end at edges ``r + 10`` to
+``r + 12``) acts only on the position and frees nothing, so a report and a
+restore on one slot meet in either order.
 
 Reject notices
 --------------
@@ -497,8 +510,8 @@ that starts it:
   Execution reports counts them;
 * the quote-slot write pool count after the edge before (edge ``e − 1`` for
   the cycle that starts at edge ``e``) is above ``9 × LaneCount + 8`` (17
-  small, 44 large). The count after edge ``x`` is the number of reads plus the number of
-  live pool entries:
+  small, 44 large). The count after edge ``x`` is the number of reads plus
+  the number of live pool entries:
 
   - An entry is read at ingest when its message is a mass quote, new order or
     replace that the framer gave no message reason at its header (type,
@@ -521,9 +534,8 @@ that starts it:
   - A copy is free for a bank in a cycle in which it does not read that bank.
     The report copy is read in the cycles in which the report path reads a
     slot for a report or a peek, at the edges that Execution reports and the
-    peek registers give.
-    In each cycle each bank drains the first entry, in index order from its
-    pointer and wrapping, that is live, lies in the bank and is pending in a
+    peek registers give. In each cycle after init each bank drains the first
+    entry, in index order from its pointer and wrapping, that is live, lies in the bank and is pending in a
     copy that is free for the bank. The entry stops being pending in those
     free copies, unless a write goes to it in the same cycle, and the bank's
     pointer (0 after reset) moves to the index after it. An entry is live while
@@ -664,20 +676,37 @@ draining, and fills of orders in that bank then raise the hold after seven of
 them.
 
 In-flight rule. A quote report acts on the live quote only when no quote entry
-of a beat accepted at edge ``r + 7`` or ``r + 8`` touches the same slot. An
+of a beat accepted at edges ``r + 4`` to ``r + 8`` touches the same slot. An
 entry touches a slot when its message passed the framer's checks, its account
 and instrument are configured, and it was not rejected with CAPACITY, whatever
 its later outcome. When such an entry exists, the report moves only the
-position, exactly as if that entry had replaced the quote. This is
-conservative, because an entry that is later rejected at message level leaves
-the old quote live with its full quantity until the slot is next quoted,
-cancelled or filled. The reference model applies the same rule.
+position, exactly as if that entry had replaced the quote, and it neither
+closes the version nor frees the slot. This is conservative, because an entry
+that is later rejected at message level leaves the old quote live with its full
+quantity until the slot is next quoted, cancelled or filled. The reference
+model applies the same rule. The window starts at ``r + 4`` because the
+removed notional is multiplied out from the quote as it stands after the beat
+accepted at ``r + 3``.
+
+A report finds its slot when the slot holds the report's account and
+instrument after the beats accepted up to edge ``r + 5`` have been applied. A
+slot that a beat accepted at ``r + 6`` to ``r + 8`` creates is not found, so
+such a report is counted as one for no slot. Single-order reports follow the
+same rule, with quantity and notional as they leave the open order: a fill
+moves the position, and a fill, cancel or exchange reject lowers the open
+quantity of its side and the open-order notional and returns that notional to
+headroom.
 
 A quote version is closed when an ack, a cancel or an exchange reject for that
 version is applied while it is the live version, and a new quote written to the
-slot opens its own version. A slot is freed when the report that makes its
-live quantities, open quantities and position all zero with a closed version is
-applied. The freed way can be taken by a new key in a beat accepted at or after
+slot opens its own version. A slot that an order creates holds no quote (prices,
+quantities, multiplier and version 0) and its version is closed. A slot is
+freed when a report that finds it, and to which the in-flight rule does not
+apply, leaves its live quantities, open quantities and position all zero with a
+closed version. That holds for a report that changes nothing too, for example
+an ack for another version. An order entry of a beat accepted at ``r + 7`` or
+``r + 8`` on a slot that the report frees creates the slot again, as an order
+does on a key without a slot, so the slot comes back holding no quote. The freed way can be taken by a new key in a beat accepted at or after
 edge ``r + 11``, and a beat accepted at ``r + 9`` or ``r + 10`` still finds the
 way taken, although for its checks the slot holds nothing.
 
@@ -1001,6 +1030,7 @@ message of its client id
 two single orders of one client id by the in-flight rule in Execution reports
 close together
 two reports on one slot            applied in arrival order
+a report and a restore on one slot by the rule in Restore
 an update and a message            by the marker rule in Updates
 a commit and a full queue          SLVERR, nothing queued
 a kill and a message in flight     by the rules in Kill

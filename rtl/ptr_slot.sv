@@ -1,14 +1,12 @@
-// Quote-slot table, lookup and write-back
+// Quote-slot table, lookup, write-back and reports
 //
-// A slot is keyed by account and instrument and lives in one of four ways of
-// a set picked by a hash of the key. Every lane reads its own copy of the
-// lane fields at ingest, and the lookup stage (ptr_slot_lookup) picks a way.
-// The resolve stage lays the writes of the beats three and four ahead over
-// the RAM data, so the headroom loop and the long and short checks see each
-// slot settled up to the beat three ahead. The loop sits here too, and its
-// entry verdicts are joined to the account unit's at cycle 6. Once the loop
-// has decided, the write stage builds each new slot record and sends it to
-// every copy.
+// Each lane reads its own copy of the table at ingest, ptr_slot_lookup picks
+// a way, and the resolve stage lays the writes still in flight over the row,
+// so the headroom loop and the long and short checks see each slot settled up
+// to the beat three ahead. Once the loop has decided, the write stage builds
+// the parts of each slot record that change and sends them to every copy.
+// Execution reports and host peeks use the report copy through
+// ptr_slot_report, and report writes join the lane writes of their cycle.
 module ptr_slot
   import ptr_pkg::*;
   import ptr_cfg_pkg::*;
@@ -17,44 +15,34 @@ module ptr_slot
     input logic clk_i,
     input logic rst_ni,
 
-    input beat_t                        ing_slot_beat_s1_i,
-    input update_t                      ing_slot_update_s1_i,
-    input instr_rec_t   [LaneCount-1:0] ref_slot_instr_s2_i,
-    input lane_result_t [LaneCount-1:0] lane_slot_result_s4_i,
-    input logic         [LaneCount-1:0] acct_slot_squash_s5_i,
-    input verdict_t                     acct_slot_verdict_s6_i,
-    input ord_replace_t [LaneCount-1:0] ord_slot_replace_s3_i,
-    input slot_report_t                 xrp_slot_report_i,
-    input logic                         csr_slot_peek_valid_i,
-    input peek_request_t                csr_slot_peek_i,
+    input beat_t                         ing_slot_beat_s1_i,
+    input update_t                       ing_slot_update_s1_i,
+    input instr_rec_t    [LaneCount-1:0] ref_slot_instr_s2_i,
+    input lane_result_t  [LaneCount-1:0] lane_slot_result_s4_i,
+    input logic          [LaneCount-1:0] acct_slot_squash_s5_i,
+    input verdict_t                      acct_slot_verdict_s6_i,
+    input ord_replace_t  [LaneCount-1:0] ord_slot_replace_s3_i,
+    input slot_report_t                  xrp_slot_report_i,
+    input logic                          csr_slot_peek_valid_i,
+    input peek_request_t                 csr_slot_peek_i,
 
-    output logic     [LaneCount-1:0] slot_acct_reject_s5_o,
-    output verdict_t                 slot_verdict_s6_o,
-    output logic                     slot_ing_update_ready_o,
-    output logic                     slot_ing_hold_o,
-    output logic                     slot_init_done_o,
-    output logic                     slot_csr_peek_done_o,
-    output peek_result_t             slot_csr_peek_o,
-    output logic                     slot_stat_report_unknown_o
+    output logic         [LaneCount-1:0] slot_acct_reject_s5_o,
+    output verdict_t                     slot_verdict_s6_o,
+    output logic                         slot_ing_update_ready_o,
+    output logic                         slot_ing_hold_o,
+    output logic                         slot_init_done_o,
+    output logic                         slot_csr_peek_done_o,
+    output peek_result_t                 slot_csr_peek_o,
+    output logic                         slot_stat_report_unknown_o
 );
 
   localparam int unsigned WayCount = SlotWayCount;
+  localparam int unsigned WayWidth = SlotWayWidth;
   localparam int unsigned SetWidth = SlotSetWidth;
 
-  typedef struct packed {
-    logic valid;
-    slot_key_t key;
-    logic [NotionalWidth-1:0] notional;
-    slot_quantity_t quantity;
-  } slot_record_t;
 
-  localparam int unsigned RecordWidth = $bits(slot_record_t);
-
-  typedef struct packed {
-    logic valid;
-    slot_id_t id;
-    slot_record_t record;
-  } slot_write_t;
+  // The lanes' writes of a cycle, then the report's
+  localparam int unsigned WriteCount = LaneCount + 1;
 
   typedef struct packed {
     slot_id_t id;
@@ -62,6 +50,13 @@ module ptr_slot
   } undo_entry_t;
 
   localparam int unsigned UndoEntryWidth = $bits(undo_entry_t);
+
+  // Quote fields an entry writes besides its quantities
+  typedef struct packed {
+    logic signed [PriceWidth-1:0] bid_px;
+    logic signed [PriceWidth-1:0] ask_px;
+    logic [VersionWidth-1:0] version;
+  } entry_quote_t;
 
   // Lane state from resolve to the write stage
   typedef struct packed {
@@ -72,6 +67,9 @@ module ptr_slot
     slot_key_t key;
     slot_id_t id;
     quantity_entry_t quantity;
+    entry_quote_t quote;
+    logic [MultiplierWidth-1:0] multiplier;
+    ord_replace_t replace;
     slot_record_t settled;
   } lane_write_t;
 
@@ -89,30 +87,24 @@ module ptr_slot
     logic [CountWidth-1:0] count;
   } beat_end_t;
 
-  function automatic logic [SetWidth-1:0] slot_set(input slot_key_t key);
-    logic [SetWidth-1:0] account_bits;
-    account_bits = '0;
-    for (
-        int unsigned bit_index = 0; bit_index < AccountWidth && bit_index < SetWidth; bit_index++
-    ) begin
-      account_bits[SetWidth-1-bit_index] = key.account[bit_index];
-    end
-    return SetWidth'(key.instrument) ^ account_bits;
+  // Only valid and key take part
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic same_key(input slot_record_t record, input slot_key_t key);
+    return record.valid && record.account == key.account && record.instrument == key.instrument;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Writes of the current cycle and of the two before, laid over older data
-  slot_write_t [LaneCount-1:0] write_now;
-  slot_write_t [LaneCount-1:0] write_prev1_q;
-  slot_write_t [LaneCount-1:0] write_prev2_q;
+  slot_write_t [WriteCount-1:0] write_now;
+  slot_write_t [WriteCount-1:0] write_prev1_q;
+  slot_write_t [WriteCount-1:0] write_prev2_q;
 
   function automatic slot_record_t lay_over(input slot_record_t record, input slot_id_t id,
-                                            input slot_write_t [LaneCount-1:0] writes);
+                                            input slot_write_t [WriteCount-1:0] writes);
     slot_record_t result;
     result = record;
-    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-      if (writes[lane].valid && writes[lane].id == id) begin
-        result = writes[lane].record;
-      end
+    for (int unsigned index = 0; index < WriteCount; index++) begin
+      result = slot_write_over(result, id, writes[index]);
     end
     return result;
   endfunction
@@ -125,6 +117,7 @@ module ptr_slot
   logic                         beat_order_s1;
   logic                         beat_judged_s1;
   slot_ingest_t [LaneCount-1:0] ingest_s1;
+  entry_quote_t [LaneCount-1:0] entry_quote_s1;
 
   assign beat_s1 = ing_slot_beat_s1_i;
   assign beat_order_s1 = (beat_s1.msg.header.msg_type == MsgNewOrder)
@@ -149,9 +142,16 @@ module ptr_slot
       ingest_s1[lane].key.instrument = InstrumentWidth'(quote.instrument);
       ingest_s1[lane].set = slot_set(ingest_s1[lane].key);
       ingest_s1[lane].quantity = '0;
+      entry_quote_s1[lane] = '{
+          bid_px: quote.bid_px,
+          ask_px: quote.ask_px,
+          version: {
+            beat_s1.msg.header.seq_num[VersionWidth-EntryIndexWidth-1:0], beat_s1.entry_index[lane]
+          }
+      };
       if (beat_order_s1) begin
         ingest_s1[lane].quantity.order = 1'b1;
-        ingest_s1[lane].quantity.sell = order.side != '0;
+        ingest_s1[lane].quantity.sell  = order.side != '0;
         if (order.side != '0) begin
           ingest_s1[lane].quantity.ask = order.qty;
         end else begin
@@ -207,77 +207,61 @@ module ptr_slot
       .account_init_done_o       (account_init_done)
   );
 
-  // Lane copies. A small bridge packs this unit's records into the store's
-  // record type, whose lane view holds every field kept here. The report
-  // copy's ports are tied off until reports reach the slot path.
-  logic                                                          store_init_done;
-  logic                                                          store_hold;
-  logic                                                          store_low;
-  logic                                                          return_hold;
-  logic        [LaneCount-1:0]                                   read_valid_s1;
-  logic        [LaneCount-1:0][   SetWidth-1:0]                  read_set_s1;
-  logic        [LaneCount-1:0][   WayCount-1:0][RecordWidth-1:0] read_data_s2;
-  logic        [LaneCount-1:0]                                   restore_valid;
-  undo_entry_t [LaneCount-1:0]                                   restore_entry;
-
-  ptr_slot_pkg::slot_write_t [LaneCount-1:0]                 store_write;
-  ptr_slot_pkg::slot_write_t [LaneCount-1:0]                 store_restore;
-  slot_lane_view_t           [LaneCount-1:0][WayCount-1:0]   store_read_s2;
-  // The report copy is not read yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  ptr_slot_pkg::slot_record_t [WayCount-1:0]                 store_report_read;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  function automatic ptr_slot_pkg::slot_record_t store_record(input slot_record_t record);
-    ptr_slot_pkg::slot_record_t result;
-    result = '0;
-    result.valid = record.valid;
-    result.account = record.key.account;
-    result.instrument = record.key.instrument;
-    result.quote.live_bid = record.quantity.live_bid;
-    result.quote.live_ask = record.quantity.live_ask;
-    result.quote.notional = record.notional;
-    result.holding.position = record.quantity.position;
-    result.holding.open_buy = record.quantity.open_buy;
-    result.holding.open_sell = record.quantity.open_sell;
-    return result;
-  endfunction
-
-  function automatic slot_record_t view_record(input slot_lane_view_t view);
-    slot_record_t result;
-    result = '0;
-    result.valid = view.valid;
-    result.key.account = view.account;
-    result.key.instrument = view.instrument;
-    result.notional = view.notional;
-    result.quantity.position = view.holding.position;
-    result.quantity.open_buy = view.holding.open_buy;
-    result.quantity.open_sell = view.holding.open_sell;
-    result.quantity.live_bid = view.live_bid;
-    result.quantity.live_ask = view.live_ask;
-    return result;
-  endfunction
+  // Table copies
+  logic                                       store_init_done;
+  logic                                       store_hold;
+  logic                                       store_low;
+  logic                                       return_hold;
+  logic                                       return_go;
+  logic         [LaneCount-1:0]               read_valid_s1;
+  logic         [LaneCount-1:0][SetWidth-1:0] read_set_s1;
+  slot_record_t [LaneCount-1:0][WayCount-1:0] read_row_s2;
+  logic                                       report_read;
+  logic         [ SetWidth-1:0]               report_read_set;
+  slot_record_t [ WayCount-1:0]               report_read_row;
+  slot_write_t  [LaneCount-1:0]               lane_write;
+  slot_write_t                                report_write;
+  slot_write_t  [LaneCount-1:0]               restore_write;
+  logic         [LaneCount-1:0]               restore_valid;
+  undo_entry_t  [LaneCount-1:0]               restore_entry;
 
   always_comb begin
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
       read_valid_s1[lane] = ingest_s1[lane].candidate && ingest_s1[lane].instrument_ok;
       read_set_s1[lane] = ingest_s1[lane].set;
-      store_write[lane] = '{
-          valid: write_now[lane].valid,
-          parts: '{quote: 1'b1, holding: 1'b1},
-          set: write_now[lane].id.set,
-          way: write_now[lane].id.way,
-          record: store_record(write_now[lane].record)
-      };
-      store_restore[lane] = '{
+      restore_write[lane] = '{
           valid: restore_valid[lane],
           parts: '{quote: 1'b1, holding: 1'b0},
           set: restore_entry[lane].id.set,
           way: restore_entry[lane].id.way,
-          record: store_record(restore_entry[lane].record)
+          record: restore_entry[lane].record
       };
+    end
+  end
+
+  assign write_now = {report_write, lane_write};
+
+  // The lane copies keep the lane view, so a lane's record holds no prices,
+  // multiplier, version or closed flag
+  slot_lane_view_t [LaneCount-1:0][WayCount-1:0] read_view_s2;
+
+  function automatic slot_record_t view_record(input slot_lane_view_t view);
+    slot_record_t result;
+    result = '0;
+    result.valid = view.valid;
+    result.account = view.account;
+    result.instrument = view.instrument;
+    result.quote.live_bid = view.live_bid;
+    result.quote.live_ask = view.live_ask;
+    result.quote.notional = view.notional;
+    result.holding = view.holding;
+    return result;
+  endfunction
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
       for (int unsigned way = 0; way < WayCount; way++) begin
-        read_data_s2[lane][way] = RecordWidth'(view_record(store_read_s2[lane][way]));
+        read_row_s2[lane][way] = view_record(read_view_s2[lane][way]);
       end
     end
   end
@@ -287,13 +271,13 @@ module ptr_slot
       .rst_ni             (rst_ni),
       .read_valid_s1_i    (read_valid_s1),
       .read_set_s1_i      (read_set_s1),
-      .read_data_s2_o     (store_read_s2),
-      .report_read_valid_i(1'b0),
-      .report_read_set_i  ('0),
-      .report_read_data_o (store_report_read),
-      .write_i            (store_write),
-      .report_write_i     ('0),
-      .restore_i          (store_restore),
+      .read_data_s2_o     (read_view_s2),
+      .report_read_valid_i(report_read),
+      .report_read_set_i  (report_read_set),
+      .report_read_data_o (report_read_row),
+      .write_i            (lane_write),
+      .report_write_i     (report_write),
+      .restore_i          (restore_write),
       .store_hold_o       (store_hold),
       .store_low_o        (store_low),
       .store_init_done_o  (store_init_done)
@@ -301,12 +285,14 @@ module ptr_slot
 
   assign slot_init_done_o = store_init_done && account_init_done;
   assign slot_ing_hold_o  = store_hold || return_hold;
+  assign return_go        = store_low;
 
   // Ingest registers
   logic                         valid_s2;
   logic                         first_s2;
   logic                         account_range_ok_s2;
   slot_ingest_t [LaneCount-1:0] ingest_s2;
+  entry_quote_t [LaneCount-1:0] entry_quote_s2;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -321,6 +307,7 @@ module ptr_slot
       first_s2            <= beat_s1.first;
       account_range_ok_s2 <= 32'(beat_s1.msg.header.account) < AccountCount;
       ingest_s2           <= ingest_s1;
+      entry_quote_s2      <= entry_quote_s1;
     end
   end
 
@@ -378,14 +365,15 @@ module ptr_slot
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
       instr_valid_s2[lane] = ref_slot_instr_s2_i[lane].valid;
       for (int unsigned way = 0; way < WayCount; way++) begin
-        // Only valid and key of every way take part in the choice
-        /* verilator lint_off UNUSEDSIGNAL */
-        slot_record_t record;
-        /* verilator lint_on UNUSEDSIGNAL */
-        record = slot_record_t'(read_data_s2[lane][way]);
-        row_tag_s2[lane][way] = '{valid: record.valid, key: record.key};
+        row_tag_s2[lane][way] = '{
+            valid: read_row_s2[lane][way].valid,
+            key: '{
+                account: read_row_s2[lane][way].account,
+                instrument: read_row_s2[lane][way].instrument
+            }
+        };
       end
-      row_record_s2[lane] = slot_record_t'(read_data_s2[lane][lookup_s2[lane].id.way]);
+      row_record_s2[lane] = read_row_s2[lane][lookup_s2[lane].id.way];
     end
   end
 
@@ -402,12 +390,14 @@ module ptr_slot
   );
 
   // Lookup registers
-  logic                           valid_s3;
-  beat_context_t                  context_s3;
-  logic          [LimitWidth-1:0] long_limit_s3;
-  logic          [LimitWidth-1:0] short_limit_s3;
-  logic          [ LaneCount-1:0] order_s3;
-  slot_record_t  [ LaneCount-1:0] row_record_s3;
+  logic                                                valid_s3;
+  beat_context_t                                       context_s3;
+  logic          [LimitWidth-1:0]                      long_limit_s3;
+  logic          [LimitWidth-1:0]                      short_limit_s3;
+  logic          [ LaneCount-1:0]                      order_s3;
+  slot_record_t  [ LaneCount-1:0]                      row_record_s3;
+  entry_quote_t  [ LaneCount-1:0]                      entry_quote_s3;
+  logic          [ LaneCount-1:0][MultiplierWidth-1:0] multiplier_s3;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -423,6 +413,10 @@ module ptr_slot
       long_limit_s3  <= long_limit_s2;
       short_limit_s3 <= short_limit_s2;
       row_record_s3  <= row_record_s2;
+      entry_quote_s3 <= entry_quote_s2;
+      for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+        multiplier_s3[lane] <= ref_slot_instr_s2_i[lane].multiplier;
+      end
       for (int unsigned lane = 0; lane < LaneCount; lane++) begin
         order_s3[lane] <= ingest_s2[lane].order;
       end
@@ -471,12 +465,18 @@ module ptr_slot
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
       slot_record_t record;
       record = '0;
-      if (row_record_s3[lane].valid && row_record_s3[lane].key == lookup_s3[lane].key) begin
+      if (same_key(row_record_s3[lane], lookup_s3[lane].key)) begin
         record = row_record_s3[lane];
       end
       record = lay_over(record, lookup_s3[lane].id, write_prev1_q);
       record = lay_over(record, lookup_s3[lane].id, write_now);
-      settled_quantity_s3[lane] = record.quantity;
+      settled_quantity_s3[lane] = '{
+          position: record.holding.position,
+          open_buy: record.holding.open_buy,
+          open_sell: record.holding.open_sell,
+          live_bid: record.quote.live_bid,
+          live_ask: record.quote.live_ask
+      };
 
       write_info_s3[lane].touch = touch_s3[lane];
       write_info_s3[lane].order = order_slot_s3[lane];
@@ -494,15 +494,18 @@ module ptr_slot
       write_info_s3[lane].key = lookup_s3[lane].key;
       write_info_s3[lane].id = lookup_s3[lane].id;
       write_info_s3[lane].quantity = quantity_s3[lane];
+      write_info_s3[lane].quote = entry_quote_s3[lane];
+      write_info_s3[lane].multiplier = multiplier_s3[lane];
+      write_info_s3[lane].replace = ord_slot_replace_s3_i[lane];
       write_info_s3[lane].settled = record;
     end
   end
 
   // Lane relations and the long and short checks
-  quantity_effect_t [LaneCount-1:0]                quantity_far_s3;
-  quantity_effect_t [LaneCount-1:0]                quantity_near_s3;
-  slot_relation_t   [LaneCount-1:0]                relation_s4;
-  quantity_reasons_t [LaneCount-1:0]                quantity_reason_s4;
+  quantity_effect_t  [LaneCount-1:0] quantity_far_s3;
+  quantity_effect_t  [LaneCount-1:0] quantity_near_s3;
+  slot_relation_t    [LaneCount-1:0] relation_s4;
+  quantity_reasons_t [LaneCount-1:0] quantity_reason_s4;
 
   ptr_slot_relate u_relate (
       .clk_i                    (clk_i),
@@ -580,7 +583,7 @@ module ptr_slot
       slot_loop_lane_s4[lane].prev2_valid = relation_s4[lane].prev2_valid;
       slot_loop_lane_s4[lane].prev2_lane = relation_s4[lane].prev2_lane;
       slot_loop_lane_s4[lane].base = write_info_s4[lane].touch ?
-          write_info_s4[lane].settled.notional : replaced_notional_s4[lane];
+          write_info_s4[lane].settled.quote.notional : replaced_notional_s4[lane];
       slot_loop_lane_s4[lane].quantity_prev1_valid = relation_s4[lane].quantity_prev1_valid;
       slot_loop_lane_s4[lane].quantity_prev1_lane = relation_s4[lane].quantity_prev1_lane;
       slot_loop_lane_s4[lane].quantity_prev2_valid = relation_s4[lane].quantity_prev2_valid;
@@ -595,7 +598,9 @@ module ptr_slot
   loop_verdict_t                     loop_verdict_s6;
   /* verilator lint_on UNUSEDSIGNAL */
   logic signed   [HeadroomWidth-1:0] loop_peek_headroom;
+  logic          [ AccountWidth-1:0] loop_peek_account;
   loop_value_t                       loop_charge_s7;
+  loop_credit_t                      report_credit;
 
   ptr_acct_loop u_acct_loop (
       .clk_i                    (clk_i),
@@ -604,8 +609,9 @@ module ptr_slot
       .slot_loop_lane_s4_i      (slot_loop_lane_s4),
       .lane_loop_result_s4_i    (lane_slot_result_s4_i),
       .acct_loop_credit_i       (slot_loop_credit),
+      .acct_loop_report_credit_i(report_credit),
       .acct_loop_squash_s5_i    (acct_slot_squash_s5_i),
-      .acct_loop_peek_account_i ('0),
+      .acct_loop_peek_account_i (loop_peek_account),
       .loop_acct_peek_headroom_o(loop_peek_headroom),
       .loop_acct_reject_s5_o    (slot_acct_reject_s5_o),
       .loop_acct_verdict_s6_o   (loop_verdict_s6),
@@ -626,18 +632,6 @@ module ptr_slot
       end
     end
   end
-
-  // Headroom is not read back here
-  logic unused_loop;
-
-  assign unused_loop = ^{loop_peek_headroom, ord_slot_replace_s3_i, xrp_slot_report_i,
-      csr_slot_peek_valid_i, csr_slot_peek_i};
-
-  // Reports and peeks have no path here yet
-  assign slot_csr_peek_done_o = 1'b0;
-  assign slot_csr_peek_o = '0;
-  assign slot_stat_report_unknown_o = 1'b0;
-
 
   // Entry notional down to the write stage
   logic [LaneCount-1:0][NotionalWidth-1:0] notional_s4;
@@ -681,56 +675,88 @@ module ptr_slot
   end
 
   // Write stage, cycle 6. The settled record gets the writes of the two
-  // beats ahead, then the lane's own outcome. Only the last lane on a slot
-  // writes its quote, and a rejected quote on a slot that nobody has written
-  // yet leaves no slot behind.
+  // beats ahead and the holding part a report writes in this cycle, then the
+  // lane's own outcome. Only the last lane on a slot writes its quote, and a
+  // rejected quote on a slot that nobody has written yet leaves no slot
+  // behind. A quote write names the quote part, an order write the holding
+  // part, and a write that creates the slot names both, so a way taken over
+  // from a freed slot starts with nothing held.
   logic        [LaneCount-1:0] write_decision_s6;
   logic        [LaneCount-1:0] undo_append_s6;
+  slot_write_t                 report_pending;
   undo_entry_t [LaneCount-1:0] undo_entry_s6;
 
   assign write_decision_s6 = loop_verdict_s6.entry_write;
 
   always_comb begin
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      lane_write_t info;
       slot_record_t current;
       slot_record_t record;
       logic earlier_write;
-      current = lay_over(write_info_s6[lane].settled, write_info_s6[lane].id, write_prev2_q);
-      current = lay_over(current, write_info_s6[lane].id, write_prev1_q);
-      earlier_write = |(write_info_s6[lane].same_slot & write_decision_s6);
+      logic same_instrument;
+      info = write_info_s6[lane];
+      current = lay_over(info.settled, info.id, write_prev2_q);
+      current = lay_over(current, info.id, write_prev1_q);
+      current = slot_write_over(current, info.id, report_pending);
+      earlier_write = |(info.same_slot & write_decision_s6);
+      same_instrument = info.replace.valid && (info.replace.instrument == info.key.instrument);
       record = current;
       record.valid = 1'b1;
-      record.key = write_info_s6[lane].key;
-      write_now[lane] = '0;
-      write_now[lane].id = write_info_s6[lane].id;
-      undo_entry_s6[lane] = '{id: write_info_s6[lane].id, record: current};
-      if (valid_s6 && !squash_s6 && write_info_s6[lane].touch && write_info_s6[lane].last) begin
-        if (write_decision_s6[lane]) begin
-          record.notional = notional_s6[lane];
-          record.quantity.live_bid = write_info_s6[lane].quantity.bid;
-          record.quantity.live_ask = write_info_s6[lane].quantity.ask;
-          write_now[lane].valid = 1'b1;
-        end else if (current.valid || earlier_write) begin
-          record.notional = '0;
-          record.quantity.live_bid = '0;
-          record.quantity.live_ask = '0;
-          write_now[lane].valid = 1'b1;
-        end
-      end else if (valid_s6 && !squash_s6 && write_info_s6[lane].order
-          && write_decision_s6[lane]) begin
-        if (write_info_s6[lane].quantity.sell) begin
-          record.quantity.open_sell = current.quantity.open_sell
-              + OpenWidth'(write_info_s6[lane].quantity.ask)
-              - OpenWidth'(write_info_s6[lane].quantity.replaced);
-        end else begin
-          record.quantity.open_buy = current.quantity.open_buy
-              + OpenWidth'(write_info_s6[lane].quantity.bid)
-              - OpenWidth'(write_info_s6[lane].quantity.replaced);
-        end
-        write_now[lane].valid = 1'b1;
+      record.account = info.key.account;
+      record.instrument = info.key.instrument;
+      lane_write[lane] = '0;
+      lane_write[lane].set = info.id.set;
+      lane_write[lane].way = info.id.way;
+      lane_write[lane].parts.holding = !current.valid;
+      if (!current.valid) begin
+        record.holding = '0;
       end
-      write_now[lane].record = record;
-      undo_append_s6[lane]   = write_now[lane].valid && write_info_s6[lane].touch;
+      undo_entry_s6[lane] = '{id: info.id, record: current};
+      if (valid_s6 && !squash_s6 && info.touch && info.last) begin
+        record.quote = '{
+            bid_px: info.quote.bid_px,
+            ask_px: info.quote.ask_px,
+            live_bid: '0,
+            live_ask: '0,
+            multiplier: info.multiplier,
+            notional: '0,
+            version: info.quote.version,
+            closed: 1'b0
+        };
+        if (write_decision_s6[lane]) begin
+          record.quote.notional = notional_s6[lane];
+          record.quote.live_bid = info.quantity.bid;
+          record.quote.live_ask = info.quantity.ask;
+          lane_write[lane].valid = 1'b1;
+          lane_write[lane].parts.quote = 1'b1;
+        end else if (current.valid || earlier_write) begin
+          lane_write[lane].valid = 1'b1;
+          lane_write[lane].parts.quote = 1'b1;
+        end
+      end else if (valid_s6 && !squash_s6 && info.order && write_decision_s6[lane]) begin
+        // A slot that an order creates holds no quote and a closed version
+        if (!current.valid) begin
+          record.quote = '0;
+          record.quote.closed = 1'b1;
+          lane_write[lane].parts.quote = 1'b1;
+        end
+        record.holding.open_buy = record.holding.open_buy + OpenWidth'(info.quantity.bid);
+        record.holding.open_sell = record.holding.open_sell + OpenWidth'(info.quantity.ask);
+        record.holding.open_notional = record.holding.open_notional + notional_s6[lane];
+        if (same_instrument) begin
+          if (info.replace.sell) begin
+            record.holding.open_sell = record.holding.open_sell - OpenWidth'(info.replace.quantity);
+          end else begin
+            record.holding.open_buy = record.holding.open_buy - OpenWidth'(info.replace.quantity);
+          end
+          record.holding.open_notional = record.holding.open_notional - info.replace.notional;
+        end
+        lane_write[lane].valid = 1'b1;
+        lane_write[lane].parts.holding = 1'b1;
+      end
+      lane_write[lane].record = record;
+      undo_append_s6[lane] = lane_write[lane].valid && info.touch;
     end
   end
 
@@ -741,6 +767,128 @@ module ptr_slot
     end else begin
       write_prev1_q <= write_now;
       write_prev2_q <= write_prev1_q;
+    end
+  end
+
+  // Execution reports. The slots touched by the beats in cycles 4 to 8 are
+  // those of the beats accepted at r + 8 down to r + 4.
+  logic     [4:0][LaneCount-1:0] report_touch;
+  slot_id_t [4:0][LaneCount-1:0] report_touch_id;
+  logic     [1:0][LaneCount-1:0] touch_late_q;
+  slot_id_t [1:0][LaneCount-1:0] touch_id_late_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      touch_late_q <= '0;
+    end else begin
+      for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+        touch_late_q[0][lane] <= valid_s6 && write_info_s6[lane].touch;
+      end
+      touch_late_q[1] <= touch_late_q[0];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      touch_id_late_q[0][lane] <= write_info_s6[lane].id;
+    end
+    touch_id_late_q[1] <= touch_id_late_q[0];
+  end
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      report_touch[0][lane]    = valid_s4 && write_info_s4[lane].touch;
+      report_touch_id[0][lane] = write_info_s4[lane].id;
+      report_touch[1][lane]    = valid_s5 && write_info_s5[lane].touch;
+      report_touch_id[1][lane] = write_info_s5[lane].id;
+      report_touch[2][lane]    = valid_s6 && write_info_s6[lane].touch;
+      report_touch_id[2][lane] = write_info_s6[lane].id;
+      report_touch[3][lane]    = touch_late_q[0][lane];
+      report_touch_id[3][lane] = touch_id_late_q[0][lane];
+      report_touch[4][lane]    = touch_late_q[1][lane];
+      report_touch_id[4][lane] = touch_id_late_q[1][lane];
+    end
+  end
+
+  logic                report_store_read;
+  logic [SetWidth-1:0] report_store_set;
+
+  ptr_slot_report u_report (
+      .clk_i                      (clk_i),
+      .rst_ni                     (rst_ni),
+      .xrp_report_report_i        (xrp_slot_report_i),
+      .report_store_read_r9_o     (report_store_read),
+      .report_store_set_r9_o      (report_store_set),
+      .store_report_row_r10_i     (report_read_row),
+      .slot_report_lane_write_i   (lane_write),
+      .slot_report_restore_write_i(restore_write),
+      .slot_report_touch_i        (report_touch),
+      .slot_report_touch_id_i     (report_touch_id),
+      .report_slot_pending_o      (report_pending),
+      .report_slot_write_o        (report_write),
+      .report_loop_credit_o       (report_credit),
+      .report_stat_unknown_o      (slot_stat_report_unknown_o)
+  );
+
+  // Host peek. It reads the report copy in a cycle the report path leaves
+  // free and the headroom through the loop's peek port.
+  logic                         peek_busy_q;
+  logic                         peek_read_q;
+  peek_request_t                peek_request_q;
+  logic                         peek_read;
+  slot_key_t                    peek_key;
+  logic                         peek_in_range;
+  logic                         peek_found;
+  logic          [WayWidth-1:0] peek_way;
+
+  assign peek_key = '{
+          account: AccountWidth'(peek_request_q.account),
+          instrument: InstrumentWidth'(peek_request_q.instrument)
+      };
+  assign peek_in_range = 32'(peek_request_q.account) < AccountCount
+      && 32'(peek_request_q.instrument) < InstrumentCount;
+  assign peek_read = peek_busy_q && !peek_read_q && !report_store_read;
+  assign report_read = report_store_read || peek_read;
+  assign report_read_set = report_store_read ? report_store_set : slot_set(peek_key);
+  assign loop_peek_account = peek_key.account;
+
+  always_comb begin
+    peek_found = 1'b0;
+    peek_way   = '0;
+    for (int unsigned way = WayCount; way > 0; way--) begin
+      if (same_key(report_read_row[way-1], peek_key)) begin
+        peek_found = peek_in_range;
+        peek_way   = WayWidth'(way - 1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peek_busy_q          <= 1'b0;
+      peek_read_q          <= 1'b0;
+      slot_csr_peek_done_o <= 1'b0;
+    end else begin
+      slot_csr_peek_done_o <= peek_read_q;
+      if (peek_read_q) begin
+        peek_busy_q <= 1'b0;
+        peek_read_q <= 1'b0;
+      end else if (peek_read) begin
+        peek_read_q <= 1'b1;
+      end else if (csr_slot_peek_valid_i && !peek_busy_q) begin
+        peek_busy_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (csr_slot_peek_valid_i && !peek_busy_q) begin
+      peek_request_q <= csr_slot_peek_i;
+    end
+    if (peek_read_q) begin
+      slot_csr_peek_o.found    <= peek_found;
+      slot_csr_peek_o.headroom <= loop_peek_headroom;
+      slot_csr_peek_o.record   <= peek_found ? report_read_row[peek_way] : '0;
     end
   end
 
@@ -774,7 +922,7 @@ module ptr_slot
       .loop_return_charge_s7_i     (loop_charge_s7),
       .slot_return_append_s6_i     (undo_append_s6),
       .slot_return_entry_s6_i      (undo_entry_s6),
-      .store_return_low_i          (store_low),
+      .store_return_low_i          (return_go),
       .account_return_credit_i     (account_credit),
       .return_slot_squash_s6_o     (squash_s6),
       .return_loop_credit_o        (slot_loop_credit),

@@ -707,9 +707,10 @@ apply, leaves its live quantities, open quantities and position all zero with a
 closed version. That holds for a report that changes nothing too, for example
 an ack for another version. An order entry of a beat accepted at ``r + 7`` or
 ``r + 8`` on a slot that the report frees creates the slot again, as an order
-does on a key without a slot, so the slot comes back holding no quote. The freed way can be taken by a new key in a beat accepted at or after
-edge ``r + 11``, and a beat accepted at ``r + 9`` or ``r + 10`` still finds the
-way taken, although for its checks the slot holds nothing.
+does on a key without a slot, so the slot comes back holding no quote. The
+freed way can be taken by a new key in a beat accepted at or after edge
+``r + 11``, and a beat accepted at ``r + 9`` or ``r + 10`` still finds the way
+taken, although for its checks the slot holds nothing.
 
 Kill
 ----

@@ -144,12 +144,22 @@ A quote slot is found by a hash of account and instrument into a set of four
 ways. Every lane reads its own copy of the table at ingest, and the lookup
 stage matches the key against the row and against the slots that the four
 beats ahead have claimed, so a key that is still on its way to the table is
-found too, and picks a way. A key that finds its set full is rejected with
-CAPACITY. The resolve stage lays the writes of the beats three and four ahead
+found too, and picks a way (ptr_slot_lookup). A key that finds its set full
+is rejected with CAPACITY. The resolve stage lays the writes of the beats three and four ahead
 over the RAM data, so the loop sees every slot settled up to beat n-3. Once
 the loop has decided, the write stage builds each new slot record and sends it
 to every copy, where a per-bank queue holds it until the bank has a cycle
 without a read.
+
+A write names the parts of the record it changes. A quote entry writes the
+quote part (prices, live quantities, the multiplier it was judged with, its
+notional, its version ``{sequence[23:0], entry index}`` and a clear closed
+flag), and an order entry writes the holding part (open quantity of its side
+and open-order notional, less the replaced order when a replace stays on the
+same instrument). A write that creates a slot names both parts, so a way taken
+over from a freed slot starts with nothing held. The pipeline lays writes over
+part by part in the same way, so an order write never needs the prices that
+the lane copies do not keep.
 
 Headroom is the gross limit minus account exposure, a signed 64-bit value per
 account, kept in flops. An entry's accept delta is its notional minus the
@@ -199,7 +209,72 @@ the beat just ahead, whose verdict is made in the sum cycle of ours and joins
 as its trigger and an account match, and the open-order reasons, which the
 open-order table registers. The fence table is checked in the sum stage with
 every fence that will still run at the next edge. A gross-limit update reaches
-the loop as a credit of the difference between the new and old limits.
+the loop as a credit of the difference between the new and old limits, and
+restores share that credit port behind it. Report credits have a port of their
+own, because their cycle is fixed and can meet an update credit of another
+account.
+
+Execution reports
+-----------------
+
+A report reaches ptr_slot in the cycle that ends at edge ``r + 5``, already
+parsed and, for a single order, resolved by the open-order table. ptr_slot_report
+runs a read-modify-write on the report copy that never stalls the lanes and
+that the lanes never stall:
+
+=========== ==================================================================
+cycle ends  work
+=========== ==================================================================
+``r + 5``   Report arrives, set hash. It waits four cycles in a delay line.
+``r + 9``   Read of the report copy. Peeks use this port in the other cycles.
+``r + 10``  Row back with every earlier write. The key is matched in the row as
+            it comes, whose price and multiplier enter two multipliers, and
+            the lane writes and restores of this cycle are laid over.
+``r + 11``  The write of a report two cycles older, issued at ``r + 10``, is
+            laid over, then the writes of this cycle. Fill and live quantity
+            enter the multipliers. The slot is matched again and the new
+            holding part (position, open quantities, open-order notional) is
+            registered.
+``r + 12``  In-flight check against the beats in cycles 4 to 8, new quote
+            from the products, and the write, ordered behind the lane writes
+            of the cycle.
+``r + 13``  Credit to the loop from a register, and the count of a report
+            for no slot.
+=========== ==================================================================
+
+We check the timing against the lanes as follows. A lane reads its copy in
+cycle 1 with the writes of that cycle forwarded, and lays over the writes of
+cycles 2 and 3 in its resolve stage, so the beat accepted at ``t`` sees a write
+issued in the cycle that ends at ``c`` in its checks when ``c ≤ t + 3``. The
+report write at ``r + 12`` is thus seen by the beat at ``r + 9`` and not by
+``r + 8``. The write stage of a beat lays over the writes of the two cycles
+before its own, so the beats at ``r + 7`` and ``r + 8``, which write after the
+report, build their records on top of it and lose none of its changes. A credit
+presented in a cycle is added behind the beat in select and ahead of the beat
+in sum, so the credit register at ``r + 13`` reaches the beat at ``r + 9`` and
+not the one at ``r + 8``.
+
+The removed notional needs the quote of the slot as the copy returns it at
+``r + 10``, because the multiply takes two stages and no write of that cycle
+should sit in front of it. A quote entry of the beats at ``r + 4`` to
+``r + 6`` can still rewrite the quote after the read, which is why the
+in-flight window of the specification starts at ``r + 4``. A report that
+arrived two cycles earlier writes in the cycle our row comes back. Its write is
+laid over a cycle later from a register, to keep its logic off the path into
+the multipliers, but ahead of the live quantity, so our fill sees what it
+left. Reports never change a price or multiplier, so the first multiply stage
+needs nothing of it. A restore of the same cycle keeps the quote part, as in
+the store.
+
+The write at ``r + 12`` must hold no data of the lane writes of its own cycle,
+or its logic would sit between the write stage and the lanes' resolve stage.
+Its quote part comes from registers, because a quote written after ``r + 10``
+leaves the report only the position. Its holding part is registered at
+``r + 11`` and offered to the write stage at ``r + 12`` as a pending write.
+A lane that writes the holding part of the same slot in that cycle lays the
+pending holding part under its own change, and the report then leaves the
+holding part to it. The write is therefore decided by comparing slots and parts
+only.
 
 Quote-slot storage
 ------------------
@@ -226,6 +301,17 @@ write pool          ``PoolDepth`` entries of set, way,    72 × 417 b    30 × 4
 reservation line    ``WriteDelay × LaneCount`` read flags 20 b          5 b
 drain pointers      one per bank, ``log2 PoolDepth`` b    16 × 7 b      4 × 5 b
 =================== ===================================== ============= ==========
+
+Synthesized alone at full size (``make synth BUILD=large TOP=ptr_slot_store``)
+the large store has 33,842 registers, 30,024 of them in the pool and most of
+the rest the row selects of the RAM wrappers, and 1.18 million cells; the small
+one (``BUILD=small``) has 12,372 registers. The split of each way into a quote
+RAM and a holding RAM, and the wider lane fields and the report copy, tile into
+36 macros per lane way and 24 per report way: 10,752 macros of 4.31 mm² in
+the large build, 1.15 mm² of it the report copy, against 1,024 macros of
+2.82 mm² for the lane copies before. The macro area grows with the stored bits
+(281 lane bits against 217, and the report copy), while the small macros make
+the count grow tenfold, which layout will have to place.
 
 Write pool. The writes wait in one pool of ``PoolDepth`` entries shared by
 every bank and every copy, so a write's payload is stored once. An entry holds
@@ -333,7 +419,9 @@ index, that a slot never has two live entries, that every write lands in
 exactly one entry, that an order write of lane ``l`` to set ``s`` follows a
 read of ``s`` by lane ``l`` exactly ``WriteDelay`` cycles before, that drain
 pointers stay in range, that drains go only into free copies and never during
-init, and that no write comes during init.
+init, that no write comes during init, and that the premises of the bound hold:
+a lane reads only two cycles after a cycle with the hold low, and a restore row
+comes only after a cycle with ``store_low_o`` high.
 
 Restore
 -------
@@ -343,7 +431,12 @@ the previous record of each slot it writes. The log is a ring deep enough for
 four of the longest messages. When a message has to be taken back (a reject-mode
 mass quote with a rejected entry, or a mass quote with a framing error after
 its first beat), its rows are replayed newest first, one row per cycle, so
-each slot ends with the record it had before the message. The message's whole
+each slot ends with the quote it had before the message. A replay writes the
+quote part alone, so positions and open quantities that reports moved in the
+meantime stay, and a slot that the message created is freed. The log is
+filled by the write stage, which knows the quote only as the lane copies hold
+it, so a replayed quote comes back without prices, multiplier and version. To
+restore them, the lane view would have to carry the whole quote part. The message's whole
 charge goes back to headroom through the loop's credit port. Later messages
 of the same account that start within the fence are rejected before their
 first select stage and change nothing. A replay that is not done four cycles

@@ -553,8 +553,7 @@ package ptr_tests_pkg;
         env.engine.wait_idle();
         traffic_done = 1;
       end
-      // Four commits behind seven staging writes, each write two edges or more, keep the updates
-      // well below one every second edge, where the instrument table could make them wait
+      // Four commits behind seven staging writes, each applied at the next message boundary
       while (!traffic_done) begin
         int unsigned instrument = $urandom_range(7);
         env.host.instr_words(words, 1000, ($urandom_range(1) != 0) ? 90 : 100, 1, 1000,

@@ -188,7 +188,8 @@ code   name         condition
 0x07   THROTTLE     not enough tokens in a session or account bucket
 0x08   FENCE        account fenced after a dropped reject-mode message
 0x09   DUPLICATE    new order whose client id is already open
-0x0a   UNKNOWN_ID   cancel or replace whose client id is not open
+0x0a   UNKNOWN_ID   cancel or replace whose client id is not open, or replace
+                    whose instrument or side differs from the open order's
 0x0b   ENTRY        reject-message mode, an entry was rejected
 ====== ============ ============================================================
 
@@ -296,6 +297,19 @@ a buy order is position plus open buys plus the live bid quantity plus the
 order quantity, and the gross check uses ``new`` with ``old`` zero. A replace
 is judged with the order it replaces taken out, so that order's open quantity
 no longer counts in the worst case of its side and its notional is ``old``.
+When it is accepted, the slot's open quantity of that side changes by the new
+quantity minus the old one.
+
+A replace must keep the instrument and side of the order it replaces. One that
+names another instrument or side is rejected with UNKNOWN_ID, as if no order
+with its client id were open on that instrument and side, because the old
+order's quantity would otherwise have to leave another slot. For example, with
+a buy of 30 open on instrument 7 and no quote, a replace to a buy of 50 on
+instrument 7 has a worst-case long of position plus open buys minus 30 plus
+50, and its gross check takes the open order's notional as ``old``. A replace
+to a sell on instrument 7, or to a buy on instrument 8, is dropped whole with
+UNKNOWN_ID. In the small build the order entry arrives in the beat after the
+header, so this rejection is a late one (see Verdicts and egress).
 
 The host keeps every maximum notional and every gross limit below ``2^62``, so
 an entry that passes its static checks has a notional below ``2^63`` and
@@ -407,9 +421,11 @@ offset bytes field        meaning
 12     4     client id    the message's client id
 ====== ===== ============ ===================================================
 
-Let ``n`` be the number of entries that were judged, which is the number of
-entry positions that arrived before the message ended, and 0 for a message
-rejected at message level before its entries were judged. Word 0 is followed by
+Let ``n`` be the number of entries that were judged. Every entry of a message
+is judged unless a message-level reason is found. Then only the entries of the
+beats before the one that revealed the reason are judged, which are none when
+it was found at the header. For example, a mass quote whose third beat brings a
+framing error has ``n`` equal to the entries of its first two beats. Word 0 is followed by
 ``ceil((ceil(n / 8) + n) / 16)`` words that hold one byte string. Its first
 ``ceil(n / 8)`` bytes are the rejected-entry bitmap, bit ``j mod 8`` of byte
 ``j / 8`` set when entry ``j`` was rejected. The next ``n`` bytes are the reason
@@ -471,12 +487,14 @@ that starts it:
   accepted until they are transferred or discarded, number at least
   ``EgressDepth − 32`` (224 large, 992 small);
 * the notices not yet fully transferred, counted from edge ``t_last + 6``,
-  number at least 8;
-* the kill unit is injecting mass cancels, which happens only between
-  messages;
-* an open-order bank's write queue holds 8 of its 16 entries (a queue drains
-  only in cycles its bank is not read, so this needs many order messages whose
-  keys fall in one bank);
+  number at least 24 (with ``ntc_tready_i`` high this never happens, because a
+  notice takes no more beats than its message, so at most 19 notices wait);
+* mass cancels of a kill were waiting in the cycle that ends at that edge, and
+  after the edge no message is open at the ingress or the open one is being
+  discarded;
+* a copy of an open-order bank holds 7 or more queued writes after the edge
+  before (edge ``e − 1`` for the cycle that starts at edge ``e``), as
+  Execution reports counts them;
 * the quote-slot write pool count after the edge before (edge ``e − 1`` for
   the cycle that starts at edge ``e``) is above ``9 × LaneCount + 8`` (17
   small, 44 large). The count after edge ``x`` is the number of reads plus the number of
@@ -516,7 +534,10 @@ that starts it:
   written in it, so this needs more than ``4 × LaneCount + 8`` distinct slots
   (12 small, 24 large) written in banks that their lanes keep reading, or
   dense writes and restores to distinct slots;
-* a restore has not finished 4 cycles before its fence ends.
+* a restore has not finished 4 cycles before its fence ends;
+* some bank store of the instrument table holds 7 or more updates (see
+  Updates), which needs updates for one bank while a lane reads changing rows
+  of that bank in nearly every cycle.
 
 A dropped beat is discarded at its due edge. With ``egr_tready_i`` and
 ``ntc_tready_i`` high and no kill, ``ing_tready_o`` stays high at full ingress
@@ -551,7 +572,8 @@ The gate takes one report every two cycles. In the small build
 ``rpt_tready_o`` is high from the end of init. In the large build it is low in
 the cycle after each edge at which a report beat was accepted, and high
 otherwise from the end of init. The report path never waits for the order
-path, and the order path never waits for reports.
+path. The order path waits for reports only through the open-order bank hold
+in Ingress ready.
 
 * A quote fill always moves the position (bid fill up, ask fill down). When its
   version is the slot's live version it also lowers that side's live quantity
@@ -559,24 +581,87 @@ path, and the order path never waits for reports.
   ``|quoted price| × removed quantity × stored multiplier`` to headroom.
 * A quote cancel or exchange reject for the live version zeroes that side and
   returns its notional. For another version it does nothing.
-* An order fill moves the position and lowers the open quantity and notional.
-  An order cancel or exchange reject removes the rest of the order.
+* A single-order report (any kind but 0) acts on the open order with its
+  account and client id (the reference field). The report's instrument and
+  side are ignored, and the order's own are used. A fill takes the filled
+  quantity out of the order, or the open quantity when less is left, and the
+  position moves by the quantity taken. The open notional falls by
+  ``|price| × taken × multiplier``, with the price and multiplier stored with
+  the order. An order whose quantity reaches zero is removed. An order cancel
+  or exchange reject takes out the whole open quantity and removes the order.
 * An ack changes nothing except that it marks the version acknowledged.
 * A report for a slot or order that does not exist is counted and changes
-  nothing. Open orders are keyed by account and client id, and an order is
-  removed when it is fully filled, cancelled or rejected. An order's set is the
-  low ``S`` bits of ``client_id ^ (client_id >> S) ^ account``, where ``S`` is 9
+  nothing. So is a report whose account is not below the account count, and a
+  quote report whose instrument is not below the instrument count. A report
+  type other than 1 to 4 changes nothing either.
+* Open orders are keyed by account and client id. An order's set is the low
+  ``S`` bits of ``client_id ^ (client_id >> S) ^ account``, where ``S`` is 9
   in the small build and 12 in the large build, and each set holds 4 orders.
-  The two lowest bits of the set choose its bank. An
-  accepted replace rewrites the open order's instrument, side, price, quantity
-  and multiplier. A new order that
-  finds its set of the open-order table full is rejected with CAPACITY.
+  The two lowest bits of the set choose its bank. An accepted new order adds
+  an order, and an accepted replace rewrites the open order's price, quantity
+  and multiplier, and keeps its instrument and side (see Exposure). A new
+  order that finds its set of the open-order table full is rejected with
+  CAPACITY.
 
 A report whose last beat is accepted at edge ``r`` is applied between the beats
 accepted at edges ``r + 8`` and ``r + 9``. Every entry of a beat accepted at or
 before ``r + 8`` is judged without it, and every entry of a later beat with it,
 for the gross, long and short checks alike. Two reports are applied in arrival
 order.
+
+Single-order reports and order messages. The open-order table is read when a
+message starts and written only once its verdict is known, so a single-order
+report and an order message of the same account and client id that come close
+together are ordered by the rules below. Let ``r`` be the edge at which the
+report's last beat was accepted, and for an order message let ``f`` be the edge
+of its first beat and ``l`` the edge of the beat with its order entry
+(``f = l`` in the large build).
+
+* The report acts on the orders left by every earlier report and by every new
+  order and replace with ``l ≤ r − 3``.
+* The open-order checks of a message (DUPLICATE, UNKNOWN_ID and a full order
+  set) see the reports with ``r ≤ f − 1``. The order that a replace takes over
+  for its checks and its notional is the one left by the reports with
+  ``r ≤ l − 2``.
+* A replace is rejected with UNKNOWN_ID when a fill, cancel or exchange reject
+  of its account and client id has ``r`` from ``l − 1`` to ``l + 2``. In the
+  small build this is found on the entry beat, so it is a late rejection (see
+  Verdicts and egress).
+* Otherwise a report and a message that fall outside these windows do not see
+  each other. A new order or cancel is then judged without the report, and a
+  report for a new order not yet seen finds no order.
+
+For example, in the large build a fill accepted at edge 100 rejects a replace
+of its order accepted at edges 98 to 101, is seen by a replace accepted at edge
+102 or later, and acts on the order as rewritten by a replace accepted at edge
+97 or earlier.
+
+Single orders in flight. The open-order checks of a message whose first beat
+is accepted at edge ``f`` see every new order and replace with ``l ≤ f − 2``.
+A single order with ``l = f − 1``, or for a replace also ``l = f − 2``, is
+still undecided. It counts as below when it passed the framer's checks (TYPE to
+SEQUENCE) and its own open-order checks, whatever its later outcome.
+
+* A new order of the same account and client id with ``l = f − 1`` makes a new
+  order a DUPLICATE, and counts as open for a cancel.
+* A new order of the same set with ``l = f − 1`` holds a way in the full-set
+  check of a new order.
+* A new order or replace of the same account and client id with ``l = f − 1``
+  or ``l = f − 2`` makes a replace UNKNOWN_ID.
+
+Open-order banks. Each of the 4 banks keeps two copies of its rows. The
+first copy is read at edge ``f + 1`` by the first beat of every message of
+type 1 to 3, and the second at edge ``r + 1`` by every single-order report
+whose account is below the account count. An accepted new order or replace
+writes its bank at edge ``l + 6``, and a fill, cancel or exchange reject that
+found its order writes at edge ``r + 5``. Both copies take every write from one
+queue of 16 entries. At each edge a copy that is not read takes the oldest
+write it has not yet taken, so its level after edge ``e`` is its level after
+``e − 1``, plus the writes at ``e``, less one when it held a write and was not
+read at ``e``. The ingress hold in Ingress ready counts these levels. For
+example, one-beat cancels that all read one bank stop its first copy from
+draining, and fills of orders in that bank then raise the hold after seven of
+them.
 
 In-flight rule. A quote report acts on the live quote only when no quote entry
 of a beat accepted at edge ``r + 7`` or ``r + 8`` touches the same slot. An
@@ -608,8 +693,11 @@ The pin is synchronized by two flops. While the synchronized pin is high the
 all-scope kill is set. The watchdog sets the all-scope kill when
 ``WATCHDOG_PERIOD`` clock cycles pass without a write to ``HEARTBEAT``. It
 counts cycles, not time of day, so a time step cannot fire it. A period of 0
-turns it off. An unkill clears the kill of its scope. An all-scope unkill while
-the synchronized pin is high has no effect.
+turns it off, and a write that changes the period restarts the count as a
+heartbeat does. An unkill clears the kill of its scope. An all-scope unkill
+while the synchronized pin is high has no effect. An all-scope unkill clears a
+watchdog kill, and with no heartbeat since its expiry the watchdog sets it again
+at the same edge.
 
 Let ``k`` be the edge at which a kill is set (the ``KILL`` write's W
 handshake, the second synchronizer flop, or the watchdog expiry).
@@ -618,20 +706,35 @@ handshake, the second synchronizer flop, or the watchdog expiry).
   this kill.
 * Every message in scope whose first beat is accepted at or after ``k + 4`` is
   rejected with KILL and dropped whole.
-* A message open at the ingress at edge ``k`` (first beat accepted, last not
-  yet) that is in scope and has not received its last beat by edge ``k + 8`` is
-  aborted as for a framing error. Its remaining beats are discarded. This counts
-  as an abort in either mode, so its writes are taken back and it sets a fence,
-  and a held reject-mode message ended this way is never sent.
-* After that, for each affected session (the enabled sessions for the
-  all-scope and for an account kill, the one session for a session kill), the
-  gate injects one mass cancel into the pipeline, with ``ing_tready_o`` low for
-  its beats. Its header has type 5, the session, count 0, sequence 0,
-  account ``0xffff`` (or the account for an account kill), flags ``0x8000`` and
-  client id 0. It is never rejected and follows every earlier message on
-  egress.
-* With ``egr_tready_i`` high every mass cancel leaves by edge
-  ``k + 8 + SessionCount + L + 4``.
+* A message still open at the ingress at edge ``k + 8`` (first beat accepted,
+  last not yet, and not already discarding after an error) is aborted at that
+  edge as for a framing error, whatever its scope, so that the mass cancels
+  never wait for the trading engine. Its notice gives reason KILL unless the
+  header already gave one. Its remaining beats are discarded. This
+  counts as an abort in either mode, so its writes are taken back and it sets
+  a fence, and a held reject-mode message ended this way is never sent.
+* For each affected session (the enabled sessions for the all-scope and for an
+  account kill, the one session for a session kill), the gate injects one mass
+  cancel into the pipeline, with ``ing_tready_o`` low for its beats. Its header
+  has type 5, the session, count 0, sequence 0, account ``0xffff`` (or the
+  account for an account kill), flags ``0x8000`` and client id 0. It is never
+  rejected and follows every earlier message on egress.
+* The mass cancels of a kill wait for injection from edge ``k + 6`` and are
+  injected one per cycle whenever no message is open at the ingress. A message
+  whose remaining beats are being discarded (after an abort or a framing
+  error) does not hold them back, so its later beats wait behind them. The
+  first enters at edge ``k + 8``, or at ``k + 9`` behind a message that ends or
+  is aborted at ``k + 8``.
+* With ``egr_tready_i`` high, and no mass cancel of another kill waiting, every
+  mass cancel leaves by edge ``k + 8 + SessionCount + L + 4``.
+
+Waiting mass cancels are kept as one per session for the all-scope and session
+kills and one per account for the account kills, so a kill that finds the same
+mass cancel still waiting adds no second one. Those of the all-scope and
+session kills go first, in session order. Then the accounts follow in account
+order, each over the sessions enabled when its turn comes. For example, an
+account kill of account 9 while an all-scope kill of 8 enabled sessions is
+still being injected waits for those 8 and then sends its own 8.
 
 Throttle
 --------
@@ -641,18 +744,18 @@ are kept in micro-tokens (one token is 1,000,000), so the refill needs no
 divide. A bucket's rate ``R`` is in tokens per millisecond, which is ``R``
 micro-tokens per nanosecond.
 
-At each message's first beat, with start-of-frame time ``t``, the message's four
-buckets are refilled: ``elapsed`` is ``t − last`` when ``t > last`` and 0
-otherwise, capped at 1,000,000. The level becomes
-``min(level + elapsed × R, R × 1,000,000)``, so it never holds more than one
-millisecond's worth, and ``last`` becomes ``max(last, t)``. A time step
-backwards therefore refills nothing. The message passes when both message
+At the first beat of each message that passes every check before THROTTLE, with
+start-of-frame time ``t``, the message's four buckets are refilled: ``elapsed``
+is ``t − last`` when ``t > last`` and 0 otherwise, capped at 1,000,000. The
+level becomes ``min(level + elapsed × R, R × 1,000,000)``, so it never holds
+more than one millisecond's worth, and ``last`` becomes ``max(last, t)``. A time
+step backwards therefore refills nothing. The message passes when both message
 buckets hold at least one token and both entry buckets at least ``count``
 tokens. It then takes those tokens from all four. Otherwise it is rejected with
-THROTTLE and takes nothing. Messages rejected by an earlier check take nothing.
-A bucket not enabled always passes and is not changed. Configuring a bucket
-fills it to one millisecond's worth, and its first refill after that only sets
-``last``.
+THROTTLE and takes nothing. Messages rejected by an earlier check, and injected
+mass cancels, neither refill nor take anything. A bucket not enabled always
+passes and is not changed. Configuring a bucket fills it to one millisecond's
+worth, and its first refill after that only sets ``last``.
 
 Updates
 -------
@@ -673,7 +776,28 @@ While the framer is discarding beats up to a ``tlast``, a message counts as
 open.
 
 Every update takes effect exactly by this rule, whatever the read load on the
-tables.
+tables. To keep that promise the instrument table may hold the ingress for a
+cycle now and then (see Ingress ready), and its writes follow a rule the
+testbench can predict. The table has one copy per lane, each in four banks by
+instrument id mod 4, and a store of 8 updates per bank. In cycle ``n`` (from
+edge ``n − 1`` to edge ``n``) lane ``l`` reads the instrument of the entry that
+lane ``l`` carries in the beat accepted at edge ``n − 1``. It reads when the
+beat holds an entry position there that the framer did not discard (a position
+up to the entry count, in a message whose type and count passed and on a beat
+without a framing error) and the instrument id is below the instrument count.
+The read is of a new row unless lane ``l`` read the same instrument in cycle
+``n − 1``.
+
+* An instrument update applied at edge ``e`` joins its bank's store at edge
+  ``e + 1``.
+* In every cycle, each lane writes the oldest update of each bank that it has
+  not written yet, unless it reads a new row of that bank in that cycle.
+* An update leaves the store at the edge at which the last lane has written
+  it.
+
+For example, back-to-back quotes on one instrument read a new row only after a
+beat without an entry in that lane, so every bank is written in nearly every
+cycle and the stores stay nearly empty.
 
 ========== =========== ==================================================================
 kind       index       data
@@ -719,15 +843,57 @@ offset bytes field        meaning
 48     16    bitmap       entries 176 to 255, when count > 176
 ====== ===== ============ ===================================================
 
+The record is made when the message ends at the decision stage, at edge
+``t_last + 6``, with the message reason and flags that its notice has (both 0
+when it has no notice). Bit ``j`` of the accept bitmap is set when entry ``j``
+was judged and not rejected, so it is clear for every entry of a message
+rejected at its header. Unused bytes of the last word are zero.
+
 The ring starts at ``AUDIT_BASE`` and is ``AUDIT_SIZE`` bytes long, a power of
 two of at least 256. The gate owns ``AUDIT_HEAD`` and the host owns
 ``AUDIT_TAIL``, both byte offsets. The ring is empty when they are equal, and a
-record is written only when it leaves at least 16 bytes free. Each record is
-written as INCR bursts of 16-byte beats, split at the ring end, and the head
-moves past it once its last response is OKAY. A record that does not fit, or
-that finds the internal record FIFO full, is dropped and counted in
-``AUDIT_DROPS``. Audit never stalls the order path. The master sustains one
-32-byte record every two cycles.
+record is written only when it leaves at least 16 bytes free. Records are made
+only while ``AUDIT_CONTROL.enable`` is set. A write of ``AUDIT_SIZE`` sets
+``AUDIT_HEAD`` to 0, so the host changes the base and size while audit is off
+and idle, and then sets ``AUDIT_TAIL`` to 0 as well.
+
+A record enters an internal FIFO of 8 records at edge ``t_last + 6``. A record
+that finds 8 records in the FIFO before that edge (the one being written
+included) is dropped. The writer handles the records in order, one at a time.
+It starts a record in the cycle after the later of the edge at which the record
+entered the FIFO and the edge at which the previous record left it. In that
+cycle it compares the record with the room between its own write offset and
+``AUDIT_TAIL``. The write offset is the end of the last record written, so
+records still in flight take their room. A record that does not fit is
+dropped and leaves the FIFO at the end of that cycle, and a later smaller
+record can still fit. A record that fits sends one beat per cycle from that
+cycle on and leaves the FIFO at the edge that ends the cycle of its last beat,
+as long as ``aud_awready_i`` and ``aud_wready_i`` are high and fewer than 16
+bursts wait for their responses. Otherwise its beats wait. Each record is written as INCR bursts of 16-byte beats (``awsize`` 4,
+``awburst`` INCR, ``awcache`` 0b0011, ``awprot`` 0, all write strobes set),
+split at the ring end and wherever a burst would cross a 4 KiB boundary. The
+head moves past a record once every response of its bursts has come back
+OKAY. Audit never stalls the order path. The master sustains one 32-byte
+record every two cycles when ``aud_awready_i`` and ``aud_wready_i`` are high,
+and issues address and data independently.
+
+An error response (SLVERR or DECERR) halts the writer. ``AUDIT_CONTROL.error``
+is set, the head stays at the start of the failed record, and that record,
+every record whose responses are still outstanding, and every record taken
+while halted are dropped. A write of ``AUDIT_CONTROL`` clears the error. Once
+every outstanding response has arrived the writer starts again at the head,
+so the host never reads a record that was not written whole.
+
+``AUDIT_DROPS`` counts every record that was made and will never be behind the
+head, whatever the cause, so the records the host reads plus ``AUDIT_DROPS``
+equal the messages that ended while audit was enabled.
+
+A reset drops ``aud_awvalid_o`` and ``aud_wvalid_o`` at once and abandons every
+burst in flight, whose data may have been written in part. ``aud_bready_o`` is
+low during the internal reset and high from the first cycle after it. The
+memory side is expected to be reset with the gate, as AXI requires, and a write
+response that arrives after the reset with no burst outstanding is taken and
+ignored. The head is 0 after a reset, so the host never reads a cut record.
 
 Register map
 ------------
@@ -765,13 +931,14 @@ offset  name               access reset        fields
 0x084   STAGE_DATA0..7     RW     0            staged words at 0x084 to 0x0a0
 0x0a4   COMMIT             WO     0            [1:0] kind, SLVERR when the queue is full
 0x0a8   UPDATES_APPLIED    RO     0            updates applied, wraps
-0x100   AUDIT_CONTROL      RW     0            [0] enable
+0x100   AUDIT_CONTROL      RW     0            [0] enable, [1] error (read only, any
+                                               write of the register clears it)
 0x104   AUDIT_BASE_LOW     RW     0            ring base, 16-byte aligned
 0x108   AUDIT_BASE_HIGH    RW     0
 0x10c   AUDIT_SIZE         RW     0            ring bytes
-0x110   AUDIT_HEAD         RO     0            byte offset
+0x110   AUDIT_HEAD         RO     0            byte offset, 0 after a write of AUDIT_SIZE
 0x114   AUDIT_TAIL         RW     0            byte offset
-0x118   AUDIT_DROPS        RO     0            records dropped
+0x118   AUDIT_DROPS        RO     0            records dropped, wraps
 0x200   MSG_IN             RO     0            messages whose last beat was accepted
 0x204   MSG_PASSED         RO     0            messages sent whole, without abort
 0x208   MSG_DROPPED        RO     0            messages dropped whole
@@ -829,6 +996,10 @@ two lanes of one beat on one slot  judged in lane order, the later lane sees the
 entries of consecutive beats on    judged in message order, exactly as if serial
 one slot
 a report and an entry on one slot  the report is ordered by the rule in Execution reports
+a single-order report and an order by the rules in Execution reports
+message of its client id
+two single orders of one client id by the in-flight rule in Execution reports
+close together
 two reports on one slot            applied in arrival order
 an update and a message            by the marker rule in Updates
 a commit and a full queue          SLVERR, nothing queued

@@ -1600,6 +1600,7 @@ package ptr_tests_pkg;
     finish_checks(env);
   endtask
 
+  `include "ptr_tests_kill_thr.svh"
   `include "ptr_tests_exposure.svh"
 
   task automatic run_test(string name, ptr_env env);
@@ -1629,6 +1630,7 @@ package ptr_tests_pkg;
       "credits_during_messages": test_credits_during_messages(env);
       "order_set_full": test_order_set_full(env);
       "slot_set_full": test_slot_set_full(env);
+      "kill_throttle_smoke": test_kill_throttle_smoke(env);
       "bank_hammer": test_bank_hammer(env);
       "restore_bank_concentrated": test_restore_bank_concentrated(env);
       "write_queue_full": test_write_queue_full(env);

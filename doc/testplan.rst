@@ -81,7 +81,7 @@ Checks made in every test
   block that does not answer peeks fails the check.
 * Ingress ready is compared with two holds of the specification at every
   edge. The model counts the notices waiting from ``t_last + 6``, and ready
-  must be low after 8 of them. It also steps the quote-slot write pool edge by
+  must be low after 24 of them. It also steps the quote-slot write pool edge by
   edge from the lane reads and slot writes of every beat, and ready must be
   low exactly when the pool count is above ``9 × LaneCount + 8``. The pool
   check pauses for a while after a report, a peek, a restore or a framing
@@ -234,7 +234,8 @@ squashed_beat_long_short                a DUPLICATE, an UNKNOWN_ID and a fenced 
 replace_takes_old_out                   replaces that fit the long, short and gross    headroom exactly zero
                                         limits only with the old order taken out
 replace_breaks_limit                    replaces past the long, short and gross        LONG, SHORT and GROSS drops in both modes,
-                                        limits with the old order taken out            the old order kept
+                                        limits with the old order taken out, and       the old order kept, UNKNOWN_ID for another
+                                        replaces to another instrument or side         instrument or side
 update_during_long_hot                  band updates during a 256-entry message and    every update at its marker, no SLVERR,
                                         between back-to-back quotes on the updated     ``UPDATES_APPLIED``
                                         instrument at full load

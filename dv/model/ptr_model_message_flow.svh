@@ -151,6 +151,16 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
     out = data;
     current.beats_seen++;
     note_pool_reads(e, index, data);
+
+    // A replace must keep its order's instrument and side, known at the order entry's beat
+    if (replace_moves_order(index, data)) begin
+      if (index == 0) begin
+        current.header_reason = ReasonUnknownId;
+      end else begin
+        late_reject(e, ReasonUnknownId, data, keep);
+        return;
+      end
+    end
     collect_writes = 1'b1;
     beat_write_list.delete();
     if (current.header_reason == ReasonNone && !current.late) begin
@@ -181,6 +191,18 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
       void'(current.out_edge.pop_back());
       late_reject(e, ReasonNone, data, keep);
     end
+  endfunction
+
+  function bit replace_moves_order(int index, bit [DataWidth-1:0] data);
+    bit [WordBits-1:0] entry;
+    order_t order;
+    if (current.msg_type != TypeReplace || current.header_reason != ReasonNone || current.late)
+      return 1'b0;
+    if (index * LaneCount > 1 || index * LaneCount + LaneCount <= 1) return 1'b0;
+    if (!orders.exists(order_key(current.account, current.client))) return 1'b0;
+    entry = word_of(data, 1 - index * LaneCount);
+    order = orders[order_key(current.account, current.client)];
+    return entry[31:0] != order.instrument || entry[80] != order.sell;
   endfunction
 
   // Lane reads of the slot table at ingest, for the write pool

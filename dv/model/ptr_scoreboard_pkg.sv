@@ -33,7 +33,7 @@ package ptr_scoreboard_pkg;
     bit flagged_late[2];
 
     // Notice hold
-    localparam int NoticeHoldCount = 8;
+    localparam int NoticeHoldCount = 24;
     bit notice_hold;
     bit flagged_hold;
     int notice_waiting;

@@ -793,6 +793,14 @@ task automatic test_replace_breaks_limit(ptr_env env);
     env.engine.send(msg);
     item = expect_msg(msg, OutDropped, drop_reason);
     item.entry_reasons.push_back(ReasonShort);
+
+    // A replace that names another instrument or side finds no such order
+    msg = env.engine.replace(0, account, client + 1, 30, 0, 10, 1);
+    env.engine.send(msg);
+    void'(expect_msg(msg, OutDropped, ReasonUnknownId));
+    msg = env.engine.replace(0, account, client + 1, 35, 0, 10, 0);
+    env.engine.send(msg);
+    void'(expect_msg(msg, OutDropped, ReasonUnknownId));
   end
   finish_checks(env);
   foreach (accounts[i]) begin

@@ -1368,7 +1368,7 @@ package ptr_tests_pkg;
       item.entry_reasons.push_back(ReasonCapacity);
 
       // A replace needs no new way, and the next set still has room
-      msg = env.engine.replace(0, account, clients[0], 10, 1001, 3, 1);
+      msg = env.engine.replace(0, account, clients[0], 0, 1001, 3, 0);
       env.engine.send(msg);
       void'(expect_msg(msg, OutPass));
       other = client_in_set(account, set_index ^ 1, 6);

@@ -230,6 +230,12 @@ typedef struct {
 typedef struct {
   longint r;
   bit [255:0] data;
+  bit order_done;
+  bit found;
+  longint key;
+  bit sell;
+  longint taken;
+  bit [63:0] amount;
 } pending_report_t;
 
 // Way of a freed slot, still taken for beats accepted before the reuse edge
@@ -246,6 +252,7 @@ typedef struct {
 
 // Open single order
 typedef struct {
+  longint placed_edge;
   bit [31:0] instrument;
   bit sell;
   bit signed [31:0] price;

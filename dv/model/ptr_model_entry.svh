@@ -208,6 +208,7 @@ virtual class ptr_model_entry extends ptr_model_state;
       end
       change_headroom(wide_t'(old_order.notional));
     end
+    order.placed_edge = now;
     order.instrument = instrument;
     order.sell = entry[80];
     order.price = entry[63:32];
@@ -309,12 +310,84 @@ virtual class ptr_model_entry extends ptr_model_state;
   endfunction
 
   // Reports whose last beat was taken at r apply between the beats of r + 8 and r + 9
+  // A single-order report acts on the open-order table for messages from r + 1 on, and on the
+  // slot and headroom between the beats of r + 8 and r + 9 like every report
   function void apply_due_reports(longint e);
+    foreach (pending_reports[i]) begin
+      if (!pending_reports[i].order_done && pending_reports[i].data[79:72] != 8'd0 &&
+          pending_reports[i].r + 1 <= e) begin
+        order_phase(pending_reports[i]);
+      end
+    end
     while (pending_reports.size() > 0 && pending_reports[0].r + ReportApplyDelay <= e) begin
       pending_report_t pending;
       pending = pending_reports.pop_front();
-      apply_report(pending.r, pending.data[127:0], pending.data[255:128]);
+      if (pending.data[79:72] != 8'd0) order_slot_phase(pending);
+      else apply_report(pending.r, pending.data[127:0], pending.data[255:128]);
     end
+  endfunction
+
+  function void order_phase(ref pending_report_t pending);
+    bit [7:0] kind_type;
+    bit [15:0] account;
+    bit [15:0] quantity;
+    longint okey;
+    order_t order;
+    kind_type = pending.data[7:0];
+    account = pending.data[31:16];
+    quantity = pending.data[95:80];
+    okey = order_key(account, pending.data[159:128]);
+    pending.order_done = 1'b1;
+    pending.found = orders.exists(okey) && int'(account) < AccountCount;
+    if (!pending.found) return;
+    order = orders[okey];
+    if (order.placed_edge > pending.r - 3) begin
+      note_unpredictable("single-order report right behind the order message it names");
+    end
+    pending.key  = slot_key(account, order.instrument);
+    pending.sell = order.sell;
+    if (kind_type == ReportFill) begin
+      bit [15:0] taken;
+      taken = (quantity > order.quantity) ? order.quantity : quantity;
+      pending.taken = longint'(taken);
+      pending.amount = side_notional(order.price, taken, order.multiplier);
+      if (pending.amount > order.notional) pending.amount = order.notional;
+      order.quantity -= taken;
+      order.notional -= pending.amount;
+      if (order.quantity == 0) orders.delete(okey);
+      else orders[okey] = order;
+    end else if (kind_type == ReportCancel || kind_type == ReportReject) begin
+      pending.taken  = longint'(order.quantity);
+      pending.amount = order.notional;
+      orders.delete(okey);
+    end else begin
+      pending.taken  = 0;
+      pending.amount = '0;
+    end
+  endfunction
+
+  function void order_slot_phase(pending_report_t pending);
+    bit [7:0] kind_type;
+    bit [15:0] account;
+    slot_t slot;
+    kind_type = pending.data[7:0];
+    account = pending.data[31:16];
+    counters[CountReportsIn]++;
+    pool_inexact(pending.r + 24);
+    if (!pending.found) begin
+      counters[CountReportsUnknown]++;
+      return;
+    end
+    slot = slot_or_empty(pending.key);
+    if (kind_type == ReportFill) begin
+      slot.position += pending.sell ? -pending.taken : pending.taken;
+    end
+    if (pending.sell) slot.open_sell -= pending.taken;
+    else slot.open_buy -= pending.taken;
+    slot.open_notional -= pending.amount;
+    credit(account, pending.amount);
+    put_slot(pending.key, slot);
+    free_slot_if_idle(pending.key, pending.r);
   endfunction
 
   // A quote entry of a beat accepted at e touches its slot

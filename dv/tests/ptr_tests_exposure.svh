@@ -376,6 +376,7 @@ task automatic test_fill_at_every_offset(ptr_env env);
   int unsigned version;
   longint headroom;
   int bid_live = 20;
+  int credit_offset = (LaneCount > 1) ? 9 : 8;
   ptr_msg msg;
   probe_setup(env);
   env.cfg_acct(account, 100_000, 32'h7fff_ffff, 32'h7fff_ffff, ModeReject);
@@ -406,8 +407,9 @@ task automatic test_fill_at_every_offset(ptr_env env);
     settle(env);
 
     // Applied before the replacing entry, the fill takes 3 off the live bid and returns 30.
-    // Otherwise it finds a newer or in-flight version and moves the position only.
-    if (offset >= 9) begin
+    // Otherwise it finds a newer or in-flight version and moves the position only. The entry
+    // rides in the header's beat in the large build and in the next beat in the small one.
+    if (offset >= credit_offset) begin
       headroom += 30;
       bid_live -= 3;
     end
@@ -419,7 +421,7 @@ task automatic test_fill_at_every_offset(ptr_env env);
               ));
     env.cycles(48);
   end
-  env.check(bid_live == 8, "the fills before the write did not all land");
+  env.check(bid_live == 20 - 3 * (13 - credit_offset), "the fills before the write did not all land");
   probe_headroom_reject(env, account);
   finish_checks(env);
 endtask

@@ -236,16 +236,17 @@ virtual class ptr_model_entry extends ptr_model_state;
       restored_until[key] = now + SelectDelay + FenceBase + longint'(msg.count);
       prior = msg.undo_slot[key];
       slot = slot_or_empty(key);
-      slot.bid_price = prior.bid_price;
-      slot.ask_price = prior.ask_price;
+      // The take-back keeps what the lane copies hold: quantities and notional come back, while
+      // prices, multiplier and version read 0 with the version open
+      slot.bid_price = '0;
+      slot.ask_price = '0;
       slot.bid_quantity = prior.bid_quantity;
       slot.ask_quantity = prior.ask_quantity;
-      slot.multiplier = prior.multiplier;
+      slot.multiplier = '0;
       slot.notional = prior.notional;
-      slot.version = prior.version;
-      slot.version_closed = prior.version_closed;
-      if (!msg.undo_existed[key] && slot.position == 0 && slot.open_buy == 0 &&
-          slot.open_sell == 0) begin
+      slot.version = '0;
+      slot.version_closed = 1'b0;
+      if (!msg.undo_existed[key]) begin
         drop_slot(key);
       end else begin
         put_slot(key, slot);
@@ -395,7 +396,7 @@ virtual class ptr_model_entry extends ptr_model_state;
     if (!touch_edges.exists(key)) touch_edges[key] = {};
     if (touch_edges[key].size() > 0 && touch_edges[key][$] == e) return;
     touch_edges[key].push_back(e);
-    if (touch_edges[key].size() > 2) void'(touch_edges[key].pop_front());
+    if (touch_edges[key].size() > 5) void'(touch_edges[key].pop_front());
   endfunction
 
   function bit touched_in_flight(longint key, longint r);
@@ -455,8 +456,9 @@ virtual class ptr_model_entry extends ptr_model_state;
       end
       slot = slots[key];
 
-      // A quote entry still in flight on the slot leaves the report only the position
-      if (touched_in_flight(key, r)) begin
+      // A quote entry still in flight on the slot, or a restored quote, leaves the report only
+      // the position
+      if (touched_in_flight(key, r) || slot.multiplier == 0) begin
         if (kind_type == ReportFill) begin
           slot.position += sell ? -longint'(quantity) : longint'(quantity);
           put_slot(key, slot);

@@ -375,7 +375,8 @@ task automatic test_fill_at_every_offset(ptr_env env);
   int count = 16 * LaneCount - 1;
   int unsigned version;
   longint headroom;
-  int bid_live = 20;
+  int notional_live = 200;
+  int credits = 0;
   int credit_offset = (LaneCount > 1) ? 9 : 8;
   ptr_msg msg;
   probe_setup(env);
@@ -397,6 +398,17 @@ task automatic test_fill_at_every_offset(ptr_env env);
   for (int offset = -4; offset <= 12; offset++) begin
     ptr_msg doomed = env.engine.mass_quote(0, account);
     ptr_expect item;
+
+    // A restored quote takes no report, so each case starts from a fresh live bid of 20
+    msg = env.engine.mass_quote(0, account);
+    msg.add_quote(30, 10, 0, 20, 0);
+    env.engine.send(msg);
+    void'(expect_msg(msg, OutPass));
+    version = version_of(msg, 0);
+    settle(env);
+    headroom -= 200 - notional_live;
+    notional_live = 200;
+
     doomed.add_quote(30, 10, 0, 20, 0);
     repeat (count - 2) doomed.add_quote(31, 10, 0, 1, 0);
     doomed.add_quote(31, 20, 0, 1, 0);
@@ -411,7 +423,8 @@ task automatic test_fill_at_every_offset(ptr_env env);
     // rides in the header's beat in the large build and in the next beat in the small one.
     if (offset >= credit_offset) begin
       headroom += 30;
-      bid_live -= 3;
+      notional_live = 170;
+      credits++;
     end
     env.check(env.model.headroom(account) == headroom, $sformatf(
               "offset %0d: model headroom %0d, worked out %0d",
@@ -421,7 +434,7 @@ task automatic test_fill_at_every_offset(ptr_env env);
               ));
     env.cycles(48);
   end
-  env.check(bid_live == 20 - 3 * (13 - credit_offset), "the fills before the write did not all land");
+  env.check(credits == 13 - credit_offset, "the fills before the write did not all land");
   probe_headroom_reject(env, account);
   finish_checks(env);
 endtask

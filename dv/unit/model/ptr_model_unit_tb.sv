@@ -397,7 +397,8 @@ module ptr_model_unit_tb;
       expect_quiet("entry drop");
       check(model.headroom(4) == headroom_before, $sformatf(
             "restore headroom %0d, expected %0d", model.headroom(4), headroom_before));
-      check(model.slots[longint'({16'd4, 32'd5})].bid_price == 1000, "restore slot quote");
+      check(model.slots[longint'({16'd4, 32'd5})].bid_price == 0 &&
+              model.slots[longint'({16'd4, 32'd5})].multiplier == 0, "restored quote keeps no price");
       fence_end = t_last + 5 + 16 + ((LaneCount == 1) ? 2 : 1);
 
       // Fenced right behind it
@@ -821,8 +822,8 @@ module ptr_model_unit_tb;
             "headroom %0d after the drop, expected %0d", model.headroom(4), start + 40000));
       check(
           model.slots[key_bid].position == 8 && model.slots[key_bid].bid_quantity == 20 &&
-            model.slots[key_bid].version == version_bid && model.slots[key_bid].notional == 400000,
-          "replaced quote back whole with the fill's position");
+            model.slots[key_bid].version == 0 && model.slots[key_bid].notional == 400000,
+          "replaced quote's quantities and notional back with the fill's position");
       check(model.slots[key_other].bid_quantity == 6, "credited fill lowers the live bid");
     end
 
@@ -967,18 +968,18 @@ module ptr_model_unit_tb;
             "doomed message dropped for its entry");
       model.notice_q.delete();
 
-      // Fill A at r1 ahead of a fenced entry at r1 + 6, fill B at r2 with one at r2 + 7
+      // Fill A at r1 ahead of a fenced entry at r1 + 3, fill B at r2 = r1 + 5 with one at r2 + 4
       start = model.headroom(6);
       fill_report(6, 7, 1'b0, 1, version);
       r = edge_now - 1;
-      if (LaneCount > 1) idle(1);
-      fill_report(6, 7, 1'b0, 1, version);
-      idle(int'(r + 6 - edge_now) - (LaneCount == 1 ? 1 : 0));
+      idle(int'(r + 3 - edge_now) - (LaneCount == 1 ? 1 : 0));
       words = {header(4, 0, 1, seq, 6, 32'h9993), quote(7, 2000, 0, 9, 0)};
       t = send(words);
       seq++;
-      r = r + 2;
-      idle(int'(r + 7 - edge_now) - (LaneCount == 1 ? 1 : 0));
+      r = r + 5;
+      idle(int'(r - (LaneCount == 1 ? 1 : 0) - edge_now));
+      fill_report(6, 7, 1'b0, 1, version);
+      idle(int'(r + 4 - edge_now) - (LaneCount == 1 ? 1 : 0));
       words = {header(4, 0, 1, seq, 6, 32'h9994), quote(7, 2000, 0, 9, 0)};
       t = send(words);
       seq++;

@@ -370,6 +370,7 @@ package ptr_env_pkg;
     int next_id;
     int gap_inside_max;
     int gap_between_max;
+    int min_gap;
     longint beats_accepted;
     bit loaded;
     int idle_left;
@@ -399,6 +400,7 @@ package ptr_env_pkg;
       if (!keep_gaps) begin
         msg.gap_before = (gap_between_max > 0) ? $urandom_range(gap_between_max) : 0;
         msg.gap_inside = (gap_inside_max > 0) ? $urandom_range(gap_inside_max) : 0;
+        if (msg.gap_before < min_gap) msg.gap_before = min_gap;
       end
       msg.id = next_id++;
       if (!next_sequence.exists(msg.session)) next_sequence[msg.session] = 1;

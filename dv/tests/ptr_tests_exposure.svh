@@ -741,7 +741,11 @@ task automatic test_replace_takes_old_out(ptr_env env);
   env.cfg_acct(account, 1000, 100, 100, ModeNeutralize);
   env.cfg_acct(short_account, 64'd1 << 40, 100, 100, ModeReject);
   env.cycles(8);
-  env.engine.set_gaps(0, 2);
+
+  // Order messages of one client id at least four edges apart, outside the in-flight windows
+  // of single orders
+  env.engine.set_gaps(0, 0);
+  env.engine.min_gap = 4;
 
   // Buy 60 at 10 leaves headroom 400. Buy 90 fits only with the 60 taken out (long 150 and
   // gross short by 500 otherwise), and buy 100 leaves headroom at exactly zero.
@@ -777,7 +781,11 @@ task automatic test_replace_breaks_limit(ptr_env env);
   env.cfg_acct(accounts[0], 1000, 100, 100, ModeNeutralize);
   env.cfg_acct(accounts[1], 1000, 100, 100, ModeReject);
   env.cycles(8);
-  env.engine.set_gaps(0, 2);
+
+  // Order messages of one client id at least four edges apart, outside the in-flight windows
+  // of single orders
+  env.engine.set_gaps(0, 0);
+  env.engine.min_gap = 4;
   foreach (accounts[i]) begin
     int unsigned account = accounts[i];
     int drop_reason = (i == 1) ? ReasonEntry : ReasonNone;

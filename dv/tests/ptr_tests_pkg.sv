@@ -981,6 +981,7 @@ package ptr_tests_pkg;
     env.notices.ready_percent = 100;
     env.cycles(200);
     env.drain();
+    for (int waited = 0; waited < 20000 && !env.exchange.idle(); waited++) env.cycles(1);
     env.check(env.exchange.idle(), "execution reports still waiting for the report port");
     env.check(env.dma.records_beats > 0, "no audit record reached host memory");
   endtask

@@ -503,6 +503,7 @@ task automatic test_slot_release(ptr_env env);
   int unsigned set_index = $urandom_range((1 << SlotSetBits) - 1);
   int unsigned instruments[5];
   int unsigned versions[5];
+  int entry_shift = (LaneCount > 1) ? 0 : 1;
   bit [31:0] unknown_before;
   longint taken;
   ptr_expect item;
@@ -538,7 +539,8 @@ task automatic test_slot_release(ptr_env env);
   void'(send_key(env, accounts[1], instruments[1], 990, ReasonCapacity));
   settle(env);
 
-  // The last cancel of key 3 at r: a new key at r + 9 and r + 10 still finds the set full
+  // The last cancel of key 3 at r: a new key whose entry beat comes at r + 9 and r + 10 still
+  // finds the set full. The entry follows the header's beat in the small build.
   for (int offset = 9; offset <= 11; offset++) begin
     ptr_msg msg = env.engine.mass_quote(accounts[1] % SessionCount, accounts[1]);
     report_now(env, quote_report(env, 3, accounts[3], instruments[3], 0, 0, 990, versions[3]),
@@ -547,10 +549,10 @@ task automatic test_slot_release(ptr_env env);
     msg.add_quote(instruments[1], 995, 1005, 1, 1);
     launch_at_offset(env,
                      quote_report(env, 3, accounts[3], instruments[3], 1, 0, 1000, versions[3]),
-                     msg, offset);
+                     msg, offset - entry_shift);
     item = expect_msg(msg, (offset < 11) ? OutNeutralized : OutPass, (offset < 11) ? 0 : -1);
     item.entry_reasons.push_back((offset < 11) ? ReasonCapacity : 0);
-    check_offset(env, msg, offset);
+    check_offset(env, msg, offset - entry_shift);
     settle(env);
     if (offset < 11) begin
       item = send_key(env, accounts[3], instruments[3], 990, 0);

@@ -26,7 +26,7 @@ localparam longint KillDelay = 4;
 localparam longint KillAbortDelay = 8;
 localparam longint FenceBase = 16;
 localparam longint ReportApplyDelay = 9;
-localparam longint ReportInFlightFirst = 7;
+localparam longint ReportInFlightFirst = 4;
 localparam longint ReportInFlightLast = 8;
 localparam longint WayReuseDelay = 11;
 localparam longint PeekLimit = 64;
@@ -220,6 +220,7 @@ typedef struct {
   bit [63:0] notional;
   bit [31:0] version;
   bit version_closed;
+  bit quoted;
   longint position;
   longint open_buy;
   longint open_sell;
@@ -230,6 +231,12 @@ typedef struct {
 typedef struct {
   longint r;
   bit [255:0] data;
+  bit order_done;
+  bit found;
+  longint key;
+  bit sell;
+  longint taken;
+  bit [63:0] amount;
 } pending_report_t;
 
 // Way of a freed slot, still taken for beats accepted before the reuse edge
@@ -246,6 +253,7 @@ typedef struct {
 
 // Open single order
 typedef struct {
+  longint placed_edge;
   bit [31:0] instrument;
   bit sell;
   bit signed [31:0] price;

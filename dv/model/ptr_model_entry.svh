@@ -154,6 +154,7 @@ virtual class ptr_model_entry extends ptr_model_state;
       slot.notional = new_notional;
       slot.version = {current.seq_number[23:0], 8'(j)};
       slot.version_closed = 1'b0;
+      slot.quoted = 1'b1;
       put_slot(key, slot);
       change_headroom(-(wide_t'(new_notional) - wide_t'(old_notional)));
     end else if (slot_exists) begin
@@ -166,6 +167,7 @@ virtual class ptr_model_entry extends ptr_model_state;
       slot.notional = '0;
       slot.version = {current.seq_number[23:0], 8'(j)};
       slot.version_closed = 1'b0;
+      slot.quoted = 1'b1;
       put_slot(key, slot);
       change_headroom(wide_t'(old_notional));
     end
@@ -208,6 +210,7 @@ virtual class ptr_model_entry extends ptr_model_state;
       end
       change_headroom(wide_t'(old_order.notional));
     end
+    order.placed_edge = now;
     order.instrument = instrument;
     order.sell = entry[80];
     order.price = entry[63:32];
@@ -235,16 +238,17 @@ virtual class ptr_model_entry extends ptr_model_state;
       restored_until[key] = now + SelectDelay + FenceBase + longint'(msg.count);
       prior = msg.undo_slot[key];
       slot = slot_or_empty(key);
-      slot.bid_price = prior.bid_price;
-      slot.ask_price = prior.ask_price;
+      // The take-back keeps what the lane copies hold: quantities and notional come back, while
+      // prices, multiplier and version read 0 with the version open
+      slot.bid_price = '0;
+      slot.ask_price = '0;
       slot.bid_quantity = prior.bid_quantity;
       slot.ask_quantity = prior.ask_quantity;
-      slot.multiplier = prior.multiplier;
+      slot.multiplier = '0;
       slot.notional = prior.notional;
-      slot.version = prior.version;
-      slot.version_closed = prior.version_closed;
-      if (!msg.undo_existed[key] && slot.position == 0 && slot.open_buy == 0 &&
-          slot.open_sell == 0) begin
+      slot.version = '0;
+      slot.version_closed = 1'b0;
+      if (!msg.undo_existed[key]) begin
         drop_slot(key);
       end else begin
         put_slot(key, slot);
@@ -309,12 +313,84 @@ virtual class ptr_model_entry extends ptr_model_state;
   endfunction
 
   // Reports whose last beat was taken at r apply between the beats of r + 8 and r + 9
+  // A single-order report acts on the open-order table for messages from r + 1 on, and on the
+  // slot and headroom between the beats of r + 8 and r + 9 like every report
   function void apply_due_reports(longint e);
+    foreach (pending_reports[i]) begin
+      if (!pending_reports[i].order_done && pending_reports[i].data[79:72] != 8'd0 &&
+          pending_reports[i].r + 1 <= e) begin
+        order_phase(pending_reports[i]);
+      end
+    end
     while (pending_reports.size() > 0 && pending_reports[0].r + ReportApplyDelay <= e) begin
       pending_report_t pending;
       pending = pending_reports.pop_front();
-      apply_report(pending.r, pending.data[127:0], pending.data[255:128]);
+      if (pending.data[79:72] != 8'd0) order_slot_phase(pending);
+      else apply_report(pending.r, pending.data[127:0], pending.data[255:128]);
     end
+  endfunction
+
+  function void order_phase(ref pending_report_t pending);
+    bit [7:0] kind_type;
+    bit [15:0] account;
+    bit [15:0] quantity;
+    longint okey;
+    order_t order;
+    kind_type = pending.data[7:0];
+    account = pending.data[31:16];
+    quantity = pending.data[95:80];
+    okey = order_key(account, pending.data[159:128]);
+    pending.order_done = 1'b1;
+    pending.found = orders.exists(okey) && int'(account) < AccountCount;
+    if (!pending.found) return;
+    order = orders[okey];
+    if (order.placed_edge > pending.r - 3) begin
+      note_unpredictable("single-order report right behind the order message it names");
+    end
+    pending.key  = slot_key(account, order.instrument);
+    pending.sell = order.sell;
+    if (kind_type == ReportFill) begin
+      bit [15:0] taken;
+      taken = (quantity > order.quantity) ? order.quantity : quantity;
+      pending.taken = longint'(taken);
+      pending.amount = side_notional(order.price, taken, order.multiplier);
+      if (pending.amount > order.notional) pending.amount = order.notional;
+      order.quantity -= taken;
+      order.notional -= pending.amount;
+      if (order.quantity == 0) orders.delete(okey);
+      else orders[okey] = order;
+    end else if (kind_type == ReportCancel || kind_type == ReportReject) begin
+      pending.taken  = longint'(order.quantity);
+      pending.amount = order.notional;
+      orders.delete(okey);
+    end else begin
+      pending.taken  = 0;
+      pending.amount = '0;
+    end
+  endfunction
+
+  function void order_slot_phase(pending_report_t pending);
+    bit [7:0] kind_type;
+    bit [15:0] account;
+    slot_t slot;
+    kind_type = pending.data[7:0];
+    account = pending.data[31:16];
+    counters[CountReportsIn]++;
+    pool_inexact(pending.r + 24);
+    if (!pending.found) begin
+      counters[CountReportsUnknown]++;
+      return;
+    end
+    slot = slot_or_empty(pending.key);
+    if (kind_type == ReportFill) begin
+      slot.position += pending.sell ? -pending.taken : pending.taken;
+    end
+    if (pending.sell) slot.open_sell -= pending.taken;
+    else slot.open_buy -= pending.taken;
+    slot.open_notional -= pending.amount;
+    credit(account, pending.amount);
+    put_slot(pending.key, slot);
+    free_slot_if_idle(pending.key, pending.r);
   endfunction
 
   // A quote entry of a beat accepted at e touches its slot
@@ -322,7 +398,7 @@ virtual class ptr_model_entry extends ptr_model_state;
     if (!touch_edges.exists(key)) touch_edges[key] = {};
     if (touch_edges[key].size() > 0 && touch_edges[key][$] == e) return;
     touch_edges[key].push_back(e);
-    if (touch_edges[key].size() > 2) void'(touch_edges[key].pop_front());
+    if (touch_edges[key].size() > 5) void'(touch_edges[key].pop_front());
   endfunction
 
   function bit touched_in_flight(longint key, longint r);
@@ -382,8 +458,9 @@ virtual class ptr_model_entry extends ptr_model_state;
       end
       slot = slots[key];
 
-      // A quote entry still in flight on the slot leaves the report only the position
-      if (touched_in_flight(key, r)) begin
+      // A quote entry still in flight on the slot, or a restored quote, leaves the report only
+      // the position
+      if (touched_in_flight(key, r) || slot.multiplier == 0) begin
         if (kind_type == ReportFill) begin
           slot.position += sell ? -longint'(quantity) : longint'(quantity);
           put_slot(key, slot);

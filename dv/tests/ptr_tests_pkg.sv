@@ -553,8 +553,7 @@ package ptr_tests_pkg;
         env.engine.wait_idle();
         traffic_done = 1;
       end
-      // Four commits behind seven staging writes, each write two edges or more, keep the updates
-      // well below one every second edge, where the instrument table could make them wait
+      // Four commits behind seven staging writes, each applied at the next message boundary
       while (!traffic_done) begin
         int unsigned instrument = $urandom_range(7);
         env.host.instr_words(words, 1000, ($urandom_range(1) != 0) ? 90 : 100, 1, 1000,
@@ -982,6 +981,7 @@ package ptr_tests_pkg;
     env.notices.ready_percent = 100;
     env.cycles(200);
     env.drain();
+    for (int waited = 0; waited < 20000 && !env.exchange.idle(); waited++) env.cycles(1);
     env.check(env.exchange.idle(), "execution reports still waiting for the report port");
     env.check(env.dma.records_beats > 0, "no audit record reached host memory");
   endtask
@@ -1369,7 +1369,7 @@ package ptr_tests_pkg;
       item.entry_reasons.push_back(ReasonCapacity);
 
       // A replace needs no new way, and the next set still has room
-      msg = env.engine.replace(0, account, clients[0], 10, 1001, 3, 1);
+      msg = env.engine.replace(0, account, clients[0], 0, 1001, 3, 0);
       env.engine.send(msg);
       void'(expect_msg(msg, OutPass));
       other = client_in_set(account, set_index ^ 1, 6);

@@ -379,20 +379,20 @@ constant        value and bound                                    large     sma
 =============== ================================================== ========= =======
 ``HoldMark``    ``(WriteDelay + 4) × LaneCount + 8``: the          44        17
                 reservations of five beats plus ``4 × LaneCount +
-                8`` live entries, so every entry on one slot (``5 ×
-                LaneCount + 1``) and four slots in one bank read in
-                every cycle by every lane (``5 × LaneCount + 4``)
-                never hold. A bank its lanes read in every cycle
-                never drains in their copies, so up to ``4 ×
+                8`` live entries, so every entry on one slot (``5
+                × LaneCount + 1``) and four slots in one bank read
+                in every cycle by every lane (``5 × LaneCount +
+                4``) never hold. A bank its lanes read in every
+                cycle never drains in their copies, so up to ``4 ×
                 LaneCount + 8`` distinct slots written in it (12
                 small, 24 large) never hold, and random full load
-                (at most 7 live large, 5 small in latency_full_load)
-                has room
+                (at most 7 live large, 5 small in
+                latency_full_load) has room
 ``PoolDepth``   ``HoldMark + 5 × LaneCount + 8``. When ``O`` first 72        30
                 passes the mark it can grow by ``2 × LaneCount +
-                1`` at that edge, ``2 × LaneCount + 1`` at the next
-                and ``LaneCount + 1`` at the one after (two more
-                beats' reads, two restore rows, three report
+                1`` at that edge, ``2 × LaneCount + 1`` at the
+                next and ``LaneCount + 1`` at the one after (two
+                more beats' reads, two restore rows, three report
                 writes), so ``O`` stays below ``HoldMark + 5 ×
                 LaneCount + 4``. The last 5 entries cover report
                 writes while the pool is above the mark.
@@ -488,7 +488,7 @@ single-port copies and a live-value table (``ptr_ram_1r1w``). The rates are
 written in cycle 1 of an update and the state in the cycle after a message's
 loop, so each RAM takes at most one read and one write per cycle.
 
-===== ======================================================
+===== ====================================================================
 cycle work
 ===== ====================================================================
 1     RAM reads for the message's account. Rates of the session, with the
@@ -522,7 +522,7 @@ that bucket starts from a full level and a refill time of zero. The rates it
 wrote in cycle 1 are laid over the RAM read of a message in the same cycle.
 The init engine clears both account RAMs, one row per cycle, and holds
 ``top_init_done`` until it has finished (1,024 cycles in the large build).
-=======
+
 Notices and audit
 -----------------
 
@@ -548,7 +548,7 @@ the specified rate. An error response halts the planner, and a control write
 restarts it at the head once every response is in. The statistics counters
 sit in the audit writer, one per event, and the register file reads them.
 
-=======
+
 Open orders and reports
 -----------------------
 

@@ -44,9 +44,13 @@ module ptr_slot
   // The lanes' writes of a cycle, then the report's
   localparam int unsigned WriteCount = LaneCount + 1;
 
+  // The undo log keeps only the lane view of a record. A record laid over
+  // with the writes still in flight would otherwise bring back an older
+  // quote's version and multiplier, and reports could then reach a restored
+  // quote.
   typedef struct packed {
     slot_id_t id;
-    slot_record_t record;
+    slot_lane_view_t view;
   } undo_entry_t;
 
   localparam int unsigned UndoEntryWidth = $bits(undo_entry_t);
@@ -234,7 +238,7 @@ module ptr_slot
           parts: '{quote: 1'b1, holding: 1'b0},
           set: restore_entry[lane].id.set,
           way: restore_entry[lane].id.way,
-          record: restore_entry[lane].record
+          record: view_record(restore_entry[lane].view)
       };
     end
   end
@@ -712,7 +716,7 @@ module ptr_slot
       if (!current.valid) begin
         record.holding = '0;
       end
-      undo_entry_s6[lane] = '{id: info.id, record: current};
+      undo_entry_s6[lane] = '{id: info.id, view: slot_lane_view(current)};
       if (valid_s6 && !squash_s6 && info.touch && info.last) begin
         record.quote = '{
             bid_px: info.quote.bid_px,

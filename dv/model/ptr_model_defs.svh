@@ -262,6 +262,14 @@ typedef struct {
   bit [63:0] notional;
 } order_t;
 
+// Single order whose entry beat was taken at edge l, still undecided for the next messages
+typedef struct {
+  longint l;
+  bit [7:0] msg_type;
+  bit [15:0] account;
+  bit [31:0] client;
+} flight_order_t;
+
 // Throttle bucket
 typedef struct {
   bit enabled;

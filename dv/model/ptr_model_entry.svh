@@ -109,9 +109,7 @@ virtual class ptr_model_entry extends ptr_model_state;
       reason = ReasonNotional;
     end else if (!slot_exists && set_full(key)) begin
       reason = ReasonCapacity;
-    end else if (current.msg_type == TypeNewOrder && order_set_full(
-            current.account, current.client
-        )) begin
+    end else if (current.msg_type == TypeNewOrder && current.order_set_full) begin
       reason = ReasonCapacity;
     end else begin
       longint worst_long;

@@ -29,6 +29,8 @@ class ptr_model_message;
   bit committed;
   bit reject_mode;
   bit single_order;
+  bit order_set_full;
+  bit order_checks_ok;
   bit [7:0] entry_reason[MaxEntries];
   bit entry_judged[MaxEntries];
 

@@ -97,16 +97,31 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
     end
     if (reason == ReasonNone && !throttle_take(msg)) reason = ReasonThrottle;
     if (reason == ReasonNone && fenced(msg)) reason = ReasonFence;
-    if (reason == ReasonNone && msg.msg_type == TypeNewOrder && orders.exists(
-            order_key(msg.account, msg.client)
-        )) begin
-      reason = ReasonDuplicate;
-    end
-    if (reason == ReasonNone && (msg.msg_type == TypeCancel || msg.msg_type == TypeReplace) &&
-        !orders.exists(
-            order_key(msg.account, msg.client)
-        )) begin
-      reason = ReasonUnknownId;
+    // Open-order checks, on the table as of edge f and the single orders still in flight
+    begin
+      bit open;
+      bit open_or_new;
+      bit [7:0] order_reason;
+      open = orders.exists(order_key(msg.account, msg.client));
+      open_or_new = open || order_in_flight(e, 1, 1'b0, msg.account, msg.client);
+      order_reason = ReasonNone;
+      case (msg.msg_type)
+        TypeNewOrder: begin
+          msg.order_set_full = order_set_full(
+              msg.account, msg.client, set_ways_in_flight(e, msg.account, msg.client)
+          );
+          if (open_or_new) order_reason = ReasonDuplicate;
+        end
+        TypeCancel: if (!open_or_new) order_reason = ReasonUnknownId;
+        TypeReplace: begin
+          if (!open || order_in_flight(e, 2, 1'b1, msg.account, msg.client)) begin
+            order_reason = ReasonUnknownId;
+          end
+        end
+        default: ;
+      endcase
+      msg.order_checks_ok = order_reason == ReasonNone && !msg.order_set_full;
+      if (reason == ReasonNone) reason = order_reason;
     end
     msg.header_reason = reason;
 
@@ -152,6 +167,10 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
     current.beats_seen++;
     note_pool_reads(e, index, data);
 
+    if (current.single_order && index * LaneCount <= 1 && index * LaneCount + LaneCount > 1) begin
+      note_flight_order(e);
+    end
+
     // A replace must keep its order's instrument and side, known at the order entry's beat
     if (replace_moves_order(index, data)) begin
       if (index == 0) begin
@@ -191,6 +210,20 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
       void'(current.out_edge.pop_back());
       late_reject(e, ReasonNone, data, keep);
     end
+  endfunction
+
+  // An order entry beat that passed the framer and its own open-order checks holds its key for
+  // the next two messages, whatever its later outcome
+  function void note_flight_order(longint l);
+    flight_order_t order;
+    if (current.header_reason inside {ReasonType, ReasonLength, ReasonSession, ReasonSequence}) return;
+    if (!current.order_checks_ok) return;
+    order.l = l;
+    order.msg_type = current.msg_type;
+    order.account = current.account;
+    order.client = current.client;
+    flight_orders.push_back(order);
+    while (flight_orders.size() > 0 && flight_orders[0].l < l - 2) void'(flight_orders.pop_front());
   endfunction
 
   function bit replace_moves_order(int index, bit [DataWidth-1:0] data);

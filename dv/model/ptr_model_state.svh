@@ -30,6 +30,7 @@ virtual class ptr_model_state;
   longint pool_inexact_until;
   bit pool_held_at[longint];
   longint order_edges[$];
+  flight_order_t flight_orders[$];
   bit collect_writes;
   pool_write_t beat_write_list[$];
 
@@ -138,6 +139,7 @@ virtual class ptr_model_state;
     pool_held_at.delete();
     pool_inexact_until = now + 16;
     order_edges.delete();
+    flight_orders.delete();
     collect_writes = 1'b0;
     beat_write_list.delete();
     pending_reports.delete();
@@ -369,15 +371,40 @@ virtual class ptr_model_state;
     return int'(mixed & ((32'd1 << OrderSetBits) - 1));
   endfunction
 
-  function bit order_set_full(bit [15:0] account, bit [31:0] client);
+  function bit order_set_full(bit [15:0] account, bit [31:0] client, int held);
     int unsigned target;
     int members;
     target  = order_set(account, client);
-    members = 0;
+    members = held;
     foreach (orders[k]) begin
       if (order_set(16'(k >> 32), 32'(k)) == target) members++;
     end
     return members >= int'(OrderWays);
+  endfunction
+
+  // A counted single order of the given key (or of its set) with l in [f - back, f - 1]
+  function bit order_in_flight(longint f, int back, bit any_type, bit [15:0] account,
+                               bit [31:0] client);
+    foreach (flight_orders[i]) begin
+      if (flight_orders[i].l < f - back || flight_orders[i].l > f - 1) continue;
+      if (!any_type && flight_orders[i].msg_type != TypeNewOrder) continue;
+      if (flight_orders[i].account == account && flight_orders[i].client == client) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Ways held in a set by counted new orders one beat back that the table does not show yet
+  function int set_ways_in_flight(longint f, bit [15:0] account, bit [31:0] client);
+    int held;
+    held = 0;
+    foreach (flight_orders[i]) begin
+      if (flight_orders[i].l != f - 1 || flight_orders[i].msg_type != TypeNewOrder) continue;
+      if (order_set(flight_orders[i].account, flight_orders[i].client) != order_set(account, client))
+        continue;
+      if (orders.exists(order_key(flight_orders[i].account, flight_orders[i].client))) continue;
+      held++;
+    end
+    return held;
   endfunction
 
   // The specification times kills only, so a message right behind an unkill is left open

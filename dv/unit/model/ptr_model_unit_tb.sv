@@ -728,6 +728,46 @@ module ptr_model_unit_tb;
     expect_notice(t_last + 7, expected_words, "reject order drop");
     expect_quiet("reject order drop");
 
+    // A new order one beat back counts as open for a cancel and makes a new order a duplicate,
+    // whatever its own outcome
+    words = {header(1, 0, 1, seq, 4, 32'h7b), order(7, 2000, 2000, 1'b1)};
+    t = send(words);
+    t_last = edge_now - 1;
+    seq++;
+    notice_words(words[0], bitmap, reasons, 1, 8'h0b, 8'h02, expected_words);
+    expect_notice(t_last + 7, expected_words, "order ahead of a cancel");
+    expect_quiet("order ahead of a cancel");
+    words = {header(2, 0, 0, seq, 4, 32'h7b)};
+    t = send(words);
+    seq++;
+    pack(words, beats, keeps);
+    expect_egress(t + 6, beats[0], keeps[0], 1'b1, 1'b0, "cancel right behind a dropped order");
+    expect_quiet("cancel right behind a dropped order");
+    words = {header(1, 0, 1, seq, 4, 32'h7c), order(7, 2000, 2000, 1'b1)};
+    t = send(words);
+    t_last = edge_now - 1;
+    seq++;
+    notice_words(words[0], bitmap, reasons, 1, 8'h0b, 8'h02, expected_words);
+    expect_notice(t_last + 7, expected_words, "order ahead of a new order");
+    expect_quiet("order ahead of a new order");
+    words = {header(1, 0, 1, seq, 4, 32'h7c), order(7, 2000, 1, 1'b1)};
+    t = send(words);
+    t_last = edge_now - 1;
+    seq++;
+    clear_notice_fields();
+    notice_words(words[0], bitmap, reasons, 0, 8'h09, 8'h02, expected_words);
+    expect_notice(t_last + 7, expected_words, "new order right behind its key");
+    expect_quiet("new order right behind its key");
+    idle(2);
+    words = {header(2, 0, 0, seq, 4, 32'h7c)};
+    t = send(words);
+    seq++;
+    notice_words(words[0], bitmap, reasons, 0, 8'h0a, 8'h02, expected_words);
+    expect_notice(t + 7, expected_words, "cancel two beats behind a dropped order");
+    expect_quiet("cancel two beats behind a dropped order");
+    bitmap[0]  = 1'b1;
+    reasons[0] = 8'h14;
+
     // and it sets no fence
     words = {header(5, 0, 0, seq, 4, 32'h0)};
     t = send(words);

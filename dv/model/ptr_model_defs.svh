@@ -254,6 +254,7 @@ typedef struct {
 // Open single order
 typedef struct {
   longint placed_edge;
+  bit replaced;
   bit [31:0] instrument;
   bit sell;
   bit signed [31:0] price;

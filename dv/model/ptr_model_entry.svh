@@ -209,6 +209,7 @@ virtual class ptr_model_entry extends ptr_model_state;
       change_headroom(wide_t'(old_order.notional));
     end
     order.placed_edge = now;
+    order.replaced = current.msg_type == TypeReplace;
     order.instrument = instrument;
     order.sell = entry[80];
     order.price = entry[63:32];
@@ -342,8 +343,14 @@ virtual class ptr_model_entry extends ptr_model_state;
     pending.found = orders.exists(okey) && int'(account) < AccountCount;
     if (!pending.found) return;
     order = orders[okey];
+
+    // The report sees new orders and replaces with l <= r - 3 only
     if (order.placed_edge > pending.r - 3) begin
-      note_unpredictable("single-order report right behind the order message it names");
+      if (!order.replaced) begin
+        pending.found = 1'b0;
+        return;
+      end
+      note_unpredictable("single-order report right behind the replace it names");
     end
     pending.key  = slot_key(account, order.instrument);
     pending.sell = order.sell;

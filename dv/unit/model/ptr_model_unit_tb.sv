@@ -1141,6 +1141,31 @@ module ptr_model_unit_tb;
       end
     end
 
+    // A single-order report sees the orders with l <= r - 3, and a fill takes at most the open
+    // quantity
+    begin
+      bit [127:0] first;
+      longint unknown;
+      longint okey;
+      idle(32);
+      okey = longint'({16'd3, 32'h7d});
+      words = {header(1, 0, 1, seq, 3, 32'h7d), order(7, 2000, 5, 1'b0)};
+      t = send(words);
+      seq++;
+      model.egress_q.delete();
+      unknown = model.counters[CountReportsUnknown];
+      first = {32'd2000, 16'd9, 8'd1, 8'd0, 32'd7, 16'd3, 8'd0, 8'd2};
+      report(first, {96'h0, 32'h7d});
+      idle(12);
+      check(model.counters[CountReportsUnknown] == unknown + 1,
+            "fill right behind its new order finds no order");
+      check(model.orders.exists(okey), "order stays open after a fill that did not see it");
+      report(first, {96'h0, 32'h7d});
+      idle(12);
+      check(model.counters[CountReportsUnknown] == unknown + 1, "later fill finds its order");
+      check(!model.orders.exists(okey), "fill above the open quantity removes the order");
+    end
+
     $display("model unit: %0d checks, %0d failures", checks, failures);
     if (failures == 0) $display("TEST PASSED");
     else $fatal(1, "model unit: %0d failures", failures);

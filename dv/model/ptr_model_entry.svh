@@ -219,6 +219,9 @@ virtual class ptr_model_entry extends ptr_model_state;
     orders[okey] = order;
     key = slot_key(current.account, instrument);
     slot = slot_or_empty(key);
+
+    // A slot that an order creates holds no quote and its version is closed
+    if (!slots.exists(key)) slot.version_closed = 1'b1;
     if (order.sell) slot.open_sell += longint'(order.quantity);
     else slot.open_buy += longint'(order.quantity);
     slot.open_notional += new_notional;

@@ -1164,6 +1164,23 @@ module ptr_model_unit_tb;
       idle(12);
       check(model.counters[CountReportsUnknown] == unknown + 1, "later fill finds its order");
       check(!model.orders.exists(okey), "fill above the open quantity removes the order");
+
+      // A slot that an order creates has its version closed, so the order's cancel frees it
+      instrument(8, 2000, 100, 10, 1000, 64'd1_000_000_000, 0);
+      idle(4);
+      check(!model.slots.exists(longint'({16'd3, 32'd8})), "no slot before the order");
+      words = {header(1, 0, 1, seq, 3, 32'h7e), order(8, 2000, 5, 1'b0)};
+      t = send(words);
+      seq++;
+      model.egress_q.delete();
+      idle(4);
+      check(model.slots.exists(longint'({16'd3, 32'd8})), "order creates its slot");
+      check(model.slots[longint'({16'd3, 32'd8})].version_closed, "order slot version closed");
+      first = {32'd2000, 16'd0, 8'd1, 8'd0, 32'd8, 16'd3, 8'd0, 8'd3};
+      report(first, {96'h0, 32'h7e});
+      idle(12);
+      check(model.counters[CountReportsUnknown] == unknown + 1, "order cancel finds its order");
+      check(!model.slots.exists(longint'({16'd3, 32'd8})), "order cancel frees the order's slot");
     end
 
     $display("model unit: %0d checks, %0d failures", checks, failures);

@@ -53,7 +53,7 @@ class ptr_model_kill_state;
           all_watchdog = event_in.kill;
         end else if (event_in.kill) begin
           all_host = 1'b1;
-        end else begin
+        end else if (!pin) begin
           all_host = 1'b0;
           all_watchdog = 1'b0;
         end

@@ -1183,6 +1183,26 @@ module ptr_model_unit_tb;
       check(!model.slots.exists(longint'({16'd3, 32'd8})), "order cancel frees the order's slot");
     end
 
+    // An all-scope unkill while the pin is high has no effect
+    begin
+      ptr_model_kill_state kills;
+      kill_event_t kill_in;
+      kills = new();
+      kill_in = '{set_edge: 0, kill: 1'b1, scope: 2'd0, session: 8'd0, account: 16'd0,
+                  from_pin: 1'b1, from_watchdog: 1'b0};
+      kills.apply(kill_in);
+      kill_in.from_pin = 1'b0;
+      kills.apply(kill_in);
+      kill_in.kill = 1'b0;
+      kills.apply(kill_in);
+      kill_in.from_pin = 1'b1;
+      kills.apply(kill_in);
+      check(kills.all(), "host kill stays after an unkill while the pin is high");
+      kill_in.from_pin = 1'b0;
+      kills.apply(kill_in);
+      check(!kills.all(), "unkill with the pin low clears the host kill");
+    end
+
     $display("model unit: %0d checks, %0d failures", checks, failures);
     if (failures == 0) $display("TEST PASSED");
     else $fatal(1, "model unit: %0d failures", failures);

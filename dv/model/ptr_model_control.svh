@@ -251,8 +251,8 @@ virtual class ptr_model_control extends ptr_model_message_flow;
         end
       end
       RegWatchdogPeriod: begin
+        if (data != reg_watchdog_period) watchdog_start = e;
         store(e, addr, data);
-        watchdog_start = e;
       end
       RegHeartbeat: watchdog_start = e;
       RegPeekStart: start_peek(e);

@@ -1203,6 +1203,19 @@ module ptr_model_unit_tb;
       check(!kills.all(), "unkill with the pin low clears the host kill");
     end
 
+    // Only a write that changes WATCHDOG_PERIOD restarts the count
+    begin
+      longint start;
+      csr(RegWatchdogPeriod, 32'd0);
+      start = model.watchdog_start;
+      idle(3);
+      csr(RegWatchdogPeriod, 32'd0);
+      check(model.watchdog_start == start, "same period keeps the count");
+      csr(RegWatchdogPeriod, 32'd100000);
+      check(model.watchdog_start == edge_now - 1, "new period restarts the count");
+      csr(RegWatchdogPeriod, 32'd0);
+    end
+
     $display("model unit: %0d checks, %0d failures", checks, failures);
     if (failures == 0) $display("TEST PASSED");
     else $fatal(1, "model unit: %0d failures", failures);

@@ -42,10 +42,7 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     while (kill_abort_q.size() > 0 && kill_abort_q[0].set_edge + KillAbortDelay < e) begin
       kill_event_t kill_in;
       kill_in = kill_abort_q.pop_front();
-      if (current != null && current.t_first <= kill_in.set_edge && !current.discarding &&
-          event_scope(
-              kill_in, current.session, current.account
-          )) begin
+      if (current != null && current.t_first <= kill_in.set_edge && !current.discarding) begin
         kill_abort(kill_in);
       end
       kill_inject_q.push_back(kill_in);

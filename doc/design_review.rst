@@ -198,11 +198,11 @@ does not exist yet, or a test that exists and is listed as a known failure in
        both that a replace changes price and quantity and that it rewrites the
        instrument and side.
      - serious
-     - Open. Either the specification keeps the open order's instrument on a
-       replace (so both orders share one slot and one lane write), or the pool
-       gets a port for the old slot, read from the report copy and counted in
-       the growth bound and ``PoolDepth``.
-     - *replace_other_instrument*
+     - The specification now requires a replace to keep its order's
+       instrument and side. One that names another is rejected with
+       UNKNOWN_ID and dropped whole, so a replace writes one slot only.
+     - replace_breaks_limit (a replace to another instrument and to another
+       side)
    * - W-2
      - A cancel for live version V1 empties and frees slot S, last beat at
        edge ``r``, and beat ``r + 6`` requotes S with V2. In serial order the

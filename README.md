@@ -42,6 +42,7 @@ make test BUILD=small SEED=11
 make test BUILD=large TEST=mq_hot_instrument SEED=3
 make elab
 make synth BUILD=large
+make synth BUILD=large TOP=ptr_slot_store
 make formal
 make mutants
 ```
@@ -49,29 +50,43 @@ make mutants
 `make test` runs every unit test and every top-level test of one build and ends
 with a line `N passed, N failed`. CI runs `bash .ci/run`, which checks the tools
 it needs and installs missing Debian packages, then runs lint, test and elab for
-both builds and the enabled mutants.
+both builds and the enabled mutants. `make synth` with `TOP` synthesizes one
+unit alone under generic unit constraints.
 
 ## Features that work
 
 - Framing of both stream widths: type, length, session and sequence checks,
   framing errors (short, long, bad `tkeep`) with discard to `tlast`, the
   start-of-frame time stamp, lane unpacking, update markers between messages.
-- Instrument table with one read per lane per cycle, updates applied between
-  messages with read bypass.
+- Instrument table with one read per lane per cycle. Every update takes effect
+  exactly at its marker, through a pending store per bank with read bypass and
+  reuse of a row read in the cycle before.
 - Every static entry check: unknown or restricted instrument, crossed, locked
   (when configured), quantity, collar (inclusive), two-tier tick, per-side
   notional from the two-stage multiply.
 - Account records with mode, the account fence behind a restored message, and
-  the open-order table with DUPLICATE, UNKNOWN_ID and a full order set.
-- The quote-slot table (4-way hashed, one copy per lane, write queues per
-  bank, forwarding across lanes and beats, CAPACITY on a full set) and the
-  one-cycle headroom loop with per-lane corrected headroom, LONG, SHORT and
-  GROSS, and the undo log that takes back a dropped reject-mode mass quote.
+  the open-order table with DUPLICATE, UNKNOWN_ID, a full order set, a report
+  copy and write queues shared by both copies.
+- The quote-slot table: 4-way hashed, one lane copy per lane and a report copy,
+  versioned records with split quote and holding parts, one shared write pool
+  with merging and reservations at ingest, forwarding across lanes and beats,
+  CAPACITY on a full set, and slot release.
+- The one-cycle headroom loop with per-lane corrected headroom, LONG, SHORT and
+  GROSS, replaces judged with the old order taken out, message-level rejects
+  decided a stage ahead, and the undo log that takes back a dropped
+  reject-mode mass quote (quote part only, so positions stay).
+- Execution reports in both packings: quote and single-order fills, cancels,
+  exchange rejects and acks, applied at a fixed point between two beats with
+  the in-flight rule, credits into the loop, unknown reports counted.
+- Throttle (session and account buckets in micro-tokens, exact to the cycle)
+  and kill (host, pin and watchdog, three scopes, abort of the open message,
+  one mass cancel per session).
 - Neutralize mode with exact latency L, reject-message mode with exact M, drops
-  whole, the late-rejection abort, reject notices, egress backpressure, and the
-  ingress credit.
-- The AXI4-Lite register file, staging registers and the update queue, with
-  SLVERR when full and commits held during init.
+  whole, the late-rejection abort, compact reject notices that keep pace with
+  the ingress, egress backpressure, and the ingress credit.
+- The audit writer (one record per message into the host ring over the AXI4
+  master, drops counted), the statistics counters, the AXI4-Lite register file
+  with staging registers, update queue and peek registers.
 
 ## Measured results
 
@@ -79,18 +94,24 @@ both builds and the enabled mutants.
 |---|---|---|---|
 | L, neutralize mode | at most 24, fixed | 12 in every message, both builds | `make test TEST=latency_full_load` |
 | M, reject-message mode | at most 6, fixed | 6 in every message, both builds | `make test TEST=latency_full_load` |
-| ingress stall at full load, egress ready | 0 cycles | 0, both builds | `make test TEST=latency_full_load`, `TEST=mq_hot_instrument` |
-| worst setup slack at 320 MHz, slow corner, small | 0 or more | +60 ps by the layout estimate, −256 ps on the netlist as written | `make synth BUILD=small` |
-| worst setup slack at 320 MHz, slow corner, large | 0 or more | −425 ps by the layout estimate, −657 ps on the netlist as written | `make synth BUILD=large` |
-| size, small | | 280,628 cells (56,112 registers, 210 macros), 0.21 mm² | `make synth BUILD=small` |
-| size, large | | 8,288,545 cells (815,370 registers, 1,456 macros), 4.59 mm² | `make synth BUILD=large` |
+| ingress stall at full load, egress ready | 0 cycles | 0, both builds, also with reports at full rate and fills on a hot slot | `make test TEST=latency_full_load`, `TEST=mq_hot_instrument`, `TEST=reports_full_rate`, `TEST=mq_hot_instrument_fills` |
+| worst setup slack at 320 MHz, slow corner, large | 0 or more | −14 ps by the layout estimate, −732 ps on the netlist as written | `make synth BUILD=large` |
+| worst setup slack at 320 MHz, slow corner, small | 0 or more | +47 ps by the layout estimate, −1,387 ps on the netlist as written | `make synth BUILD=small` |
+| registers, large | at most 300,000 | 195,577 (was 815,370) | `make synth BUILD=large` |
+| size, large | | 2,346,973 cells, 11,726 macros, 5.45 mm² | `make synth BUILD=large` |
+| size, small | | 537,278 cells (87,661 registers, 742 macros), 0.45 mm² | `make synth BUILD=small` |
+| quote-slot store alone, large | | 33,842 registers, 30,024 of them in the write pool | `make synth BUILD=large TOP=ptr_slot_store` |
+| mutants | every row killed or waived | 37 killed, 1 waived (M0049) | `make mutants` |
+| bounded proofs | pass | headroom loop, depth 4 (four lanes) and 6 (two lanes) | `make formal` |
 
-Synthesis reads the whole design at full size with the RAMs as ASAP7 macros.
-Its layout estimate counts wires, the clock tree and port buffers, and the
-netlist figure times the unbuffered netlist with an ideal clock. The worst path
-of both builds runs from the account unit's select-stage registers through the
-squash of message-level rejects into the headroom loop. Place and route has not
-been run.
+The synthesis figures were taken on the design as merged before the last fix
+to the undo log, which changes only the undo rows. Synthesis reads the whole design at full size with the
+RAMs as ASAP7 macros. Its layout estimate counts wires, the clock tree and port
+buffers, and the netlist figure times the unbuffered netlist with an ideal
+clock. The worst estimated path of the large build is the throttle's refill
+multiply, and the worst netlist paths are wide address nets that fan out to
+many small macros (throttle account buckets, the write pool into the slot
+banks). Place and route has not been run.
 
 Message rates follow from one message start per beat. In the large build a
 cancel carries 41 Gb/s of payload, a single order 82 Gb/s and a mass quote of
@@ -99,43 +120,57 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
 
 ## Known issues
 
-- The large build misses 320 MHz by 425 ps (layout estimate, `make synth
-  BUILD=large`) and the small build's unbuffered netlist by 256 ps. The worst
-  path is the squash of message-level rejects into the headroom loop, which
-  must move a stage earlier. The lane multiplier paths were fixed in RTL once.
-- The large build has 815,370 registers because the quote-slot write queues
-  and copies keep much of their state in flops. They must move into macros
-  before place and route.
-- The execution-report path is not built, so `rpt_tready_o` stays low and no
-  report moves a position or returns exposure. The quote-slot table has no
-  report copy and never frees a slot.
-- The audit writer is not built, so the audit master stays idle. The statistics
-  counters sit in the register file for now.
-- The kill unit is not built. The kill pin only reaches `STATUS`, and the `KILL`,
-  `WATCHDOG_PERIOD` and `HEARTBEAT` registers have no effect yet.
-- The throttle is not built, so no message is rejected with THROTTLE.
-- A restore writes back whole slot records, positions included, which is right
-  only while no report can move a position.
-- A replace is judged like a new order: the order it replaces is not taken out
-  of the worst case and its notional is not `old`.
-- The slot path keeps its own copy of account modes and limits, because the
-  account unit has no spare read port for the old gross limit.
-- LONG and SHORT of the next two beats of an account on the slot of a squashed
-  quote beat (fenced or rejected at message level) assume that beat wrote the
-  slot, so they can be wrong in that case.
-- Tests listed in `dv/tests/known_failures.list` fail for the missing report
-  and audit paths, each with its reason there.
-- An instrument update can be applied later than the marker rule says when
-  eight instrument updates wait for banks read in nearly every cycle. The
-  specification states the case and the reference model does not predict it.
-  The slot and restore ingress holds are not modelled or tested yet either.
-- A stream of one-beat messages that are all rejected needs more notice beats
-  than ingress beats, so the notice queue stalls the ingress. The
-  specification states the condition.
-- Mutants M0020 and M0021 are waived: they clear the side stored in an open
-  order, which only the report path will read, so no test can see them yet.
-  The other 28 rows are killed (`make mutants`).
+- The large build misses 320 MHz by 14 ps by the layout estimate and by 732 ps
+  on the netlist as written (`make synth BUILD=large`). Two attempts in RTL
+  took the headroom loop off the worst path (message-level rejects decided a
+  stage ahead, all gross compares of select made at once). The worst estimated
+  path is now the throttle's refill multiply, and the worst netlist paths are
+  wide address nets into many small macros, which layout buffers.
+- The large build places 11,726 macros (5.13 mm² of macro area), because each
+  slot way is split into quote and holding RAMs and the report copy keeps whole
+  records. Layout at full size is not practical, so place and route will run
+  the large build at reduced table sizes. The small build has 742 macros (was
+  210) for the same reasons.
+- Synthesis warns that `ptr_ord` reads `report_write` inside a function
+  without an argument, and that `ptr_fence` and `ptr_dec_ntc` each have a read
+  that can pass the end of its array. Simulation and the netlist can differ
+  there, and no test isolates it yet.
+- A restored quote keeps its live quantities and notional, but its prices,
+  multiplier and version read 0, because the undo log is filled from the lane
+  copies. Reports cannot act on it until the slot is next quoted (the
+  specification's section "Restore" states the rule).
+- `fill_at_every_offset` (both builds) and `kill_mid_message` (large) fail:
+  after a restore, PEEK_VERSION reads the dropped message's version where the
+  specification says 0.
+- `notices_keep_pace` (small) fails: the ingress is held for a few cycles when
+  the fence of a reject-mode mass quote dropped for its entries ends, which
+  the specification's ingress-ready rules do not allow with every message
+  rejected.
+- A report that acts on the live version of a quote whose message is later
+  taken back (only an aborted neutralize message) returns that notional twice,
+  so headroom is overstated for that account. No test covers it yet.
+- A replace within two beats of its own order, or of a report on that order,
+  is rejected with UNKNOWN_ID (a conservative rule in the specification). A
+  replace must keep its order's instrument and side.
+- `ptr_ord` takes the side from bit 0 of the side byte, while the lanes and the
+  slot path treat any nonzero byte as a sell, so a replace of an order sent
+  with side byte 2 is rejected with UNKNOWN_ID.
+- The reference model does not yet follow the replace window against reports,
+  the mass-cancel waiting rules, the open-order bank hold or the instrument
+  store hold, so tests keep those cases apart or accept them unchecked.
+- The edges at which the report copy is read for reports and peeks are not
+  specified, so the write-pool hold cannot be predicted exactly while reports
+  or peeks touch a bank (design review W-3), and the model's pool check pauses
+  then.
+- Two account updates on consecutive edges can apply later than the marker
+  rule, because the account units can decline an update in the cycle after
+  another. No test covers it.
+- The mass-cancel bound holds only when no other kill's cancels are waiting,
+  and kills of accounts at or above the account count are ignored.
+- Mutant M0049 is waived: the audit writer's restart clears the halt flag at
+  the first edge after reset, before its record FIFO can hand over a record, so
+  no record sees the flag's reset value. This is reasoned, not proved.
 - Coverage and place and route (`make coverage`, `make pnr`) are not built and
-  fail with a message. `make formal` proves only the headroom loop, bounded
-  at depth 4 (four lanes) and 6 (two lanes) on arithmetic narrowed to 8 bits,
-  and takes about 11 minutes, so CI does not run it yet.
+  fail with a message. `make formal` proves only the headroom loop, bounded at
+  depth 4 (four lanes) and 6 (two lanes) on arithmetic narrowed to 8 bits, and
+  takes about 11 minutes, so CI does not run it yet.

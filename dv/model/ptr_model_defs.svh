@@ -254,6 +254,7 @@ typedef struct {
 // Open single order
 typedef struct {
   longint placed_edge;
+  bit replaced;
   bit [31:0] instrument;
   bit sell;
   bit signed [31:0] price;
@@ -261,6 +262,14 @@ typedef struct {
   bit [15:0] multiplier;
   bit [63:0] notional;
 } order_t;
+
+// Single order whose entry beat was taken at edge l, still undecided for the next messages
+typedef struct {
+  longint l;
+  bit [7:0] msg_type;
+  bit [15:0] account;
+  bit [31:0] client;
+} flight_order_t;
 
 // Throttle bucket
 typedef struct {

@@ -109,9 +109,7 @@ virtual class ptr_model_entry extends ptr_model_state;
       reason = ReasonNotional;
     end else if (!slot_exists && set_full(key)) begin
       reason = ReasonCapacity;
-    end else if (current.msg_type == TypeNewOrder && order_set_full(
-            current.account, current.client
-        )) begin
+    end else if (current.msg_type == TypeNewOrder && current.order_set_full) begin
       reason = ReasonCapacity;
     end else begin
       longint worst_long;
@@ -211,6 +209,7 @@ virtual class ptr_model_entry extends ptr_model_state;
       change_headroom(wide_t'(old_order.notional));
     end
     order.placed_edge = now;
+    order.replaced = current.msg_type == TypeReplace;
     order.instrument = instrument;
     order.sell = entry[80];
     order.price = entry[63:32];
@@ -220,6 +219,9 @@ virtual class ptr_model_entry extends ptr_model_state;
     orders[okey] = order;
     key = slot_key(current.account, instrument);
     slot = slot_or_empty(key);
+
+    // A slot that an order creates holds no quote and its version is closed
+    if (!slots.exists(key)) slot.version_closed = 1'b1;
     if (order.sell) slot.open_sell += longint'(order.quantity);
     else slot.open_buy += longint'(order.quantity);
     slot.open_notional += new_notional;
@@ -344,8 +346,14 @@ virtual class ptr_model_entry extends ptr_model_state;
     pending.found = orders.exists(okey) && int'(account) < AccountCount;
     if (!pending.found) return;
     order = orders[okey];
+
+    // The report sees new orders and replaces with l <= r - 3 only
     if (order.placed_edge > pending.r - 3) begin
-      note_unpredictable("single-order report right behind the order message it names");
+      if (!order.replaced) begin
+        pending.found = 1'b0;
+        return;
+      end
+      note_unpredictable("single-order report right behind the replace it names");
     end
     pending.key  = slot_key(account, order.instrument);
     pending.sell = order.sell;

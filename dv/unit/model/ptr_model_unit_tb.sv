@@ -728,6 +728,46 @@ module ptr_model_unit_tb;
     expect_notice(t_last + 7, expected_words, "reject order drop");
     expect_quiet("reject order drop");
 
+    // A new order one beat back counts as open for a cancel and makes a new order a duplicate,
+    // whatever its own outcome
+    words = {header(1, 0, 1, seq, 4, 32'h7b), order(7, 2000, 2000, 1'b1)};
+    t = send(words);
+    t_last = edge_now - 1;
+    seq++;
+    notice_words(words[0], bitmap, reasons, 1, 8'h0b, 8'h02, expected_words);
+    expect_notice(t_last + 7, expected_words, "order ahead of a cancel");
+    expect_quiet("order ahead of a cancel");
+    words = {header(2, 0, 0, seq, 4, 32'h7b)};
+    t = send(words);
+    seq++;
+    pack(words, beats, keeps);
+    expect_egress(t + 6, beats[0], keeps[0], 1'b1, 1'b0, "cancel right behind a dropped order");
+    expect_quiet("cancel right behind a dropped order");
+    words = {header(1, 0, 1, seq, 4, 32'h7c), order(7, 2000, 2000, 1'b1)};
+    t = send(words);
+    t_last = edge_now - 1;
+    seq++;
+    notice_words(words[0], bitmap, reasons, 1, 8'h0b, 8'h02, expected_words);
+    expect_notice(t_last + 7, expected_words, "order ahead of a new order");
+    expect_quiet("order ahead of a new order");
+    words = {header(1, 0, 1, seq, 4, 32'h7c), order(7, 2000, 1, 1'b1)};
+    t = send(words);
+    t_last = edge_now - 1;
+    seq++;
+    clear_notice_fields();
+    notice_words(words[0], bitmap, reasons, 0, 8'h09, 8'h02, expected_words);
+    expect_notice(t_last + 7, expected_words, "new order right behind its key");
+    expect_quiet("new order right behind its key");
+    idle(2);
+    words = {header(2, 0, 0, seq, 4, 32'h7c)};
+    t = send(words);
+    seq++;
+    notice_words(words[0], bitmap, reasons, 0, 8'h0a, 8'h02, expected_words);
+    expect_notice(t + 7, expected_words, "cancel two beats behind a dropped order");
+    expect_quiet("cancel two beats behind a dropped order");
+    bitmap[0]  = 1'b1;
+    reasons[0] = 8'h14;
+
     // and it sets no fence
     words = {header(5, 0, 0, seq, 4, 32'h0)};
     t = send(words);
@@ -1099,6 +1139,81 @@ module ptr_model_unit_tb;
         end
         check(held == (extra == 1), $sformatf("%0d hot slots in a read bank: hold %0b", ring, held));
       end
+    end
+
+    // A single-order report sees the orders with l <= r - 3, and a fill takes at most the open
+    // quantity
+    begin
+      bit [127:0] first;
+      longint unknown;
+      longint okey;
+      idle(32);
+      okey = longint'({16'd3, 32'h7d});
+      words = {header(1, 0, 1, seq, 3, 32'h7d), order(7, 2000, 5, 1'b0)};
+      t = send(words);
+      seq++;
+      model.egress_q.delete();
+      unknown = model.counters[CountReportsUnknown];
+      first = {32'd2000, 16'd9, 8'd1, 8'd0, 32'd7, 16'd3, 8'd0, 8'd2};
+      report(first, {96'h0, 32'h7d});
+      idle(12);
+      check(model.counters[CountReportsUnknown] == unknown + 1,
+            "fill right behind its new order finds no order");
+      check(model.orders.exists(okey), "order stays open after a fill that did not see it");
+      report(first, {96'h0, 32'h7d});
+      idle(12);
+      check(model.counters[CountReportsUnknown] == unknown + 1, "later fill finds its order");
+      check(!model.orders.exists(okey), "fill above the open quantity removes the order");
+
+      // A slot that an order creates has its version closed, so the order's cancel frees it
+      instrument(8, 2000, 100, 10, 1000, 64'd1_000_000_000, 0);
+      idle(4);
+      check(!model.slots.exists(longint'({16'd3, 32'd8})), "no slot before the order");
+      words = {header(1, 0, 1, seq, 3, 32'h7e), order(8, 2000, 5, 1'b0)};
+      t = send(words);
+      seq++;
+      model.egress_q.delete();
+      idle(4);
+      check(model.slots.exists(longint'({16'd3, 32'd8})), "order creates its slot");
+      check(model.slots[longint'({16'd3, 32'd8})].version_closed, "order slot version closed");
+      first = {32'd2000, 16'd0, 8'd1, 8'd0, 32'd8, 16'd3, 8'd0, 8'd3};
+      report(first, {96'h0, 32'h7e});
+      idle(12);
+      check(model.counters[CountReportsUnknown] == unknown + 1, "order cancel finds its order");
+      check(!model.slots.exists(longint'({16'd3, 32'd8})), "order cancel frees the order's slot");
+    end
+
+    // An all-scope unkill while the pin is high has no effect
+    begin
+      ptr_model_kill_state kills;
+      kill_event_t kill_in;
+      kills = new();
+      kill_in = '{set_edge: 0, kill: 1'b1, scope: 2'd0, session: 8'd0, account: 16'd0,
+                  from_pin: 1'b1, from_watchdog: 1'b0};
+      kills.apply(kill_in);
+      kill_in.from_pin = 1'b0;
+      kills.apply(kill_in);
+      kill_in.kill = 1'b0;
+      kills.apply(kill_in);
+      kill_in.from_pin = 1'b1;
+      kills.apply(kill_in);
+      check(kills.all(), "host kill stays after an unkill while the pin is high");
+      kill_in.from_pin = 1'b0;
+      kills.apply(kill_in);
+      check(!kills.all(), "unkill with the pin low clears the host kill");
+    end
+
+    // Only a write that changes WATCHDOG_PERIOD restarts the count
+    begin
+      longint start;
+      csr(RegWatchdogPeriod, 32'd0);
+      start = model.watchdog_start;
+      idle(3);
+      csr(RegWatchdogPeriod, 32'd0);
+      check(model.watchdog_start == start, "same period keeps the count");
+      csr(RegWatchdogPeriod, 32'd100000);
+      check(model.watchdog_start == edge_now - 1, "new period restarts the count");
+      csr(RegWatchdogPeriod, 32'd0);
     end
 
     $display("model unit: %0d checks, %0d failures", checks, failures);

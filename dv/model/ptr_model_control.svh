@@ -306,12 +306,6 @@ virtual class ptr_model_control extends ptr_model_message_flow;
         last_activity < peek_start_edge;
   endfunction
 
-  function bit peek_slot_quoted();
-    longint key;
-    key = slot_key(reg_peek_account[15:0], reg_peek_instrument);
-    return slots.exists(key) && slots[key].quoted;
-  endfunction
-
   function bit [31:0] peek_value(bit [11:0] addr);
     longint key;
     slot_t slot;
@@ -433,9 +427,6 @@ virtual class ptr_model_control extends ptr_model_message_flow;
             mask = '1;
           end
 
-          // The specification does not say whether a slot that never held a quote has its
-          // version closed, so that flag is left unchecked there
-          if (addr == RegPeekFlags && !peek_slot_quoted()) mask = '0;
         end else begin
           mask = field_mask(addr);
           if (reg_write_edge.exists(int'(addr)) && reg_write_edge[int'(addr)] == e) begin

@@ -220,7 +220,6 @@ typedef struct {
   bit [63:0] notional;
   bit [31:0] version;
   bit version_closed;
-  bit quoted;
   longint position;
   longint open_buy;
   longint open_sell;

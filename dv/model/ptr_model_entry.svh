@@ -152,7 +152,6 @@ virtual class ptr_model_entry extends ptr_model_state;
       slot.notional = new_notional;
       slot.version = {current.seq_number[23:0], 8'(j)};
       slot.version_closed = 1'b0;
-      slot.quoted = 1'b1;
       put_slot(key, slot);
       change_headroom(-(wide_t'(new_notional) - wide_t'(old_notional)));
     end else if (slot_exists) begin
@@ -165,7 +164,6 @@ virtual class ptr_model_entry extends ptr_model_state;
       slot.notional = '0;
       slot.version = {current.seq_number[23:0], 8'(j)};
       slot.version_closed = 1'b0;
-      slot.quoted = 1'b1;
       put_slot(key, slot);
       change_headroom(wide_t'(old_notional));
     end

@@ -381,8 +381,8 @@ made meanwhile stay.
 Conservative fill rule. While such a message is undecided, a fill for the
 quote it replaced finds a newer version and moves only the position. After the
 restore the old quote is back with its full live quantity, which overstates
-exposure until the slot is next quoted, cancelled or filled. The reference
-model applies the same rule.
+exposure until the slot is next quoted, because no report acts on a restored
+quote (see below). The reference model applies the same rule.
 
 Fence. When a message of one of these three kinds, of account ``A``, ends at
 select edge ``d`` of its last beat, every later message of ``A`` whose first

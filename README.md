@@ -105,7 +105,7 @@ unit alone under generic unit constraints.
 | bounded proofs | pass | headroom loop, depth 4 (four lanes) and 6 (two lanes) | `make formal` |
 
 The synthesis figures were taken on the design as merged before the last fix
-to the undo log, which changes only the undo rows. Synthesis reads the whole design at full size with the
+to the undo log, which only narrows the undo rows. Synthesis reads the whole design at full size with the
 RAMs as ASAP7 macros. Its layout estimate counts wires, the clock tree and port
 buffers, and the netlist figure times the unbuffered netlist with an ideal
 clock. The worst estimated path of the large build is the throttle's refill
@@ -139,13 +139,12 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   multiplier and version read 0, because the undo log is filled from the lane
   copies. Reports cannot act on it until the slot is next quoted (the
   specification's section "Restore" states the rule).
-- `fill_at_every_offset` (both builds) and `kill_mid_message` (large) fail:
-  after a restore, PEEK_VERSION reads the dropped message's version where the
-  specification says 0.
-- `notices_keep_pace` (small) fails: the ingress is held for a few cycles when
-  the fence of a reject-mode mass quote dropped for its entries ends, which
-  the specification's ingress-ready rules do not allow with every message
-  rejected.
+- `notices_keep_pace` (small) fails: restores run one row per cycle, one after
+  another, so the restore of a short reject-mode drop that waits behind the
+  restore of a 38- or 40-entry drop misses its fence end and holds the ingress
+  for 14 cycles. The restore rule of "Ingress ready" allows that hold, and its
+  promise of no hold with every message rejected forbids it. A faster restore
+  walk, with matching write-pool rules, would remove it.
 - A report that acts on the live version of a quote whose message is later
   taken back (only an aborted neutralize message) returns that notional twice,
   so headroom is overstated for that account. No test covers it yet.

@@ -698,13 +698,11 @@ module ptr_slot
       slot_record_t current;
       slot_record_t record;
       logic earlier_write;
-      logic same_instrument;
       info = write_info_s6[lane];
       current = lay_over(info.settled, info.id, write_prev2_q);
       current = lay_over(current, info.id, write_prev1_q);
       current = slot_write_over(current, info.id, report_pending);
       earlier_write = |(info.same_slot & write_decision_s6);
-      same_instrument = info.replace.valid && (info.replace.instrument == info.key.instrument);
       record = current;
       record.valid = 1'b1;
       record.account = info.key.account;
@@ -748,7 +746,9 @@ module ptr_slot
         record.holding.open_buy = record.holding.open_buy + OpenWidth'(info.quantity.bid);
         record.holding.open_sell = record.holding.open_sell + OpenWidth'(info.quantity.ask);
         record.holding.open_notional = record.holding.open_notional + notional_s6[lane];
-        if (same_instrument) begin
+        // The account unit drops a replace that names another instrument or side, so a
+        // replace that writes here always takes its order out of this slot
+        if (info.replace.valid) begin
           if (info.replace.sell) begin
             record.holding.open_sell = record.holding.open_sell - OpenWidth'(info.replace.quantity);
           end else begin

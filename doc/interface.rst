@@ -156,7 +156,7 @@ offset bytes field        meaning
 0      4     instrument   instrument id
 4      4     price        signed, in minimum increments
 8      2     quantity     unsigned
-10     1     side         0 buy, 1 sell
+10     1     side         0 buy, 1 sell, any other value fails SIDE
 11     1     flags        passed through
 12     4     reserved     passed through
 ====== ===== ============ ===================================================
@@ -229,6 +229,7 @@ code   name         condition
 ====== ============ ============================================================
 0x10   INSTRUMENT   instrument not below the instrument count, or not configured
 0x11   RESTRICTED   instrument restricted
+0x1c   SIDE         order entry whose side byte is neither 0 nor 1
 0x12   CROSSED      both sides present and bid price above ask price
 0x13   LOCKED       both sides present, bid price equal to ask price and
                     ``CONTROL.reject_locked`` set
@@ -241,6 +242,13 @@ code   name         condition
 0x1a   SHORT        worst-case short above the account's short limit
 0x1b   GROSS        account exposure would exceed the gross limit
 ====== ============ ============================================================
+
+SIDE applies to the order entries of new orders only. A replace compares its
+side byte with the open order's side, which is always 0 or 1, so a replace
+with any other side byte is rejected with UNKNOWN_ID at message level. A new
+order that fails SIDE is dropped whole like any single order whose entry is
+rejected, and it touches no slot. The lanes, the slot path and the open-order
+table never read a side from any byte but a valid one.
 
 The collar is inclusive: a price exactly ``band`` away from the reference
 passes. The difference is taken without overflow.
@@ -372,17 +380,22 @@ Restore
 Three kinds of message may already have written quote slots and headroom when
 they are rejected: a mass quote dropped with reason ENTRY (reject-message mode),
 a mass quote dropped with reason LENGTH for a framing error found on a beat
-after its first, and any aborted message. The gate takes their writes back,
-restoring each slot's quote fields (prices, quantities, version, multiplier
-and notional) as they were before the message, and adding the message's own
-applied deltas back to headroom. Positions and credits that execution reports
-made meanwhile stay.
+after its first, and any aborted message. The gate takes their writes back.
+Each slot the message wrote gets back its quote exactly as it stood before the
+message: both prices, both live quantities, the multiplier, the notional, the
+version and whether the version is closed. Positions, open orders and credits
+that execution reports made meanwhile stay, and the account's headroom ends as
+its gross limit less the exposure of its slots after the restore.
+
+A restored quote is an ordinary live quote. A report that names its version
+acts on it as on any other, so a fill lowers its live quantity and returns its
+notional.
 
 Conservative fill rule. While such a message is undecided, a fill for the
 quote it replaced finds a newer version and moves only the position. After the
 restore the old quote is back with its full live quantity, which overstates
-exposure until the slot is next quoted, because no report acts on a restored
-quote (see below). The reference model applies the same rule.
+exposure until the slot is next quoted, cancelled or filled. The reference
+model applies the same rule.
 
 Fence. When a message of one of these three kinds, of account ``A``, ends at
 select edge ``d`` of its last beat, every later message of ``A`` whose first
@@ -395,20 +408,11 @@ known before a fenced message's first select stage, nothing of it ever needs
 undoing. A single order dropped for its entry, and any message rejected at its
 header, has written nothing, so it sets no fence.
 
-A restore writes back the quote fields alone, with the slot's key and whether
-it holds a slot, and never the position or the open orders. So a slot that the
-restored message created is freed by the restore, and a position that a report
-moved on it in the meantime is dropped with it.
-
-The restored quote gets back its live quantities and notional, but its prices,
-multiplier and version read 0 and its version is open, because the take-back
-keeps only what the lanes' copies of the table hold. A report acts on the live
-quote only when its stored multiplier is not 0, so no report reaches the
-restored quote, and it stays live and counts in exposure until the slot is next
-quoted. A quote report whose slot has its quote restored in the three cycles
-before the report is applied (the cycles that end at edges ``r + 10`` to
-``r + 12``) acts only on the position and frees nothing, so a report and a
-restore on one slot meet in either order.
+A restore writes the quote fields alone and never the position or the open
+orders. A slot that the restored message created gets an empty quote back
+(prices, quantities, multiplier, notional and version 0, version closed), and
+keeps any position or open order that a report or a single order gave it in
+the meantime.
 
 Reject notices
 --------------
@@ -602,6 +606,9 @@ in Ingress ready.
   the order. An order whose quantity reaches zero is removed. An order cancel
   or exchange reject takes out the whole open quantity and removes the order.
 * An ack changes nothing except that it marks the version acknowledged.
+* A quote report whose side byte is neither 0 nor 1 is counted in
+  ``REPORTS_UNKNOWN`` and changes nothing. A single-order report ignores its
+  side byte, whatever its value.
 * A report for a slot or order that does not exist is counted and changes
   nothing. So is a report whose account is not below the account count, and a
   quote report whose instrument is not below the instrument count. A report
@@ -729,6 +736,11 @@ heartbeat does. An unkill clears the kill of its scope. An all-scope unkill
 while the synchronized pin is high has no effect. An all-scope unkill clears a
 watchdog kill, and with no heartbeat since its expiry the watchdog sets it again
 at the same edge.
+
+A ``KILL`` write whose scope is 3, whose session scope names a session at or
+above the session count, or whose account scope names an account at or above
+the account count is refused. It gets SLVERR, changes no kill state and adds
+one to ``KILLS_REFUSED``. The same holds for an unkill with such a scope.
 
 Let ``k`` be the edge at which a kill is set (the ``KILL`` write's W
 handshake, the second synchronizer flop, or the watchdog expiry).
@@ -983,6 +995,7 @@ offset  name               access reset        fields
 0x224   FRAMING_ERRORS     RO     0            framing errors
 0x228   STALL_CYCLES       RO     0            cycles with ``ing_tvalid_i`` high and
                                                ``ing_tready_o`` low
+0x22c   KILLS_REFUSED      RO     0            ``KILL`` writes refused with SLVERR
 0x300   PEEK_ACCOUNT       RW     0            [15:0] account
 0x304   PEEK_INSTRUMENT    RW     0            instrument id
 0x308   PEEK_START         WO     0            any write starts a peek

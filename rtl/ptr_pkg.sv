@@ -102,7 +102,8 @@ package ptr_pkg;
     RsnCapacity   = 8'h18,
     RsnLong       = 8'h19,
     RsnShort      = 8'h1a,
-    RsnGross      = 8'h1b
+    RsnGross      = 8'h1b,
+    RsnSide       = 8'h1c
   } reason_e;
 
   typedef enum logic {

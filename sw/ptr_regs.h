@@ -138,6 +138,7 @@
 #define PTR_REPORTS_UNKNOWN            0x220u
 #define PTR_FRAMING_ERRORS             0x224u
 #define PTR_STALL_CYCLES               0x228u
+#define PTR_KILLS_REFUSED              0x22cu
 
 /* Peek at one account and slot */
 #define PTR_PEEK_ACCOUNT               0x300u
@@ -189,6 +190,7 @@
 #define PTR_REASON_LONG                0x19u
 #define PTR_REASON_SHORT               0x1au
 #define PTR_REASON_GROSS               0x1bu
+#define PTR_REASON_SIDE                0x1cu
 
 /* Reject notice word 0, flags byte */
 #define PTR_NOTICE_NEUTRALIZED         0x01u

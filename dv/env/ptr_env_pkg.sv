@@ -62,6 +62,7 @@ package ptr_env_pkg;
   localparam int unsigned ReasonLong = 'h19;
   localparam int unsigned ReasonShort = 'h1a;
   localparam int unsigned ReasonGross = 'h1b;
+  localparam int unsigned ReasonSide = 'h1c;
 
   // Notice flags
   localparam int unsigned NoticeNeutralized = 1;
@@ -105,6 +106,7 @@ package ptr_env_pkg;
   localparam bit [11:0] RegReportsUnknown = 12'h220;
   localparam bit [11:0] RegFramingErrors = 12'h224;
   localparam bit [11:0] RegStallCycles = 12'h228;
+  localparam bit [11:0] RegKillsRefused = 12'h22c;
   localparam bit [11:0] RegPeekAccount = 12'h300;
   localparam bit [11:0] RegPeekInstrument = 12'h304;
   localparam bit [11:0] RegPeekStart = 12'h308;
@@ -1515,6 +1517,10 @@ package ptr_env_pkg;
     int ready_rule_errors;
     int early_ready_low;
 
+    // Ingress ready as sampled at each edge, while a test asks for it
+    bit ready_log_on;
+    bit ready_log[longint];
+
     function new(virtual ptr_tb_ctrl_if ctrl, virtual ptr_tb_stream_if ingress_vif,
                  virtual ptr_tb_stream_if egress_vif, virtual ptr_tb_stream_if notice_vif,
                  virtual ptr_tb_report_if report_vif, virtual ptr_tb_csr_if csr_vif,
@@ -1560,6 +1566,7 @@ package ptr_env_pkg;
         held_beats = 0;
         return;
       end
+      if (ready_log_on) ready_log[e] = ing_ready;
       if (ready_rule && ready_edges > 0 && ing_ready && held_beats >= longint'(EgressDepth) - 32) begin
         ready_rule_errors++;
         test_errors++;

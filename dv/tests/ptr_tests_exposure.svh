@@ -41,6 +41,76 @@ function automatic int unsigned version_of(ptr_msg msg, int entry);
   return {msg.seq_num[23:0], 8'(entry)};
 endfunction
 
+// Slot fields worked out by hand, compared with a peek at a quiet point
+function automatic peek_t slot_want(bit found, int unsigned live_bid, int unsigned live_ask,
+                                    int position, int unsigned version, bit closed,
+                                    longint unsigned notional, int unsigned open_buy = 0,
+                                    int unsigned open_sell = 0,
+                                    longint unsigned open_notional = 0);
+  peek_t want = '{default: 0};
+  want.found = found;
+  want.live_bid = live_bid;
+  want.live_ask = live_ask;
+  want.position = position;
+  want.version = version;
+  want.closed = closed;
+  want.notional = notional;
+  want.open_buy = open_buy;
+  want.open_sell = open_sell;
+  want.open_notional = open_notional;
+  return want;
+endfunction
+
+task automatic check_slot(ptr_env env, int unsigned account, int unsigned instrument, peek_t want,
+                          string what);
+  peek_t seen;
+  env.host.peek(account, instrument, seen, 1'b1);
+  if (!seen.answered) begin
+    env.check(0, {what, ": the block does not answer peeks"});
+    return;
+  end
+  env.check(seen.found == want.found, $sformatf(
+            "%s: account %0d instrument %0d slot found %0b, expected %0b",
+            what,
+            account,
+            instrument,
+            seen.found,
+            want.found
+            ));
+  if (!seen.found || !want.found) return;
+  env.check(seen.live_bid == want.live_bid && seen.live_ask == want.live_ask, $sformatf(
+            "%s: live %0d and %0d, expected %0d and %0d",
+            what,
+            seen.live_bid,
+            seen.live_ask,
+            want.live_bid,
+            want.live_ask
+            ));
+  env.check(seen.position == want.position, $sformatf(
+            "%s: position %0d, expected %0d", what, seen.position, want.position));
+  env.check(seen.version == want.version && seen.closed == want.closed, $sformatf(
+            "%s: version 0x%08h closed %0b, expected 0x%08h closed %0b",
+            what,
+            seen.version,
+            seen.closed,
+            want.version,
+            want.closed
+            ));
+  env.check(seen.notional == want.notional, $sformatf(
+            "%s: quote notional %0d, expected %0d", what, seen.notional, want.notional));
+  env.check(seen.open_buy == want.open_buy && seen.open_sell == want.open_sell &&
+                seen.open_notional == want.open_notional, $sformatf(
+            "%s: open %0d buy, %0d sell, notional %0d, expected %0d, %0d and %0d",
+            what,
+            seen.open_buy,
+            seen.open_sell,
+            seen.open_notional,
+            want.open_buy,
+            want.open_sell,
+            want.open_notional
+            ));
+endtask
+
 // Nothing in flight: engine and exchange idle and the model quiet, where the exposure
 // invariant is checked
 task automatic settle(ptr_env env);
@@ -369,13 +439,17 @@ task automatic test_undo_log_full(ptr_env env);
 endtask
 
 // A fill for the replaced version at every cycle offset around the replacing entry of a
-// reject-mode message that is then dropped, so the fill's effect stays visible
+// reject-mode message that is then dropped, so the fill's effect stays visible. After each
+// restore a second fill names the restored version, which is live again.
 task automatic test_fill_at_every_offset(ptr_env env);
   int unsigned account = 3;
   int count = 16 * LaneCount - 1;
   int unsigned version;
   longint headroom;
+  longint taken;
   int notional_live = 200;
+  int live;
+  int position = 0;
   int credits = 0;
   int credit_offset = (LaneCount > 1) ? 9 : 8;
   ptr_msg msg;
@@ -399,7 +473,7 @@ task automatic test_fill_at_every_offset(ptr_env env);
     ptr_msg doomed = env.engine.mass_quote(0, account);
     ptr_expect item;
 
-    // A restored quote takes no report, so each case starts from a fresh live bid of 20
+    // Each case starts from a fresh live bid of 20
     msg = env.engine.mass_quote(0, account);
     msg.add_quote(30, 10, 0, 20, 0);
     env.engine.send(msg);
@@ -421,17 +495,36 @@ task automatic test_fill_at_every_offset(ptr_env env);
     // Applied before the replacing entry, the fill takes 3 off the live bid and returns 30.
     // Otherwise it finds a newer or in-flight version and moves the position only. The entry
     // rides in the header's beat in the large build and in the next beat in the small one.
+    live = 20;
     if (offset >= credit_offset) begin
       headroom += 30;
-      notional_live = 170;
+      live = 17;
       credits++;
     end
+    position += 3;
     env.check(env.model.headroom(account) == headroom, $sformatf(
               "offset %0d: model headroom %0d, worked out %0d",
               offset,
               env.model.headroom(account),
               headroom
               ));
+
+    // The restore brought back the quote under its own version, so a fill naming that
+    // version takes 2 off the bid and returns 20
+    report_now(env, quote_report(env, 2, account, 30, 0, 2, 10, version), taken);
+    settle(env);
+    live -= 2;
+    headroom += 20;
+    position += 2;
+    check_slot(env, account, 30, slot_want(1'b1, live, 0, position, version, 1'b0, 64'(10 * live)),
+               $sformatf("offset %0d after the restore", offset));
+    env.check(env.model.headroom(account) == headroom, $sformatf(
+              "offset %0d: model headroom %0d after the fill of the restored quote, worked out %0d",
+              offset,
+              env.model.headroom(account),
+              headroom
+              ));
+    notional_live = 10 * live;
     env.cycles(48);
   end
   env.check(credits == 13 - credit_offset, "the fills before the write did not all land");

@@ -1604,6 +1604,8 @@ package ptr_tests_pkg;
   `include "ptr_tests_control.svh"
   `include "ptr_tests_kill_thr.svh"
   `include "ptr_tests_exposure.svh"
+  `include "ptr_tests_restore.svh"
+  `include "ptr_tests_holds.svh"
 
   task automatic run_test(string name, ptr_env env);
     case (name)
@@ -1664,6 +1666,16 @@ package ptr_tests_pkg;
       "replace_takes_old_out": test_replace_takes_old_out(env);
       "replace_breaks_limit": test_replace_breaks_limit(env);
       "update_during_long_hot": test_update_during_long_hot(env);
+      "restore_fill_window": test_restore_fill_window(env);
+      "restore_created_slot_holdings": test_restore_created_slot_holdings(env);
+      "kill_mid_message_reports": test_kill_mid_message_reports(env);
+      "updates_consecutive_edges": test_updates_consecutive_edges(env);
+      "side_byte_values": test_side_byte_values(env);
+      "kill_all_scopes_full_load": test_kill_all_scopes_full_load(env);
+      "hold_write_pool": test_hold_write_pool(env);
+      "hold_order_bank": test_hold_order_bank(env);
+      "hold_instrument_store": test_hold_instrument_store(env);
+      "hold_kill_cancels": test_hold_kill_cancels(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask

@@ -138,6 +138,9 @@ counts every prediction that was not exact.
   including messages later rejected for a kill, a throttle or a fence.
 * A direct register written while a message is open applies in a free order
   to that message's entries.
+* The instrument store hold of ingress ready is not modeled. The test of that
+  hold pauses the model's ready check for its window and checks every stall
+  of it against the rule itself.
 
 Tests
 -----
@@ -275,8 +278,9 @@ undo_log_full                           five doomed 256-entry reject-mode messag
                                         five accounts back to back, then traffic       restore exact
 fill_at_every_offset                    a fill for the replaced version at each        credit only from ``r + 9`` on, in-flight at
                                         offset from -4 to 12 between the report and a  ``r + 7`` and ``r + 8``, conservative fill
-                                        doomed reject-mode requote, headroom worked    rule before
-                                        out by hand and probed at the GROSS edge
+                                        doomed reject-mode requote, then a fill of     rule before, the restored quote live again
+                                        the restored version, each case peeked and     under its own version
+                                        worked out by hand, probed at the GROSS edge
 multiplier_change_live_quote            a quote and an order charged at multiplier 1,  credits at the stored multiplier, new quote
                                         the multiplier set to 3, fills and cancels     at the new one
                                         that return exactly the charge
@@ -298,6 +302,42 @@ replace_breaks_limit                    replaces past the long, short and gross 
 update_during_long_hot                  band updates during a 256-entry message and    every update at its marker, no SLVERR,
                                         between back-to-back quotes on the updated     ``UPDATES_APPLIED``
                                         instrument at full load
+restore_fill_window                     a fill for a restored row taken at every edge  position only while undecided, the old
+                                        from 9 before a doomed reject-mode message's   quote filled once a beat after the fence
+                                        last beat to 2 past its fence, for its first   would see it, one change over and no
+                                        and its seventh row                            return
+restore_created_slot_holdings           slots created by a reject-mode drop and by an  empty closed quote with the position and
+                                        abort and given a position meanwhile, and an   the open order kept, slot freed by the
+                                        order's slot quoted by a doomed message while  report that zeroes it
+                                        the order is filled
+kill_mid_message_reports                fills, cancels and exchange rejects naming the every row back as it was, positions moved
+                                        versions of a message aborted by a pin kill,   by fills only, headroom the limit less
+                                        taken at every edge from ``k - 6`` to          the live exposure
+                                        ``k + 14``
+updates_consecutive_edges               eight instrument, account and throttle         each probe judged with the table of its
+                                        updates committed during a paused 256-entry    marker, two account updates on
+                                        message and applied on the first beats of the  consecutive edges, RESTRICTED, ACCOUNT,
+                                        probes behind it at full load                  THROTTLE and GROSS by the table in force
+side_byte_values                        side bytes 0, 1, 2 and 255 on new orders,      SIDE after RESTRICTED and before QUANTITY
+                                        replaces and quote and order reports, and the  and COLLAR, UNKNOWN_ID replaces, no slot
+                                        cancel of a dropped order, in both modes       touched, ``REPORTS_UNKNOWN``
+kill_all_scopes_full_load               refused ``KILL`` writes, then two account      SLVERR and ``KILLS_REFUSED``, no kill
+                                        kills, a kill of every session and the         state change, one mass cancel per account
+                                        all-scope kill at full load, then the unkill   and session, the first kill's bound, the
+                                        of every scope                                 latest mass cancel logged
+hold_write_pool                         256-entry messages cycling over 4 x LaneCount  no hold just under, stalls exactly at
+                                        + 8 and + 9 slots of one bank                  +14 to +16 (large) or +21 to +23 (small)
+                                                                                       from the first beat just over
+hold_order_bank                         one-beat cancels reading one open-order bank   the hold raised and released at the edges
+                                        with fills of its orders at the full report    that the two copy levels give
+                                        rate, ready compared at every edge with both
+                                        copies stepped by the test from the rule
+hold_instrument_store            large  eight instrument updates of one bank applied   stalls exactly at +8 to +10 from the
+                                        on consecutive one-beat quotes whose lanes 1   first probe, the ninth probe at +11
+                                        to 3 read changing rows of that bank
+hold_kill_cancels                       an account kill during one-beat messages and   ready low exactly for the S + 1 cycles
+                                        during a message open at the kill              from ``k + 7``, or from ``k + 8`` behind
+                                                                                       the aborted message
 ================================ ====== ============================================== ===========================================
 
 Planned tests

@@ -230,9 +230,10 @@ does not exist yet, or a test that exists and is listed as a known failure in
        cycle. A testbench cannot predict it.
      - minor
      - The specification now lists the checks that start a lane read and
-       ties report-copy reads to the report path's edges. Execution reports
-       and the peek registers still give no read edge, so the count stays
-       unpredictable near the mark while reports or peeks touch a bank.
+       gives the cycle of every report-copy read: ``r + 9`` for a quote
+       report in range and a single-order report that finds its order, and
+       ``w + 2`` or ``w + 3`` after a ``PEEK_START`` write, with the bank of
+       each.
      - *restore_bank_concentrated* with reports streaming
    * - W-4
      - Small build, a mass quote of account 0 cycling over instruments 0, 4,

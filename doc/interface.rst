@@ -536,11 +536,21 @@ that starts it:
     makes the entry pending in every copy (the lane copies and the report
     copy).
   - A copy is free for a bank in a cycle in which it does not read that bank.
-    The report copy is read in the cycles in which the report path reads a
-    slot for a report or a peek, at the edges that Execution reports and the
-    peek registers give. In each cycle after init each bank drains the first
-    entry, in index order from its pointer and wrapping, that is live, lies in the bank and is pending in a
-    copy that is free for the bank. The entry stops being pending in those
+    The report copy reads one bank for each report and each peek. A report
+    whose last beat is accepted at edge ``r`` reads it in the cycle that ends
+    at edge ``r + 9`` when it is a quote report whose account and instrument
+    are below their counts and whose side byte is 0 or 1 (in the bank of the
+    set of its account and instrument, whether or not a slot holds that key),
+    or a single-order report that finds its open order (in the bank of the set
+    of its account and the order's instrument). No other report reads it. A
+    write of ``PEEK_START`` that is not ignored, with its W handshake at edge
+    ``w``, reads it in the cycle that ends at edge ``w + 2``, or at ``w + 3``
+    when a report reads it in the cycle that ends at ``w + 2``. The peek's
+    bank is that of the set of ``PEEK_ACCOUNT`` modulo the account count and
+    ``PEEK_INSTRUMENT`` modulo the instrument count. In each cycle after
+    init each bank drains the first entry, in index order from its pointer
+    and wrapping, that is live, lies in the bank and is pending in a copy
+    that is free for the bank. The entry stops being pending in those
     free copies, unless a write goes to it in the same cycle, and the bank's
     pointer (0 after reset) moves to the index after it. An entry is live while
     it is pending in some copy.

@@ -274,7 +274,9 @@ is 11 in the small build and 14 in the large build. Each set holds 4 slots, so
 a fifth key in a set is rejected with CAPACITY (an entry whose key has no slot
 needs one, also with both quantities zero, and CAPACITY comes before LONG,
 SHORT and GROSS), and the low bits of the set (2
-small, 4 large) choose its bank. It holds the live quote (both
+small, 4 large) choose its bank. A slot that is empty (both live quantities,
+both open quantities and the position zero, and its version closed) counts as
+free for a new key, by the rule in Free slots below. It holds the live quote (both
 prices, both quantities, the multiplier used, its notional and its version),
 the position (signed, long positive), and the quantities and notional of the
 account's open single orders on that instrument. Slot exposure is the quote
@@ -322,6 +324,21 @@ header, so this rejection is a late one (see Verdicts and egress).
 The host keeps every maximum notional and every gross limit below ``2^62``, so
 an entry that passes its static checks has a notional below ``2^63`` and
 headroom stays within a signed 64-bit value.
+
+Free slots. An entry of a beat accepted at edge ``t`` whose key has no slot
+takes the lowest way of its set that holds no slot or an empty slot, judged as
+the table stands after the writes of edge ``t + 1``. A way is not taken when an
+entry of a beat accepted at edges ``t − 4`` to ``t − 1``, or of an earlier lane
+of the same beat, touches a slot in it or creates one there (an entry touches
+or creates a slot when its message passed the framer's checks and its account
+and instrument are configured, and it was not rejected with CAPACITY, whatever
+its later outcome). An empty slot is also not taken while a report whose key
+lies in the same set has its last beat accepted at edges ``t − 10`` to
+``t − 3``, because that report may still move its position. When the way held
+an empty slot of another key, that slot is gone, and a later report for its
+key finds no slot. For example, a slot whose quote was cancelled on both sides
+and whose position is flat, but which an in-flight entry kept from being freed,
+is taken by the next new key of its set.
 
 Limits change exposure only through headroom. When an account's gross limit is
 changed, headroom moves by the difference between the new and old limits, so
@@ -409,10 +426,51 @@ undoing. A single order dropped for its entry, and any message rejected at its
 header, has written nothing, so it sets no fence.
 
 A restore writes the quote fields alone and never the position or the open
-orders. A slot that the restored message created gets an empty quote back
-(prices, quantities, multiplier, notional and version 0, version closed), and
-keeps any position or open order that a report or a single order gave it in
-the meantime.
+orders. A slot that the restored message created, or took over from an empty
+slot of another key, keeps the message's key and gets an empty quote back
+(prices, quantities, multiplier, notional and version 0, version closed). It
+keeps any position or open order that a report or a single order gave it in the
+meantime. When it holds nothing it is empty, so the next new key of its set can
+take it (see Free slots in Exposure), and otherwise a report frees it once it
+is empty, as any slot.
+
+Reports on an undecided quote. A mass quote that passed the framer's header
+checks is undecided from its first beat until its last beat (the beat that
+revealed its rejection, when it ended early) has passed the write stage, and a
+mass quote that is taken back stays undecided until its last restore write. A
+quote report whose last beat is accepted at edge ``r`` acts only on the
+position, exactly as under the in-flight rule of Execution reports, when the
+slot's account and the upper 24 bits of its live version equal the account and
+``sequence[23:0]`` of a mass quote that
+
+* has its first beat accepted at or before edge ``r + 5`` and its last beat at
+  or after edge ``r + 6``, or
+* is taken back and makes a restore write at edge ``r + 13`` or later.
+
+Such a report changes no quote, closes no version, returns no notional and
+frees no slot, so after the take-back the account's headroom is again its
+gross limit less the exposure of its slots. A mass quote of another session
+with the same account and sequence bits makes the report act only on the
+position too.
+
+Restore timing. Every beat that writes the quote of at least one slot at its
+write edge ``t + 6`` appends one row to the undo log, whatever becomes of its
+message. A row holds, for each lane that writes a quote, the slot and its key
+and quote as they stood before the write. A message that is taken back joins
+the restore list at edge ``d + 1``, where ``d`` is the select edge of its last
+beat, with the rows of its own beats. The restore reads rows in the cycle that
+ends at edge ``x + 1`` when the list holds a take-back with rows left after
+edge ``x`` and the write-pool count after edge ``x`` (see Ingress ready) is at
+most ``9 × LaneCount + 8``. It takes the take-back whose fence ends first, the
+earlier message on a tie, and reads its two newest rows not yet read, or its
+last row when one is left. The rows read in the cycle that ends at edge ``x +
+1`` are written at edge ``x + 2``, the newer row first, each slot of a row as
+one restore write, in lane order. A take-back leaves the list when its last
+row has been read. For example, in the small build a reject-mode mass quote of
+40 entries dropped with select edge ``d`` is restored by the cycles that end
+at ``d + 2`` to ``d + 21`` when nothing else waits, and a one-entry drop that
+ends three cycles later is restored in the cycle after it joins, between two
+cycles of the long one.
 
 Reject notices
 --------------
@@ -530,9 +588,10 @@ that starts it:
   - Every slot write (an entry's write at edge ``t + 6``, a report's write, a
     restore's write) goes to the live entry of its slot (set and way) if there
     is one, else to the entry that an earlier write of the same edge opened for
-    that slot, else it opens an entry at the lowest index (of 72 large, 30
+    that slot, else it opens an entry at the lowest index (of 80 large, 32
     small) not live after the edge before, the writes of one edge taken in
-    the order entry writes by lane, report write, restore writes by lane. It
+    the order entry writes by lane, report write, restore writes (the newer
+    row by lane, then the older row by lane). It
     makes the entry pending in every copy (the lane copies and the report
     copy).
   - A copy is free for a bank in a cycle in which it does not read that bank.
@@ -560,7 +619,9 @@ that starts it:
   written in it, so this needs more than ``4 × LaneCount + 8`` distinct slots
   (12 small, 24 large) written in banks that their lanes keep reading, or
   dense writes and restores to distinct slots;
-* a restore has not finished 4 cycles before its fence ends;
+* a take-back in the restore list still has rows to read after the edge before
+  (edge ``e − 1`` for the cycle that starts at edge ``e``), and its fence ends
+  at edge ``d + F`` with ``e ≥ d + F − 3`` (see Restore);
 * some bank store of the instrument table holds 7 or more updates (see
   Updates), which needs updates for one bank while a lane reads changing rows
   of that bank in nearly every cycle.

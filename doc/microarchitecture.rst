@@ -96,8 +96,8 @@ instrument   one read per lane, updates       One copy per lane in four single-p
 account      one read per message             Records in two single-port copies read by cycle
                                               parity, so the other copy is free for a write, with
                                               a 16-entry pending store. Headroom in flops.
-slot         one read and write per lane,     Banked by set index, one copy of the lane fields
-             one report read-modify-write     per lane and one of whole records for reports,
+slot         one read and write per lane,     Banked by set index, one copy of the records
+             one report read-modify-write     per lane and one for reports,
                                               each way a pair of single-port RAMs (quote part,
                                               holding part). One write pool in flops, shared by
                                               every copy and bank (see Quote-slot storage).
@@ -144,8 +144,12 @@ A quote slot is found by a hash of account and instrument into a set of four
 ways. Every lane reads its own copy of the table at ingest, and the lookup
 stage matches the key against the row and against the slots that the four
 beats ahead have claimed, so a key that is still on its way to the table is
-found too, and picks a way (ptr_slot_lookup). A key that finds its set full
-is rejected with CAPACITY. The resolve stage lays the writes of the beats three and four ahead
+found too, and picks a way (ptr_slot_lookup). A new key takes the lowest way
+that holds no slot or an empty one (nothing live, held or open, version
+closed), unless a beat ahead claims that way or, for an empty slot, a report
+of the same set is between its arrival and its write (stages ``r + 5`` to
+``r + 12``), because that report may still give the slot a position. A key
+that finds no such way is rejected with CAPACITY. The resolve stage lays the writes of the beats three and four ahead
 over the RAM data, so the loop sees every slot settled up to beat n-3. Once
 the loop has decided, the write stage builds each new slot record and sends it
 to every copy, where a per-bank queue holds it until the bank has a cycle
@@ -158,8 +162,9 @@ flag), and an order entry writes the holding part (open quantity of its side
 and open-order notional, less the replaced order when a replace stays on the
 same instrument). A write that creates a slot names both parts, so a way taken
 over from a freed slot starts with nothing held. The pipeline lays writes over
-part by part in the same way, so an order write never needs the prices that
-the lane copies do not keep.
+part by part in the same way. The write stage treats a record whose key is
+not the entry's as no slot, so a way taken over from an empty slot starts
+from nothing, exactly like a way that held no slot.
 
 Headroom is the gross limit minus account exposure, a signed 64-bit value per
 account, kept in flops. An entry's accept delta is its notional minus the
@@ -279,9 +284,12 @@ only.
 Quote-slot storage
 ------------------
 
-The table is kept in ``LaneCount + 1`` copies: one per lane, holding the lane
-fields (``slot_lane_view_t``), and one report copy holding whole records
-(``slot_record_t``). Every copy takes every write. Each copy is split into
+The table is kept in ``LaneCount + 1`` copies: one per lane and one for
+reports, all holding whole records (``slot_record_t``). The lane copies used
+to leave out the prices, multiplier, version and closed flag, which made the
+undo log lose them; they now keep the whole quote part, which costs 113 bits
+per lane way and gives the lookup the closed flag it needs for the free
+rule. Every copy takes every write. Each copy is split into
 ``SlotBankCount`` banks by the low set bits, so a bank holds ``rows = sets /
 banks`` rows (1,024 large, 512 small). Each bank has four ways, and each way
 is two single-port RAMs, one for the quote part (valid, key and the quote
@@ -292,17 +300,18 @@ never needs the other and never reads before it writes.
 structure           size                                  large         small
 =================== ===================================== ============= ==========
 lane copy RAM       copies × banks × ways × 2 RAMs of     4×16×4×2,     1×4×4×2,
-                    ``rows`` words (quote, holding part)  121 + 160 b   115 + 160 b
+                    ``rows`` words (quote, holding part)  234 + 160 b   228 + 160 b
 report copy RAM     banks × ways × 2 RAMs of ``rows``     16×4×2,       4×4×2,
                     words                                 234 + 160 b   228 + 160 b
-write pool          ``PoolDepth`` entries of set, way,    72 × 417 b    30 × 405 b
+write pool          ``PoolDepth`` entries of set, way,    80 × 417 b    32 × 405 b
                     parts, whole record, pending bit per
                     copy
 reservation line    ``WriteDelay × LaneCount`` read flags 20 b          5 b
 drain pointers      one per bank, ``log2 PoolDepth`` b    16 × 7 b      4 × 5 b
 =================== ===================================== ============= ==========
 
-Synthesized alone at full size (``make synth BUILD=large TOP=ptr_slot_store``)
+The figures below were measured before the lane copies were widened and
+before the pool grew by ``2 × LaneCount`` entries, so they are low. Synthesized alone at full size (``make synth BUILD=large TOP=ptr_slot_store``)
 the large store has 33,842 registers, 30,024 of them in the pool and most of
 the rest the row selects of the RAM wrappers, and 1.18 million cells; the small
 one (``BUILD=small``) has 12,372 registers. The split of each way into a quote
@@ -321,7 +330,8 @@ shifting: an entry stays at its index from the write that opens it until the
 last copy has drained it.
 
 Merge rule. In a cycle the writes are taken in port order: ``write_i`` lanes 0
-up, then ``report_write_i``, then ``restore_i`` lanes 0 up. A write to slot
+up, then ``report_write_i``, then ``restore_i``, the newer undo row's lanes 0
+up and then the older row's. A write to slot
 (set, way) goes into the live entry of that slot if there is one, else into
 the entry that an earlier write of the same cycle opened for the slot, else it
 opens a new entry at the lowest index that was not live after the previous
@@ -371,8 +381,9 @@ Hold condition. ``store_hold_o`` is high in the cycle after edge ``e`` exactly
 when ``O`` after edge ``e`` is above ``HoldMark``, and ``store_low_o`` (room for
 the restore path) is its inverse. Both are decoded from registers. The ingress
 registers the hold, so the lane reads of two more beats can follow after the
-pool passes the mark, and the undo walk, which reads a row while
-``store_low_o`` is high and writes it a cycle later, can add two more rows.
+pool passes the mark, and the undo walk, which reads two rows while
+``store_low_o`` is high and writes them a cycle later, can add two more
+cycles of them.
 
 =============== ================================================== ========= =======
 constant        value and bound                                    large     small
@@ -388,14 +399,15 @@ constant        value and bound                                    large     sma
                 small, 24 large) never hold, and random full load
                 (at most 7 live large, 5 small in
                 latency_full_load) has room
-``PoolDepth``   ``HoldMark + 5 × LaneCount + 8``. When ``O`` first 72        30
-                passes the mark it can grow by ``2 × LaneCount +
-                1`` at that edge, ``2 × LaneCount + 1`` at the
+``PoolDepth``   ``HoldMark + 7 × LaneCount + 8``. When ``O`` first 80        32
+                passes the mark it can grow by ``3 × LaneCount +
+                1`` at that edge, ``3 × LaneCount + 1`` at the
                 next and ``LaneCount + 1`` at the one after (two
-                more beats' reads, two restore rows, three report
-                writes), so ``O`` stays below ``HoldMark + 5 ×
-                LaneCount + 4``. The last 5 entries cover report
-                writes while the pool is above the mark.
+                more beats' reads, two cycles of two restore rows,
+                three report writes), so ``O`` stays below
+                ``HoldMark + 7 × LaneCount + 4``. The last 5
+                entries cover report writes while the pool is
+                above the mark.
 =============== ================================================== ========= =======
 
 The report room rests on the report path's rate: it writes at most once in two
@@ -420,27 +432,76 @@ exactly one entry, that an order write of lane ``l`` to set ``s`` follows a
 read of ``s`` by lane ``l`` exactly ``WriteDelay`` cycles before, that drain
 pointers stay in range, that drains go only into free copies and never during
 init, that no write comes during init, and that the premises of the bound hold:
-a lane reads only two cycles after a cycle with the hold low, and a restore row
-comes only after a cycle with ``store_low_o`` high.
+a lane reads only two cycles after a cycle with the hold low, and restore rows
+come only after a cycle with ``store_low_o`` high.
 
 Restore
 -------
 
-Every beat that writes quote slots appends one row to the undo log, holding
-the previous record of each slot it writes. The log is a ring deep enough for
-four of the longest messages. When a message has to be taken back (a reject-mode
-mass quote with a rejected entry, or a mass quote with a framing error after
-its first beat), its rows are replayed newest first, one row per cycle, so
-each slot ends with the quote it had before the message. A replay writes the
-quote part alone, so positions and open quantities that reports moved in the
-meantime stay, and a slot that the message created is freed. The log is
-filled by the write stage, which knows the quote only as the lane copies hold
-it, so a replayed quote comes back without prices, multiplier and version. To
-restore them, the lane view would have to carry the whole quote part. The message's whole
-charge goes back to headroom through the loop's credit port. Later messages
-of the same account that start within the fence are rejected before their
-first select stage and change nothing. A replay that is not done four cycles
-before its fence ends holds the ingress until it is.
+The undo log keeps, for every beat that writes the quote of some slot, one row
+with the quote part of each slot it writes as it stood before the write:
+slot, valid, key and the whole quote. The write stage builds it from the
+settled record, which now carries every quote field because the lane copies
+keep them. When the slot did not hold the entry's key before (a way with no
+slot, or an empty slot of another key taken over), the row holds the entry's
+key with an empty quote and a closed version, so a replay leaves the slot
+allocated with whatever position or open order it has gained. The holding
+part is never logged, because a replay never writes it.
+
+The ring holds 2,048 entries in both builds (2,048 one-lane rows small, 512
+four-lane rows large), enough for four of the longest messages. It is split
+into two RAMs, even rows and odd rows, each in four banks by row, so the walk
+can read two neighbouring rows in one cycle through one read port per RAM,
+while appends, at most one row per cycle and alternating between the RAMs,
+find their bank free within a cycle or two.
+
+A message to be taken back (a reject-mode mass quote with a rejected entry, a
+mass quote with a framing error after its first beat, or an aborted message)
+joins a list of eight take-backs at the write edge of its last beat, ``d + 1``
+for select edge ``d``. An entry holds its first row, its next unread row, the
+account and ``sequence[23:0]`` of the message, and a countdown to four cycles
+before its fence end, loaded with ``F − 5``. In each cycle with
+``store_low_o`` high the walk takes the entry whose countdown is lowest, the
+oldest on a tie by a small age matrix, and reads its two newest unread rows,
+one from each RAM. A cycle later both rows go to the pool as restore writes,
+the newer row on the lower ports, so where the rows name one slot the older
+row, the earlier state, wins. The entry leaves the list when its last row is
+read.
+
+The order between take-backs does not matter for the data, because two
+take-backs in the list never share a slot: a later message of the same account
+that could write slots starts only after the earlier fence has ended, and the
+ingress is held until the earlier restore has read its last row. So the walk
+is free to serve the nearest fence first. One row per cycle is not enough even
+so, since a long drop releases all its rows at once while the next long drop
+arrives at one row per cycle. At two rows per cycle the walk outruns the
+ingress, which appends at most one, and with the nearest fence first every
+take-back finishes well inside its fence as long as the pool lets the walk
+run. For example, in the small build a 40-entry reject-mode drop with select
+edge ``d`` is walked from cycle ``d + 2``, a one-entry drop that ends at
+``d + 3`` is walked in cycle ``d + 5`` between two cycles of the long one, and
+both are done long before their fences end (``d + 56`` and ``d + 20``).
+
+When the countdown of an entry with rows left reaches zero the ingress is
+held, registered by the framer, so no message starts before the restore is
+done. That backstop also keeps the ring safe: an entry lives at most its fence
+plus the held cycles, while the ring has room for four longest messages.
+
+The message's whole charge goes back to headroom through the loop's credit
+port, as before. That is exact only when no report has returned notional from
+the message's own quotes in the meantime, so the report path asks, at
+``r + 12``, whether the live quote it is about to act on may still be taken
+back: its account and version bits ``[31:8]`` are compared with the open mass
+quote at the write stage and with every entry of the list, all from registers.
+On a match the report acts only on the position, as for the in-flight rule. A
+false match with another session's message of the same account and sequence
+bits is harmless, because a report that moves only the position cannot leave
+headroom wrong. With the lane copies holding the whole quote, a restored
+quote has its prices, multiplier and version again, and reports act on it as
+on any other.
+
+Later messages of the same account that start within the fence are rejected
+before their first select stage and change nothing, so they leave no rows.
 
 Kill
 ----

@@ -302,14 +302,14 @@ replace_breaks_limit                    replaces past the long, short and gross 
 update_during_long_hot                  band updates during a 256-entry message and    every update at its marker, no SLVERR,
                                         between back-to-back quotes on the updated     ``UPDATES_APPLIED``
                                         instrument at full load
-restore_fill_window                     a fill for a restored row taken at every edge  position only while undecided, the old
-                                        from 9 before a doomed reject-mode message's   quote filled once a beat after the fence
-                                        last beat to 2 past its fence, for its first   would see it, one change over and no
-                                        and its seventh row                            return
+restore_fill_window                     a fill for a restored row taken at every edge  position only before the row's restore
+                                        from 9 before a doomed reject-mode message's   write, the old quote filled from a write
+                                        last beat to 2 past its fence, for its first   at ``r + 12`` on, the write edge worked
+                                        and its seventh row                            out from the restore timing rule
 restore_created_slot_holdings           slots created by a reject-mode drop and by an  empty closed quote with the position and
-                                        abort and given a position meanwhile, and an   the open order kept, slot freed by the
-                                        order's slot quoted by a doomed message while  report that zeroes it
-                                        the order is filled
+                                        abort and given a position meanwhile, one left the open order kept, slot freed by the
+                                        with nothing, and an order's slot quoted by a  report that zeroes it, an empty slot's
+                                        doomed message while the order is filled       way taken by the next new key of its set
 kill_mid_message_reports                fills, cancels and exchange rejects naming the every row back as it was, positions moved
                                         versions of a message aborted by a pin kill,   by fills only, headroom the limit less
                                         taken at every edge from ``k - 6`` to          the live exposure

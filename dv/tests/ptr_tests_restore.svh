@@ -9,10 +9,10 @@ task automatic cfg_small_instruments(ptr_env env, int unsigned first, int count)
   for (int i = 0; i < count; i++) env.host.cfg_instr(first + i, 10, 5, 1, 1000, 64'd1 << 40, 3, 1'b0);
 endtask
 
-// One restore case: a quote of every row, then a reject-mode message over the same rows that
-// fails on its last entry, with a fill of 3 for the target row's version taken at the given
-// edge offset from the doomed message's last beat. Position is the row's position after the
-// fill. Returns whether the fill came to a live quote.
+// One restore case: a quote of every row but the last, then a reject-mode message over the
+// same rows whose last entry names an unconfigured instrument, with a fill of 3 for the target
+// row's version taken at the given edge offset from the doomed message's last beat. Position
+// is the row's position after the fill. Returns whether the fill came to a live quote.
 task automatic restore_window_case(ptr_env env, int unsigned account, int unsigned rows[$],
                                    int target, int offset, int position, output bit credited);
   ptr_msg msg = env.engine.mass_quote(0, account);
@@ -25,28 +25,24 @@ task automatic restore_window_case(ptr_env env, int unsigned account, int unsign
   longint r;
   int waited = 0;
 
-  // Rows quoted at 20 on the bid, the failing row at 1
-  foreach (rows[i]) msg.add_quote(rows[i], 10, 0, (i == last) ? 1 : 20, 0);
+  for (int i = 0; i < last; i++) msg.add_quote(rows[i], 10, 0, 20, 0);
   env.engine.send(msg);
   void'(expect_msg(msg, OutPass));
   version = version_of(msg, target);
   settle(env);
-  headroom_base = 100_000 - (200 * last + 10);
+  headroom_base = 100_000 - 200 * last;
   env.check(env.model.headroom(account) == headroom_base, $sformatf(
             "model headroom %0d before the case, worked out %0d",
             env.model.headroom(account),
             headroom_base
             ));
 
-  // The doomed message quotes 15 on every row and breaks the collar on the last one
-  foreach (rows[i]) begin
-    if (i == last) doomed.add_quote(rows[i], 20, 0, 1, 0);
-    else doomed.add_quote(rows[i], 10, 0, 15, 0);
-  end
+  // The doomed message quotes 15 on every row, and its last entry writes no slot
+  foreach (rows[i]) doomed.add_quote(rows[i], 10, 0, 15, 0);
   launch_at_offset(env, quote_report(env, 2, account, rows[target], 0, 3, 10, version), doomed,
                    -(offset + doomed.beat_count() - 1));
   item = expect_msg(doomed, OutDropped, ReasonEntry);
-  expect_entry_drop(item, rows.size(), last, ReasonCollar);
+  expect_entry_drop(item, rows.size(), last, ReasonInstrument);
   env.engine.wait_accepted(doomed, doomed.beat_count());
   while (!env.exchange.idle() && waited < ReportWaitLimit) begin
     @(posedge env.ctrl.clk);
@@ -90,12 +86,25 @@ task automatic restore_window_case(ptr_env env, int unsigned account, int unsign
   env.cycles(16);
 endtask
 
-// A fill for a restored row in every cycle around the restore of a reject-mode drop: before the
-// decision it moves only the position, once the restore has written the row it finds the old
-// quote live again, and it never falls back
+// Edge of the restore write of entry j's row, counted from the doomed message's last beat, when
+// nothing else waits: the rows are the beats of entries 0 to count - 2, the take-back joins at
+// d + 1 = t_last + 6, and from the cycle that ends at d + 2 on each cycle reads the two newest
+// rows left, which are written an edge later
+function automatic int restore_write_offset(int count, int j);
+  int first_beat = 1 / LaneCount;
+  int last_beat = (count - 1) / LaneCount;
+  int row = (j + 1) / LaneCount - first_beat;
+  int newest = last_beat - first_beat;
+  return 8 + (newest - row) / 2;
+endfunction
+
+// A fill for a restored row in every cycle around the restore of a reject-mode drop. Before the
+// row's restore write it finds the doomed quote, or an undecided one, and moves only the
+// position. A report acts at r + 12 on the slot as the writes up to that edge leave it, so from
+// a restore write at r + 12 on it finds the old quote live again.
 task automatic test_restore_fill_window(ptr_env env);
   int unsigned account = 21;
-  int unsigned rows[$] = '{30, 40, 41, 42, 43, 44, 33, 31};
+  int unsigned rows[$] = '{30, 40, 41, 42, 43, 44, 33, 39};
   int count = 8;
   int fence = 16 + (count + LaneCount - 1) / LaneCount;
   int targets[2] = '{0, 6};
@@ -107,40 +116,21 @@ task automatic test_restore_fill_window(ptr_env env);
   env.engine.set_gaps(0, 0);
 
   foreach (targets[t]) begin
-    int first_credit = -1000;
+    int first_credit = restore_write_offset(count, targets[t]) - 12;
     for (int offset = -9; offset <= fence + 2; offset++) begin
       bit credited;
       position[t] += 3;
       restore_window_case(env, account, rows, targets[t], offset, position[t], credited);
       $display("restore window, row %0d, fill at last beat %0d: %s", targets[t], offset,
                credited ? "credited" : "position only");
-
-      // Undecided up to the select edge t_last + 5. A beat of the account may come right after
-      // the fence at t_last + 5 + F + 1 and must see the restored rows, so a report applied
-      // before that beat finds them too.
-      if (offset <= -5)
-        env.check(!credited, $sformatf(
-                  "row %0d: a fill applied before the decision, offset %0d, reached a quote",
-                  targets[t],
-                  offset
-                  ));
-      if (offset >= fence - 2)
-        env.check(credited, $sformatf(
-                  "row %0d: a fill applied after the restore, offset %0d, found no live quote",
-                  targets[t],
-                  offset
-                  ));
-      if (credited && first_credit == -1000) first_credit = offset;
-      if (!credited && first_credit != -1000)
-        env.check(0, $sformatf(
-                  "row %0d: the fill at offset %0d credits nothing after one at %0d did",
-                  targets[t],
-                  offset,
-                  first_credit
-                  ));
+      env.check(credited == (offset >= first_credit), $sformatf(
+                "row %0d: the fill at offset %0d %s, the restore writes the row at offset %0d",
+                targets[t],
+                offset,
+                credited ? "reached the quote" : "moved only the position",
+                first_credit + 12
+                ));
     end
-    $display("restore window, row %0d: first fill that reaches the restored quote at offset %0d",
-             targets[t], first_credit);
   end
   probe_headroom_reject(env, account);
   finish_checks(env);
@@ -161,13 +151,16 @@ function automatic ptr_msg doomed_quote(ptr_env env, int unsigned account, int u
 endfunction
 
 // Slots that a restored message created, or quoted just after an order created them, keep the
-// position and the open order that reports and orders gave them, and only the quote goes
+// position and the open order that reports and orders gave them, and only the quote goes. One
+// left with nothing stays as an empty slot until a new key of its set takes its way.
 task automatic test_restore_created_slot_holdings(ptr_env env);
   int unsigned reject_account = 22;
   int unsigned abort_account = 23;
   int unsigned order_account = 24;
   int unsigned client = 2401;
   int unsigned accounts[3] = '{reject_account, abort_account, order_account};
+  int unsigned set_accounts[4] = '{5, 6, 17, 40};
+  int unsigned set_instruments[4];
   int count = 40 * LaneCount - 1;
   longint taken;
   ptr_msg msg;
@@ -175,6 +168,12 @@ task automatic test_restore_created_slot_holdings(ptr_env env);
   ptr_expect item;
   probe_setup(env);
   cfg_small_instruments(env, RowInstrumentBase + 5, 3);
+  env.host.cfg_instr(49, 10, 5, 1, 1000, 64'd1 << 40, 3, 1'b0);
+  foreach (set_accounts[k]) begin
+    set_instruments[k] = instrument_in_set(set_accounts[k], slot_set(reject_account, 49));
+    env.host.cfg_instr(set_instruments[k], 10, 5, 1, 1000, 64'd1 << 40, 3, 1'b0);
+    env.cfg_acct(set_accounts[k], 100_000, 32'h7fff_ffff, 32'h7fff_ffff, ModeNeutralize);
+  end
   env.cfg_acct(reject_account, 100_000, 32'h7fff_ffff, 32'h7fff_ffff, ModeReject);
   env.cfg_acct(abort_account, 100_000, 32'h7fff_ffff, 32'h7fff_ffff, ModeNeutralize);
   env.cfg_acct(order_account, 100_000, 32'h7fff_ffff, 32'h7fff_ffff, ModeReject);
@@ -210,6 +209,28 @@ task automatic test_restore_created_slot_holdings(ptr_env env);
   settle(env);
   check_slot(env, reject_account, 45, slot_want(1'b0, 0, 0, 0, 0, 1'b0, 0),
              "emptied slot after the position went back to 0");
+
+  // With nothing given to it meanwhile, a slot created by a restored message keeps its key,
+  // empty, and the next new key of its set takes its way
+  doomed = doomed_quote(env, reject_account, 49, 31);
+  env.engine.send(doomed, 1);
+  item = expect_msg(doomed, OutDropped, ReasonEntry);
+  expect_entry_drop(item, count, count - 1, ReasonCollar);
+  settle(env);
+  check_slot(env, reject_account, 49, slot_want(1'b1, 0, 0, 0, 0, 1'b1, 0),
+             "empty slot created by a reject-mode drop");
+  foreach (set_accounts[k]) begin
+    quote_case_t cases[$];
+    cases = '{quote_case(set_instruments[k], 10, 12, 1, 1, 0)};
+    void'(send_cases(env, 0, set_accounts[k], cases));
+    env.engine.wait_idle();
+    env.cycles(8);
+  end
+  settle(env);
+  check_slot(env, reject_account, 49, slot_want(1'b0, 0, 0, 0, 0, 1'b0, 0),
+             "empty slot after a new key of its set took its way");
+  check_slot(env, set_accounts[3], set_instruments[3], slot_want(1'b1, 1, 1, 0,
+             version_of(env.engine.sent[$], 0), 1'b0, 22), "new key in the empty slot's way");
 
   // Neutralize mode: a message that creates the slot of instrument 46 is aborted by a short
   // tlast on its tenth beat, and a fill gives the slot a position of 4 meanwhile

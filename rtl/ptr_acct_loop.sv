@@ -42,6 +42,12 @@ module ptr_acct_loop
 
   typedef logic [LaneCount-1:0] vector_t;
 
+  // Lane indexes are at least one bit wide, so arrays read through them are
+  // padded to a power of two to keep a one-lane build from reading past the end
+  localparam int unsigned LaneSlots = 2 ** LaneIndexWidth;
+
+  typedef logic [LaneSlots-1:0] lane_vector_t;
+
   // Sum stage inputs
   slot_beat_t                   sum_beat_s4;
   slot_lane_t   [LaneCount-1:0] sum_lane_s4;
@@ -76,6 +82,9 @@ module ptr_acct_loop
   vector_t out_write_s6;
   vector_t out_squash_s6;
   logic [LaneCount-1:0][NotionalWidth:0] out_after_s6;
+  logic [LaneSlots-1:0][NotionalWidth:0] out_after_lanes_s6;
+
+  assign out_after_lanes_s6 = (LaneSlots * (NotionalWidth + 1))'(out_after_s6);
   loop_verdict_t out_verdict_s6;
   logic out_first_s6;
   loop_value_t out_charge_start_s6;
@@ -132,7 +141,7 @@ module ptr_acct_loop
       if (!sum_lane_s4[lane].order && sum_lane_s4[lane].prev1_valid) begin
         sum_base_s4[lane] = '0;
       end else if (!sum_lane_s4[lane].order && sum_lane_s4[lane].prev2_valid) begin
-        sum_base_s4[lane] = loop_value_t'(out_after_s6[sum_lane_s4[lane].prev2_lane]);
+        sum_base_s4[lane] = loop_value_t'(out_after_lanes_s6[sum_lane_s4[lane].prev2_lane]);
       end
     end
   end
@@ -320,10 +329,15 @@ module ptr_acct_loop
   function automatic logic [OutcomeWidth-1:0] lane_outcome(input vector_t write,
                                                            input vector_t squash,
                                                            input logic [LaneIndexWidth-1:0] lane);
-    if (squash[lane]) begin
+    lane_vector_t write_lanes;
+    lane_vector_t squash_lanes;
+
+    write_lanes  = lane_vector_t'(write);
+    squash_lanes = lane_vector_t'(squash);
+    if (squash_lanes[lane]) begin
       return OutcomeWidth'(OutcomeSquashed);
     end
-    return write[lane] ? OutcomeWidth'(OutcomeAccepted) : OutcomeWidth'(OutcomeRejected);
+    return write_lanes[lane] ? OutcomeWidth'(OutcomeAccepted) : OutcomeWidth'(OutcomeRejected);
   endfunction
 
   // Quantity checks of the beat two ahead are settled here

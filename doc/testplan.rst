@@ -303,9 +303,10 @@ update_during_long_hot                  band updates during a 256-entry message 
                                         between back-to-back quotes on the updated     ``UPDATES_APPLIED``
                                         instrument at full load
 restore_fill_window                     a fill for a restored row taken at every edge  position only before the row's restore
-                                        from 9 before a doomed reject-mode message's   write, the old quote filled from a write
-                                        last beat to 2 past its fence, for its first   at ``r + 12`` on, the write edge worked
-                                        and its seventh row                            out from the restore timing rule
+                                        from 9 before a doomed 32-entry reject-mode    write, the old quote filled from a write
+                                        message's last beat to 2 past its fence, for   at ``r + 12`` on, the write edge worked
+                                        the row its restore writes last and the one    out from the restore timing rule
+                                        it writes first
 restore_created_slot_holdings           slots created by a reject-mode drop and by an  empty closed quote with the position and
                                         abort and given a position meanwhile, one left the open order kept, slot freed by the
                                         with nothing, and an order's slot quoted by a  report that zeroes it, an empty slot's

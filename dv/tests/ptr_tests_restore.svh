@@ -30,7 +30,7 @@ task automatic restore_window_case(ptr_env env, int unsigned account, int unsign
   void'(expect_msg(msg, OutPass));
   version = version_of(msg, target);
   settle(env);
-  headroom_base = 100_000 - 200 * last;
+  headroom_base = 100_000 - 200 * longint'(last);
   env.check(env.model.headroom(account) == headroom_base, $sformatf(
             "model headroom %0d before the case, worked out %0d",
             env.model.headroom(account),
@@ -98,19 +98,24 @@ function automatic int restore_write_offset(int count, int j);
   return 8 + (newest - row) / 2;
 endfunction
 
-// A fill for a restored row in every cycle around the restore of a reject-mode drop. Before the
-// row's restore write it finds the doomed quote, or an undecided one, and moves only the
-// position. A report acts at r + 12 on the slot as the writes up to that edge leave it, so from
+// A fill for a restored row in every cycle around the restore of a reject-mode drop, for the
+// row written first and the row written last. Before the row's restore write it finds the
+// doomed quote, or an undecided one, and moves only the position. A report acts at r + 12 on the slot as the writes up to that edge leave it, so from
 // a restore write at r + 12 on it finds the old quote live again.
 task automatic test_restore_fill_window(ptr_env env);
   int unsigned account = 21;
-  int unsigned rows[$] = '{30, 40, 41, 42, 43, 44, 33, 39};
-  int count = 8;
+  int unsigned rows[$];
+  int count = 32;
   int fence = 16 + (count + LaneCount - 1) / LaneCount;
-  int targets[2] = '{0, 6};
+  int targets[2] = '{0, count - 2};
   int position[2] = '{0, 0};
+
+  // Rows on instruments of their own, so the restore takes 4 cycles (large) or 16 (small), and
+  // the first row is written last
+  for (int j = 0; j < count - 1; j++) rows.push_back(RowInstrumentBase + j);
+  rows.push_back(39);
   probe_setup(env);
-  cfg_small_instruments(env, RowInstrumentBase, 5);
+  cfg_small_instruments(env, RowInstrumentBase, count - 1);
   env.cfg_acct(account, 100_000, 32'h7fff_ffff, 32'h7fff_ffff, ModeReject);
   env.cycles(8);
   env.engine.set_gaps(0, 0);

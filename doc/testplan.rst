@@ -341,6 +341,10 @@ hold_kill_cancels                       an account kill during one-beat messages
                                                                                        the aborted message
 ================================ ====== ============================================== ===========================================
 
+The instrument store hold cannot be reached in the small build. Its lane is
+idle in the header beat of every message, so it writes each bank's oldest
+update once per message, and updates are applied at most once per message.
+
 Planned tests
 -------------
 

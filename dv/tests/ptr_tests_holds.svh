@@ -161,6 +161,8 @@ task automatic test_kill_all_scopes_full_load(ptr_env env);
   int refused = 0;
   longint first_kill;
   longint all_kill;
+  longint account_kills[2];
+  longint session_kills[$];
   longint since;
   longint latest;
   bit traffic_done;
@@ -203,11 +205,16 @@ task automatic test_kill_all_scopes_full_load(ptr_env env);
   // refused write among them
   env.host.kill(ScopeAccount, 0, killed_accounts[0]);
   first_kill = env.model.kill_change_edge;
+  account_kills[0] = first_kill;
   env.host.kill(ScopeAccount, 0, killed_accounts[1]);
+  account_kills[1] = env.model.kill_change_edge;
   env.host.reg_write(RegKill, {16'(AccountCount + 5), 8'd0, 5'b0, 2'd2, 1'b1}, resp);
   refused++;
   env.check(resp == 2'b10, "kill of an account past the account count not refused under load");
-  for (int s = 0; s < SessionCount; s++) env.host.kill(ScopeSession, s);
+  for (int s = 0; s < SessionCount; s++) begin
+    env.host.kill(ScopeSession, s);
+    session_kills.push_back(env.model.kill_change_edge);
+  end
   env.host.kill(ScopeAll);
   all_kill = env.model.kill_change_edge;
   env.engine.wait_idle();
@@ -233,14 +240,22 @@ task automatic test_kill_all_scopes_full_load(ptr_env env);
                   edges[0],
                   first_kill + KillInjectSlack
                   ));
-      foreach (edges[i]) if (edges[i] > latest) latest = edges[i];
+      foreach (edges[i]) begin
+        if (edges[i] > latest) latest = edges[i];
+        $display("mass cancel of account %0d in session %0d left %0d edges after its kill",
+                 killed_accounts[a], s, edges[i] - account_kills[a]);
+      end
     end
   end
   for (int s = 0; s < SessionCount; s++) begin
     longint edges[$];
     injected_after(env, s, 32'hffff, since, edges);
     env.check(edges.size() >= 1, $sformatf("no all-scope mass cancel in session %0d", s));
-    foreach (edges[i]) if (edges[i] > latest) latest = edges[i];
+    foreach (edges[i]) begin
+      if (edges[i] > latest) latest = edges[i];
+      $display("mass cancel of session %0d left %0d edges after its session kill and %0d after the all-scope kill",
+               s, edges[i] - session_kills[s], edges[i] - all_kill);
+    end
   end
   $display("kills of every scope from edge %0d: the last mass cancel left at edge %0d, %0d after the first kill and %0d after the all-scope kill",
            first_kill, latest, latest - first_kill, latest - all_kill);

@@ -11,9 +11,9 @@ typedef struct {
 function automatic update_case_t instrument_update(ptr_env env, int unsigned instrument,
                                                    bit restricted);
   update_case_t update;
-  update.kind = KindInstrument;
+  update.kind  = KindInstrument;
   update.index = instrument;
-  update.used = 6;
+  update.used  = 6;
   env.host.instr_words(update.words, 1000, 100, 1, 1000, 64'd1_000_000_000, 3, restricted, 1'b1);
   return update;
 endfunction
@@ -95,36 +95,41 @@ task automatic test_updates_consecutive_edges(ptr_env env);
   end
 
   env.engine.wait_accepted(long_msg, 2);
-  foreach (updates[u]) env.host.commit(updates[u].kind, updates[u].index, updates[u].words,
-                                       updates[u].used, 1'b0);
+  foreach (updates[u])
+    env.host.commit(updates[u].kind, updates[u].index, updates[u].words, updates[u].used, 1'b0);
   env.check(long_msg.beats_accepted < long_msg.beat_count(),
             "the commits did not all land while the long message was open");
-  env.check(env.host.commit_refusals == 0, $sformatf(
-            "%0d commits refused", env.host.commit_refusals));
+  env.check(env.host.commit_refusals == 0, $sformatf("%0d commits refused", env.host.commit_refusals
+            ));
 
   // Probe i is judged with updates 0 to i
   item = expect_msg(probes[0], OutNeutralized, ReasonNone);
   repeat (probes[0].entries.size()) item.entry_reasons.push_back(ReasonRestricted);
   void'(expect_msg(probes[1], OutDropped, ReasonAccount));
-  item = expect_msg(probes[2], probes[2].entries.size() > 0 ? OutNeutralized : OutPass,
-                    probes[2].entries.size() > 0 ? ReasonNone : -1);
+  item = expect_msg(
+      probes[2],
+      probes[2].entries.size() > 0 ? OutNeutralized : OutPass,
+      probes[2].entries.size() > 0 ? ReasonNone : -1
+  );
   repeat (probes[2].entries.size()) item.entry_reasons.push_back(ReasonRestricted);
   void'(expect_msg(probes[3], OutPass));
   void'(expect_msg(probes[4], OutDropped, ReasonThrottle));
   void'(expect_msg(probes[5], OutPass));
-  item = expect_msg(probes[6], probes[6].entries.size() > 0 ? OutNeutralized : OutPass,
-                    probes[6].entries.size() > 0 ? ReasonNone : -1);
+  item = expect_msg(
+      probes[6],
+      probes[6].entries.size() > 0 ? OutNeutralized : OutPass,
+      probes[6].entries.size() > 0 ? ReasonNone : -1
+  );
   repeat (probes[6].entries.size()) item.entry_reasons.push_back(ReasonGross);
   void'(expect_msg(probes[7], OutPass));
   void'(expect_msg(probes[8], OutPass));
   finish_checks(env);
 
   // Back to back behind the long message, so the updates applied on consecutive first beats
-  env.check(probes[0].first_edge == long_msg.last_edge + 1, $sformatf(
-            "first probe at edge %0d, long message ended at %0d",
-            probes[0].first_edge,
-            long_msg.last_edge
-            ));
+  env.check(
+      probes[0].first_edge == long_msg.last_edge + 1, $sformatf(
+      "first probe at edge %0d, long message ended at %0d", probes[0].first_edge, long_msg.last_edge
+      ));
   for (int i = 1; i < 9; i++) begin
     env.check(probes[i].first_edge == probes[i-1].last_edge + 1, $sformatf(
               "probe %0d at edge %0d, probe %0d ended at %0d",
@@ -157,7 +162,7 @@ task automatic test_kill_all_scopes_full_load(ptr_env env);
   bit [31:0] refused_writes[$];
   bit [31:0] value;
   bit [31:0] state_before;
-  bit [ 1:0] resp;
+  bit [1:0] resp;
   int refused = 0;
   longint first_kill;
   longint all_kill;
@@ -196,8 +201,8 @@ task automatic test_kill_all_scopes_full_load(ptr_env env);
 
   // Full load of short quotes of accounts 0 to 3 on every session
   env.engine.set_full_load();
-  for (int i = 0; i < 400; i++) env.engine.send(short_quote(env, i % SessionCount, i % 4,
-                                                            $urandom_range(3 * LaneCount, 1)));
+  for (int i = 0; i < 400; i++)
+    env.engine.send(short_quote(env, i % SessionCount, i % 4, $urandom_range(3 * LaneCount, 1)));
   env.cycles(100);
   since = env.edge_now();
 
@@ -253,12 +258,14 @@ task automatic test_kill_all_scopes_full_load(ptr_env env);
     env.check(edges.size() >= 1, $sformatf("no all-scope mass cancel in session %0d", s));
     foreach (edges[i]) begin
       if (edges[i] > latest) latest = edges[i];
-      $display("mass cancel of session %0d left %0d edges after its session kill and %0d after the all-scope kill",
-               s, edges[i] - session_kills[s], edges[i] - all_kill);
+      $display(
+          "mass cancel of session %0d left %0d edges after its session kill and %0d after the all-scope kill",
+          s, edges[i] - session_kills[s], edges[i] - all_kill);
     end
   end
-  $display("kills of every scope from edge %0d: the last mass cancel left at edge %0d, %0d after the first kill and %0d after the all-scope kill",
-           first_kill, latest, latest - first_kill, latest - all_kill);
+  $display(
+      "kills of every scope from edge %0d: the last mass cancel left at edge %0d, %0d after the first kill and %0d after the all-scope kill",
+      first_kill, latest, latest - first_kill, latest - all_kill);
   env.cycles(8);
   read_expect(env, RegKillsRefused, refused, "KILLS_REFUSED");
 
@@ -277,8 +284,8 @@ function automatic void stalls_between(ptr_env env, longint from_edge, longint t
                                        ref longint edges[$]);
   edges.delete();
   foreach (env.stall_edges[i])
-    if (env.stall_edges[i] >= from_edge && env.stall_edges[i] <= to_edge)
-      edges.push_back(env.stall_edges[i]);
+  if (env.stall_edges[i] >= from_edge && env.stall_edges[i] <= to_edge)
+    edges.push_back(env.stall_edges[i]);
 endfunction
 
 // Entries of a 256-entry message cycling over N slots of one bank, just under and just over the
@@ -318,17 +325,19 @@ task automatic test_hold_write_pool(ptr_env env);
       env.check(stalls.size() == 0, $sformatf(
                 "%0d slots, just under the threshold, stalled %0d cycles", slots, stalls.size()));
     end else begin
-      env.check(stalls.size() >= 3 && stalls[0] == msg.first_edge + first_stall &&
+      env.check(
+          stalls.size() >= 3 && stalls[0] == msg.first_edge + first_stall &&
                     stalls[1] == stalls[0] + 1 && stalls[2] == stalls[0] + 2 &&
-                    (stalls.size() == 3 || stalls[3] > stalls[0] + 3), $sformatf(
-                "%0d slots: stalls at %0d, %0d, %0d after the first beat, expected %0d to %0d",
-                slots,
-                (stalls.size() > 0) ? stalls[0] - msg.first_edge : -1,
-                (stalls.size() > 1) ? stalls[1] - msg.first_edge : -1,
-                (stalls.size() > 2) ? stalls[2] - msg.first_edge : -1,
-                first_stall,
-                first_stall + 2
-                ));
+                    (stalls.size() == 3 || stalls[3] > stalls[0] + 3),
+          $sformatf(
+          "%0d slots: stalls at %0d, %0d, %0d after the first beat, expected %0d to %0d",
+          slots,
+          (stalls.size() > 0) ? stalls[0] - msg.first_edge : -1,
+          (stalls.size() > 1) ? stalls[1] - msg.first_edge : -1,
+          (stalls.size() > 2) ? stalls[2] - msg.first_edge : -1,
+          first_stall,
+          first_stall + 2
+          ));
     end
     settle(env);
   end
@@ -393,7 +402,8 @@ task automatic test_hold_order_bank(ptr_env env);
   env.engine.wait_accepted(cancels[9]);
   reports_before = env.exchange.taken_edges.size();
   for (int i = 0; i < fills; i++)
-    env.exchange.push(order_report(env, 2, account, clients[i%orders], (i % orders) % 16, 0, 1, 1000));
+    env.exchange.push(order_report(env, 2, account, clients[i%orders], (i % orders) % 16, 0, 1, 1000
+                      ));
   env.engine.wait_idle();
   env.ready_log_on = 1'b0;
   window_start = cancels[9].first_edge;
@@ -402,18 +412,18 @@ task automatic test_hold_order_bank(ptr_env env);
             "the fills were not all taken while the cancels streamed");
 
   // Reads and writes of the bank by edge
-  foreach (cancels[m]) read_first[cancels[m].first_edge + 1] = 1'b1;
+  foreach (cancels[m]) read_first[cancels[m].first_edge+1] = 1'b1;
   for (int i = reports_before; i < env.exchange.taken_edges.size(); i++) begin
     longint r = env.exchange.taken_edges[i];
-    read_second[r + 1] = 1'b1;
-    if (!writes.exists(r + 5)) writes[r + 5] = 0;
-    writes[r + 5]++;
+    read_second[r+1] = 1'b1;
+    if (!writes.exists(r + 5)) writes[r+5] = 0;
+    writes[r+5]++;
   end
-  level_first[window_start] = 0;
+  level_first[window_start]  = 0;
   level_second[window_start] = 0;
   for (longint e = window_start + 1; e <= window_end; e++) begin
     int written = writes.exists(e) ? writes[e] : 0;
-    level_first[e] = order_copy_step(level_first[e-1], written, read_first.exists(e));
+    level_first[e]  = order_copy_step(level_first[e-1], written, read_first.exists(e));
     level_second[e] = order_copy_step(level_second[e-1], written, read_second.exists(e));
   end
 
@@ -426,12 +436,18 @@ task automatic test_hold_order_bank(ptr_env env);
     if (env.ready_log[s] == held) begin
       mismatches++;
       if (mismatches <= 8)
-        $display("order bank %0d: ready %0b at edge %0d, copy levels %0d and %0d after edge %0d",
-                 bank, env.ready_log[s], s, level_first[s-2], level_second[s-2], s - 2);
+        $display(
+            "order bank %0d: ready %0b at edge %0d, copy levels %0d and %0d after edge %0d",
+            bank,
+            env.ready_log[s],
+            s,
+            level_first[s-2],
+            level_second[s-2],
+            s - 2
+        );
     end
   end
-  $display("order bank %0d: %0d held cycles worked out, %0d edges differ", bank, holds,
-           mismatches);
+  $display("order bank %0d: %0d held cycles worked out, %0d edges differ", bank, holds, mismatches);
   env.check(holds > 0, "the fills never raised the bank's hold");
   env.check(mismatches == 0, $sformatf(
             "ingress ready differs from the open-order bank rule at %0d edges", mismatches));
@@ -462,7 +478,7 @@ task automatic test_hold_instrument_store(ptr_env env);
   // A paused long message that the eight commits land in, then one-beat quotes at full load
   // whose three lanes alternate between the two rows
   long_msg = env.engine.mass_quote(0, account);
-  for (int j = 0; j < 256; j++) long_msg.add_quote(rows[(j / 4) % 2], 990, 1010, 1, 1);
+  for (int j = 0; j < 256; j++) long_msg.add_quote(rows[(j/4)%2], 990, 1010, 1, 1);
   long_msg.gap_before = 0;
   long_msg.gap_inside = 6;
   env.engine.send(long_msg, 1);
@@ -497,12 +513,14 @@ task automatic test_hold_instrument_store(ptr_env env);
   stalls_between(env, probes[0].first_edge, probes[$].last_edge, stalls);
   $display("instrument store of bank %0d: stalls at %0d edges, first at %0d from the first probe",
            bank, stalls.size(), (stalls.size() > 0) ? stalls[0] - probes[0].first_edge : -1);
-  env.check(stalls.size() == 3 && stalls[0] == probes[0].first_edge + 8 &&
-                stalls[2] == probes[0].first_edge + 10, $sformatf(
-            "instrument store hold at %0d stall edges from %0d, expected 3 from +8",
-            stalls.size(),
-            (stalls.size() > 0) ? stalls[0] - probes[0].first_edge : -1
-            ));
+  env.check(
+      stalls.size() == 3 && stalls[0] == probes[0].first_edge + 8 &&
+                stalls[2] == probes[0].first_edge + 10,
+      $sformatf(
+      "instrument store hold at %0d stall edges from %0d, expected 3 from +8",
+      stalls.size(),
+      (stalls.size() > 0) ? stalls[0] - probes[0].first_edge : -1
+      ));
   for (int i = 1; i < 8; i++)
     env.check(probes[i].first_edge == probes[i-1].first_edge + 1,
               "probes before the hold not back to back");
@@ -557,7 +575,9 @@ task automatic test_hold_kill_cancels(ptr_env env);
       env.check(env.ready_log.exists(s) && env.ready_log[s] == want, $sformatf(
                 "%s: ready %0b at edge k + %0d, expected %0b",
                 open_case ? "message open" : "one-beat stream",
-                env.ready_log.exists(s) ? env.ready_log[s] : 1'bx,
+                env.ready_log.exists(
+                    s
+                ) ? env.ready_log[s] : 1'bx,
                 s - k,
                 want
                 ));

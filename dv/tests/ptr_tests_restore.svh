@@ -6,7 +6,8 @@ localparam int PausedBeatPeriod = 8;
 
 // Instruments of reference 10, band 5 and multiplier 1
 task automatic cfg_small_instruments(ptr_env env, int unsigned first, int count);
-  for (int i = 0; i < count; i++) env.host.cfg_instr(first + i, 10, 5, 1, 1000, 64'd1 << 40, 3, 1'b0);
+  for (int i = 0; i < count; i++)
+    env.host.cfg_instr(first + i, 10, 5, 1, 1000, 64'd1 << 40, 3, 1'b0);
 endtask
 
 // One restore case: a quote of every row but the last, then a reject-mode message over the
@@ -33,7 +34,9 @@ task automatic restore_window_case(ptr_env env, int unsigned account, int unsign
   headroom_base = 100_000 - 200 * longint'(last);
   env.check(env.model.headroom(account) == headroom_base, $sformatf(
             "model headroom %0d before the case, worked out %0d",
-            env.model.headroom(account),
+            env.model.headroom(
+                account
+            ),
             headroom_base
             ));
 
@@ -62,20 +65,22 @@ task automatic restore_window_case(ptr_env env, int unsigned account, int unsign
   // restored quote and took 3 off it
   env.host.peek(account, rows[target], seen, 1'b1);
   credited = seen.live_bid == 17;
-  env.check(seen.answered && seen.found && (seen.live_bid == 17 || seen.live_bid == 20),
-            $sformatf("offset %0d: live bid %0d, expected 17 or 20", offset, seen.live_bid));
-  env.check(seen.position == position && seen.version == version && !seen.closed &&
-                seen.notional == 64'(10 * seen.live_bid), $sformatf(
-            "offset %0d: position %0d version 0x%08h closed %0b notional %0d, expected %0d, 0x%08h, 0 and %0d",
-            offset,
-            seen.position,
-            seen.version,
-            seen.closed,
-            seen.notional,
-            position,
-            version,
-            10 * seen.live_bid
-            ));
+  env.check(seen.answered && seen.found && (seen.live_bid == 17 || seen.live_bid == 20), $sformatf(
+            "offset %0d: live bid %0d, expected 17 or 20", offset, seen.live_bid));
+  env.check(
+      seen.position == position && seen.version == version && !seen.closed &&
+                seen.notional == 64'(10 * seen.live_bid),
+      $sformatf(
+      "offset %0d: position %0d version 0x%08h closed %0b notional %0d, expected %0d, 0x%08h, 0 and %0d",
+      offset,
+      seen.position,
+      seen.version,
+      seen.closed,
+      seen.notional,
+      position,
+      version,
+      10 * seen.live_bid
+      ));
   env.check(seen.headroom == headroom_base + (credited ? 30 : 0), $sformatf(
             "offset %0d: headroom %0d with live bid %0d, expected %0d",
             offset,
@@ -234,8 +239,9 @@ task automatic test_restore_created_slot_holdings(ptr_env env);
   settle(env);
   check_slot(env, reject_account, 49, slot_want(1'b0, 0, 0, 0, 0, 1'b0, 0),
              "empty slot after a new key of its set took its way");
-  check_slot(env, set_accounts[3], set_instruments[3], slot_want(1'b1, 1, 1, 0,
-             version_of(env.engine.sent[$], 0), 1'b0, 22), "new key in the empty slot's way");
+  check_slot(env, set_accounts[3], set_instruments[3], slot_want(
+             1'b1, 1, 1, 0, version_of(env.engine.sent[$], 0), 1'b0, 22),
+             "new key in the empty slot's way");
 
   // Neutralize mode: a message that creates the slot of instrument 46 is aborted by a short
   // tlast on its tenth beat, and a fill gives the slot a position of 4 meanwhile
@@ -327,7 +333,8 @@ task automatic test_kill_mid_message_reports(ptr_env env);
       ptr_expect item;
 
       // Requotes of 5 on every row, a beat every 8 cycles so that it is open at the abort
-      for (int j = 0; j < entries; j++) open_msg.add_quote(RowInstrumentBase + j % rows, 10, 0, 5, 0);
+      for (int j = 0; j < entries; j++)
+      open_msg.add_quote(RowInstrumentBase + j % rows, 10, 0, 5, 0);
       open_msg.gap_before = 2;
       open_msg.gap_inside = PausedBeatPeriod - 1;
       env.engine.send(open_msg, 1);
@@ -342,8 +349,17 @@ task automatic test_kill_mid_message_reports(ptr_env env);
         #1;
         edge0 = env.edge_now();
       end while ((edge0 - open_msg.first_edge) % PausedBeatPeriod != 2);
-      report = quote_report(env, report_type, account, RowInstrumentBase + target, 0,
-                            (report_type == 2) ? 3 : 0, 10, version_of(open_msg, target));
+      report = quote_report(
+          env,
+          report_type,
+          account,
+          RowInstrumentBase + target,
+          0,
+          (report_type == 2) ? 3 : 0,
+          10,
+          version_of(
+              open_msg, target)
+      );
       report.delay = offset + pin_wait + 2 - int'(ReportBeats);
       env.exchange.push(report);
       drive_pin(env, edge0 + pin_wait, 1'b1);
@@ -367,14 +383,16 @@ task automatic test_kill_mid_message_reports(ptr_env env);
 
       // Fills always move the position, and every row is back as it was
       if (report_type == 2) position[target] += 3;
-      check_slot(env, account, RowInstrumentBase + target,
-                 slot_want(1'b1, 10, 0, position[target], versions[target], 1'b0, 100), $sformatf(
+      check_slot(env, account, RowInstrumentBase + target, slot_want(
+                 1'b1, 10, 0, position[target], versions[target], 1'b0, 100), $sformatf(
                  "report type %0d at kill %0d", report_type, offset));
       env.check(env.model.headroom(account) == limit - 100 * rows, $sformatf(
                 "report type %0d at kill %0d: model headroom %0d, worked out %0d",
                 report_type,
                 offset,
-                env.model.headroom(account),
+                env.model.headroom(
+                    account
+                ),
                 limit - 100 * rows
                 ));
     end
@@ -411,8 +429,8 @@ task automatic test_side_byte_values(ptr_env env);
 
     // New orders: 0 and 1 open on instrument 12, 2 and 255 fail SIDE on instrument 13
     foreach (sides[s]) begin
-      msg = env.engine.new_order(0, account, base + s, (sides[s] <= 1) ? 12 : 13, 1000, 5,
-                                 sides[s]);
+      msg =
+          env.engine.new_order(0, account, base + s, (sides[s] <= 1) ? 12 : 13, 1000, 5, sides[s]);
       env.engine.send(msg);
       if (sides[s] <= 1) void'(expect_msg(msg, OutPass));
       else begin

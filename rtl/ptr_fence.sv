@@ -37,6 +37,9 @@ module ptr_fence
   // arrives, so 24 slots always suffice.
   localparam int unsigned FenceSlots = 24;
   localparam int unsigned SlotIndexWidth = $clog2(FenceSlots);
+  // The table is indexed through a full power of two, so a read past the last
+  // slot finds an empty one in the netlist as in simulation
+  localparam int unsigned TableEntries = 2 ** SlotIndexWidth;
   localparam int unsigned RemainWidth = 9;
   localparam int unsigned FenceBase = 16 + StageSelect;
   localparam int unsigned ElapsedWidth = 5;
@@ -144,7 +147,7 @@ module ptr_fence
       + RemainWidth'((32'(beat_count) + LaneCount - 1) >> LaneShift);
 
   // Fence table
-  fence_slot_t [    FenceSlots-1:0] slot_q;
+  fence_slot_t [  TableEntries-1:0] slot_q;
   logic        [    FenceSlots-1:0] slot_match;
   logic        [    FenceSlots-1:0] slot_free;
   logic        [    FenceSlots-1:0] slot_hit_s4;

@@ -423,7 +423,8 @@ of the message that set the fence. For an aborted message the last beat is the
 one that revealed the rejection. A fenced message is dropped whole, makes no
 slot or headroom change at all and sets no fence itself. Since the fence is
 known before a fenced message's first select stage, nothing of it ever needs
-undoing. A single order dropped for its entry, and any message rejected at its
+undoing. A kill abort with no beat accepted at edge ``k + 8`` ends the open
+message with a beat of its own at that edge, so ``d = k + 13``. A single order dropped for its entry, and any message rejected at its
 header, has written nothing, so it sets no fence.
 
 A restore writes the quote fields alone and never the position or the open
@@ -440,19 +441,21 @@ checks is undecided from its first beat until its last beat (the beat that
 revealed its rejection, when it ended early) has passed the write stage, and a
 mass quote that is taken back stays undecided until its last restore write. A
 quote report whose last beat is accepted at edge ``r`` acts only on the
-position, exactly as under the in-flight rule of Execution reports, when the
-slot's account and the upper 24 bits of its live version equal the account and
-``sequence[23:0]`` of a mass quote that
+position, exactly as under the in-flight rule of Execution reports, when its
+slot's live quote, as the report reads it in the cycle that ends at edge
+``r + 9``, was written by a mass quote (the slot's account, the session and the
+upper 24 bits of the live version equal the message's account, session and
+``sequence[23:0]``) that
 
 * has its first beat accepted at or before edge ``r + 5`` and its last beat at
   or after edge ``r + 6``, or
-* is taken back and makes a restore write at edge ``r + 13`` or later.
+* is taken back and makes a restore write at edge ``r + 10`` or later.
 
 Such a report changes no quote, closes no version, returns no notional and
 frees no slot, so after the take-back the account's headroom is again its
-gross limit less the exposure of its slots. A mass quote of another session
-with the same account and sequence bits makes the report act only on the
-position too.
+gross limit less the exposure of its slots. For example, a fill of the quote
+that a dropped reject-mode message replaced, read while the restore is still
+writing, moves the position and nothing else.
 
 Restore timing. Every beat that writes the quote of at least one slot at its
 write edge ``t + 6`` appends one row to the undo log, whatever becomes of its
@@ -462,16 +465,21 @@ the restore list at edge ``d + 1``, where ``d`` is the select edge of its last
 beat, with the rows of its own beats. The restore reads rows in the cycle that
 ends at edge ``x + 1`` when the list holds a take-back with rows left after
 edge ``x`` and the write-pool count after edge ``x`` (see Ingress ready) is at
-most ``9 × LaneCount + 8``. It takes the take-back whose fence ends first, the
-earlier message on a tie, and reads its two newest rows not yet read, or its
-last row when one is left. The rows read in the cycle that ends at edge ``x +
-1`` are written at edge ``x + 2``, the newer row first, each slot of a row as
-one restore write, in lane order. A take-back leaves the list when its last
+most ``9 × LaneCount + 8``. Rows are numbered from 0 after reset in the order
+they are appended, and the even and odd rows lie in two RAMs, one row of each
+per cycle. The restore takes the take-back whose fence ends first, the earlier
+message on a tie, and reads its two newest rows not yet read. When it has one
+row left, the second row is the newest unread row of the take-back whose fence
+ends next, if that row's number has the other parity, and otherwise the cycle
+reads one row. The rows read in the cycle that ends at edge ``x + 1`` are
+written at edge ``x + 2``, the first take-back's rows first and the newer row
+first, each slot of a row as one restore write, in lane order. A take-back leaves the list when its last
 row has been read. For example, in the small build a reject-mode mass quote of
 40 entries dropped with select edge ``d`` is restored by the cycles that end
-at ``d + 2`` to ``d + 21`` when nothing else waits, and a one-entry drop that
-ends three cycles later is restored in the cycle after it joins, between two
-cycles of the long one.
+at ``d + 2`` to ``d + 21`` when nothing else waits. A one-entry drop that
+ends three cycles later has the nearer fence, so its row is read in the cycle
+after it joins, together with the long one's newest unread row when that row
+has the other parity.
 
 Reject notices
 --------------
@@ -591,8 +599,8 @@ that starts it:
     is one, else to the entry that an earlier write of the same edge opened for
     that slot, else it opens an entry at the lowest index (of 80 large, 32
     small) not live after the edge before, the writes of one edge taken in
-    the order entry writes by lane, report write, restore writes (the newer
-    row by lane, then the older row by lane). It
+    the order entry writes by lane, report write, restore writes (the first
+    row read by lane, then the second row by lane). It
     makes the entry pending in every copy (the lane copies and the report
     copy).
   - A copy is free for a bank in a cycle in which it does not read that bank.
@@ -623,6 +631,11 @@ that starts it:
 * a take-back in the restore list still has rows to read after the edge before
   (edge ``e − 1`` for the cycle that starts at edge ``e``), and its fence ends
   at edge ``d + F`` with ``e ≥ d + F − 3`` (see Restore);
+* the restore list (16 places) holds ``n`` take-backs after edge ``e − 1`` and
+  ``m`` beats that end a mass quote (its last beat, or the beat that revealed a
+  framing error or an abort) were accepted at edges ``e − 6`` to ``e − 1``,
+  with ``n + m ≥ 14``, which needs many take-backs whose restores wait for the
+  write pool;
 * some bank store of the instrument table holds 7 or more updates (see
   Updates), which needs updates for one bank while a lane reads changing rows
   of that bank in nearly every cycle.

@@ -453,20 +453,33 @@ four-lane rows large), enough for four of the longest messages. It is split
 into two RAMs, even rows and odd rows, each in four banks by row, so the walk
 can read two neighbouring rows in one cycle through one read port per RAM,
 while appends, at most one row per cycle and alternating between the RAMs,
-find their bank free within a cycle or two.
+find their bank free within a cycle or two. An append waits in its bank's
+pending register until the bank is free, and a read of that row is served
+from the register, so the walk can read a row in the cycle after it was
+appended.
 
 A message to be taken back (a reject-mode mass quote with a rejected entry, a
 mass quote with a framing error after its first beat, or an aborted message)
-joins a list of eight take-backs at the write edge of its last beat, ``d + 1``
+joins a list of 16 take-backs at the write edge of its last beat, ``d + 1``
 for select edge ``d``. An entry holds its first row, its next unread row, the
-account and ``sequence[23:0]`` of the message, and a countdown to four cycles
-before its fence end, loaded with ``F − 5``. In each cycle with
+account, session and ``sequence[23:0]`` of the message, and a countdown to
+four cycles before its fence end, loaded with ``F − 5``. In each cycle with
 ``store_low_o`` high the walk takes the entry whose countdown is lowest, the
 oldest on a tie by a small age matrix, and reads its two newest unread rows,
 one from each RAM. A cycle later both rows go to the pool as restore writes,
 the newer row on the lower ports, so where the rows name one slot the older
-row, the earlier state, wins. The entry leaves the list when its last row is
-read.
+row, the earlier state, wins. When that entry has one row left, the other RAM
+serves the newest row of the entry that comes next in the same order, if that
+row lies there. Without this a stream of one-beat drops in the large build,
+one take-back per cycle, would take every walk cycle and starve a long drop
+behind them. The entry leaves the list when its last row is read.
+
+The list is held from filling by the ingress: while the entries in the list
+plus the mass-quote ends in stages 1 to 6 reach 14, the ingress is held. That
+leaves room for the beat the registered ready has already let in and for a kill
+abort, which ends the open message without a beat. With the walk running, the
+list rarely holds more than three entries, so the hold comes only when the pool
+keeps the walk waiting.
 
 The order between take-backs does not matter for the data, because two
 take-backs in the list never share a slot: a later message of the same account
@@ -491,12 +504,13 @@ The message's whole charge goes back to headroom through the loop's credit
 port, as before. That is exact only when no report has returned notional from
 the message's own quotes in the meantime, so the report path asks, at
 ``r + 12``, whether the live quote it is about to act on may still be taken
-back: its account and version bits ``[31:8]`` are compared with the open mass
-quote at the write stage and with every entry of the list, all from registers.
-On a match the report acts only on the position, as for the in-flight rule. A
-false match with another session's message of the same account and sequence
-bits is harmless, because a report that moves only the position cannot leave
-headroom wrong. With the lane copies holding the whole quote, a restored
+back: its account, the session that the quote part now keeps, and version
+bits ``[31:8]`` are compared with the open mass quote at the write stage and
+with every entry of the list, all from registers. On a match the report acts
+only on the position, as for the in-flight rule. A restore write to the slot at
+``r + 10`` to ``r + 12`` already counts as a rewrite of the quote, as before,
+so a report whose read saw the message's quote and whose multipliers took its
+prices never acts on the restored quote in the same pass. With the lane copies holding the whole quote, a restored
 quote has its prices, multiplier and version again, and reports act on it as
 on any other.
 

@@ -3,8 +3,9 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported only faults they could
-show. A second review of the plan later added the cases marked R2, and the
-review of the quote-slot write pool added the cases marked W. The table
+show. A second review of the plan later added the cases marked R2, the
+review of the quote-slot write pool added the cases marked W, and the review
+of the restore plan added the cases marked RS. The table
 keeps each failing case, its severity, what was done about it, and the test or
 run that covers it. A cover entry in italics names a test that is planned but
 does not exist yet, or a test that exists and is listed as a known failure in
@@ -249,3 +250,60 @@ does not exist yet, or a test that exists and is listed as a known failure in
        24 (large) in a bank that every lane reads in every cycle never hold.
        A thirteenth still holds the ingress, as the specification states.
      - *slot_bank_hot*, 12 and 13 slots in one bank
+   * - RS-1
+     - A reject-mode drop has replaced quote V of slot S (bid 10 at 100) with
+       V' (bid 20 at 120), and its restore writes S back at edge ``x``. A fill
+       of V with ``r = x − 10`` reads V' at ``r + 9``, its multipliers take
+       120, and the restore brings back V's version and quantity before the
+       version compare, so 4 × 120 is credited instead of 4 × 100 and the
+       notional later wraps.
+     - serious
+     - A restore write to the slot at ``r + 10`` to ``r + 12`` counts as a
+       rewrite of the quote, so the report moves only the position. The
+       specification now says so: a take-back that still makes a restore
+       write at ``r + 10`` or later keeps its quotes undecided.
+     - ptr_slot_report, *fill_during_doom*
+   * - RS-2
+     - Large build, a 256-entry reject-mode drop followed by one-beat drops of
+       rotating accounts, one per cycle. The walk serves one take-back per
+       cycle, each one-beat drop has the nearer fence, and the long drop gets
+       no cycle until its countdown runs low, then the short ones wait past
+       theirs and the ingress is held with every message rejected.
+     - serious
+     - When the nearest take-back has one row left, the second row of the
+       cycle is the newest row of the next take-back, if it lies in the other
+       RAM, so one-row take-backs and a long one share the walk.
+     - ptr_slot_undo, *one-beat drops behind a 256-entry drop (large)*
+   * - RS-3
+     - With the walk held by the pool, or behind the stream of RS-2, more than
+       eight take-backs join the list, and one that finds no place is never
+       restored while its charge still goes back.
+     - serious
+     - The list has 16 places, and the ingress is held while the take-backs
+       in it plus the mass-quote ends in stages 1 to 6 reach 14. The
+       specification lists the hold in Ingress ready, and the undo checker
+       asserts that no take-back joins a full list.
+     - ptr_slot_undo (a burst of one-beat drops with the walk held)
+   * - RS-4
+     - An append that waits for its bank is read by the walk in the next
+       cycle, which would return the old contents of the row.
+     - minor
+     - None needed: the RAM wrapper serves a read of a waiting row from its
+       pending register. The plan now says so.
+     - ptr_slot_undo, ptr_ram_nr1w
+   * - RS-5
+     - A kill abort while the ingress is paused has no revealing beat, so the
+       join edge and the fence of the take-back are undefined.
+     - minor
+     - The framer ends the message with a beat of its own at ``k + 8``, and
+       the specification now gives ``d = k + 13``.
+     - *kill_mid_message*
+   * - RS-6
+     - Two sessions of one account count sequences in step. A cancel of a
+       session-0 quote that meets a session-1 take-back with the same
+       sequence bits does nothing, and the quote stays in exposure until the
+       slot is quoted again.
+     - minor
+     - The quote part keeps the session of the message that wrote it, and the
+       undecided check compares it too.
+     - ptr_slot_report

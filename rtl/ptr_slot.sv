@@ -44,13 +44,17 @@ module ptr_slot
   // The lanes' writes of a cycle, then the report's
   localparam int unsigned WriteCount = LaneCount + 1;
 
-  // The undo log keeps only the lane view of a record. A record laid over
-  // with the writes still in flight would otherwise bring back an older
-  // quote's version and multiplier, and reports could then reach a restored
-  // quote.
+  // Mass quotes that may be taken back at once
+  localparam int unsigned ReplayDepth = 16;
+
+  // The undo log keeps the quote part alone, because a restore never writes
+  // the holding part
   typedef struct packed {
     slot_id_t id;
-    slot_lane_view_t view;
+    logic valid;
+    logic [AccountWidth-1:0] account;
+    logic [InstrumentWidth-1:0] instrument;
+    slot_quote_t quote;
   } undo_entry_t;
 
   localparam int unsigned UndoEntryWidth = $bits(undo_entry_t);
@@ -60,6 +64,7 @@ module ptr_slot
     logic signed [PriceWidth-1:0] bid_px;
     logic signed [PriceWidth-1:0] ask_px;
     logic [VersionWidth-1:0] version;
+    logic [SessionWidth-1:0] session;
   } entry_quote_t;
 
   // Lane state from resolve to the write stage
@@ -88,6 +93,9 @@ module ptr_slot
     logic ends;
     logic frame_error;
     logic mass_quote;
+    logic track;
+    logic [SessionWidth-1:0] session;
+    logic [VersionSequenceWidth-1:0] sequence_bits;
     logic [CountWidth-1:0] count;
   } beat_end_t;
 
@@ -151,7 +159,8 @@ module ptr_slot
           ask_px: quote.ask_px,
           version: {
             beat_s1.msg.header.seq_num[VersionWidth-EntryIndexWidth-1:0], beat_s1.entry_index[lane]
-          }
+          },
+          session: beat_s1.msg.header.session[SessionWidth-1:0]
       };
       if (beat_order_s1) begin
         ingest_s1[lane].quantity.order = 1'b1;
@@ -177,8 +186,31 @@ module ptr_slot
           ends: beat_s1.last || beat_s1.frame_error,
           frame_error: beat_s1.frame_error,
           mass_quote: beat_s1.msg.header.msg_type == MsgMassQuote,
+          track: beat_judged_s1 && beat_s1.msg.header.msg_type == MsgMassQuote,
+          session: beat_s1.msg.header.session[SessionWidth-1:0],
+          sequence_bits: beat_s1.msg.header.seq_num[VersionSequenceWidth-1:0],
           count: beat_s1.msg.header.count
       };
+
+  // Mass quotes that end in the stages up to the write stage, each of which may
+  // still join the restore list
+  localparam int unsigned EndStages = StageSelect + 1;
+
+  logic [EndStages-1:0] mass_quote_end;
+  logic [          2:0] ends_in_flight;
+
+  assign mass_quote_end[0] = beat_s1.valid && !beat_s1.discard && beat_end_s1.ends
+      && beat_end_s1.mass_quote;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mass_quote_end[EndStages-1:1] <= '0;
+    end else begin
+      mass_quote_end[EndStages-1:1] <= mass_quote_end[EndStages-2:0];
+    end
+  end
+
+  assign ends_in_flight = 3'($countones(mass_quote_end));
 
   ptr_pipe #(
       .Width ($bits(beat_end_t)),
@@ -225,39 +257,39 @@ module ptr_slot
   slot_record_t [ WayCount-1:0]               report_read_row;
   slot_write_t  [LaneCount-1:0]               lane_write;
   slot_write_t                                report_write;
-  slot_write_t  [LaneCount-1:0]               restore_write;
-  logic         [LaneCount-1:0]               restore_valid;
-  undo_entry_t  [LaneCount-1:0]               restore_entry;
+  slot_write_t  [2*LaneCount-1:0]             restore_write;
+  logic         [2*LaneCount-1:0]             restore_valid;
+  undo_entry_t  [2*LaneCount-1:0]             restore_entry;
 
   always_comb begin
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
       read_valid_s1[lane] = ingest_s1[lane].candidate && ingest_s1[lane].instrument_ok;
       read_set_s1[lane] = ingest_s1[lane].set;
-      restore_write[lane] = '{
-          valid: restore_valid[lane],
-          parts: '{quote: 1'b1, holding: 1'b0},
-          set: restore_entry[lane].id.set,
-          way: restore_entry[lane].id.way,
-          record: view_record(restore_entry[lane].view)
-      };
+    end
+    for (int unsigned restore = 0; restore < 2 * LaneCount; restore++) begin
+      restore_write[restore] = '0;
+      restore_write[restore].valid = restore_valid[restore];
+      restore_write[restore].parts = '{quote: 1'b1, holding: 1'b0};
+      restore_write[restore].set = restore_entry[restore].id.set;
+      restore_write[restore].way = restore_entry[restore].id.way;
+      restore_write[restore].record.valid = restore_entry[restore].valid;
+      restore_write[restore].record.account = restore_entry[restore].account;
+      restore_write[restore].record.instrument = restore_entry[restore].instrument;
+      restore_write[restore].record.quote = restore_entry[restore].quote;
     end
   end
 
   assign write_now = {report_write, lane_write};
 
-  // The lane copies keep the lane view, so a lane's record holds no prices,
-  // multiplier, version or closed flag
+  // The lane copies keep whole records
   slot_lane_view_t [LaneCount-1:0][WayCount-1:0] read_view_s2;
 
   function automatic slot_record_t view_record(input slot_lane_view_t view);
     slot_record_t result;
-    result = '0;
     result.valid = view.valid;
     result.account = view.account;
     result.instrument = view.instrument;
-    result.quote.live_bid = view.live_bid;
-    result.quote.live_ask = view.live_ask;
-    result.quote.notional = view.notional;
+    result.quote = view.quote;
     result.holding = view.holding;
     return result;
   endfunction
@@ -358,6 +390,45 @@ module ptr_slot
     end
   end
 
+  // Sets of the reports between arrival (r + 5) and write (r + 12). An empty
+  // slot of such a set is not taken, because the report may still give it a
+  // position.
+  localparam int unsigned ReportStages = 7;
+
+  typedef struct packed {
+    logic valid;
+    logic [SetWidth-1:0] set;
+  } report_set_t;
+
+  report_set_t [ReportStages-1:0] report_set_q;
+  report_set_t                    report_set_r5;
+  logic        [   LaneCount-1:0] report_busy_s2;
+
+  assign report_set_r5 = '{
+          valid: xrp_slot_report_i.valid,
+          set: slot_set('{account: xrp_slot_report_i.account,
+                          instrument: xrp_slot_report_i.instrument})
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_set_q <= '0;
+    end else begin
+      report_set_q <= {report_set_q[ReportStages-2:0], report_set_r5};
+    end
+  end
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      report_busy_s2[lane] = report_set_r5.valid && report_set_r5.set == ingest_s2[lane].set;
+      for (int unsigned stage = 0; stage < ReportStages; stage++) begin
+        if (report_set_q[stage].valid && report_set_q[stage].set == ingest_s2[lane].set) begin
+          report_busy_s2[lane] = 1'b1;
+        end
+      end
+    end
+  end
+
   // Way choice
   slot_tag_t    [LaneCount-1:0][WayCount-1:0] row_tag_s2;
   logic         [LaneCount-1:0]               instr_valid_s2;
@@ -371,6 +442,7 @@ module ptr_slot
       for (int unsigned way = 0; way < WayCount; way++) begin
         row_tag_s2[lane][way] = '{
             valid: read_row_s2[lane][way].valid,
+            empty: slot_empty(read_row_s2[lane][way]),
             key: '{
                 account: read_row_s2[lane][way].account,
                 instrument: read_row_s2[lane][way].instrument
@@ -387,6 +459,7 @@ module ptr_slot
       .slot_lookup_valid_s2_i     (valid_s2),
       .slot_lookup_configured_s2_i(configured_s2),
       .slot_lookup_ingest_s2_i    (ingest_s2),
+      .report_lookup_busy_s2_i    (report_busy_s2),
       .ref_lookup_instr_valid_s2_i(instr_valid_s2),
       .store_lookup_row_s2_i      (row_tag_s2),
       .lookup_slot_result_s2_o    (lookup_s2),
@@ -474,6 +547,9 @@ module ptr_slot
       end
       record = lay_over(record, lookup_s3[lane].id, write_prev1_q);
       record = lay_over(record, lookup_s3[lane].id, write_now);
+      if (!same_key(record, lookup_s3[lane].key)) begin
+        record = '0;
+      end
       settled_quantity_s3[lane] = '{
           position: record.holding.position,
           open_buy: record.holding.open_buy,
@@ -702,6 +778,10 @@ module ptr_slot
       current = lay_over(info.settled, info.id, write_prev2_q);
       current = lay_over(current, info.id, write_prev1_q);
       current = slot_write_over(current, info.id, report_pending);
+      // A way taken over from an empty slot of another key starts from nothing
+      if (!same_key(current, info.key)) begin
+        current = '0;
+      end
       earlier_write = |(info.same_slot & write_decision_s6);
       record = current;
       record.valid = 1'b1;
@@ -714,7 +794,18 @@ module ptr_slot
       if (!current.valid) begin
         record.holding = '0;
       end
-      undo_entry_s6[lane] = '{id: info.id, view: slot_lane_view(current)};
+      // A slot created here comes back holding the key and an empty quote
+      undo_entry_s6[lane] = '{
+          id: info.id,
+          valid: 1'b1,
+          account: info.key.account,
+          instrument: info.key.instrument,
+          quote: current.quote
+      };
+      if (!current.valid) begin
+        undo_entry_s6[lane].quote = '0;
+        undo_entry_s6[lane].quote.closed = 1'b1;
+      end
       if (valid_s6 && !squash_s6 && info.touch && info.last) begin
         record.quote = '{
             bid_px: info.quote.bid_px,
@@ -724,6 +815,7 @@ module ptr_slot
             multiplier: info.multiplier,
             notional: '0,
             version: info.quote.version,
+            session: info.quote.session,
             closed: 1'b0
         };
         if (write_decision_s6[lane]) begin
@@ -814,10 +906,13 @@ module ptr_slot
     end
   end
 
-  logic                report_store_read;
-  logic [SetWidth-1:0] report_store_set;
+  logic                           report_store_read;
+  logic          [SetWidth-1:0]   report_store_set;
+  slot_message_t [ReplayDepth:0]  report_undecided;
 
-  ptr_slot_report u_report (
+  ptr_slot_report #(
+      .ReplayDepth(ReplayDepth)
+  ) u_report (
       .clk_i                      (clk_i),
       .rst_ni                     (rst_ni),
       .xrp_report_report_i        (xrp_slot_report_i),
@@ -828,6 +923,7 @@ module ptr_slot
       .slot_report_restore_write_i(restore_write),
       .slot_report_touch_i        (report_touch),
       .slot_report_touch_id_i     (report_touch_id),
+      .slot_report_undecided_i    (report_undecided),
       .report_slot_pending_o      (report_pending),
       .report_slot_write_o        (report_write),
       .report_loop_credit_o       (report_credit),
@@ -897,7 +993,15 @@ module ptr_slot
   end
 
   // Squash and take-back
-  logic [LaneCount-1:0] order_s6;
+  logic          [LaneCount-1:0] order_s6;
+  slot_message_t                 message_s6;
+
+  assign message_s6 = '{
+          valid: beat_end_s6.track,
+          account: loop_verdict_s6.account,
+          session: beat_end_s6.session,
+          sequence_bits: beat_end_s6.sequence_bits
+      };
 
   always_comb begin
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
@@ -906,7 +1010,8 @@ module ptr_slot
   end
 
   ptr_slot_return #(
-      .EntryWidth(UndoEntryWidth)
+      .EntryWidth (UndoEntryWidth),
+      .ReplayDepth(ReplayDepth)
   ) u_return (
       .clk_i                       (clk_i),
       .rst_ni                      (rst_ni),
@@ -924,14 +1029,18 @@ module ptr_slot
       .loop_return_mode_s6_i       (loop_verdict_s6.mode),
       .loop_return_account_s6_i    (loop_verdict_s6.account),
       .loop_return_charge_s7_i     (loop_charge_s7),
+      .slot_return_track_s6_i      (beat_end_s6.track),
+      .slot_return_message_s6_i    (message_s6),
       .slot_return_append_s6_i     (undo_append_s6),
       .slot_return_entry_s6_i      (undo_entry_s6),
       .store_return_low_i          (return_go),
+      .slot_return_ends_in_flight_i(ends_in_flight),
       .account_return_credit_i     (account_credit),
       .return_slot_squash_s6_o     (squash_s6),
       .return_loop_credit_o        (slot_loop_credit),
       .return_store_restore_o      (restore_valid),
       .return_store_entry_o        (restore_entry),
+      .return_report_undecided_o   (report_undecided),
       .return_ing_hold_o           (return_hold)
   );
 endmodule

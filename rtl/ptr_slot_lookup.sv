@@ -4,7 +4,9 @@
 // slots that the four beats ahead and the earlier lanes of its own beat have
 // claimed. A claimed key keeps the claimed way, a key in the row keeps its
 // way, and a new key takes the lowest way that is free in the row and claimed
-// by nobody in flight. Without such a way the entry fails with CAPACITY.
+// by nobody in flight. A way is free when it holds no slot, or an empty slot
+// that no report in flight on the set may still give a position. Without
+// such a way the entry fails with CAPACITY.
 module ptr_slot_lookup
   import ptr_pkg::*;
   import ptr_cfg_pkg::*;
@@ -16,6 +18,7 @@ module ptr_slot_lookup
     input logic                                           slot_lookup_valid_s2_i,
     input logic                                           slot_lookup_configured_s2_i,
     input slot_ingest_t [LaneCount-1:0]                   slot_lookup_ingest_s2_i,
+    input logic         [LaneCount-1:0]                   report_lookup_busy_s2_i,
     input logic         [LaneCount-1:0]                   ref_lookup_instr_valid_s2_i,
     input slot_tag_t    [LaneCount-1:0][SlotWayCount-1:0] store_lookup_row_s2_i,
 
@@ -81,7 +84,9 @@ module ptr_slot_lookup
           in_row  = 1'b1;
           row_way = SlotWayWidth'(way - 1);
         end
-        if (!store_lookup_row_s2_i[lane][way-1].valid && !taken[way-1]) begin
+        if ((!store_lookup_row_s2_i[lane][way-1].valid
+             || (store_lookup_row_s2_i[lane][way-1].empty && !report_lookup_busy_s2_i[lane]))
+            && !taken[way-1]) begin
           found_free = 1'b1;
           free_way   = SlotWayWidth'(way - 1);
         end

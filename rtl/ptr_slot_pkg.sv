@@ -120,6 +120,7 @@ package ptr_slot_pkg;
   // What the lookup needs of one way of a row
   typedef struct packed {
     logic valid;
+    logic empty;
     slot_key_t key;
   } slot_tag_t;
 
@@ -153,6 +154,7 @@ package ptr_slot_pkg;
     logic [MultiplierWidth-1:0] multiplier;
     logic [NotionalWidth-1:0] notional;
     logic [VersionWidth-1:0] version;
+    logic [SessionWidth-1:0] session;
     logic closed;
   } slot_quote_t;
 
@@ -172,14 +174,13 @@ package ptr_slot_pkg;
     slot_holding_t holding;
   } slot_record_t;
 
-  // The fields a lane copy keeps
+  // The fields a lane copy keeps: the whole record, so the undo log and the
+  // free rule see every quote field
   typedef struct packed {
     logic valid;
     logic [AccountWidth-1:0] account;
     logic [InstrumentWidth-1:0] instrument;
-    logic [QtyWidth-1:0] live_bid;
-    logic [QtyWidth-1:0] live_ask;
-    logic [NotionalWidth-1:0] notional;
+    slot_quote_t quote;
     slot_holding_t holding;
   } slot_lane_view_t;
 
@@ -188,17 +189,36 @@ package ptr_slot_pkg;
     view.valid = record.valid;
     view.account = record.account;
     view.instrument = record.instrument;
-    view.live_bid = record.quote.live_bid;
-    view.live_ask = record.quote.live_ask;
-    view.notional = record.quote.notional;
+    view.quote = record.quote;
     view.holding = record.holding;
     return view;
   endfunction
+
+  // A slot with nothing live, held or open and a closed version, free for a new key
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Prices, multiplier, notionals and version do not decide emptiness
+  function automatic logic slot_empty(input slot_record_t record);
+    return record.quote.closed && record.quote.live_bid == '0 && record.quote.live_ask == '0
+        && record.holding.position == '0 && record.holding.open_buy == '0
+        && record.holding.open_sell == '0;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   typedef struct packed {
     logic quote;
     logic holding;
   } slot_parts_t;
+
+  // A mass quote whose quotes may still be taken back, named as its quotes
+  // name it: account, session and the sequence bits above the entry index
+  localparam int unsigned VersionSequenceWidth = VersionWidth - EntryIndexWidth;
+
+  typedef struct packed {
+    logic valid;
+    logic [AccountWidth-1:0] account;
+    logic [SessionWidth-1:0] session;
+    logic [VersionSequenceWidth-1:0] sequence_bits;
+  } slot_message_t;
 
   // One write into every copy of the table
   typedef struct packed {

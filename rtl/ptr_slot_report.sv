@@ -8,12 +8,15 @@
 // notional is multiplied out in two stages from the quote as the copy returns
 // it, so a quote entry of the beats at r + 4 to r + 8 on the slot, or a
 // restore of its quote from r + 10 on, leaves the report only the position.
+// So does a live quote whose mass quote may still be taken back, because the
+// take-back returns that quote's whole charge.
 // The credit leaves a register at r + 13, the sum cycle of the beat at r + 9.
 module ptr_slot_report
   import ptr_pkg::*;
   import ptr_cfg_pkg::*;
   import ptr_slot_pkg::*;
 #(
+    parameter  int unsigned ReplayDepth   = 16,
     localparam int unsigned InflightBeats = 5
 ) (
     input logic clk_i,
@@ -26,9 +29,10 @@ module ptr_slot_report
     input  slot_record_t [SlotWayCount-1:0] store_report_row_r10_i,
 
     input slot_write_t [    LaneCount-1:0]                slot_report_lane_write_i,
-    input slot_write_t [    LaneCount-1:0]                slot_report_restore_write_i,
+    input slot_write_t [  2*LaneCount-1:0]                slot_report_restore_write_i,
     input logic        [InflightBeats-1:0][LaneCount-1:0] slot_report_touch_i,
     input slot_id_t    [InflightBeats-1:0][LaneCount-1:0] slot_report_touch_id_i,
+    input slot_message_t [ReplayDepth:0]                  slot_report_undecided_i,
 
     output slot_write_t  report_slot_pending_o,
     output slot_write_t  report_slot_write_o,
@@ -53,7 +57,7 @@ module ptr_slot_report
   // Lane writes and restores of the current cycle, in store order
   function automatic slot_record_t [SlotWayCount-1:0] lay_row(
       input slot_record_t [SlotWayCount-1:0] row, input logic [SlotSetWidth-1:0] set,
-      input slot_write_t [LaneCount-1:0] lanes, input slot_write_t [LaneCount-1:0] restores);
+      input slot_write_t [LaneCount-1:0] lanes, input slot_write_t [2*LaneCount-1:0] restores);
     slot_record_t [SlotWayCount-1:0] result;
     for (int unsigned way = 0; way < SlotWayCount; way++) begin
       slot_id_t id;
@@ -62,8 +66,8 @@ module ptr_slot_report
       for (int unsigned lane = 0; lane < LaneCount; lane++) begin
         result[way] = slot_write_over(result[way], id, lanes[lane]);
       end
-      for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-        result[way] = slot_write_over(result[way], id, restores[lane]);
+      for (int unsigned restore = 0; restore < 2 * LaneCount; restore++) begin
+        result[way] = slot_write_over(result[way], id, restores[restore]);
       end
     end
     return result;
@@ -76,6 +80,19 @@ module ptr_slot_report
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
       if (writes[lane].valid && writes[lane].parts.quote && writes[lane].set == id.set
           && writes[lane].way == id.way) begin
+        hit = 1'b1;
+      end
+    end
+    return hit;
+  endfunction
+
+  function automatic logic quote_restored(input slot_id_t id,
+                                          input slot_write_t [2*LaneCount-1:0] writes);
+    logic hit;
+    hit = 1'b0;
+    for (int unsigned restore = 0; restore < 2 * LaneCount; restore++) begin
+      if (writes[restore].valid && writes[restore].parts.quote && writes[restore].set == id.set
+          && writes[restore].way == id.way) begin
         hit = 1'b1;
       end
     end
@@ -150,10 +167,10 @@ module ptr_slot_report
     end
     quote_r10 = store_report_row_r10_i[way_r10].quote;
     rewrite_r10 = quote_written('{set: entry_r10.set, way: way_r10}, slot_report_lane_write_i) ||
-        quote_written('{set: entry_r10.set, way: way_r10}, slot_report_restore_write_i);
+        quote_restored('{set: entry_r10.set, way: way_r10}, slot_report_restore_write_i);
     for (int unsigned way = 0; way < SlotWayCount; way++) begin
-      restore_quote_r10[way] = quote_written('{set: entry_r10.set, way: SlotWayWidth'(way)},
-                                             slot_report_restore_write_i);
+      restore_quote_r10[way] = quote_restored('{set: entry_r10.set, way: SlotWayWidth'(way)},
+                                              slot_report_restore_write_i);
     end
   end
 
@@ -225,10 +242,7 @@ module ptr_slot_report
       row_r11 <= row_r10;
       found_r11 <= found_r10;
       way_r11 <= way_r10;
-      // A quote without a multiplier came back from a restore, and no
-      // report may take notional out of it
-      version_r11       <= (quote_r10.version == entry_r10.report.version)
-          && (quote_r10.multiplier != '0);
+      version_r11       <= quote_r10.version == entry_r10.report.version;
       restore_quote_r11 <= restore_quote_r10;
       rewrite_early_r11 <= rewrite_r10;
     end
@@ -272,7 +286,7 @@ module ptr_slot_report
   );
   assign rewrite_r11 = rewrite_early_r11 || quote_written(
       '{set: entry_r11.set, way: way_r11}, slot_report_lane_write_i
-  ) || quote_written(
+  ) || quote_restored(
       '{set: entry_r11.set, way: way_r11}, slot_report_restore_write_i
   );
 
@@ -364,6 +378,7 @@ module ptr_slot_report
   slot_id_t                         id_r12;
   logic                             lane_holding_r12;
   logic                             inflight_r12;
+  logic                             undecided_r12;
   logic                             settled_r12;
   logic                             live_r12;
   slot_record_t                     next_r12;
@@ -414,10 +429,23 @@ module ptr_slot_report
       end
     end
 
+    // A live quote of a mass quote that may still be taken back
+    undecided_r12 = 1'b0;
+    for (int unsigned index = 0; index <= ReplayDepth; index++) begin
+      if (slot_report_undecided_i[index].valid
+          && slot_report_undecided_i[index].account == record_r12.account
+          && slot_report_undecided_i[index].session == record_r12.quote.session
+          && slot_report_undecided_i[index].sequence_bits
+             == record_r12.quote.version[VersionWidth-1:EntryIndexWidth]) begin
+        undecided_r12 = 1'b1;
+      end
+    end
+
     // The quote is the one read at r + 10 only when nothing rewrote it since
     settled_r12 = found_r12 && found_r12_early && (way_r12 == way_r12_early)
         && !rewrite_r12_early && !quote_written(id_r12, slot_report_lane_write_i) &&
-        !quote_written(id_r12, slot_report_restore_write_i) && !inflight_r12;
+        !quote_restored(id_r12, slot_report_restore_write_i) && !inflight_r12
+        && !undecided_r12;
     live_r12 = settled_r12 && version_r12;
   end
 

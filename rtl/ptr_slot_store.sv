@@ -1,7 +1,7 @@
 // Copies of the quote-slot table and their write pool
 //
-// Each lane reads its own copy of the lane fields, and the report copy holds
-// whole records for reports and peeks. Every copy is banked by the low set
+// Each lane reads its own copy of the table, and the report copy serves
+// reports and peeks; every copy holds whole records. Every copy is banked by the low set
 // bits, and each way of a bank is a pair of single-port RAMs, one for the
 // quote part and one for the holding part. Every write goes into one pool
 // shared by every copy (ptr_slot_queue), which merges writes to one slot and
@@ -35,7 +35,7 @@ module ptr_slot_store
 
     input slot_write_t [LaneCount-1:0] write_i,
     input slot_write_t                 report_write_i,
-    input slot_write_t [LaneCount-1:0] restore_i,
+    input slot_write_t [2*LaneCount-1:0] restore_i,
 
     output logic store_hold_o,
     output logic store_low_o,
@@ -48,11 +48,11 @@ module ptr_slot_store
   localparam int unsigned RowWidth = $clog2(RowCount);
   localparam int unsigned Copies = LaneCount + 1;
   localparam int unsigned ReportCopy = LaneCount;
-  localparam int unsigned Ports = 2 * LaneCount + 1;
+  localparam int unsigned Ports = 3 * LaneCount + 1;
 
   // Pool sizes, see Quote-slot storage in the microarchitecture
   localparam int unsigned HoldMark = (WriteDelay + 4) * LaneCount + 8;
-  localparam int unsigned PoolDepth = HoldMark + 5 * LaneCount + 8;
+  localparam int unsigned PoolDepth = HoldMark + 7 * LaneCount + 8;
   localparam int unsigned PoolCountWidth = $clog2(PoolDepth + 1);
   localparam int unsigned ReserveWidth = $clog2(WriteDelay * LaneCount + 1);
   localparam int unsigned OccupancyWidth = $clog2(PoolDepth + WriteDelay * LaneCount + 1);
@@ -71,9 +71,7 @@ module ptr_slot_store
     logic                       valid;
     logic [AccountWidth-1:0]    account;
     logic [InstrumentWidth-1:0] instrument;
-    logic [QtyWidth-1:0]        live_bid;
-    logic [QtyWidth-1:0]        live_ask;
-    logic [NotionalWidth-1:0]   notional;
+    slot_quote_t                quote;
   } lane_quote_t;
 
   typedef struct packed {
@@ -95,9 +93,7 @@ module ptr_slot_store
         valid: record.valid,
         account: record.account,
         instrument: record.instrument,
-        live_bid: record.quote.live_bid,
-        live_ask: record.quote.live_ask,
-        notional: record.quote.notional
+        quote: record.quote
     };
   endfunction
 
@@ -183,7 +179,9 @@ module ptr_slot_store
   always_comb begin
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
       pool_write[lane] = write_i[lane];
-      pool_write[LaneCount+1+lane] = restore_i[lane];
+    end
+    for (int unsigned restore = 0; restore < 2 * LaneCount; restore++) begin
+      pool_write[LaneCount+1+restore] = restore_i[restore];
     end
     pool_write[LaneCount] = report_write_i;
     for (int unsigned port = 0; port < Ports; port++) begin
@@ -371,9 +369,7 @@ module ptr_slot_store
           read_data_s2_o[lane][way].valid = quote.valid;
           read_data_s2_o[lane][way].account = quote.account;
           read_data_s2_o[lane][way].instrument = quote.instrument;
-          read_data_s2_o[lane][way].live_bid = quote.live_bid;
-          read_data_s2_o[lane][way].live_ask = quote.live_ask;
-          read_data_s2_o[lane][way].notional = quote.notional;
+          read_data_s2_o[lane][way].quote = quote.quote;
           read_data_s2_o[lane][way].holding = holding;
         end
       end

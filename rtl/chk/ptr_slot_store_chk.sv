@@ -18,7 +18,7 @@ module ptr_slot_store_chk
     input logic [Copies-1:0][SlotSetWidth-1:0] read_set,
     input slot_write_t [LaneCount-1:0] write_i,
     input slot_write_t                 report_write_i,
-    input slot_write_t [LaneCount-1:0] restore_i,
+    input slot_write_t [2*LaneCount-1:0] restore_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                        store_hold_o,
     input logic                        store_low_o
@@ -33,7 +33,7 @@ module ptr_slot_store_chk
   for (genvar lane = 0; lane < LaneCount; lane++) begin : g_lane
     init_no_write_lane_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        init_busy_q |-> !write_i[lane].valid && !restore_i[lane].valid);
+        init_busy_q |-> !write_i[lane].valid);
 
     // Each order write was reserved by the same lane's read of the same set
     // exactly WriteDelay cycles before
@@ -43,11 +43,6 @@ module ptr_slot_store_chk
             && $past(read_set[lane], WriteDelay) == write_i[lane].set)
     else $error("lane %0d writes set %h without a read of it %0d cycles before", lane,
                 write_i[lane].set, WriteDelay);
-
-    // A restore puts back the quote part alone
-    restore_quote_only_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        restore_i[lane].valid |-> restore_i[lane].parts.quote && !restore_i[lane].parts.holding);
 
     // The order path writes one slot once per cycle at most
     for (genvar other = lane + 1; other < LaneCount; other++) begin : g_other
@@ -68,10 +63,23 @@ module ptr_slot_store_chk
         read_ram[lane] |-> !$past(store_hold_o, 2))
     else $error("lane %0d reads although the hold was up two cycles before", lane);
 
+  end
+
+  for (genvar restore = 0; restore < 2 * LaneCount; restore++) begin : g_restore
+    init_no_restore_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        init_busy_q |-> !restore_i[restore].valid);
+
+    // A restore puts back the quote part alone
+    restore_quote_only_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        restore_i[restore].valid |-> restore_i[restore].parts.quote
+            && !restore_i[restore].parts.holding);
+
     restore_obeys_low_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        restore_i[lane].valid |-> $past(store_low_o))
-    else $error("lane %0d restores without room in the cycle before", lane);
+        restore_i[restore].valid |-> $past(store_low_o))
+    else $error("restore port %0d writes without room in the cycle before", restore);
   end
 
   hold_low_a :

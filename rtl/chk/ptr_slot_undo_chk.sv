@@ -2,16 +2,15 @@
 module ptr_slot_undo_chk (
     input logic clk_i,
     input logic rst_ni,
-    input logic append,
-    input logic write_ready,
+    input logic append_blocked,
     input logic replay_push,
     input logic replay_full,
     input logic ring_overrun
 );
 
-  // Appends and the replay walk meet in one bank for at most two cycles
+  // Appends and the replay walk meet in one bank for a cycle or two at most
   append_taken_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) append |-> write_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !append_blocked);
 
   replay_room_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) replay_push |-> !replay_full);

@@ -5,6 +5,7 @@ module ptr_slot_report_tb;
   import ptr_slot_pkg::*;
 
   localparam int unsigned InflightBeats = 5;
+  localparam int unsigned ReplayDepth = 16;
   localparam int unsigned HotSets = 2;
   localparam int unsigned KeysPerSet = 2 * SlotWayCount;
   localparam int unsigned CycleCount = 40000;
@@ -17,7 +18,8 @@ module ptr_slot_report_tb;
   logic [SlotSetWidth-1:0] read_set;
   slot_record_t [SlotWayCount-1:0] read_row;
   slot_write_t [LaneCount-1:0] lane_write;
-  slot_write_t [LaneCount-1:0] restore_write;
+  slot_write_t [2*LaneCount-1:0] restore_write;
+  slot_message_t [ReplayDepth:0] undecided;
   logic [InflightBeats-1:0][LaneCount-1:0] touch;
   slot_id_t [InflightBeats-1:0][LaneCount-1:0] touch_id;
   slot_write_t write;
@@ -35,6 +37,7 @@ module ptr_slot_report_tb;
       .slot_report_restore_write_i(restore_write),
       .slot_report_touch_i        (touch),
       .slot_report_touch_id_i     (touch_id),
+      .slot_report_undecided_i    (undecided),
       .report_slot_write_o        (write),
       .report_loop_credit_o       (credit),
       .report_stat_unknown_o      (unknown)
@@ -65,6 +68,7 @@ module ptr_slot_report_tb;
   int unsigned release_count;
   int unsigned unknown_count;
   int unsigned position_only_count;
+  int unsigned undecided_count;
 
   initial begin
     clk = 1'b0;
@@ -170,7 +174,8 @@ module ptr_slot_report_tb;
   // A quote report acts on the live quote unless a touch is in flight or its
   // quote was written after the row was read
   task automatic model_apply(ref pending_t item, input slot_write_t [LaneCount-1:0] lanes,
-                             input slot_write_t [LaneCount-1:0] restores,
+                             input slot_write_t [2*LaneCount-1:0] restores,
+                             input slot_message_t [ReplayDepth:0] messages,
                              input logic [InflightBeats-1:0][LaneCount-1:0] touches,
                              input slot_id_t [InflightBeats-1:0][LaneCount-1:0] touch_ids,
                              output slot_write_t result);
@@ -181,6 +186,7 @@ module ptr_slot_report_tb;
     int hot;
     int way;
     logic inflight;
+    logic undecided_hit;
     logic settled;
     logic lane_holding;
     logic live;
@@ -208,9 +214,10 @@ module ptr_slot_report_tb;
     end
 
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-      if (quote_hit(lanes[lane], item.set, way) || quote_hit(restores[lane], item.set, way)) begin
-        item.rewritten = 1'b1;
-      end
+      if (quote_hit(lanes[lane], item.set, way)) item.rewritten = 1'b1;
+    end
+    for (int unsigned port = 0; port < 2 * LaneCount; port++) begin
+      if (quote_hit(restores[port], item.set, way)) item.rewritten = 1'b1;
     end
     inflight = 1'b0;
     for (int unsigned beat = 0; beat < InflightBeats; beat++) begin
@@ -223,7 +230,19 @@ module ptr_slot_report_tb;
     end
     record = row[way];
     next = record;
-    settled = item.found_read && 32'(item.way_read) == way && !item.rewritten && !inflight;
+    // A live quote of a mass quote that may still be taken back
+    undecided_hit = 1'b0;
+    for (int unsigned index = 0; index <= ReplayDepth; index++) begin
+      if (messages[index].valid && messages[index].account == record.account
+          && messages[index].session == record.quote.session
+          && messages[index].sequence_bits == record.quote.version[VersionWidth-1:EntryIndexWidth])
+      begin
+        undecided_hit = 1'b1;
+      end
+    end
+    if (undecided_hit) undecided_count++;
+    settled = item.found_read && 32'(item.way_read) == way && !item.rewritten && !inflight
+        && !undecided_hit;
     live = settled && item.version_read;
     live_side = rpt.sell ? record.quote.live_ask : record.quote.live_bid;
     credit_value = '0;
@@ -301,6 +320,7 @@ module ptr_slot_report_tb;
     release_count = 0;
     unknown_count = 0;
     position_only_count = 0;
+    undecided_count = 0;
     last_report = 0;
     read_pending = 1'b0;
     read_pending_set = '0;
@@ -363,10 +383,27 @@ module ptr_slot_report_tb;
             found_read: 1'b0, version_read: 1'b0, way_read: '0, rewritten: 1'b0,
             expect_credit: 1'b0, credit: '0, expect_unknown: 1'b0});
       end
+      for (int unsigned port = 0; port < 2 * LaneCount; port++) begin
+        restore_write[port] = random_write(4);
+        restore_write[port].parts = '{quote: 1'b1, holding: 1'b0};
+      end
+      // Now and then a hot slot's quote belongs to a mass quote still undecided
+      undecided = '0;
+      for (int unsigned index = 0; index <= ReplayDepth; index++) begin
+        if (($urandom % 12) == 0) begin
+          int hot;
+          int way;
+          hot = $urandom % HotSets;
+          way = $urandom % SlotWayCount;
+          undecided[index].valid = 1'b1;
+          undecided[index].account = table_q[hot][way].account;
+          undecided[index].session = table_q[hot][way].quote.session;
+          undecided[index].sequence_bits =
+              table_q[hot][way].quote.version[VersionWidth-1:EntryIndexWidth];
+        end
+      end
       for (int unsigned lane = 0; lane < LaneCount; lane++) begin
         lane_write[lane] = random_write(25);
-        restore_write[lane] = random_write(4);
-        restore_write[lane].parts = '{quote: 1'b1, holding: 1'b0};
         for (int unsigned beat = 0; beat < InflightBeats; beat++) begin
           int hot;
           hot = $urandom % HotSets;
@@ -391,7 +428,8 @@ module ptr_slot_report_tb;
       expect_write = '0;
       foreach (pending[index]) begin
         if (pending[index].arrival + 7 == cycle) begin
-          model_apply(pending[index], lane_write, restore_write, touch, touch_id, expect_write);
+          model_apply(pending[index], lane_write, restore_write, undecided, touch, touch_id,
+                      expect_write);
         end
       end
       foreach (pending[index]) begin
@@ -426,25 +464,26 @@ module ptr_slot_report_tb;
           pending[index].way_read = (way >= 0) ? SlotWayWidth'(way) : '0;
           pending[index].rewritten = 1'b0;
           pending[index].version_read = (way >= 0)
-              && (row[way].quote.version == pending[index].report.version)
-              && (row[way].quote.multiplier != '0);
+              && (row[way].quote.version == pending[index].report.version);
           for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-            if (way >= 0 && (quote_hit(
-                    lane_write[lane], pending[index].set, way
-                ) || quote_hit(
-                    restore_write[lane], pending[index].set, way
-                ))) begin
+            if (way >= 0 && quote_hit(lane_write[lane], pending[index].set, way)) begin
+              pending[index].rewritten = 1'b1;
+            end
+          end
+          for (int unsigned port = 0; port < 2 * LaneCount; port++) begin
+            if (way >= 0 && quote_hit(restore_write[port], pending[index].set, way)) begin
               pending[index].rewritten = 1'b1;
             end
           end
         end
         if (pending[index].arrival + 6 == cycle && pending[index].found_read) begin
           for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-            if (quote_hit(
-                    lane_write[lane], pending[index].set, pending[index].way_read
-                ) || quote_hit(
-                    restore_write[lane], pending[index].set, pending[index].way_read
-                )) begin
+            if (quote_hit(lane_write[lane], pending[index].set, pending[index].way_read)) begin
+              pending[index].rewritten = 1'b1;
+            end
+          end
+          for (int unsigned port = 0; port < 2 * LaneCount; port++) begin
+            if (quote_hit(restore_write[port], pending[index].set, pending[index].way_read)) begin
               pending[index].rewritten = 1'b1;
             end
           end
@@ -496,8 +535,8 @@ module ptr_slot_report_tb;
         row = table_q[index];
         for (int unsigned lane = 0; lane < LaneCount; lane++) apply(row, index, lane_write[lane]);
         apply(row, index, expect_write);
-        for (int unsigned lane = 0; lane < LaneCount; lane++)
-        apply(row, index, restore_write[lane]);
+        for (int unsigned port = 0; port < 2 * LaneCount; port++)
+        apply(row, index, restore_write[port]);
         table_q[index] = row;
       end
     end
@@ -505,9 +544,10 @@ module ptr_slot_report_tb;
     @(negedge clk);
     $display("slot_report: %0d reports, %0d live, %0d position only, %0d credits, %0d releases,",
              report_count, live_count, position_only_count, credit_count, release_count);
-    $display("  %0d unknown, %0d errors", unknown_count, error_count);
+    $display("  %0d unknown, %0d on an undecided quote, %0d errors", unknown_count,
+             undecided_count, error_count);
     if (error_count != 0 || live_count == 0 || release_count == 0 || unknown_count == 0
-        || position_only_count == 0) begin
+        || position_only_count == 0 || undecided_count == 0) begin
       $fatal(1, "TEST FAILED");
     end
     $display("TEST PASSED");

@@ -18,9 +18,9 @@ module ptr_slot_store_tb;
   localparam int unsigned WriteDelay = 5;
   localparam int unsigned Copies = LaneCount + 1;
   localparam int unsigned ReportCopy = LaneCount;
-  localparam int unsigned Ports = 2 * LaneCount + 1;
+  localparam int unsigned Ports = 3 * LaneCount + 1;
   localparam int unsigned HoldMark = 9 * LaneCount + 8;
-  localparam int unsigned PoolDepth = 14 * LaneCount + 16;
+  localparam int unsigned PoolDepth = 16 * LaneCount + 16;
   localparam int unsigned BankWidth = $clog2(SlotBankCount);
   localparam int unsigned RowCount = SlotCount / SlotWayCount / SlotBankCount;
   localparam int unsigned KeyWidth = SlotSetWidth + SlotWayWidth;
@@ -50,7 +50,7 @@ module ptr_slot_store_tb;
   slot_record_t    [SlotWayCount-1:0]                report_read_data;
   slot_write_t     [LaneCount-1:0]                   write;
   slot_write_t                                       report_write;
-  slot_write_t     [LaneCount-1:0]                   restore;
+  slot_write_t     [2*LaneCount-1:0]                 restore;
   logic                                              hold;
   logic                                              low;
   logic                                              init_done;
@@ -143,7 +143,9 @@ module ptr_slot_store_tb;
       read_ram[lane] = read_valid[lane] && !busy;
       copy_set[lane] = read_set[lane];
       port_write[lane] = write[lane];
-      port_write[LaneCount+1+lane] = restore[lane];
+    end
+    for (int unsigned port = 0; port < 2 * LaneCount; port++) begin
+      port_write[LaneCount+1+port] = restore[port];
     end
     read_ram[ReportCopy] = report_read_valid && !busy;
     copy_set[ReportCopy] = report_read_set;
@@ -424,9 +426,9 @@ module ptr_slot_store_tb;
         default: restore_percent = 0;
       endcase
       if (($urandom % 100) < restore_percent) begin
-        for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+        for (int unsigned port = 0; port < 2 * LaneCount; port++) begin
           if (($urandom % 3) == 0) continue;
-          restore[lane] = '{
+          restore[port] = '{
               valid: 1'b1,
               parts: '{quote: 1'b1, holding: 1'b0},
               set: (phase == PhaseFullQueue) ? bank_set(0, $urandom % RowCount)

@@ -34,6 +34,9 @@ rtl/ptr_slot_bank.sv
 rtl/ptr_slot_account.sv
 rtl/ptr_slot_lookup.sv
 rtl/ptr_slot_report.sv
+rtl/ptr_slot_resolve.sv
+rtl/ptr_slot_write.sv
+rtl/ptr_slot_peek.sv
 rtl/ptr_slot.sv
 rtl/ptr_acct_loop.sv
 rtl/ptr_slot_undo.sv

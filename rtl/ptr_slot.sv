@@ -1,12 +1,13 @@
 // Quote-slot table, lookup, write-back and reports
 //
 // Each lane reads its own copy of the table at ingest, ptr_slot_lookup picks
-// a way, and the resolve stage lays the writes still in flight over the row,
+// a way, and ptr_slot_resolve lays the writes still in flight over the row,
 // so the headroom loop and the long and short checks see each slot settled up
-// to the beat three ahead. Once the loop has decided, the write stage builds
+// to the beat three ahead. Once the loop has decided, ptr_slot_write builds
 // the parts of each slot record that change and sends them to every copy.
 // Execution reports and host peeks use the report copy through
-// ptr_slot_report, and report writes join the lane writes of their cycle.
+// ptr_slot_report and ptr_slot_peek, and report writes join the lane writes
+// of their cycle.
 module ptr_slot
   import ptr_pkg::*;
   import ptr_cfg_pkg::*;
@@ -37,56 +38,12 @@ module ptr_slot
 );
 
   localparam int unsigned WayCount = SlotWayCount;
-  localparam int unsigned WayWidth = SlotWayWidth;
   localparam int unsigned SetWidth = SlotSetWidth;
-
-
-  // The lanes' writes of a cycle, then the report's
-  localparam int unsigned WriteCount = LaneCount + 1;
 
   // Mass quotes that may be taken back at once
   localparam int unsigned ReplayDepth = 16;
 
-  // The undo log keeps the quote part alone, because a restore never writes
-  // the holding part
-  typedef struct packed {
-    slot_id_t id;
-    logic valid;
-    logic [AccountWidth-1:0] account;
-    logic [InstrumentWidth-1:0] instrument;
-    slot_quote_t quote;
-  } undo_entry_t;
-
-  localparam int unsigned UndoEntryWidth = $bits(undo_entry_t);
-
-  // Quote fields an entry writes besides its quantities
-  typedef struct packed {
-    logic signed [PriceWidth-1:0] bid_px;
-    logic signed [PriceWidth-1:0] ask_px;
-    logic [VersionWidth-1:0] version;
-    logic [SessionWidth-1:0] session;
-  } entry_quote_t;
-
-  // Lane state from resolve to the write stage
-  typedef struct packed {
-    logic touch;
-    logic order;
-    logic last;
-    logic [LaneCount-1:0] same_slot;
-    slot_key_t key;
-    slot_id_t id;
-    quantity_entry_t quantity;
-    entry_quote_t quote;
-    logic [MultiplierWidth-1:0] multiplier;
-    ord_replace_t replace;
-    slot_record_t settled;
-  } lane_write_t;
-
-  typedef struct packed {
-    logic first;
-    acct_mode_e mode;
-    logic [AccountWidth-1:0] account;
-  } beat_context_t;
+  localparam int unsigned UndoEntryWidth = $bits(slot_undo_entry_t);
 
   typedef struct packed {
     logic first;
@@ -99,37 +56,19 @@ module ptr_slot
     logic [CountWidth-1:0] count;
   } beat_end_t;
 
-  // Only valid and key take part
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic same_key(input slot_record_t record, input slot_key_t key);
-    return record.valid && record.account == key.account && record.instrument == key.instrument;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Writes of the current cycle and of the two before, laid over older data
-  slot_write_t [WriteCount-1:0] write_now;
-  slot_write_t [WriteCount-1:0] write_prev1_q;
-  slot_write_t [WriteCount-1:0] write_prev2_q;
-
-  function automatic slot_record_t lay_over(input slot_record_t record, input slot_id_t id,
-                                            input slot_write_t [WriteCount-1:0] writes);
-    slot_record_t result;
-    result = record;
-    for (int unsigned index = 0; index < WriteCount; index++) begin
-      result = slot_write_over(result, id, writes[index]);
-    end
-    return result;
-  endfunction
+  // Writes of the current cycle and of the one before
+  slot_write_t  [SlotWriteCount-1:0] write_now;
+  slot_write_t  [SlotWriteCount-1:0] write_prev1;
 
   // Ingest, cycle 1
   // Only the context, flags and entry words of the beat are used here
   /* verilator lint_off UNUSEDSIGNAL */
-  beat_t                        beat_s1;
+  beat_t                             beat_s1;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                         beat_order_s1;
-  logic                         beat_judged_s1;
-  slot_ingest_t [LaneCount-1:0] ingest_s1;
-  entry_quote_t [LaneCount-1:0] entry_quote_s1;
+  logic                              beat_order_s1;
+  logic                              beat_judged_s1;
+  slot_ingest_t [     LaneCount-1:0] ingest_s1;
+  entry_quote_t [     LaneCount-1:0] entry_quote_s1;
 
   assign beat_s1 = ing_slot_beat_s1_i;
   assign beat_order_s1 = (beat_s1.msg.header.msg_type == MsgNewOrder)
@@ -244,27 +183,27 @@ module ptr_slot
   );
 
   // Table copies
-  logic                                       store_init_done;
-  logic                                       store_hold;
-  logic                                       store_low;
-  logic                                       return_hold;
-  logic                                       return_go;
-  logic         [LaneCount-1:0]               read_valid_s1;
-  logic         [LaneCount-1:0][SetWidth-1:0] read_set_s1;
-  slot_record_t [LaneCount-1:0][WayCount-1:0] read_row_s2;
-  logic                                       report_read;
-  logic         [ SetWidth-1:0]               report_read_set;
-  slot_record_t [ WayCount-1:0]               report_read_row;
-  slot_write_t  [LaneCount-1:0]               lane_write;
-  slot_write_t                                report_write;
-  slot_write_t  [2*LaneCount-1:0]             restore_write;
-  logic         [2*LaneCount-1:0]             restore_valid;
-  undo_entry_t  [2*LaneCount-1:0]             restore_entry;
+  logic                                             store_init_done;
+  logic                                             store_hold;
+  logic                                             store_low;
+  logic                                             return_hold;
+  logic                                             return_go;
+  logic             [  LaneCount-1:0]               read_valid_s1;
+  logic             [  LaneCount-1:0][SetWidth-1:0] read_set_s1;
+  slot_record_t     [  LaneCount-1:0][WayCount-1:0] read_row_s2;
+  logic                                             report_read;
+  logic             [   SetWidth-1:0]               report_read_set;
+  slot_record_t     [   WayCount-1:0]               report_read_row;
+  slot_write_t      [  LaneCount-1:0]               lane_write;
+  slot_write_t                                      report_write;
+  slot_write_t      [2*LaneCount-1:0]               restore_write;
+  logic             [2*LaneCount-1:0]               restore_valid;
+  slot_undo_entry_t [2*LaneCount-1:0]               restore_entry;
 
   always_comb begin
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
       read_valid_s1[lane] = ingest_s1[lane].candidate && ingest_s1[lane].instrument_ok;
-      read_set_s1[lane] = ingest_s1[lane].set;
+      read_set_s1[lane]   = ingest_s1[lane].set;
     end
     for (int unsigned restore = 0; restore < 2 * LaneCount; restore++) begin
       restore_write[restore] = '0;
@@ -278,8 +217,6 @@ module ptr_slot
       restore_write[restore].record.quote = restore_entry[restore].quote;
     end
   end
-
-  assign write_now = {report_write, lane_write};
 
   // The lane copies keep whole records
   slot_lane_view_t [LaneCount-1:0][WayCount-1:0] read_view_s2;
@@ -406,8 +343,11 @@ module ptr_slot
 
   assign report_set_r5 = '{
           valid: xrp_slot_report_i.valid,
-          set: slot_set('{account: xrp_slot_report_i.account,
-                          instrument: xrp_slot_report_i.instrument})
+          set:
+          slot_set
+          (
+              '{account: xrp_slot_report_i.account, instrument: xrp_slot_report_i.instrument}
+          )
       };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -466,178 +406,49 @@ module ptr_slot
       .lookup_slot_result_s3_o    (lookup_s3)
   );
 
-  // Lookup registers
-  logic                                                valid_s3;
-  beat_context_t                                       context_s3;
-  logic          [LimitWidth-1:0]                      long_limit_s3;
-  logic          [LimitWidth-1:0]                      short_limit_s3;
-  logic          [ LaneCount-1:0]                      order_s3;
-  slot_record_t  [ LaneCount-1:0]                      row_record_s3;
-  entry_quote_t  [ LaneCount-1:0]                      entry_quote_s3;
-  logic          [ LaneCount-1:0][MultiplierWidth-1:0] multiplier_s3;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_s3 <= 1'b0;
-    end else begin
-      valid_s3 <= valid_s2;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (valid_s2) begin
-      context_s3     <= context_s2;
-      long_limit_s3  <= long_limit_s2;
-      short_limit_s3 <= short_limit_s2;
-      row_record_s3  <= row_record_s2;
-      entry_quote_s3 <= entry_quote_s2;
-      for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-        multiplier_s3[lane] <= ref_slot_instr_s2_i[lane].multiplier;
-      end
-      for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-        order_s3[lane] <= ingest_s2[lane].order;
-      end
-    end
-  end
-
-  // Resolve, cycle 3. The row data holds the writes up to the beat five
-  // ahead, the previous cycle's writes are the beat four ahead and this
-  // cycle's are the beat three ahead.
-  lane_write_t     [LaneCount-1:0]                write_info_s3;
-  logic            [LaneCount-1:0]                judge_s3;
-  logic            [LaneCount-1:0]                touch_s3;
-  logic            [LaneCount-1:0]                order_slot_s3;
-  logic            [LaneCount-1:0]                relate_judge_s3;
-  logic            [LaneCount-1:0][SlotWidth-1:0] slot_s3;
-  quantity_entry_t [LaneCount-1:0]                quantity_s3;
-  slot_quantity_t  [LaneCount-1:0]                settled_quantity_s3;
+  // Resolve, cycle 3
+  logic                                                   valid_s4;
+  beat_context_t                                          context_s4;
+  logic              [LaneCount-1:0]                      judge_s4;
+  logic              [LaneCount-1:0]                      capacity_s4;
+  lane_write_t       [LaneCount-1:0]                      write_info_s4;
+  slot_relation_t    [LaneCount-1:0]                      relation_s4;
+  quantity_reasons_t [LaneCount-1:0]                      quantity_reason_s4;
+  logic              [LaneCount-1:0][  NotionalWidth-1:0] replaced_notional_s4;
+  logic              [LaneCount-1:0]                      order_s2;
+  logic              [LaneCount-1:0][MultiplierWidth-1:0] multiplier_s2;
 
   always_comb begin
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-      judge_s3[lane] = lookup_s3[lane].judge;
-      touch_s3[lane] = lookup_s3[lane].slot_ok && !order_s3[lane];
-      order_slot_s3[lane] = lookup_s3[lane].slot_ok && order_s3[lane];
-      relate_judge_s3[lane] = lookup_s3[lane].slot_ok;
-      slot_s3[lane] = SlotWidth'(lookup_s3[lane].id);
-      quantity_s3[lane] = lookup_s3[lane].quantity;
-      if (ord_slot_replace_s3_i[lane].valid) begin
-        quantity_s3[lane].replaced = ord_slot_replace_s3_i[lane].quantity;
-      end
+      order_s2[lane] = ingest_s2[lane].order;
+      multiplier_s2[lane] = ref_slot_instr_s2_i[lane].multiplier;
     end
   end
 
-  // Notional of the order a replace takes over, the old value of its gross check
-  logic [LaneCount-1:0][NotionalWidth-1:0] replaced_notional_s4;
-
-  always_ff @(posedge clk_i) begin
-    if (valid_s3) begin
-      for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-        replaced_notional_s4[lane] <= ord_slot_replace_s3_i[lane].valid ?
-            ord_slot_replace_s3_i[lane].notional : '0;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-      slot_record_t record;
-      record = '0;
-      if (same_key(row_record_s3[lane], lookup_s3[lane].key)) begin
-        record = row_record_s3[lane];
-      end
-      record = lay_over(record, lookup_s3[lane].id, write_prev1_q);
-      record = lay_over(record, lookup_s3[lane].id, write_now);
-      if (!same_key(record, lookup_s3[lane].key)) begin
-        record = '0;
-      end
-      settled_quantity_s3[lane] = '{
-          position: record.holding.position,
-          open_buy: record.holding.open_buy,
-          open_sell: record.holding.open_sell,
-          live_bid: record.quote.live_bid,
-          live_ask: record.quote.live_ask
-      };
-
-      write_info_s3[lane].touch = touch_s3[lane];
-      write_info_s3[lane].order = order_slot_s3[lane];
-      write_info_s3[lane].last = touch_s3[lane];
-      write_info_s3[lane].same_slot = '0;
-      for (int unsigned other = 0; other < LaneCount; other++) begin
-        if (touch_s3[other] && lookup_s3[other].id == lookup_s3[lane].id) begin
-          if (other < lane) begin
-            write_info_s3[lane].same_slot[other] = 1'b1;
-          end else if (other > lane) begin
-            write_info_s3[lane].last = 1'b0;
-          end
-        end
-      end
-      write_info_s3[lane].key = lookup_s3[lane].key;
-      write_info_s3[lane].id = lookup_s3[lane].id;
-      write_info_s3[lane].quantity = quantity_s3[lane];
-      write_info_s3[lane].quote = entry_quote_s3[lane];
-      write_info_s3[lane].multiplier = multiplier_s3[lane];
-      write_info_s3[lane].replace = ord_slot_replace_s3_i[lane];
-      write_info_s3[lane].settled = record;
-    end
-  end
-
-  // Lane relations and the long and short checks
-  quantity_effect_t  [LaneCount-1:0] quantity_far_s3;
-  quantity_effect_t  [LaneCount-1:0] quantity_near_s3;
-  slot_relation_t    [LaneCount-1:0] relation_s4;
-  quantity_reasons_t [LaneCount-1:0] quantity_reason_s4;
-
-  ptr_slot_relate u_relate (
-      .clk_i                    (clk_i),
-      .rst_ni                   (rst_ni),
-      .slot_relate_valid_s3_i   (valid_s3),
-      .slot_relate_judge_s3_i   (relate_judge_s3),
-      .slot_relate_order_s3_i   (order_slot_s3),
-      .slot_relate_touch_s3_i   (touch_s3),
-      .slot_relate_slot_s3_i    (slot_s3),
-      .slot_relate_quantity_s3_i(quantity_s3),
-      .relate_quantity_far_s3_o (quantity_far_s3),
-      .relate_quantity_near_s3_o(quantity_near_s3),
-      .relate_loop_relation_s4_o(relation_s4)
+  ptr_slot_resolve u_resolve (
+      .clk_i                              (clk_i),
+      .rst_ni                             (rst_ni),
+      .slot_resolve_valid_s2_i            (valid_s2),
+      .slot_resolve_context_s2_i          (context_s2),
+      .slot_resolve_long_limit_s2_i       (long_limit_s2),
+      .slot_resolve_short_limit_s2_i      (short_limit_s2),
+      .slot_resolve_order_s2_i            (order_s2),
+      .slot_resolve_row_s2_i              (row_record_s2),
+      .slot_resolve_quote_s2_i            (entry_quote_s2),
+      .slot_resolve_multiplier_s2_i       (multiplier_s2),
+      .lookup_resolve_result_s3_i         (lookup_s3),
+      .ord_resolve_replace_s3_i           (ord_slot_replace_s3_i),
+      .write_resolve_prev1_i              (write_prev1),
+      .write_resolve_now_i                (write_now),
+      .resolve_slot_valid_s4_o            (valid_s4),
+      .resolve_slot_context_s4_o          (context_s4),
+      .resolve_slot_judge_s4_o            (judge_s4),
+      .resolve_slot_capacity_s4_o         (capacity_s4),
+      .resolve_slot_write_info_s4_o       (write_info_s4),
+      .resolve_slot_relation_s4_o         (relation_s4),
+      .resolve_slot_quantity_reason_s4_o  (quantity_reason_s4),
+      .resolve_slot_replaced_notional_s4_o(replaced_notional_s4)
   );
-
-  ptr_slot_quantity u_quantity (
-      .clk_i                         (clk_i),
-      .slot_quantity_valid_s3_i      (valid_s3),
-      .slot_quantity_long_limit_s3_i (long_limit_s3),
-      .slot_quantity_short_limit_s3_i(short_limit_s3),
-      .slot_quantity_entry_s3_i      (quantity_s3),
-      .slot_quantity_settled_s3_i    (settled_quantity_s3),
-      .slot_quantity_far_s3_i        (quantity_far_s3),
-      .slot_quantity_near_s3_i       (quantity_near_s3),
-      .quantity_slot_reason_s4_o     (quantity_reason_s4)
-  );
-
-  // Resolve registers
-  logic                          valid_s4;
-  beat_context_t                 context_s4;
-  logic          [LaneCount-1:0] judge_s4;
-  logic          [LaneCount-1:0] capacity_s4;
-  lane_write_t   [LaneCount-1:0] write_info_s4;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_s4 <= 1'b0;
-    end else begin
-      valid_s4 <= valid_s3;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (valid_s3) begin
-      context_s4    <= context_s3;
-      judge_s4      <= judge_s3;
-      write_info_s4 <= write_info_s3;
-      for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-        capacity_s4[lane] <= lookup_s3[lane].capacity;
-      end
-    end
-  end
 
   // Sum stage outputs, cycle 4
   slot_beat_t                 slot_loop_beat_s4;
@@ -725,190 +536,40 @@ module ptr_slot
     end
   end
 
-  logic                                           valid_s5;
-  lane_write_t [LaneCount-1:0]                    write_info_s5;
-  logic        [LaneCount-1:0][NotionalWidth-1:0] notional_s5;
-  logic                                           valid_s6;
-  logic                                           squash_s6;
-  lane_write_t [LaneCount-1:0]                    write_info_s6;
-  logic        [LaneCount-1:0][NotionalWidth-1:0] notional_s6;
+  // Write stage, cycle 6
+  logic                                            valid_s6;
+  logic                                            squash_s6;
+  logic             [LaneCount-1:0]                order_s6;
+  logic             [LaneCount-1:0]                undo_append_s6;
+  slot_undo_entry_t [LaneCount-1:0]                undo_entry_s6;
+  slot_write_t                                     report_pending;
+  logic             [          4:0][LaneCount-1:0] report_touch;
+  slot_id_t         [          4:0][LaneCount-1:0] report_touch_id;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_s5 <= 1'b0;
-      valid_s6 <= 1'b0;
-    end else begin
-      valid_s5 <= valid_s4;
-      valid_s6 <= valid_s5;
-    end
-  end
+  ptr_slot_write u_write (
+      .clk_i                      (clk_i),
+      .rst_ni                     (rst_ni),
+      .slot_write_valid_s4_i      (valid_s4),
+      .slot_write_info_s4_i       (write_info_s4),
+      .slot_write_notional_s4_i   (notional_s4),
+      .loop_write_decision_s6_i   (loop_verdict_s6.entry_write),
+      .return_write_squash_s6_i   (squash_s6),
+      .report_write_pending_i     (report_pending),
+      .report_write_write_i       (report_write),
+      .write_slot_lane_write_o    (lane_write),
+      .write_slot_now_o           (write_now),
+      .write_slot_prev1_o         (write_prev1),
+      .write_slot_valid_s6_o      (valid_s6),
+      .write_slot_order_s6_o      (order_s6),
+      .write_slot_undo_append_s6_o(undo_append_s6),
+      .write_slot_undo_entry_s6_o (undo_entry_s6),
+      .write_slot_touch_o         (report_touch),
+      .write_slot_touch_id_o      (report_touch_id)
+  );
 
-  always_ff @(posedge clk_i) begin
-    if (valid_s4) begin
-      write_info_s5 <= write_info_s4;
-      notional_s5   <= notional_s4;
-    end
-    if (valid_s5) begin
-      write_info_s6 <= write_info_s5;
-      notional_s6   <= notional_s5;
-    end
-  end
-
-  // Write stage, cycle 6. The settled record gets the writes of the two
-  // beats ahead and the holding part a report writes in this cycle, then the
-  // lane's own outcome. Only the last lane on a slot writes its quote, and a
-  // rejected quote on a slot that nobody has written yet leaves no slot
-  // behind. A quote write names the quote part, an order write the holding
-  // part, and a write that creates the slot names both, so a way taken over
-  // from a freed slot starts with nothing held.
-  logic        [LaneCount-1:0] write_decision_s6;
-  logic        [LaneCount-1:0] undo_append_s6;
-  slot_write_t                 report_pending;
-  undo_entry_t [LaneCount-1:0] undo_entry_s6;
-
-  assign write_decision_s6 = loop_verdict_s6.entry_write;
-
-  always_comb begin
-    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-      lane_write_t info;
-      slot_record_t current;
-      slot_record_t record;
-      logic earlier_write;
-      info = write_info_s6[lane];
-      current = lay_over(info.settled, info.id, write_prev2_q);
-      current = lay_over(current, info.id, write_prev1_q);
-      current = slot_write_over(current, info.id, report_pending);
-      // A way taken over from an empty slot of another key starts from nothing
-      if (!same_key(current, info.key)) begin
-        current = '0;
-      end
-      earlier_write = |(info.same_slot & write_decision_s6);
-      record = current;
-      record.valid = 1'b1;
-      record.account = info.key.account;
-      record.instrument = info.key.instrument;
-      lane_write[lane] = '0;
-      lane_write[lane].set = info.id.set;
-      lane_write[lane].way = info.id.way;
-      lane_write[lane].parts.holding = !current.valid;
-      if (!current.valid) begin
-        record.holding = '0;
-      end
-      // A slot created here comes back holding the key and an empty quote
-      undo_entry_s6[lane] = '{
-          id: info.id,
-          valid: 1'b1,
-          account: info.key.account,
-          instrument: info.key.instrument,
-          quote: current.quote
-      };
-      if (!current.valid) begin
-        undo_entry_s6[lane].quote = '0;
-        undo_entry_s6[lane].quote.closed = 1'b1;
-      end
-      if (valid_s6 && !squash_s6 && info.touch && info.last) begin
-        record.quote = '{
-            bid_px: info.quote.bid_px,
-            ask_px: info.quote.ask_px,
-            live_bid: '0,
-            live_ask: '0,
-            multiplier: info.multiplier,
-            notional: '0,
-            version: info.quote.version,
-            session: info.quote.session,
-            closed: 1'b0
-        };
-        if (write_decision_s6[lane]) begin
-          record.quote.notional = notional_s6[lane];
-          record.quote.live_bid = info.quantity.bid;
-          record.quote.live_ask = info.quantity.ask;
-          lane_write[lane].valid = 1'b1;
-          lane_write[lane].parts.quote = 1'b1;
-        end else if (current.valid || earlier_write) begin
-          lane_write[lane].valid = 1'b1;
-          lane_write[lane].parts.quote = 1'b1;
-        end
-      end else if (valid_s6 && !squash_s6 && info.order && write_decision_s6[lane]) begin
-        // A slot that an order creates holds no quote and a closed version
-        if (!current.valid) begin
-          record.quote = '0;
-          record.quote.closed = 1'b1;
-          lane_write[lane].parts.quote = 1'b1;
-        end
-        record.holding.open_buy = record.holding.open_buy + OpenWidth'(info.quantity.bid);
-        record.holding.open_sell = record.holding.open_sell + OpenWidth'(info.quantity.ask);
-        record.holding.open_notional = record.holding.open_notional + notional_s6[lane];
-        // The account unit drops a replace that names another instrument or side, so a
-        // replace that writes here always takes its order out of this slot
-        if (info.replace.valid) begin
-          if (info.replace.sell) begin
-            record.holding.open_sell = record.holding.open_sell - OpenWidth'(info.replace.quantity);
-          end else begin
-            record.holding.open_buy = record.holding.open_buy - OpenWidth'(info.replace.quantity);
-          end
-          record.holding.open_notional = record.holding.open_notional - info.replace.notional;
-        end
-        lane_write[lane].valid = 1'b1;
-        lane_write[lane].parts.holding = 1'b1;
-      end
-      lane_write[lane].record = record;
-      undo_append_s6[lane] = lane_write[lane].valid && info.touch;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_prev1_q <= '0;
-      write_prev2_q <= '0;
-    end else begin
-      write_prev1_q <= write_now;
-      write_prev2_q <= write_prev1_q;
-    end
-  end
-
-  // Execution reports. The slots touched by the beats in cycles 4 to 8 are
-  // those of the beats accepted at r + 8 down to r + 4.
-  logic     [4:0][LaneCount-1:0] report_touch;
-  slot_id_t [4:0][LaneCount-1:0] report_touch_id;
-  logic     [1:0][LaneCount-1:0] touch_late_q;
-  slot_id_t [1:0][LaneCount-1:0] touch_id_late_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      touch_late_q <= '0;
-    end else begin
-      for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-        touch_late_q[0][lane] <= valid_s6 && write_info_s6[lane].touch;
-      end
-      touch_late_q[1] <= touch_late_q[0];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-      touch_id_late_q[0][lane] <= write_info_s6[lane].id;
-    end
-    touch_id_late_q[1] <= touch_id_late_q[0];
-  end
-
-  always_comb begin
-    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-      report_touch[0][lane]    = valid_s4 && write_info_s4[lane].touch;
-      report_touch_id[0][lane] = write_info_s4[lane].id;
-      report_touch[1][lane]    = valid_s5 && write_info_s5[lane].touch;
-      report_touch_id[1][lane] = write_info_s5[lane].id;
-      report_touch[2][lane]    = valid_s6 && write_info_s6[lane].touch;
-      report_touch_id[2][lane] = write_info_s6[lane].id;
-      report_touch[3][lane]    = touch_late_q[0][lane];
-      report_touch_id[3][lane] = touch_id_late_q[0][lane];
-      report_touch[4][lane]    = touch_late_q[1][lane];
-      report_touch_id[4][lane] = touch_id_late_q[1][lane];
-    end
-  end
-
-  logic                           report_store_read;
-  logic          [SetWidth-1:0]   report_store_set;
-  slot_message_t [ReplayDepth:0]  report_undecided;
+  logic                          report_store_read;
+  logic          [ SetWidth-1:0] report_store_set;
+  slot_message_t [ReplayDepth:0] report_undecided;
 
   ptr_slot_report #(
       .ReplayDepth(ReplayDepth)
@@ -930,71 +591,25 @@ module ptr_slot
       .report_stat_unknown_o      (slot_stat_report_unknown_o)
   );
 
-  // Host peek. It reads the report copy in a cycle the report path leaves
-  // free and the headroom through the loop's peek port.
-  logic                         peek_busy_q;
-  logic                         peek_read_q;
-  peek_request_t                peek_request_q;
-  logic                         peek_read;
-  slot_key_t                    peek_key;
-  logic                         peek_in_range;
-  logic                         peek_found;
-  logic          [WayWidth-1:0] peek_way;
-
-  assign peek_key = '{
-          account: AccountWidth'(peek_request_q.account),
-          instrument: InstrumentWidth'(peek_request_q.instrument)
-      };
-  assign peek_in_range = 32'(peek_request_q.account) < AccountCount
-      && 32'(peek_request_q.instrument) < InstrumentCount;
-  assign peek_read = peek_busy_q && !peek_read_q && !report_store_read;
-  assign report_read = report_store_read || peek_read;
-  assign report_read_set = report_store_read ? report_store_set : slot_set(peek_key);
-  assign loop_peek_account = peek_key.account;
-
-  always_comb begin
-    peek_found = 1'b0;
-    peek_way   = '0;
-    for (int unsigned way = WayCount; way > 0; way--) begin
-      if (same_key(report_read_row[way-1], peek_key)) begin
-        peek_found = peek_in_range;
-        peek_way   = WayWidth'(way - 1);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      peek_busy_q          <= 1'b0;
-      peek_read_q          <= 1'b0;
-      slot_csr_peek_done_o <= 1'b0;
-    end else begin
-      slot_csr_peek_done_o <= peek_read_q;
-      if (peek_read_q) begin
-        peek_busy_q <= 1'b0;
-        peek_read_q <= 1'b0;
-      end else if (peek_read) begin
-        peek_read_q <= 1'b1;
-      end else if (csr_slot_peek_valid_i && !peek_busy_q) begin
-        peek_busy_q <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (csr_slot_peek_valid_i && !peek_busy_q) begin
-      peek_request_q <= csr_slot_peek_i;
-    end
-    if (peek_read_q) begin
-      slot_csr_peek_o.found    <= peek_found;
-      slot_csr_peek_o.headroom <= loop_peek_headroom;
-      slot_csr_peek_o.record   <= peek_found ? report_read_row[peek_way] : '0;
-    end
-  end
+  // Host peek
+  ptr_slot_peek u_peek (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .csr_peek_valid_i    (csr_slot_peek_valid_i),
+      .csr_peek_request_i  (csr_slot_peek_i),
+      .report_peek_read_i  (report_store_read),
+      .report_peek_set_i   (report_store_set),
+      .store_peek_row_i    (report_read_row),
+      .loop_peek_headroom_i(loop_peek_headroom),
+      .peek_store_read_o   (report_read),
+      .peek_store_set_o    (report_read_set),
+      .peek_loop_account_o (loop_peek_account),
+      .peek_csr_done_o     (slot_csr_peek_done_o),
+      .peek_csr_result_o   (slot_csr_peek_o)
+  );
 
   // Squash and take-back
-  logic          [LaneCount-1:0] order_s6;
-  slot_message_t                 message_s6;
+  slot_message_t message_s6;
 
   assign message_s6 = '{
           valid: beat_end_s6.track,
@@ -1002,12 +617,6 @@ module ptr_slot
           session: beat_end_s6.session,
           sequence_bits: beat_end_s6.sequence_bits
       };
-
-  always_comb begin
-    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-      order_s6[lane] = write_info_s6[lane].order;
-    end
-  end
 
   ptr_slot_return #(
       .EntryWidth (UndoEntryWidth),

@@ -258,6 +258,67 @@ package ptr_slot_pkg;
     return result;
   endfunction
 
+  // Writes of one cycle into the table: the lanes', then the report's
+  localparam int unsigned SlotWriteCount = LaneCount + 1;
+
+  // Only valid and key take part
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic same_key(input slot_record_t record, input slot_key_t key);
+    return record.valid && record.account == key.account && record.instrument == key.instrument;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The writes of one cycle laid over older data, in port order
+  function automatic slot_record_t lay_over(input slot_record_t record, input slot_id_t id,
+                                            input slot_write_t [SlotWriteCount-1:0] writes);
+    slot_record_t result;
+    result = record;
+    for (int unsigned index = 0; index < SlotWriteCount; index++) begin
+      result = slot_write_over(result, id, writes[index]);
+    end
+    return result;
+  endfunction
+
+  // Quote fields an entry writes besides its quantities
+  typedef struct packed {
+    logic signed [PriceWidth-1:0] bid_px;
+    logic signed [PriceWidth-1:0] ask_px;
+    logic [VersionWidth-1:0] version;
+    logic [SessionWidth-1:0] session;
+  } entry_quote_t;
+
+  // Lane state from resolve to the write stage
+  typedef struct packed {
+    logic touch;
+    logic order;
+    logic last;
+    logic [LaneCount-1:0] same_slot;
+    slot_key_t key;
+    slot_id_t id;
+    quantity_entry_t quantity;
+    entry_quote_t quote;
+    logic [MultiplierWidth-1:0] multiplier;
+    ord_replace_t replace;
+    slot_record_t settled;
+  } lane_write_t;
+
+  // Message context of a beat from the lookup stage on
+  typedef struct packed {
+    logic first;
+    acct_mode_e mode;
+    logic [AccountWidth-1:0] account;
+  } beat_context_t;
+
+  // The undo log keeps the quote part alone, because a restore never writes
+  // the holding part
+  typedef struct packed {
+    slot_id_t id;
+    logic valid;
+    logic [AccountWidth-1:0] account;
+    logic [InstrumentWidth-1:0] instrument;
+    slot_quote_t quote;
+  } slot_undo_entry_t;
+
   // Execution report handed to the slot path, valid in the cycle that ends
   // at edge r + 5 for a report whose last beat was accepted at edge r. For a
   // single-order report the open-order table has already found the order, and

@@ -28,11 +28,11 @@ module ptr_slot_report
     output logic         [SlotSetWidth-1:0] report_store_set_r9_o,
     input  slot_record_t [SlotWayCount-1:0] store_report_row_r10_i,
 
-    input slot_write_t [    LaneCount-1:0]                slot_report_lane_write_i,
-    input slot_write_t [  2*LaneCount-1:0]                slot_report_restore_write_i,
-    input logic        [InflightBeats-1:0][LaneCount-1:0] slot_report_touch_i,
-    input slot_id_t    [InflightBeats-1:0][LaneCount-1:0] slot_report_touch_id_i,
-    input slot_message_t [ReplayDepth:0]                  slot_report_undecided_i,
+    input slot_write_t   [    LaneCount-1:0]                slot_report_lane_write_i,
+    input slot_write_t   [  2*LaneCount-1:0]                slot_report_restore_write_i,
+    input logic          [InflightBeats-1:0][LaneCount-1:0] slot_report_touch_i,
+    input slot_id_t      [InflightBeats-1:0][LaneCount-1:0] slot_report_touch_id_i,
+    input slot_message_t [    ReplayDepth:0]                slot_report_undecided_i,
 
     output slot_write_t  report_slot_pending_o,
     output slot_write_t  report_slot_write_o,
@@ -239,10 +239,16 @@ module ptr_slot_report
   always_ff @(posedge clk_i) begin
     if (valid_r10) begin
       entry_r11 <= entry_r10;
-      row_r11 <= row_r10;
+      row_r11   <= row_r10;
       found_r11 <= found_r10;
-      way_r11 <= way_r10;
-      version_r11       <= quote_r10.version == entry_r10.report.version;
+      way_r11   <= way_r10;
+    end
+  end
+
+  // The version as the copy returns it, and what rewrote the quote since
+  always_ff @(posedge clk_i) begin
+    if (valid_r10) begin
+      version_r11 <= quote_r10.version == entry_r10.report.version;
       restore_quote_r11 <= restore_quote_r10;
       rewrite_early_r11 <= rewrite_r10;
     end
@@ -444,8 +450,7 @@ module ptr_slot_report
     // The quote is the one read at r + 10 only when nothing rewrote it since
     settled_r12 = found_r12 && found_r12_early && (way_r12 == way_r12_early)
         && !rewrite_r12_early && !quote_written(id_r12, slot_report_lane_write_i) &&
-        !quote_restored(id_r12, slot_report_restore_write_i) && !inflight_r12
-        && !undecided_r12;
+        !quote_restored(id_r12, slot_report_restore_write_i) && !inflight_r12 && !undecided_r12;
     live_r12 = settled_r12 && version_r12;
   end
 

@@ -33,20 +33,20 @@ module ptr_slot_return
     input logic        [AccountWidth-1:0] loop_return_account_s6_i,
     input loop_value_t                    loop_return_charge_s7_i,
 
-    input logic                                 slot_return_track_s6_i,
-    input slot_message_t                        slot_return_message_s6_i,
-    input logic [LaneCount-1:0]                 slot_return_append_s6_i,
-    input logic [LaneCount-1:0][EntryWidth-1:0] slot_return_entry_s6_i,
-    input logic                                 store_return_low_i,
-    input logic [                          2:0] slot_return_ends_in_flight_i,
+    input logic                                          slot_return_track_s6_i,
+    input slot_message_t                                 slot_return_message_s6_i,
+    input logic          [LaneCount-1:0]                 slot_return_append_s6_i,
+    input logic          [LaneCount-1:0][EntryWidth-1:0] slot_return_entry_s6_i,
+    input logic                                          store_return_low_i,
+    input logic          [          2:0]                 slot_return_ends_in_flight_i,
 
     input loop_credit_t account_return_credit_i,
 
-    output logic                                         return_slot_squash_s6_o,
-    output loop_credit_t                                 return_loop_credit_o,
+    output logic                                            return_slot_squash_s6_o,
+    output loop_credit_t                                    return_loop_credit_o,
     output logic          [2*LaneCount-1:0]                 return_store_restore_o,
     output logic          [2*LaneCount-1:0][EntryWidth-1:0] return_store_entry_o,
-    output slot_message_t [ ReplayDepth:0]                  return_report_undecided_o,
+    output slot_message_t [  ReplayDepth:0]                 return_report_undecided_o,
     output logic                                            return_ing_hold_o
 );
 
@@ -90,23 +90,23 @@ module ptr_slot_return
       .EntryWidth (EntryWidth),
       .ReplayDepth(ReplayDepth)
   ) u_undo (
-      .clk_i                 (clk_i),
-      .rst_ni                (rst_ni),
-      .slot_undo_valid_s6_i  (slot_return_valid_s6_i),
-      .slot_undo_first_s6_i  (slot_return_first_s6_i),
-      .slot_undo_ends_s6_i   (slot_return_ends_s6_i),
-      .slot_undo_track_s6_i  (slot_return_track_s6_i),
-      .slot_undo_doom_s6_i   (doom_s6),
-      .slot_undo_count_s6_i  (slot_return_count_s6_i),
-      .slot_undo_message_s6_i(slot_return_message_s6_i),
-      .slot_undo_append_s6_i (slot_return_append_s6_i),
-      .slot_undo_entry_s6_i  (slot_return_entry_s6_i),
-      .slot_undo_go_i        (store_return_low_i),
+      .clk_i                     (clk_i),
+      .rst_ni                    (rst_ni),
+      .slot_undo_valid_s6_i      (slot_return_valid_s6_i),
+      .slot_undo_first_s6_i      (slot_return_first_s6_i),
+      .slot_undo_ends_s6_i       (slot_return_ends_s6_i),
+      .slot_undo_track_s6_i      (slot_return_track_s6_i),
+      .slot_undo_doom_s6_i       (doom_s6),
+      .slot_undo_count_s6_i      (slot_return_count_s6_i),
+      .slot_undo_message_s6_i    (slot_return_message_s6_i),
+      .slot_undo_append_s6_i     (slot_return_append_s6_i),
+      .slot_undo_entry_s6_i      (slot_return_entry_s6_i),
+      .slot_undo_go_i            (store_return_low_i),
       .slot_undo_ends_in_flight_i(slot_return_ends_in_flight_i),
-      .undo_slot_restore_o   (return_store_restore_o),
-      .undo_slot_entry_o     (return_store_entry_o),
-      .undo_slot_undecided_o (return_report_undecided_o),
-      .undo_slot_hold_o      (return_ing_hold_o)
+      .undo_slot_restore_o       (return_store_restore_o),
+      .undo_slot_entry_o         (return_store_entry_o),
+      .undo_slot_undecided_o     (return_report_undecided_o),
+      .undo_slot_hold_o          (return_ing_hold_o)
   );
 
   // The loop sums the charge of the message a cycle after select, and the

@@ -13,23 +13,23 @@ module ptr_slot_undo
   import ptr_cfg_pkg::*;
   import ptr_slot_pkg::*;
 #(
-    parameter int unsigned EntryWidth = 64,
+    parameter int unsigned EntryWidth  = 64,
     parameter int unsigned ReplayDepth = 16
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                                  slot_undo_valid_s6_i,
-    input logic                                  slot_undo_first_s6_i,
-    input logic                                  slot_undo_ends_s6_i,
-    input logic                                  slot_undo_track_s6_i,
-    input logic                                  slot_undo_doom_s6_i,
-    input logic [CountWidth-1:0]                 slot_undo_count_s6_i,
-    input slot_message_t                         slot_undo_message_s6_i,
-    input logic [ LaneCount-1:0]                 slot_undo_append_s6_i,
-    input logic [ LaneCount-1:0][EntryWidth-1:0] slot_undo_entry_s6_i,
-    input logic                                  slot_undo_go_i,
-    input logic [                           2:0] slot_undo_ends_in_flight_i,
+    input logic                                           slot_undo_valid_s6_i,
+    input logic                                           slot_undo_first_s6_i,
+    input logic                                           slot_undo_ends_s6_i,
+    input logic                                           slot_undo_track_s6_i,
+    input logic                                           slot_undo_doom_s6_i,
+    input logic          [CountWidth-1:0]                 slot_undo_count_s6_i,
+    input slot_message_t                                  slot_undo_message_s6_i,
+    input logic          [ LaneCount-1:0]                 slot_undo_append_s6_i,
+    input logic          [ LaneCount-1:0][EntryWidth-1:0] slot_undo_entry_s6_i,
+    input logic                                           slot_undo_go_i,
+    input logic          [           2:0]                 slot_undo_ends_in_flight_i,
 
     output logic          [2*LaneCount-1:0]                 undo_slot_restore_o,
     output logic          [2*LaneCount-1:0][EntryWidth-1:0] undo_slot_entry_o,
@@ -67,13 +67,13 @@ module ptr_slot_undo
   } replay_t;
 
   // Append
-  logic                   append;
-  logic [RowPtrWidth-1:0] head_q;
-  logic [RowPtrWidth-1:0] message_first_q;
-  logic [RowPtrWidth-1:0] message_first;
-  logic                   message_rows_q;
-  logic                   message_rows;
-  undo_row_t              append_row;
+  logic                        append;
+  logic      [RowPtrWidth-1:0] head_q;
+  logic      [RowPtrWidth-1:0] message_first_q;
+  logic      [RowPtrWidth-1:0] message_first;
+  logic                        message_rows_q;
+  logic                        message_rows;
+  undo_row_t                   append_row;
 
   assign append = slot_undo_valid_s6_i && (|slot_undo_append_s6_i);
   assign append_row = '{valid: slot_undo_append_s6_i, entry: slot_undo_entry_s6_i};
@@ -109,14 +109,14 @@ module ptr_slot_undo
   end
 
   // Replay list
-  replay_t [ReplayDepth-1:0]                  replay_q;
-  logic    [ReplayDepth-1:0]                  live_q;
-  logic    [ReplayDepth-1:0][ReplayDepth-1:0] older_q;
-  logic                                       replay_push;
-  logic                                       replay_full;
-  logic    [ReplayIndexWidth-1:0]             push_index;
-  replay_t                                    replay_new;
-  countdown_t                                 fence_countdown;
+  replay_t    [     ReplayDepth-1:0]                  replay_q;
+  logic       [     ReplayDepth-1:0]                  live_q;
+  logic       [     ReplayDepth-1:0][ReplayDepth-1:0] older_q;
+  logic                                               replay_push;
+  logic                                               replay_full;
+  logic       [ReplayIndexWidth-1:0]                  push_index;
+  replay_t                                            replay_new;
+  countdown_t                                         fence_countdown;
 
   assign fence_countdown = countdown_t'(FenceBase)
       + countdown_t'((32'(slot_undo_count_s6_i) + LaneCount - 1) / LaneCount)
@@ -142,22 +142,22 @@ module ptr_slot_undo
 
   // Walk: the entry whose fence ends first, the older one on a tie, and for a
   // second row the entry after it in that order
-  logic [ReplayDepth-1:0][ReplayDepth-1:0] ahead;
-  logic [ReplayDepth-1:0]                  pick;
-  logic [ReplayDepth-1:0]                  pick_next;
-  logic                                    walk_any;
-  logic [ReplayIndexWidth-1:0]             walk_index;
-  logic                                    next_any;
-  logic [ReplayIndexWidth-1:0]             next_index;
-  logic                                    walk_read;
-  logic [RowPtrWidth-1:0]                  walk_next;
-  logic [RowPtrWidth-1:0]                  walk_first;
-  logic                                    walk_two;
-  logic [RowPtrWidth-1:0]                  walk_older_row;
-  logic [RowPtrWidth-1:0]                  other_next;
-  logic                                    other_read;
-  logic [RowPtrWidth-1:0]                  second_row;
-  logic                                    second_valid;
+  logic [     ReplayDepth-1:0][ReplayDepth-1:0] ahead;
+  logic [     ReplayDepth-1:0]                  pick;
+  logic [     ReplayDepth-1:0]                  pick_next;
+  logic                                         walk_any;
+  logic [ReplayIndexWidth-1:0]                  walk_index;
+  logic                                         next_any;
+  logic [ReplayIndexWidth-1:0]                  next_index;
+  logic                                         walk_read;
+  logic [     RowPtrWidth-1:0]                  walk_next;
+  logic [     RowPtrWidth-1:0]                  walk_first;
+  logic                                         walk_two;
+  logic [     RowPtrWidth-1:0]                  walk_older_row;
+  logic [     RowPtrWidth-1:0]                  other_next;
+  logic                                         other_read;
+  logic [     RowPtrWidth-1:0]                  second_row;
+  logic                                         second_valid;
 
   always_comb begin
     for (int unsigned index = 0; index < ReplayDepth; index++) begin
@@ -239,12 +239,12 @@ module ptr_slot_undo
   end
 
   // Rows, even and odd
-  logic                                 [1:0] write_ready;
-  logic                                 [1:0] read_request;
-  logic [1:0][$clog2(HalfRows)-1:0]           read_address;
-  logic [1:0][         RowWidth-1:0]          read_data;
-  logic                                       newer_odd_q;
-  logic                                       older_valid_q;
+  logic [1:0]                       write_ready;
+  logic [1:0]                       read_request;
+  logic [1:0][$clog2(HalfRows)-1:0] read_address;
+  logic [1:0][        RowWidth-1:0] read_data;
+  logic                             newer_odd_q;
+  logic                             older_valid_q;
 
   always_comb begin
     read_request = '0;

@@ -3,7 +3,7 @@ module ptr_slot_peek_chk (
     input logic clk_i,
     input logic rst_ni,
     input logic peek_busy_q,
-    input logic slot_csr_peek_done_o
+    input logic peek_csr_done_o
 );
 
   // The answer comes within 4 cycles, as a report read is never needed in
@@ -24,9 +24,8 @@ module ptr_slot_peek_chk (
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(busy_cycles_q) <= BusyLimit);
 
   peek_done_pulse_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      slot_csr_peek_done_o |=> !slot_csr_peek_done_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) peek_csr_done_o |=> !peek_csr_done_o);
 
 endmodule
 
-bind ptr_slot ptr_slot_peek_chk ptr_slot_peek_chk_i (.*);
+bind ptr_slot_peek ptr_slot_peek_chk ptr_slot_peek_chk_i (.*);

@@ -10,39 +10,44 @@ module ptr_slot_store_chk
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                                init_busy_q,
+    input logic                                            init_busy_q,
     // Only the lane reads, and the valid flags, parts and slots of the
     // writes are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [Copies-1:0]                   read_ram,
-    input logic [Copies-1:0][SlotSetWidth-1:0] read_set,
-    input slot_write_t [LaneCount-1:0] write_i,
-    input slot_write_t                 report_write_i,
-    input slot_write_t [2*LaneCount-1:0] restore_i,
+    input logic        [     Copies-1:0]                   read_ram,
+    input logic        [     Copies-1:0][SlotSetWidth-1:0] read_set,
+    input slot_write_t [  LaneCount-1:0]                   write_i,
+    input slot_write_t                                     report_write_i,
+    input slot_write_t [2*LaneCount-1:0]                   restore_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                        store_hold_o,
-    input logic                        store_low_o
+    input logic                                            store_hold_o,
+    input logic                                            store_low_o
 );
 
   // Nothing writes the table while init clears it
   init_no_write_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      init_busy_q |-> !report_write_i.valid)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) init_busy_q |-> !report_write_i.valid)
   else $error("slot table written during init");
 
   for (genvar lane = 0; lane < LaneCount; lane++) begin : g_lane
     init_no_write_lane_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        init_busy_q |-> !write_i[lane].valid);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) init_busy_q |-> !write_i[lane].valid);
 
     // Each order write was reserved by the same lane's read of the same set
     // exactly WriteDelay cycles before
     write_reserved_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        write_i[lane].valid |-> $past(read_ram[lane], WriteDelay)
-            && $past(read_set[lane], WriteDelay) == write_i[lane].set)
-    else $error("lane %0d writes set %h without a read of it %0d cycles before", lane,
-                write_i[lane].set, WriteDelay);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) write_i[lane].valid |-> $past(
+        read_ram[lane], WriteDelay
+    ) && $past(
+        read_set[lane], WriteDelay
+    ) == write_i[lane].set)
+    else
+      $error(
+          "lane %0d writes set %h without a read of it %0d cycles before",
+          lane,
+          write_i[lane].set,
+          WriteDelay
+      );
 
     // The order path writes one slot once per cycle at most
     for (genvar other = lane + 1; other < LaneCount; other++) begin : g_other
@@ -59,8 +64,9 @@ module ptr_slot_store_chk
   // ingress registers its ready), and a restore row follows a cycle with room
   for (genvar lane = 0; lane < LaneCount; lane++) begin : g_obey
     read_obeys_hold_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        read_ram[lane] |-> !$past(store_hold_o, 2))
+    assert property (@(posedge clk_i) disable iff (!rst_ni) read_ram[lane] |-> !$past(
+        store_hold_o, 2
+    ))
     else $error("lane %0d reads although the hold was up two cycles before", lane);
 
   end
@@ -77,8 +83,9 @@ module ptr_slot_store_chk
             && !restore_i[restore].parts.holding);
 
     restore_obeys_low_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        restore_i[restore].valid |-> $past(store_low_o))
+    assert property (@(posedge clk_i) disable iff (!rst_ni) restore_i[restore].valid |-> $past(
+        store_low_o
+    ))
     else $error("restore port %0d writes without room in the cycle before", restore);
   end
 

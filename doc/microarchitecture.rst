@@ -150,10 +150,10 @@ closed), unless a beat ahead claims that way or, for an empty slot, a report
 of the same set is between its arrival and its write (stages ``r + 5`` to
 ``r + 12``), because that report may still give the slot a position. A key
 that finds no such way is rejected with CAPACITY. The resolve stage lays the writes of the beats three and four ahead
-over the RAM data, so the loop sees every slot settled up to beat n-3. Once
-the loop has decided, the write stage builds each new slot record and sends it
-to every copy, where a per-bank queue holds it until the bank has a cycle
-without a read.
+over the RAM data (ptr_slot_resolve), so the loop sees every slot settled up
+to beat n-3. Once the loop has decided, the write stage (ptr_slot_write)
+builds each new slot record and sends it to every copy, where a per-bank queue
+holds it until the bank has a cycle without a read.
 
 A write names the parts of the record it changes. A quote entry writes the
 quote part (prices, live quantities, the multiplier it was judged with, its
@@ -269,7 +269,9 @@ laid over a cycle later from a register, to keep its logic off the path into
 the multipliers, but ahead of the live quantity, so our fill sees what it
 left. Reports never change a price or multiplier, so the first multiply stage
 needs nothing of it. A restore of the same cycle keeps the quote part, as in
-the store.
+the store. Restores do change prices, so a restore write to the slot from
+``r + 10`` to ``r + 12`` counts as a rewrite and leaves the report only the
+position.
 
 The write at ``r + 12`` must hold no data of the lane writes of its own cycle,
 or its logic would sit between the write stage and the lanes' resolve stage.
@@ -330,8 +332,8 @@ shifting: an entry stays at its index from the write that opens it until the
 last copy has drained it.
 
 Merge rule. In a cycle the writes are taken in port order: ``write_i`` lanes 0
-up, then ``report_write_i``, then ``restore_i``, the newer undo row's lanes 0
-up and then the older row's. A write to slot
+up, then ``report_write_i``, then ``restore_i``, the first undo row's lanes 0
+up and then the second row's. A write to slot
 (set, way) goes into the live entry of that slot if there is one, else into
 the entry that an earlier write of the same cycle opened for the slot, else it
 opens a new entry at the lowest index that was not live after the previous
@@ -510,9 +512,9 @@ with every entry of the list, all from registers. On a match the report acts
 only on the position, as for the in-flight rule. A restore write to the slot at
 ``r + 10`` to ``r + 12`` already counts as a rewrite of the quote, as before,
 so a report whose read saw the message's quote and whose multipliers took its
-prices never acts on the restored quote in the same pass. With the lane copies holding the whole quote, a restored
-quote has its prices, multiplier and version again, and reports act on it as
-on any other.
+prices never acts on the restored quote in the same pass. With the lane
+copies holding the whole quote, a restored quote has its prices, multiplier
+and version again, and reports act on it as on any other.
 
 Later messages of the same account that start within the fence are rejected
 before their first select stage and change nothing, so they leave no rows.

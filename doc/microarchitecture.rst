@@ -149,9 +149,9 @@ that holds no slot or an empty one (nothing live, held or open, version
 closed), unless a beat ahead claims that way or, for an empty slot, a report
 of the same set is between its arrival and its write (stages ``r + 5`` to
 ``r + 12``), because that report may still give the slot a position. A key
-that finds no such way is rejected with CAPACITY. The resolve stage lays the writes of the beats three and four ahead
-over the RAM data (ptr_slot_resolve), so the loop sees every slot settled up
-to beat n-3. Once the loop has decided, the write stage (ptr_slot_write)
+that finds no such way is rejected with CAPACITY. The resolve stage
+(ptr_slot_resolve) lays the writes of the beats three and four ahead over the
+RAM data, so the loop sees every slot settled up to beat n-3. Once the loop has decided, the write stage (ptr_slot_write)
 builds each new slot record and sends it to every copy, where a per-bank queue
 holds it until the bank has a cycle without a read.
 

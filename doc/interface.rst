@@ -462,7 +462,7 @@ write edge ``t + 6`` appends one row to the undo log, whatever becomes of its
 message. A row holds, for each lane that writes a quote, the slot and its key
 and quote as they stood before the write. A message that is taken back joins
 the restore list at edge ``d + 1``, where ``d`` is the select edge of its last
-beat, with the rows of its own beats. The restore reads rows in the cycle that
+beat, with the rows of its own beats. One that appended no row does not join. The restore reads rows in the cycle that
 ends at edge ``x + 1`` when the list holds a take-back with rows left after
 edge ``x`` and the write-pool count after edge ``x`` (see Ingress ready) is at
 most ``9 × LaneCount + 8``. Rows are numbered from 0 after reset in the order

@@ -1,7 +1,7 @@
 // Reject notice builder, queue and beat formatter
 //
 // The reasons of the open message are kept as one nibble per entry, since entry reasons are
-// the twelve codes 0x10 to 0x1b. When the message ends its header word, its nibbles and the
+// the thirteen codes 0x10 to 0x1c. When the message ends its header word, its nibbles and the
 // number of entries judged go into a notice buffer that puts a pushed notice at its head in
 // the next cycle, so a notice can leave at t_last + 7. The formatter cuts the head notice into
 // beats. After the header word comes one byte string, the bitmap bytes and then one reason
@@ -36,6 +36,8 @@ module ptr_dec_ntc
   localparam int unsigned NibbleWidth = 4;
   localparam int unsigned ReasonWords = MaxEntries / LaneBytes;
   localparam int unsigned BitmapWords = MaxEntries / LaneWidth;
+  localparam int unsigned ReasonIndexWidth = $clog2(ReasonWords);
+  localparam int unsigned BitmapIndexWidth = $clog2(BitmapWords);
   localparam int unsigned BitmapBytes = MaxEntries / 8;
   localparam int unsigned StringBytes = BitmapBytes + MaxEntries;
   localparam int unsigned NoticeWords = 1 + (StringBytes + LaneBytes - 1) / LaneBytes;
@@ -142,10 +144,11 @@ module ptr_dec_ntc
     logic [WindowWidth-1:0] window;
     word = '0;
     if (index < WordWidth'(BitmapWords)) begin
-      word = bitmap[index];
+      word = bitmap[index[BitmapIndexWidth-1:0]];
     end
 
-    // The reason bytes start shift bytes into the string
+    // The reason bytes start shift bytes into the string. The word index is cut to the array's
+    // width after the range test, so no read can pass the end of the array.
     offset = $signed({1'b0, OffsetWidth'(index) << ByteShift}) - $signed({1'b0, shift});
     low_word = offset >>> ByteShift;
     skew = offset[ByteShift-1:0];
@@ -154,7 +157,8 @@ module ptr_dec_ntc
       logic signed [OffsetWidth:0] source;
       source = low_word + (OffsetWidth + 1)'(half);
       if (source >= 0 && source < (OffsetWidth + 1)'(ReasonWords)) begin
-        window[half*LaneBytes*NibbleWidth+:LaneBytes*NibbleWidth] = reasons[source];
+        window[half*LaneBytes*NibbleWidth+:LaneBytes*NibbleWidth] =
+            reasons[source[ReasonIndexWidth-1:0]];
       end
     end
     window = window >> (skew * NibbleWidth);

@@ -106,8 +106,9 @@ module ptr_ord
   table_write_t report_write;
 
   function automatic ord_view_t fold_cycle(ord_view_t view, order_key_t key,
-                                           logic [SetWidth-1:0] set);
-    return fold_write(fold_write(view, key, set, commit_write), key, set, report_write);
+                                           logic [SetWidth-1:0] set, table_write_t commit,
+                                           table_write_t report);
+    return fold_write(fold_write(view, key, set, commit), key, set, report);
   endfunction
 
   // Ingest, cycle 1
@@ -378,7 +379,7 @@ module ptr_ord
     view_s2 = '0;
     if (lookup_s2) begin
       view_s2 = fold_cycle(view_of_row(bank_rdata[bank_s2][CopyOrder], ctx_s2.key), ctx_s2.key,
-                           ctx_s2.set);
+                           ctx_s2.set, commit_write, report_write);
     end
   end
 
@@ -402,8 +403,9 @@ module ptr_ord
   order_key_t message_key_q;
   logic [SetWidth-1:0] message_set_q;
 
-  assign view_s3 = fold_cycle(view_s3_q, ctx_s3.key, ctx_s3.set);
-  assign message_view = fold_cycle(message_view_q, message_key_q, message_set_q);
+  assign view_s3 = fold_cycle(view_s3_q, ctx_s3.key, ctx_s3.set, commit_write, report_write);
+  assign message_view = fold_cycle(message_view_q, message_key_q, message_set_q, commit_write,
+                                   report_write);
 
   // A small-build entry right behind its header meets the header at cycle 4
   always_comb begin
@@ -484,7 +486,7 @@ module ptr_ord
   reason_e                       message_reason_q;
   logic                          message_capacity_q;
 
-  assign view_s4 = fold_cycle(view_s4_q, ctx_s4.key, ctx_s4.set);
+  assign view_s4 = fold_cycle(view_s4_q, ctx_s4.key, ctx_s4.set, commit_write, report_write);
 
   always_comb begin
     header_view_s4 = view_s4;

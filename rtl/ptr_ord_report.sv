@@ -37,8 +37,9 @@ module ptr_ord_report
 
   // Table writes of this cycle. They never name the same way.
   function automatic ord_view_t fold_cycle(ord_view_t view, order_key_t key,
-                                           logic [SetWidth-1:0] set);
-    return fold_write(fold_write(view, key, set, commit_write_i), key, set, report_write_o);
+                                           logic [SetWidth-1:0] set, table_write_t commit,
+                                           table_write_t report);
+    return fold_write(fold_write(view, key, set, commit), key, set, report);
   endfunction
 
   // Reports in flight, stages 1 to 5. A replace whose entry meets a fill, cancel or exchange
@@ -104,7 +105,8 @@ module ptr_ord_report
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign report_view_s2 = fold_cycle(
-      view_of_row(read_row_i, report_s2.key), report_s2.key, report_s2.set
+      view_of_row(read_row_i, report_s2.key), report_s2.key, report_s2.set, commit_write_i,
+      report_write_o
   );
 
   always_ff @(posedge clk_i) begin
@@ -113,7 +115,8 @@ module ptr_ord_report
     end
   end
 
-  assign report_view_s3 = fold_cycle(report_view_s3_q, report_s3.key, report_s3.set);
+  assign report_view_s3 = fold_cycle(report_view_s3_q, report_s3.key, report_s3.set,
+                                      commit_write_i, report_write_o);
 
   // Quantity that leaves the order and what stays
   logic [QtyWidth-1:0] leave_s3;

@@ -433,14 +433,14 @@ module ptr_acct
   always_comb begin
     replace_moved_s4 = 1'b0;
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-      // Only the instrument and the side are compared
+      // Only the instrument and the whole side byte are compared
       /* verilator lint_off UNUSEDSIGNAL */
       order_entry_t entry;
       /* verilator lint_on UNUSEDSIGNAL */
       entry = order_entry_t'(beat_s4.data[lane*LaneWidth+:LaneWidth]);
       if (beat_s4.entry_valid[lane] && replace_s4[lane].valid
           && ((32'(replace_s4[lane].instrument) != entry.instrument)
-          || (replace_s4[lane].sell != (entry.side != '0)))) begin
+          || (entry.side != {7'd0, replace_s4[lane].sell}))) begin
         replace_moved_s4 = 1'b1;
       end
     end

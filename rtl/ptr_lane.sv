@@ -14,6 +14,7 @@ module ptr_lane
 
     input logic                       ing_lane_valid_s1_i,
     input logic                       ing_lane_is_order_s1_i,
+    input logic                       ing_lane_new_order_s1_i,
     input logic       [LaneWidth-1:0] ing_lane_entry_s1_i,
     input instr_rec_t                 ref_lane_instr_s2_i,
 
@@ -41,7 +42,9 @@ module ptr_lane
   /* verilator lint_off UNUSEDSIGNAL */
   order_entry_t                                 order_s1;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                                         order_side_ok_s1;
   logic                                         order_sell_s1;
+  logic                                         side_error_s1;
   side_t        [SideCount-1:0]                 side_s1;
   logic         [SideCount-1:0][PriceWidth-1:0] magnitude_s1;
   logic                                         instr_range_error_s1;
@@ -51,15 +54,18 @@ module ptr_lane
   assign quote_s1 = quote_entry_t'(ing_lane_entry_s1_i);
   assign order_s1 = order_entry_t'(ing_lane_entry_s1_i);
 
-  // Any side byte other than zero is taken as a sell
-  assign order_sell_s1 = order_s1.side != '0;
+  // Side byte, 0 buy and 1 sell. Any other value leaves both sides absent, and only a new order
+  // is rejected for it, because a replace with such a byte never matches its order.
+  assign order_side_ok_s1 = order_s1.side[7:1] == '0;
+  assign order_sell_s1 = order_s1.side[0];
+  assign side_error_s1 = ing_lane_is_order_s1_i && ing_lane_new_order_s1_i && !order_side_ok_s1;
 
   always_comb begin
     if (ing_lane_is_order_s1_i) begin
       side_s1[SideBid].price = order_s1.price;
       side_s1[SideAsk].price = order_s1.price;
-      side_s1[SideBid].qty   = order_sell_s1 ? '0 : order_s1.qty;
-      side_s1[SideAsk].qty   = order_sell_s1 ? order_s1.qty : '0;
+      side_s1[SideBid].qty   = (order_side_ok_s1 && !order_sell_s1) ? order_s1.qty : '0;
+      side_s1[SideAsk].qty   = (order_side_ok_s1 && order_sell_s1) ? order_s1.qty : '0;
     end else begin
       side_s1[SideBid].price = quote_s1.bid_px;
       side_s1[SideAsk].price = quote_s1.ask_px;
@@ -86,6 +92,7 @@ module ptr_lane
   side_t [SideCount-1:0]                 side_s2;
   logic  [SideCount-1:0][PriceWidth-1:0] magnitude_s2;
   logic                                  instr_range_error_s2;
+  logic                                  side_error_s2;
   logic                                  crossed_s2;
   logic                                  locked_s2;
 
@@ -102,6 +109,7 @@ module ptr_lane
       side_s2              <= side_s1;
       magnitude_s2         <= magnitude_s1;
       instr_range_error_s2 <= instr_range_error_s1;
+      side_error_s2        <= side_error_s1;
       crossed_s2           <= crossed_s1;
       locked_s2            <= locked_s1;
     end
@@ -161,6 +169,7 @@ module ptr_lane
   logic [    SideCount-1:0]                present_s3;
   logic                                    instr_error_s3;
   logic                                    restricted_s3;
+  logic                                    side_error_s3;
   logic                                    crossed_s3;
   logic                                    locked_s3;
   logic [    SideCount-1:0]                qty_error_s3;
@@ -184,6 +193,7 @@ module ptr_lane
       end
       instr_error_s3  <= instr_range_error_s2 || !instr_s2.valid;
       restricted_s3   <= instr_s2.restricted;
+      side_error_s3   <= side_error_s2;
       crossed_s3      <= crossed_s2;
       locked_s3       <= locked_s2;
       qty_error_s3    <= qty_error_s2;
@@ -227,6 +237,8 @@ module ptr_lane
       reason_s3 = RsnInstrument;
     end else if (restricted_s3) begin
       reason_s3 = RsnRestricted;
+    end else if (side_error_s3) begin
+      reason_s3 = RsnSide;
     end else if (crossed_s3) begin
       reason_s3 = RsnCrossed;
     end else if (locked_s3) begin

@@ -145,7 +145,7 @@ module ptr_ord
     ctx_s1.key.client_id = beat_s1.msg.header.client_id;
     ctx_s1.set = order_set(ctx_s1.key);
     ctx_s1.instrument = entry_s1.instrument[InstrumentWidth-1:0];
-    ctx_s1.sell = entry_s1.side[0];
+    ctx_s1.sell = entry_s1.side == 8'd1;
     ctx_s1.price = entry_s1.price;
     ctx_s1.quantity = entry_s1.qty;
   end
@@ -378,8 +378,15 @@ module ptr_ord
   always_comb begin
     view_s2 = '0;
     if (lookup_s2) begin
-      view_s2 = fold_cycle(view_of_row(bank_rdata[bank_s2][CopyOrder], ctx_s2.key), ctx_s2.key,
-                           ctx_s2.set, commit_write, report_write);
+      view_s2 = fold_cycle(
+        view_of_row(
+          bank_rdata[bank_s2][CopyOrder], ctx_s2.key
+        ),
+        ctx_s2.key,
+        ctx_s2.set,
+        commit_write,
+        report_write
+      );
     end
   end
 
@@ -404,8 +411,9 @@ module ptr_ord
   logic [SetWidth-1:0] message_set_q;
 
   assign view_s3 = fold_cycle(view_s3_q, ctx_s3.key, ctx_s3.set, commit_write, report_write);
-  assign message_view = fold_cycle(message_view_q, message_key_q, message_set_q, commit_write,
-                                   report_write);
+  assign message_view = fold_cycle(
+      message_view_q, message_key_q, message_set_q, commit_write, report_write
+  );
 
   // A small-build entry right behind its header meets the header at cycle 4
   always_comb begin
@@ -448,13 +456,15 @@ module ptr_ord
     logic [WayIndexWidth-1:0] way;
   } ord_flight_t;
 
-  ord_flight_t                     flight_s5;
+  ord_flight_t                       flight_s5;
   // Two edges ahead only the key matters
   /* verilator lint_off UNUSEDSIGNAL */
-  ord_flight_t                     flight_s6_q;
+  ord_flight_t                       flight_s6_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                            write_insert_s5_q;
-  logic        [WayIndexWidth-1:0] write_way_s5_q;
+  logic                              write_insert_s5_q;
+  logic        [  WayIndexWidth-1:0] write_way_s5_q;
+  logic                              write_sell_s5_q;
+  logic        [InstrumentWidth-1:0] write_instrument_s5_q;
 
   assign flight_s5.ok = valid_s5 && (ctx_s5.new_order || ctx_s5.replace)
       && (ctx_s5.entry_valid != '0) && ctx_s5.framer_ok && (ord_acct_reason_s5_o == RsnNone)
@@ -576,6 +586,9 @@ module ptr_ord
       write_way_s5_q <= ctx_s4.new_order ? (ctx_s4.first ? free_way_s4 : free_way_of(
           write_view_s4.used
       )) : write_view_s4.found_way;
+      write_sell_s5_q <= ctx_s4.new_order ? ctx_s4.sell : write_view_s4.record.sell;
+      write_instrument_s5_q <= ctx_s4.new_order ? ctx_s4.instrument
+          : write_view_s4.record.instrument;
     end
   end
 
@@ -601,8 +614,8 @@ module ptr_ord
     write_s5.way = write_way_s5_q;
     write_s5.record.valid = 1'b1;
     write_s5.record.key = ctx_s5.key;
-    write_s5.record.instrument = ctx_s5.instrument;
-    write_s5.record.sell = ctx_s5.sell;
+    write_s5.record.instrument = write_instrument_s5_q;
+    write_s5.record.sell = write_sell_s5_q;
     write_s5.record.quantity = ctx_s5.quantity;
     write_s5.record.unit = unit_s5;
     write_s5.record.notional = notional_s5;

@@ -344,6 +344,7 @@ module ptr_top
         .rst_ni                  (rst_n),
         .ing_lane_valid_s1_i     (ing_beat_s1.valid && ing_beat_s1.entry_valid[lane]),
         .ing_lane_is_order_s1_i  (ing_beat_is_order_s1),
+        .ing_lane_new_order_s1_i (ing_beat_s1.msg.header.msg_type == MsgNewOrder),
         .ing_lane_entry_s1_i     (ing_beat_s1.data[lane*LaneWidth+:LaneWidth]),
         .ref_lane_instr_s2_i     (ref_lane_instr_s2[lane]),
         .csr_lane_reject_locked_i(csr_lane_reject_locked),

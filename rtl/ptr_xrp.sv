@@ -109,6 +109,7 @@ module ptr_xrp
   logic    malformed_end_q;
   logic    account_ok;
   logic    instrument_ok;
+  logic    side_ok;
   logic    single_order;
   // The reserved bytes, the session and the price are not used
   /* verilator lint_off UNUSEDSIGNAL */
@@ -129,6 +130,7 @@ module ptr_xrp
   assign single_order = report.kind != 8'd0;
   assign account_ok = 32'(report.account) < AccountCount;
   assign instrument_ok = 32'(report.instrument) < InstrumentCount;
+  assign side_ok = report.side[7:1] == '0;
 
   assign xrp_ord_valid_o = report_valid_q && single_order && account_ok;
   assign xrp_ord_type_o = report_type_e'(report.rpt_type);
@@ -136,7 +138,9 @@ module ptr_xrp
   assign xrp_ord_client_o = report.ref_id;
   assign xrp_ord_quantity_o = report.qty;
 
-  // Quote reports and reports for no account or instrument wait for the order table's answers
+  // Quote reports and reports for no account or instrument wait for the order table's answers.
+  // A quote report with a side byte other than 0 or 1 is counted and goes no further. A
+  // single-order report ignores its side byte.
   typedef struct packed {
     logic         unknown;
     slot_report_t quote;
@@ -149,8 +153,9 @@ module ptr_xrp
     pending_s1 = '0;
     pending_s1.unknown = malformed_end_q
         || (report_valid_q && !account_ok)
-        || (report_valid_q && !single_order && !instrument_ok);
-    pending_s1.quote.valid = report_valid_q && !single_order && account_ok && instrument_ok;
+        || (report_valid_q && !single_order && !(instrument_ok && side_ok));
+    pending_s1.quote.valid = report_valid_q && !single_order && account_ok && instrument_ok
+        && side_ok;
     pending_s1.quote.order = 1'b0;
     pending_s1.quote.rpt_type = report_type_e'(report.rpt_type);
     pending_s1.quote.account = report.account[AccountWidth-1:0];

@@ -58,7 +58,7 @@ module ptr_dec_chk
     entry_reason_code_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         beat.valid && verdict.entry_reject[lane] && beat.entry_valid[lane]
-        |-> verdict.entry_reason[lane] inside {[RsnInstrument : RsnGross]});
+        |-> verdict.entry_reason[lane] inside {[RsnInstrument : RsnGross], RsnSide});
   end
 
   // Egress stream

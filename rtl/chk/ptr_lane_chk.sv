@@ -10,6 +10,7 @@ module ptr_lane_chk
     input instr_rec_t                                          ref_lane_instr_s2_i,
     input logic                                                valid_s3,
     input logic                                                instr_error_s3,
+    input logic                                                side_error_s3,
     input logic         [              1:0]                    present_s3,
     input logic         [              1:0][NotionalWidth-1:0] notional_sum_s3,
     input logic         [              1:0][NotionalWidth-1:0] notional_carry_s3,
@@ -46,8 +47,12 @@ module ptr_lane_chk
   else $error("unknown instrument not reported first");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lane_acct_result_s4_o.reason inside {RsnNone, [RsnInstrument : RsnNotional]})
+      lane_acct_result_s4_o.reason inside {RsnNone, [RsnInstrument : RsnNotional], RsnSide})
   else $error("lane reason outside the static checks");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_s3 && side_error_s3 |-> !(|present_s3))
+  else $error("order entry with a bad side byte has a side present");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !lane_acct_result_s4_o.bid_present |-> lane_acct_result_s4_o.bid_notional == '0)
@@ -85,6 +90,7 @@ bind ptr_lane ptr_lane_chk u_lane_chk (
     .ref_lane_instr_s2_i  (ref_lane_instr_s2_i),
     .valid_s3             (valid_s3),
     .instr_error_s3       (instr_error_s3),
+    .side_error_s3        (side_error_s3),
     .present_s3           (present_s3),
     .notional_sum_s3      (notional_sum_s3),
     .notional_carry_s3    (notional_carry_s3),

@@ -111,6 +111,7 @@ module ptr_acct_tb;
   int unsigned seen_configured          [         2];
   int unsigned seen_mode                [         2];
   int unsigned seen_outside_account = 0;
+  int unsigned seen_replace_bad_side = 0;
   int unsigned seen_inject = 0;
   int unsigned seen_framer_reason = 0;
   int unsigned seen_account_reason = 0;
@@ -214,7 +215,7 @@ module ptr_acct_tb;
       if (beat.entry_valid[lane] && $urandom_range(99) < 15) begin
         item.replace[lane].valid = 1'b1;
         item.replace[lane].instrument = InstrumentWidth'(entry.instrument);
-        item.replace[lane].sell = entry.side != '0;
+        item.replace[lane].sell = entry.side[0];
         item.replace[lane].quantity = QtyWidth'($urandom);
         item.replace[lane].notional = {$urandom, $urandom};
         // Instrument ids of the entry run past the table, so keep its low bits apart
@@ -538,8 +539,12 @@ module ptr_acct_tb;
           order_entry_t entry;
           entry = order_entry_t'(beat_s1.data[lane*LaneWidth+:LaneWidth]);
           if (beat_s1.entry_valid[lane] && side_s1.replace[lane].valid) begin
+            if (32'(side_s1.replace[lane].instrument) == entry.instrument && entry.side > 8'd1
+                && side_s1.replace[lane].sell == entry.side[0]) begin
+              seen_replace_bad_side++;
+            end
             if (32'(side_s1.replace[lane].instrument) != entry.instrument
-                || side_s1.replace[lane].sell != (entry.side != 0)) begin
+                || entry.side != 8'(side_s1.replace[lane].sell)) begin
               moved = 1'b1;
             end else begin
               seen_replace_kept++;
@@ -670,6 +675,7 @@ module ptr_acct_tb;
              seen_side_reason[RsnKill], seen_side_reason[RsnThrottle],
              seen_side_reason[RsnDuplicate], seen_side_reason[RsnUnknownId], seen_capacity,
              seen_replace_kept);
+    $display("replaces with a bad side byte %0d", seen_replace_bad_side);
     $display("squashed beats %0d", seen_squash);
     $display("paced: %0d updates, longest run %0d, ready low %0d cycles, pending peak %0d",
              seen_updates_in[PhasePaced], seen_longest_run, seen_ready_low[PhasePaced],
@@ -690,7 +696,8 @@ module ptr_acct_tb;
     end
     if (seen_side_reason[RsnKill] == 0 || seen_side_reason[RsnThrottle] == 0
         || seen_side_reason[RsnDuplicate] == 0 || seen_side_reason[RsnUnknownId] == 0
-        || seen_capacity == 0 || seen_replace_kept == 0 || seen_squash == 0) begin
+        || seen_capacity == 0 || seen_replace_kept == 0 || seen_squash == 0
+        || seen_replace_bad_side == 0) begin
       fail("a message-level or squash case was never produced");
     end
     if (seen_framer_reason == 0 || seen_account_reason == 0 || seen_inject == 0

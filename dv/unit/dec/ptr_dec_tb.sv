@@ -644,7 +644,7 @@ module ptr_dec_tb;
                     0, 99
                 ) < reject_odds || (late && header.msg_type == MsgNewOrder)) begin
               offer.verdict.entry_reject[lane] = 1'b1;
-              offer.verdict.entry_reason[lane] = 8'($urandom_range(RsnInstrument, RsnGross));
+              offer.verdict.entry_reason[lane] = 8'($urandom_range(RsnInstrument, RsnSide));
             end
           end
         end
@@ -733,7 +733,7 @@ module ptr_dec_tb;
           offer.beat.entry_valid[lane] = 1'b1;
           offer.beat.entry_index[lane] = EntryIndexWidth'(position - 1);
           offer.verdict.entry_reject[lane] = 1'b1;
-          offer.verdict.entry_reason[lane] = 8'($urandom_range(8'h10, 8'h1b));
+          offer.verdict.entry_reason[lane] = 8'($urandom_range(8'h10, 8'h1c));
         end
       end
       offers.push_back(offer);

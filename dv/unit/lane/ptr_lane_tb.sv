@@ -34,12 +34,15 @@ module ptr_lane_tb;
     CornerInstrumentRange,
     CornerOrderSell,
     CornerOrderBuy,
+    CornerSideInvalid,
+    CornerReplaceSideInvalid,
     CornerCount
   } corner_e;
 
   typedef struct packed {
     logic valid;
     logic is_order;
+    logic new_order;
     logic [127:0] entry;
     instr_rec_t instr;
     logic reject_locked;
@@ -74,6 +77,7 @@ module ptr_lane_tb;
       .rst_ni                  (rst_ni),
       .ing_lane_valid_s1_i     (stim_s1.valid),
       .ing_lane_is_order_s1_i  (stim_s1.is_order),
+      .ing_lane_new_order_s1_i (stim_s1.new_order),
       .ing_lane_entry_s1_i     (stim_s1.entry),
       .ref_lane_instr_s2_i     (stim_s2.instr),
       .csr_lane_reject_locked_i(stim_s1.reject_locked),
@@ -104,14 +108,23 @@ module ptr_lane_tb;
     bit collar_error;
     bit tick_error;
     bit notional_error;
+    bit side_error;
 
+    side_error = 0;
     instrument = longint'(stim.entry[31:0]);
     if (stim.is_order) begin
+      bit buy;
       bit sell;
-      sell = stim.entry[87:80] != 8'd0;
+      buy = stim.entry[87:80] == 8'd0;
+      sell = stim.entry[87:80] == 8'd1;
+      if (!buy && !sell) begin
+        if (stim.new_order) corner_hits[CornerSideInvalid]++;
+        else corner_hits[CornerReplaceSideInvalid]++;
+        side_error = stim.new_order;
+      end
       price[0] = longint'(signed'(stim.entry[63:32]));
       price[1] = price[0];
-      qty[0] = sell ? 0 : longint'(stim.entry[79:64]);
+      qty[0] = buy ? longint'(stim.entry[79:64]) : 0;
       qty[1] = sell ? longint'(stim.entry[79:64]) : 0;
       if (qty[0] != 0) corner_hits[CornerOrderBuy]++;
       if (qty[1] != 0) corner_hits[CornerOrderSell]++;
@@ -179,6 +192,7 @@ module ptr_lane_tb;
     result.valid = 1'b1;
     if (instrument_error) result.reason = RsnInstrument;
     else if (stim.instr.restricted) result.reason = RsnRestricted;
+    else if (side_error) result.reason = RsnSide;
     else if (crossed) result.reason = RsnCrossed;
     else if (locked) result.reason = RsnLocked;
     else if (qty_error) result.reason = RsnQuantity;
@@ -328,10 +342,16 @@ module ptr_lane_tb;
 
     stim.is_order = $urandom_range(0, 3) == 0;
     if (stim.is_order) begin
+      stim.new_order     = $urandom_range(0, 3) != 0;
       stim.entry[31:0]   = instrument;
       stim.entry[63:32]  = bid_price;
       stim.entry[79:64]  = bid_qty;
-      stim.entry[87:80]  = ($urandom_range(0, 1) == 0) ? 8'd0 : 8'($urandom_range(1, 255));
+      case ($urandom_range(0, 5))
+        0, 1: stim.entry[87:80] = 8'd0;
+        2, 3: stim.entry[87:80] = 8'd1;
+        4: stim.entry[87:80] = 8'($urandom_range(2, 255));
+        default: stim.entry[87:80] = 8'h80 | 8'($urandom_range(0, 1));
+      endcase
       stim.entry[95:88]  = 8'($urandom);
       stim.entry[127:96] = $urandom;
     end else begin
@@ -426,6 +446,7 @@ module ptr_lane_tb;
       if (reason_hits[code] == 0) $error("reason %h never expected", code);
       else $display("reason %h expected %0d times", code, reason_hits[code]);
     end
+    if (reason_hits[RsnSide] == 0) $error("reason %h never expected", RsnSide);
     if (reason_hits[RsnNone] == 0) $error("no entry passed");
     if (checked != EntryCount) $error("checked %0d entries, expected %0d", checked, EntryCount);
     if (errors != 0) $error("%0d mismatches", errors);

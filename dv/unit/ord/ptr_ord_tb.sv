@@ -628,7 +628,15 @@ module ptr_ord_tb;
       message.accepted = 1'b1;
       multiplier = multiplier_of(message.entry.instrument);
       order.instrument = message.entry.instrument[InstrumentWidth-1:0];
-      order.sell = message.entry.side[0];
+      order.sell = message.entry.side == 8'd1;
+      // A replace keeps the instrument and side of the order it takes over
+      if (message.kind == MsgReplace) begin
+        view = model_view(key, set, beat_cycle - 3, beat_cycle - 2);
+        if (view.found) begin
+          order.instrument = view.order.instrument;
+          order.sell = view.order.sell;
+        end
+      end
       order.quantity = message.entry.qty;
       order.unit = magnitude(message.entry.price) * longint'(multiplier);
       order.notional = order.unit * longint'(message.entry.qty);

@@ -114,6 +114,7 @@ module ptr_xrp_tb;
   int unsigned                      seen_order_missing = 0;
   int unsigned                      seen_malformed = 0;
   int unsigned                      seen_range = 0;
+  int unsigned                      seen_bad_side = 0;
   int unsigned                      seen_back_to_back = 0;
   int unsigned                      seen_first_cycle = 0;
   longint unsigned                  last_report_edge = 0;
@@ -152,6 +153,9 @@ module ptr_xrp_tb;
       if (longint'(fields.instrument) >= longint'(InstrumentCount)) begin
         expected[result_slot].unknown = 1'b1;
         seen_range++;
+      end else if (fields.side > 8'd1) begin
+        expected[result_slot].unknown = 1'b1;
+        seen_bad_side++;
       end else begin
         expected[result_slot].result = 1'b1;
         expected[result_slot].report = '0;
@@ -339,7 +343,7 @@ module ptr_xrp_tb;
     fields.session = 8'($urandom());
     fields.account = 16'($urandom_range(AccountCount - 1));
     fields.instrument = 32'($urandom_range(InstrumentCount - 1));
-    fields.side = 8'($urandom());
+    fields.side = ($urandom_range(3) == 0) ? 8'($urandom()) : 8'($urandom_range(1));
     fields.kind = ($urandom_range(2) == 0) ? 8'($urandom_range(1, 255)) : 8'($urandom_range(1));
     fields.qty = 16'($urandom());
     fields.price = $urandom();
@@ -490,6 +494,7 @@ module ptr_xrp_tb;
     if (seen_unknown != count_unknown) begin
       fail($sformatf("%0d unknown counted, expected %0d", seen_unknown, count_unknown));
     end
+    if (seen_bad_side == 0) fail("no quote report with a bad side byte");
     if (seen_quote == 0 || seen_order_found == 0 || seen_order_missing == 0 || seen_range == 0
         || seen_malformed == 0 || seen_back_to_back == 0 || seen_first_cycle == 0) begin
       fail("a report case was never produced");

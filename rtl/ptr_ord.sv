@@ -145,7 +145,7 @@ module ptr_ord
     ctx_s1.key.client_id = beat_s1.msg.header.client_id;
     ctx_s1.set = order_set(ctx_s1.key);
     ctx_s1.instrument = entry_s1.instrument[InstrumentWidth-1:0];
-    ctx_s1.sell = entry_s1.side == 8'd1;
+    ctx_s1.sell = entry_s1.side[0];
     ctx_s1.price = entry_s1.price;
     ctx_s1.quantity = entry_s1.qty;
   end
@@ -197,9 +197,6 @@ module ptr_ord
     if (valid_s3) begin
       ctx_s4    <= ctx_s3;
       lookup_s4 <= lookup_s3;
-    end
-    if (valid_s4) begin
-      ctx_s5 <= ctx_s4;
     end
   end
 
@@ -456,15 +453,13 @@ module ptr_ord
     logic [WayIndexWidth-1:0] way;
   } ord_flight_t;
 
-  ord_flight_t                       flight_s5;
+  ord_flight_t                     flight_s5;
   // Two edges ahead only the key matters
   /* verilator lint_off UNUSEDSIGNAL */
-  ord_flight_t                       flight_s6_q;
+  ord_flight_t                     flight_s6_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                              write_insert_s5_q;
-  logic        [  WayIndexWidth-1:0] write_way_s5_q;
-  logic                              write_sell_s5_q;
-  logic        [InstrumentWidth-1:0] write_instrument_s5_q;
+  logic                            write_insert_s5_q;
+  logic        [WayIndexWidth-1:0] write_way_s5_q;
 
   assign flight_s5.ok = valid_s5 && (ctx_s5.new_order || ctx_s5.replace)
       && (ctx_s5.entry_valid != '0) && ctx_s5.framer_ok && (ord_acct_reason_s5_o == RsnNone)
@@ -564,11 +559,23 @@ module ptr_ord
   end
 
   // Write of the entry beat, taken from the view of its message
-  // The write takes only the way
+  // The write takes the way, and for a replace the order's instrument and side
   /* verilator lint_off UNUSEDSIGNAL */
   ord_view_t write_view_s4;
   /* verilator lint_on UNUSEDSIGNAL */
   assign write_view_s4 = ctx_s4.first ? header_view_s4 : message_view;
+
+  // A replace keeps the instrument and side of the order it takes over. A new order with a side
+  // byte other than 0 or 1 fails SIDE and is never written, so bit 0 is enough there.
+  always_ff @(posedge clk_i) begin
+    if (valid_s4) begin
+      ctx_s5 <= ctx_s4;
+      if (ctx_s4.replace) begin
+        ctx_s5.instrument <= write_view_s4.record.instrument;
+        ctx_s5.sell       <= write_view_s4.record.sell;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -586,9 +593,6 @@ module ptr_ord
       write_way_s5_q <= ctx_s4.new_order ? (ctx_s4.first ? free_way_s4 : free_way_of(
           write_view_s4.used
       )) : write_view_s4.found_way;
-      write_sell_s5_q <= ctx_s4.new_order ? ctx_s4.sell : write_view_s4.record.sell;
-      write_instrument_s5_q <= ctx_s4.new_order ? ctx_s4.instrument
-          : write_view_s4.record.instrument;
     end
   end
 
@@ -614,8 +618,8 @@ module ptr_ord
     write_s5.way = write_way_s5_q;
     write_s5.record.valid = 1'b1;
     write_s5.record.key = ctx_s5.key;
-    write_s5.record.instrument = write_instrument_s5_q;
-    write_s5.record.sell = write_sell_s5_q;
+    write_s5.record.instrument = ctx_s5.instrument;
+    write_s5.record.sell = ctx_s5.sell;
     write_s5.record.quantity = ctx_s5.quantity;
     write_s5.record.unit = unit_s5;
     write_s5.record.notional = notional_s5;

@@ -96,6 +96,15 @@ module ptr_csr
   localparam int unsigned ShiftHighLsb = 8;
   localparam int unsigned StageIndexWidth = 16;
   localparam int unsigned KillQueryWidth = 16;
+  localparam int unsigned KillScopeLsb = 1;
+  localparam int unsigned KillScopeWidth = 2;
+  localparam int unsigned KillScopeAll = 0;
+  localparam int unsigned KillScopeSession = 1;
+  localparam int unsigned KillScopeAccount = 2;
+  localparam int unsigned KillSessionLsb = 8;
+  localparam int unsigned KillSessionWidth = 8;
+  localparam int unsigned KillAccountLsb = 16;
+  localparam int unsigned KillAccountWidth = 16;
   localparam int unsigned UpdateKindWidth = $bits(update_kind_e);
   localparam int unsigned AuditControlError = 1;
   localparam int unsigned PeekStatusBusy = 0;
@@ -145,6 +154,7 @@ module ptr_csr
     SelAuditTail,
     SelAuditDrops,
     SelStat,
+    SelKillsRefused,
     SelPeekAccount,
     SelPeekInstrument,
     SelPeekStart,
@@ -201,6 +211,7 @@ module ptr_csr
       RegAuditHead: result.select = SelAuditHead;
       RegAuditTail: result.select = SelAuditTail;
       RegAuditDrops: result.select = SelAuditDrops;
+      RegKillsRefused: result.select = SelKillsRefused;
       RegPeekAccount: result.select = SelPeekAccount;
       RegPeekInstrument: result.select = SelPeekInstrument;
       RegPeekStart: result.select = SelPeekStart;
@@ -235,6 +246,8 @@ module ptr_csr
   logic                               write_fire;
   logic                               write_error;
   logic                               commit_fire;
+  logic                               kill_refused;
+  logic                               kill_refused_fire;
   logic                               bvalid_q;
   logic         [                1:0] bresp_q;
   logic         [QueueLevelWidth-1:0] level_q;
@@ -252,16 +265,31 @@ module ptr_csr
   assign queue_full    = level_q == QueueLevelWidth'(UpdateQueueDepth);
   assign commit_kind   = update_kind_e'(csr_wdata_i[UpdateKindWidth-1:0]);
 
+  // A KILL write with scope 3, or naming a session or account past the table, is refused
+  always_comb begin
+    unique case (csr_wdata_i[KillScopeLsb+:KillScopeWidth])
+      KillScopeWidth'(KillScopeAll): kill_refused = 1'b0;
+      KillScopeWidth'(KillScopeSession):
+      kill_refused = 32'(csr_wdata_i[KillSessionLsb+:KillSessionWidth]) >= SessionCount;
+      KillScopeWidth'(KillScopeAccount):
+      kill_refused = 32'(csr_wdata_i[KillAccountLsb+:KillAccountWidth]) >= AccountCount;
+      default: kill_refused = 1'b1;
+    endcase
+  end
+
   always_comb begin
     write_error = 1'b0;
     if (write_decoded.select == SelNone) begin
       write_error = 1'b1;
     end else if (write_decoded.select == SelCommit) begin
       write_error = queue_full || (commit_kind == UpdNone);
+    end else if (write_decoded.select == SelKill) begin
+      write_error = kill_refused;
     end
   end
 
   assign commit_fire = write_fire && (write_decoded.select == SelCommit) && !write_error;
+  assign kill_refused_fire = write_fire && (write_decoded.select == SelKill) && kill_refused;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -303,7 +331,7 @@ module ptr_csr
     write_control         = write_fire && (write_decoded.select == SelControl);
     write_session_enable  = write_fire && (write_decoded.select == SelSessionEnable);
     write_seq_resync      = write_fire && (write_decoded.select == SelSeqResync);
-    write_kill            = write_fire && (write_decoded.select == SelKill);
+    write_kill            = write_fire && (write_decoded.select == SelKill) && !kill_refused;
     write_watchdog_period = write_fire && (write_decoded.select == SelWatchdogPeriod);
     write_heartbeat       = write_fire && (write_decoded.select == SelHeartbeat);
     write_kill_query      = write_fire && (write_decoded.select == SelKillQuery);
@@ -421,6 +449,17 @@ module ptr_csr
       kill_query_q <= '0;
     end else if (write_kill_query) begin
       kill_query_q <= csr_wdata_i[KillQueryWidth-1:0];
+    end
+  end
+
+  // Refused kill writes
+  logic [CsrDataWidth-1:0] kills_refused_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kills_refused_q <= '0;
+    end else if (kill_refused_fire) begin
+      kills_refused_q <= kills_refused_q + 1'b1;
     end
   end
 
@@ -733,6 +772,7 @@ module ptr_csr
       SelAuditHead: read_data = aud_csr_head_i;
       SelAuditTail: read_data = audit_tail_q;
       SelAuditDrops: read_data = aud_csr_drops_i;
+      SelKillsRefused: read_data = kills_refused_q;
       SelStat: begin
         // The decoder only selects existing counters, the guard keeps the index in range
         if (32'(read_decoded.offset) < StatCount) begin

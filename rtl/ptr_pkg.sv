@@ -296,6 +296,7 @@ package ptr_pkg;
   localparam logic [CsrAddrWidth-1:0] RegAuditTail = 12'h114;
   localparam logic [CsrAddrWidth-1:0] RegAuditDrops = 12'h118;
   localparam logic [CsrAddrWidth-1:0] RegStatBase = 12'h200;
+  localparam logic [CsrAddrWidth-1:0] RegKillsRefused = 12'h22c;
   localparam logic [CsrAddrWidth-1:0] RegPeekAccount = 12'h300;
   localparam logic [CsrAddrWidth-1:0] RegPeekInstrument = 12'h304;
   localparam logic [CsrAddrWidth-1:0] RegPeekStart = 12'h308;

@@ -162,6 +162,7 @@ module ptr_csr_tb;
   localparam logic [11:0] AddrAuditHead = 12'h110;
   localparam logic [11:0] AddrAuditTail = 12'h114;
   localparam logic [11:0] AddrAuditDrops = 12'h118;
+  localparam logic [11:0] AddrKillsRefused = 12'h22c;
   localparam logic [11:0] AddrPeekAccount = 12'h300;
   localparam logic [11:0] AddrPeekInstrument = 12'h304;
   localparam logic [11:0] AddrPeekStart = 12'h308;
@@ -172,7 +173,7 @@ module ptr_csr_tb;
   function automatic access_e access (input logic [11:0] addr);
     if (addr inside {AddrId, AddrBuild, AddrSize0, AddrSize1, AddrStatus, AddrKillState,
                      AddrKillQueryResult, AddrUpdatesApplied, AddrAuditHead,
-                     AddrAuditDrops, AddrPeekStatus}) begin
+                     AddrAuditDrops, AddrPeekStatus, AddrKillsRefused}) begin
       return AccessRead;
     end
     if (addr inside {AddrSeqResync, AddrKill, AddrHeartbeat, AddrCommit, AddrPeekStart}) begin
@@ -217,6 +218,8 @@ module ptr_csr_tb;
   int unsigned peeks_done;
   int unsigned peeks_ignored;
   logic [31:0] model_applied;
+  logic [31:0] model_kills_refused;
+  int unsigned kills_refused_seen;
 
   typedef struct packed {
     update_t update;
@@ -261,11 +264,22 @@ module ptr_csr_tb;
     for (int index = 0; index < 12; index++) model_peek_words[index] = '0;
     expected_peek_valid = 0;
     model_applied = '0;
+    model_kills_refused = '0;
     model_queue.delete();
     expected_resync = '0;
     expected_kill_valid = 1'b0;
     expected_kill_command = '0;
     expected_heartbeat = 1'b0;
+  endfunction
+
+  // Scope 3, or a session or account at or above its count
+  function automatic bit kill_refused(input logic [31:0] data);
+    case (data[2:1])
+      2'd0: return 0;
+      2'd1: return int'(data[15:8]) >= SessionCount;
+      2'd2: return int'(data[31:16]) >= AccountCount;
+      default: return 1;
+    endcase
   endfunction
 
   function automatic logic [31:0] model_read(input logic [11:0] addr);
@@ -297,6 +311,7 @@ module ptr_csr_tb;
           AddrAuditHead: value = audit_head;
           AddrAuditDrops: value = audit_drops;
           AddrPeekStatus: value = {30'd0, model_peek_found, model_peek_busy};
+          AddrKillsRefused: value = model_kills_refused;
           default: begin
             if (addr >= AddrPeekFirst) value = model_peek_words[(addr-AddrPeekFirst)>>2];
             else value = stat_value[4'((addr-12'h200)>>2)];
@@ -420,8 +435,14 @@ module ptr_csr_tb;
             case (awaddr)
               AddrSeqResync: expected_resync = wdata[SessionCount-1:0];
               AddrKill: begin
-                expected_kill_valid   = 1'b1;
-                expected_kill_command = wdata;
+                if (kill_refused(wdata)) begin
+                  response.resp = AxiRespSlverr;
+                  model_kills_refused++;
+                  kills_refused_seen++;
+                end else begin
+                  expected_kill_valid   = 1'b1;
+                  expected_kill_command = wdata;
+                end
               end
               AddrHeartbeat: expected_heartbeat = 1'b1;
               AddrPeekStart: begin
@@ -680,8 +701,8 @@ module ptr_csr_tb;
         12'h0fc,
         12'h11c,
         12'h1fc,
-        12'h22c,
         12'h230,
+        12'h234,
         12'h2fc,
         12'h340,
         12'h30a,
@@ -698,6 +719,32 @@ module ptr_csr_tb;
       axi_read(unlisted[index]);
       if (last_rresp !== AxiRespSlverr) fail($sformatf("read %h not refused", unlisted[index]));
     end
+  endtask
+
+  task automatic kill_refusals();
+    // Each refused case, its in-range neighbour, and kills and unkills alike
+    logic [31:0] commands[] = '{
+        32'h0000_0006,
+        32'h0000_0007,
+        {16'd0, 8'(SessionCount), 8'h03},
+        {16'd0, 8'hff, 8'h02},
+        {16'd0, 8'(SessionCount - 1), 8'h03},
+        {16'(AccountCount), 8'd0, 8'h05},
+        {16'hffff, 8'd0, 8'h04},
+        {16'(AccountCount - 1), 8'd0, 8'h05},
+        {16'(AccountCount - 1), 8'd0, 8'h04},
+        {16'hffff, 8'hff, 8'h01}
+    };
+    int unsigned refused_before;
+    refused_before = kills_refused_seen;
+    foreach (commands[index]) begin
+      axi_write(AddrKill, commands[index]);
+      if ((last_bresp === AxiRespSlverr) != kill_refused(commands[index])) begin
+        fail($sformatf("KILL write %h answered %0d", commands[index], last_bresp));
+      end
+      axi_read(AddrKillsRefused);
+    end
+    if (kills_refused_seen - refused_before != 6) fail("refused kill cases not all reached");
   endtask
 
   task automatic read_during_write();
@@ -803,7 +850,7 @@ module ptr_csr_tb;
     random_pops = 1'b0;
     pop_wanted <= 1'b0;
     repeat (4) @(posedge clk_i);
-    for (int unsigned addr = 32'h200; addr <= 32'h228; addr += 4) axi_read(12'(addr));
+    for (int unsigned addr = 32'h200; addr <= 32'h22c; addr += 4) axi_read(12'(addr));
     for (int unsigned addr = 32'h300; addr <= 32'h33c; addr += 4) axi_read(12'(addr));
     axi_read(AddrUpdatesApplied);
     axi_read(AddrStatus);
@@ -846,6 +893,7 @@ module ptr_csr_tb;
     reset_values();
     every_register();
     unlisted_addresses();
+    kill_refusals();
     read_during_write();
     queue_full();
     update_delay();
@@ -860,6 +908,7 @@ module ptr_csr_tb;
     if (expected_b.size() != 0 || expected_r.size() != 0) fail("responses missing");
     if (presented_on_time == 0) fail("no update presented at the UpdateDelay edge");
     if (commits_refused == 0) fail("no commit refused");
+    if (kills_refused_seen < 6) fail("too few kill writes refused");
     if (peeks_done < 20 || peeks_ignored == 0) fail("peek corners not reached");
     $display("csr %s: %0d reads, %0d writes, %0d pops, %0d refused commits, %0d peeks", BuildName,
              reads_checked, writes_checked, pops, commits_refused, peeks_done);

@@ -768,16 +768,41 @@ handshake, the second synchronizer flop, or the watchdog expiry).
   error) does not hold them back, so its later beats wait behind them. The
   first enters at edge ``k + 8``, or at ``k + 9`` behind a message that ends or
   is aborted at ``k + 8``.
+* Injection pauses in any cycle that starts with ``EgressDepth − 32`` or more
+  beats held in the egress path, counted as in Ingress ready. With
+  ``egr_tready_i`` high this does not happen.
 * With ``egr_tready_i`` high, and no mass cancel of another kill waiting, every
   mass cancel leaves by edge ``k + 8 + SessionCount + L + 4``.
+* With ``egr_tready_i`` high, whatever else waits and however often kills come,
+  every mass cancel of an all-scope or session kill (by host, pin or watchdog)
+  leaves by edge ``k + 8 + 3 × SessionCount + L + 4``, and every mass cancel of
+  an account kill leaves by edge
+  ``k + 8 + (2 × AccountCount + 1) × SessionCount + L + 4``. That is ``k + 30``
+  and ``k + 282`` in the small build, and ``k + 48`` and ``k + 16,416`` in the
+  large build.
 
 Waiting mass cancels are kept as one per session for the all-scope and session
 kills and one per account for the account kills, so a kill that finds the same
-mass cancel still waiting adds no second one. Those of the all-scope and
-session kills go first, in session order. Then the accounts follow in account
-order, each over the sessions enabled when its turn comes. For example, an
-account kill of account 9 while an all-scope kill of 8 enabled sessions is
-still being injected waits for those 8 and then sends its own 8.
+mass cancel still waiting adds no second one. They are injected in groups, and
+each group is injected to its end before the next one starts. A session group
+takes every session cancel waiting when it starts, in session order, each with
+account ``0xffff``. An account group takes one waiting account, over the
+sessions enabled when it starts, in session order. When both kinds wait, the
+groups alternate, so a session group follows an account group and an account
+group follows a session group. Accounts take their turns round-robin, from the
+account after the last one served (account 0 after reset) up, wrapping at the
+account count. While no session is enabled every waiting account is dropped at
+once and sends nothing.
+
+A session cancel that is still waiting in the session group being injected is
+not added again by a new kill. An account kill that comes while its own account
+group is being injected waits for a new turn, and then sends the account's mass
+cancels again.
+
+For example, an account kill of account 9 while an all-scope kill of 8 enabled
+sessions is still being injected waits for those 8 and then sends its own 8.
+If accounts 3 and 20 wait and account 9 was served last, account 20 goes before
+account 3, and a session group goes between them if session cancels wait.
 
 Throttle
 --------

@@ -471,11 +471,19 @@ as waiting at ``k + 6`` and stage 6 drives the framer's abort in the cycle that
 ends at ``k + 8``. The framer ignores the abort when no message is open or
 when the open message's last beat arrives at that very edge. Waiting mass
 cancels sit in one bit per session and one bit per account, so any number of
-kills fits. A request is offered to the framer as long as something waits:
-session bits first, then the account in service, then the lowest waiting
-account, which takes a copy of the enabled sessions and is served over them.
-The framer holds ``ing_tready_o`` low for one cycle before each injected beat,
-so with one-beat traffic the first mass cancel enters at ``k + 8``.
+kills fits. A request is offered to the framer as long as something waits.
+We serve the cancels in groups held in one service register: a session group
+takes a copy of every waiting session bit, and an account group takes a copy of
+the enabled sessions. A group runs to its end, and session and account groups
+alternate when both wait, so repeated all-scope kills cannot starve the
+accounts. The next account is the first waiting one at or after a round-robin
+pointer, found with the two-level search on the waiting bits masked below the
+pointer, and on all of them when the mask leaves none. Every waiting cancel is
+therefore served within one pass over the accounts, which gives the bound in
+the specification. The framer holds ``ing_tready_o`` low for one cycle before
+each injected beat, so with one-beat traffic the first mass cancel enters at
+``k + 8``. It injects only while the egress credit leaves room, because account
+kills can queue far more cancels than the credit margin holds.
 
 Throttle
 --------

@@ -31,6 +31,7 @@ module ptr_dec
     output logic                     ntc_tlast_o,
 
     output logic dec_ing_hold_o,
+    output logic dec_ing_egress_full_o,
 
     output logic                                                          dec_aud_valid_o,
     output logic [AuditRecordBeats*AuditDataWidth-1:0]                    dec_aud_record_o,
@@ -480,6 +481,7 @@ module ptr_dec
       >= CreditWidth'(EgressCreditLimit);
   assign notice_full = notice_count_d >= NoticeCountWidth'(NoticeHoldLevel);
   assign dec_ing_hold_o = egress_full || notice_full;
+  assign dec_ing_egress_full_o = egress_full;
 
   // Statistics
   logic [StatStepWidth-1:0] entries_judged;

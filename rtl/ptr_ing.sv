@@ -21,6 +21,7 @@ module ptr_ing
     input logic [TimeWidth-1:0] tod_ns_i,
     input logic                 top_ing_init_done_i,
     input logic                 top_ing_hold_i,
+    input logic                 dec_ing_egress_full_i,
 
     input  logic    [SessionCount-1:0] csr_ing_session_enable_i,
     input  logic    [SessionCount-1:0] csr_ing_seq_resync_i,
@@ -343,11 +344,13 @@ module ptr_ing
     end
   end
 
-  // Ready and kill injection slot. Injection ignores the hold, because a mass cancel adds no
-  // notice or slot write and the egress credit limit leaves room for one per session.
+  // Ready and kill injection slot. Injection waits only for room in the egress path, because a
+  // mass cancel adds no notice or slot write, and account kills can queue far more of them than
+  // the egress credit margin holds.
   logic inject_slot_d;
 
-  assign inject_slot_d = top_ing_init_done_i && kill_ing_inject_valid_i && (!open_d || ended_d);
+  assign inject_slot_d = top_ing_init_done_i && kill_ing_inject_valid_i && !dec_ing_egress_full_i
+      && (!open_d || ended_d);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -4,7 +4,8 @@
 // after the kill edge k. A copy of that state delayed to edge k + 4 is what new messages are
 // judged against, and a delay line of kill events drives the abort at k + 8 and the mass-cancel
 // requests. Waiting mass cancels are kept as one bit per session for the all-scope and session
-// kills and one bit per account for the account kills, so no number of kills can overflow them.
+// kills and one bit per account for the account kills, so no number of kills can overflow them,
+// and they are served in groups that alternate, so each waits a bounded number of cycles.
 module ptr_kill
   import ptr_pkg::*;
   import ptr_cfg_pkg::*;
@@ -188,17 +189,17 @@ module ptr_kill
     logic [AccountWidth-1:0] account;
   } seen_step_t;
 
-  seen_step_t                          seen_step_d;
-  seen_step_t [SeenDelay-1:0]          seen_step_q;
-  logic                                seen_all;
-  logic       [   SessionCount-1:0]    seen_session;
-  logic       [   AccountCount-1:0]    seen_account_q;
+  seen_step_t                    seen_step_d;
+  seen_step_t [   SeenDelay-1:0] seen_step_q;
+  logic                          seen_all;
+  logic       [SessionCount-1:0] seen_session;
+  logic       [AccountCount-1:0] seen_account_q;
 
   // The account step is registered with the command, so it enters the delay line together
   // with the state it changed and is applied one stage before the end
-  logic                    account_step_valid_q;
-  logic                    account_step_kill_q;
-  logic [AccountWidth-1:0] account_step_q;
+  logic                          account_step_valid_q;
+  logic                          account_step_kill_q;
+  logic       [AccountWidth-1:0] account_step_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -319,8 +320,6 @@ module ptr_kill
   event_t                    pending_event;
   logic   [SessionCount-1:0] pending_session_q;
   logic   [AccountCount-1:0] pending_account_q;
-  logic   [SessionCount-1:0] service_session_q;
-  logic   [AccountWidth-1:0] service_account_q;
 
   assign pending_event = event_q[PendingStage];
 
@@ -356,9 +355,9 @@ module ptr_kill
 
   function automatic logic [AccountWidth-1:0] first_account(input logic [AccountCount-1:0] bits);
     logic [GroupCount*GroupWidth-1:0] padded;
-    logic [        GroupCount-1:0] group_any;
-    logic [   GroupIndexWidth-1:0] group;
-    logic [        GroupWidth-1:0] members;
+    logic [           GroupCount-1:0] group_any;
+    logic [      GroupIndexWidth-1:0] group;
+    logic [           GroupWidth-1:0] members;
     padded = (GroupCount * GroupWidth)'(bits);
     for (int g = 0; g < GroupCount; g++) begin
       group_any[g] = |padded[g*GroupWidth+:GroupWidth];
@@ -373,65 +372,125 @@ module ptr_kill
     return AccountWidth'({group, first_member(members)});
   endfunction
 
-  // Request choice: all-scope and session kills first, then the account in service, then the
-  // next waiting account
-  logic                    take_session;
-  logic                    take_service;
-  logic                    take_account;
-  logic                    drop_account;
-  logic                    inject_fire;
-  logic [SessionWidth-1:0] request_session;
-  logic [AccountWidth-1:0] request_account_index;
-  logic [            15:0] request_account;
+  // Groups. A group is either every waiting session cancel, taken at once, or one account over
+  // the sessions enabled when its turn comes. A group runs to its end, and when both kinds wait
+  // the groups alternate, with the accounts taken round-robin from the one after the last served.
+  // That keeps the wait of every mass cancel bounded however often kills come.
+  logic [SessionCount-1:0] service_session_q;
+  logic                    service_account_valid_q;
+  logic [AccountWidth-1:0] service_account_q;
+  logic                    last_group_account_q;
+  logic [AccountWidth-1:0] account_next_q;
+  logic                    service_busy;
+  logic                    accounts_ready;
+  logic                    start_sessions;
+  logic                    start_account;
+  logic                    drop_accounts;
+  logic [AccountCount-1:0] accounts_ahead;
+  logic [AccountWidth-1:0] next_account;
 
-  assign take_session = |pending_session_q;
-  assign take_service = !take_session && (|service_session_q);
-  assign take_account = !take_session && !take_service && (|pending_account_q)
-      && (|csr_kill_session_enable_i);
-  assign drop_account = !take_session && !take_service && (|pending_account_q)
-      && !(|csr_kill_session_enable_i);
+  assign service_busy = |service_session_q;
+  assign accounts_ready = (|pending_account_q) && (|csr_kill_session_enable_i);
+  assign start_sessions = !service_busy && (|pending_session_q)
+      && (!accounts_ready || last_group_account_q);
+  assign start_account = !service_busy && accounts_ready && !start_sessions;
 
-  assign request_account_index = first_account(pending_account_q);
+  // With no session enabled an account has nothing to send, so every waiting one is dropped
+  assign drop_accounts = !(|csr_kill_session_enable_i);
 
   always_comb begin
-    request_session = first_session(csr_kill_session_enable_i);
-    request_account = 16'(request_account_index);
-    if (take_session) begin
-      request_session = first_session(pending_session_q);
-      request_account = InjectAllAccount;
-    end else if (take_service) begin
-      request_session = first_session(service_session_q);
-      request_account = 16'(service_account_q);
+    for (int unsigned account = 0; account < AccountCount; account++) begin
+      accounts_ahead[account] = pending_account_q[account]
+          && (AccountWidth'(account) >= account_next_q);
     end
   end
 
-  assign kill_ing_inject_valid_o = take_session || take_service || take_account;
+  assign next_account = first_account((|accounts_ahead) ? accounts_ahead : pending_account_q);
+
+  // Request of this cycle
+  logic                    inject_fire;
+  logic [SessionCount-1:0] request_sessions;
+  logic [SessionWidth-1:0] request_session;
+  logic [            15:0] request_account;
+
+  always_comb begin
+    request_sessions = service_session_q;
+    request_account  = service_account_valid_q ? 16'(service_account_q) : InjectAllAccount;
+    if (start_sessions) begin
+      request_sessions = pending_session_q;
+      request_account  = InjectAllAccount;
+    end else if (start_account) begin
+      request_sessions = csr_kill_session_enable_i;
+      request_account  = 16'(next_account);
+    end
+  end
+
+  assign request_session = first_session(request_sessions);
+
+  assign kill_ing_inject_valid_o = service_busy || start_sessions || start_account;
   assign kill_ing_inject_session_o = 8'(request_session);
   assign kill_ing_inject_account_o = request_account;
   assign inject_fire = kill_ing_inject_valid_o && ing_kill_inject_ready_i;
 
-  // A new kill sets its bits after the served one is cleared, so it is never lost
+  // Group state after this edge
+  logic [SessionCount-1:0] service_session_d;
+  logic [SessionCount-1:0] served;
+
+  always_comb begin
+    served = '0;
+    served[request_session] = 1'b1;
+    service_session_d = service_session_q;
+    if (inject_fire) begin
+      service_session_d = request_sessions & ~served;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      service_session_q       <= '0;
+      service_account_valid_q <= 1'b0;
+      service_account_q       <= '0;
+      last_group_account_q    <= 1'b0;
+      account_next_q          <= '0;
+    end else begin
+      service_session_q <= service_session_d;
+      if (inject_fire && start_sessions) begin
+        service_account_valid_q <= 1'b0;
+        last_group_account_q    <= 1'b0;
+      end else if (inject_fire && start_account) begin
+        service_account_valid_q <= 1'b1;
+        service_account_q       <= next_account;
+        last_group_account_q    <= 1'b1;
+        account_next_q          <= next_account + 1'b1;
+      end
+    end
+  end
+
+  // A kill sets its bits after the started group is taken out, so it is never lost. A session
+  // cancel still waiting in the session group in service is not added a second time.
   logic [SessionCount-1:0] session_set;
-  logic [SessionCount-1:0] session_served;
+  logic [SessionCount-1:0] session_taken;
   logic [AccountCount-1:0] account_set;
-  logic [AccountCount-1:0] account_served;
+  logic [AccountCount-1:0] account_taken;
 
   always_comb begin
     session_set = pending_event.session;
     if (pending_event.all) begin
       session_set |= csr_kill_session_enable_i;
     end
-    session_served = '0;
-    if (inject_fire && take_session) begin
-      session_served[request_session] = 1'b1;
+    if ((inject_fire && start_sessions) || (service_busy && !service_account_valid_q)) begin
+      session_set &= ~service_session_d;
     end
-    account_set = '0;
+    session_taken = (inject_fire && start_sessions) ? pending_session_q : '0;
+    account_set   = '0;
     if (pending_event.account_valid) begin
       account_set[pending_event.account] = 1'b1;
     end
-    account_served = '0;
-    if ((inject_fire && take_account) || drop_account) begin
-      account_served[request_account_index] = 1'b1;
+    account_taken = '0;
+    if (drop_accounts) begin
+      account_taken = '1;
+    end else if (inject_fire && start_account) begin
+      account_taken[next_account] = 1'b1;
     end
   end
 
@@ -440,21 +499,8 @@ module ptr_kill
       pending_session_q <= '0;
       pending_account_q <= '0;
     end else begin
-      pending_session_q <= (pending_session_q & ~session_served) | session_set;
-      pending_account_q <= (pending_account_q & ~account_served) | account_set;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      service_session_q <= '0;
-      service_account_q <= '0;
-    end else if (inject_fire && take_account) begin
-      service_session_q <= csr_kill_session_enable_i;
-      service_session_q[request_session] <= 1'b0;
-      service_account_q <= request_account_index;
-    end else if (inject_fire && take_service) begin
-      service_session_q[request_session] <= 1'b0;
+      pending_session_q <= (pending_session_q & ~session_taken) | session_set;
+      pending_account_q <= (pending_account_q & ~account_taken) | account_set;
     end
   end
 

@@ -124,6 +124,7 @@ module ptr_top
   logic                                                 acct_ing_update_ready;
   logic                                                 acct_init_done;
   logic                                                 dec_ing_hold;
+  logic                                                 dec_ing_egress_full;
   reason_e                                              ord_acct_reason_s5;
   logic         [     LaneCount-1:0]                    ord_acct_capacity_s5;
   logic                                                 ord_ing_hold;
@@ -265,6 +266,7 @@ module ptr_top
       .tod_ns_i                 (tod_ns_i),
       .top_ing_init_done_i      (top_init_done),
       .top_ing_hold_i           (top_ing_hold),
+      .dec_ing_egress_full_i    (dec_ing_egress_full),
       .csr_ing_session_enable_i (csr_ing_session_enable),
       .csr_ing_seq_resync_i     (csr_ing_seq_resync),
       .csr_ing_update_valid_i   (csr_ing_update_valid),
@@ -484,6 +486,7 @@ module ptr_top
       .ntc_tkeep_o          (ntc_tkeep_o),
       .ntc_tlast_o          (ntc_tlast_o),
       .dec_ing_hold_o       (dec_ing_hold),
+      .dec_ing_egress_full_o(dec_ing_egress_full),
       .dec_aud_valid_o      (dec_aud_valid),
       .dec_aud_record_o     (dec_aud_record),
       .dec_aud_stat_o       (dec_aud_stat)

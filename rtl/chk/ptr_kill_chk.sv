@@ -17,6 +17,7 @@ module ptr_kill_chk
     input logic [AccountCount-1:0] account_set,
     input logic [AccountCount-1:0] pending_account_q,
     input logic                    kill_ing_inject_valid_o,
+    input logic [SessionCount-1:0] csr_kill_session_enable_i,
     input logic                    hit_s1,
     input beat_t                   beat_s1
 );
@@ -57,6 +58,12 @@ module ptr_kill_chk
   request_while_waiting_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     pending_session_q != '0 |-> kill_ing_inject_valid_o);
+
+  // A waiting account with a session to send on is always offered, so injection never pauses
+  // while it waits and no message can slip in ahead of it
+  account_request_while_waiting_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pending_account_q != '0 && csr_kill_session_enable_i != '0 |-> kill_ing_inject_valid_o);
 endmodule
 
 bind ptr_kill ptr_kill_chk u_ptr_kill_chk (.*);

@@ -87,6 +87,7 @@ module ptr_dec_tb;
   logic [NoticeWidth/8-1:0] ntc_tkeep;
   logic ntc_tlast;
   logic hold;
+  logic egress_full;
   logic [StatCount-1:0][StatStepWidth-1:0] stat;
   logic aud_valid;
   logic [AuditRecordBeats*AuditDataWidth-1:0] aud_record;
@@ -110,6 +111,7 @@ module ptr_dec_tb;
       .ntc_tkeep_o          (ntc_tkeep),
       .ntc_tlast_o          (ntc_tlast),
       .dec_ing_hold_o       (hold),
+      .dec_ing_egress_full_o(egress_full),
       .dec_aud_valid_o      (aud_valid),
       .dec_aud_record_o     (aud_record),
       .dec_aud_stat_o       (stat)
@@ -858,6 +860,10 @@ module ptr_dec_tb;
       if (hold !== expect_hold) begin
         $error("edge %0d: hold %b, model %b (held %0d, notices %0d)", edge_now, hold, expect_hold,
                held_count, notice_count);
+        errors++;
+      end
+      if (egress_full !== (held_count >= int'(EgressCreditLimit))) begin
+        $error("edge %0d: egress full %b, model held %0d", edge_now, egress_full, held_count);
         errors++;
       end
       if (hold && phase == PhaseFullLoad) hold_in_full_load++;

@@ -29,6 +29,8 @@ module ptr_ing_tb;
   logic    [   TimeWidth-1:0] tod_ns;
   logic                       init_done;
   logic                       hold;
+  logic                       egress_part;
+  int unsigned                seen_inject_blocked = 0;
   logic    [SessionCount-1:0] session_enable;
   logic    [SessionCount-1:0] seq_resync;
   logic                       update_valid;
@@ -58,6 +60,7 @@ module ptr_ing_tb;
       .tod_ns_i                 (tod_ns),
       .top_ing_init_done_i      (init_done),
       .top_ing_hold_i           (hold),
+      .dec_ing_egress_full_i    (hold && egress_part),
       .csr_ing_session_enable_i (session_enable),
       .csr_ing_seq_resync_i     (seq_resync),
       .csr_ing_update_valid_i   (update_valid),
@@ -288,6 +291,7 @@ module ptr_ing_tb;
     tod_ns = 64'd1_000_000;
     init_done = 1'b0;
     hold = 1'b0;
+    egress_part = 1'b0;
     session_enable = '1;
     seq_resync = '0;
     update_valid = 1'b0;
@@ -343,6 +347,8 @@ module ptr_ing_tb;
       end else begin
         hold <= $urandom_range(99) < 4;
       end
+      // The egress part of the hold also keeps mass cancels out
+      egress_part <= $urandom_range(99) < 50;
 
       // Session registers
       seq_resync <= '0;
@@ -658,7 +664,9 @@ module ptr_ing_tb;
     expect_beat = next_beat;
     expect_stall = ing_tvalid && !expect_ready;
     expect_frame_stat = check_error;
-    expect_inject_ready = init_done && inject_valid && (!model_open || model_ended);
+    expect_inject_ready = init_done && inject_valid && !(hold && egress_part)
+        && (!model_open || model_ended);
+    if (init_done && inject_valid && hold && egress_part) seen_inject_blocked++;
     expect_ready = init_done && !hold && !expect_inject_ready;
     expect_kill_open = model_open && !model_ended;
   endfunction
@@ -731,7 +739,8 @@ module ptr_ing_tb;
     if (seen_seq_gap == 0 || seen_seq_duplicate == 0) begin
       fail("a sequence case was never produced");
     end
-    if (seen_inject == 0 || seen_abort_beat == 0 || seen_abort_empty == 0) begin
+    if (seen_inject == 0 || seen_abort_beat == 0 || seen_abort_empty == 0
+        || seen_inject_blocked == 0) begin
       fail("a kill case was never produced");
     end
     if (seen_pop == 0 || seen_pop_with_first == 0 || seen_stall == 0) begin

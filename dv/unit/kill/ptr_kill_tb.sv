@@ -102,6 +102,11 @@ module ptr_kill_tb;
   bit [AccountCount-1:0] pending_account;
   bit [SessionCount-1:0] service_session;
   int service_account;
+  bit service_is_account;
+  bit last_group_account;
+  int account_next;
+  int groups_alternated;
+  int accounts_wrapped;
 
   // Stimulus of the next cycle, decided before the edge that starts it
   bit next_command_valid;
@@ -125,6 +130,9 @@ module ptr_kill_tb;
     pending_account = '0;
     service_session = '0;
     service_account = 0;
+    service_is_account = 0;
+    last_group_account = 0;
+    account_next = 0;
     last_change = 0;
   endfunction
 
@@ -179,27 +187,35 @@ module ptr_kill_tb;
     return ev;
   endfunction
 
-  // Mass-cancel request the model expects in the cycle after the current edge
+  // Mass-cancel request the model expects in the cycle after the current edge. A group runs to
+  // its end, session groups and account groups alternate when both wait, and accounts are taken
+  // round-robin from the one after the last served.
   function automatic void model_request(output bit valid, output int session, output int account,
                                         output int kind);
+    bit accounts_ready;
     valid = 0;
     session = 0;
     account = 0;
     kind = 0;
-    if (pending_session != 0) begin
+    accounts_ready = (pending_account != 0) && (session_enable != 0);
+    if (service_session != 0) begin
+      valid = 1;
+      kind = 2;
+      for (int s = SessionCount - 1; s >= 0; s--) if (service_session[s]) session = s;
+      account = service_is_account ? service_account : 16'hffff;
+    end else if (pending_session != 0 && (!accounts_ready || last_group_account)) begin
       valid = 1;
       kind = 1;
       for (int s = SessionCount - 1; s >= 0; s--) if (pending_session[s]) session = s;
       account = 16'hffff;
-    end else if (service_session != 0) begin
+    end else if (accounts_ready) begin
       valid = 1;
-      kind = 2;
-      for (int s = SessionCount - 1; s >= 0; s--) if (service_session[s]) session = s;
-      account = service_account;
-    end else if (pending_account != 0) begin
-      for (int a = AccountCount - 1; a >= 0; a--) if (pending_account[a]) account = a;
-      kind = (session_enable != 0) ? 3 : 4;
-      valid = session_enable != 0;
+      kind = 3;
+      account = -1;
+      for (int a = AccountCount - 1; a >= account_next; a--) if (pending_account[a]) account = a;
+      if (account < 0) begin
+        for (int a = AccountCount - 1; a >= 0; a--) if (pending_account[a]) account = a;
+      end
       for (int s = SessionCount - 1; s >= 0; s--) if (session_enable[s]) session = s;
     end
   endfunction
@@ -395,23 +411,38 @@ module ptr_kill_tb;
       fire_sessions.push_back(want_session);
       fire_accounts.push_back(want_account);
       case (want_kind)
-        1: pending_session[want_session] = 0;
+        1: begin
+          if (last_group_account) groups_alternated++;
+          service_session = pending_session;
+          service_session[want_session] = 0;
+          service_is_account = 0;
+          last_group_account = 0;
+          pending_session = '0;
+        end
         2: service_session[want_session] = 0;
         3: begin
+          if (want_account < account_next) accounts_wrapped++;
           service_account = want_account;
           service_session = session_enable;
           service_session[want_session] = 0;
+          service_is_account = 1;
+          last_group_account = 1;
+          account_next = (want_account + 1) % AccountCount;
           pending_account[want_account] = 0;
         end
         default: ;
       endcase
     end
-    if (want_kind == 4) pending_account[want_account] = 0;
+    if (session_enable == 0) pending_account = '0;
     if (n >= 6 && event_at[(n-6)%History].valid) begin
       kill_event_t joined;
+      bit [SessionCount-1:0] joined_sessions;
       joined = event_at[(n-6)%History];
-      pending_session |= joined.session;
-      if (joined.all) pending_session |= session_enable;
+      joined_sessions = joined.session;
+      if (joined.all) joined_sessions |= session_enable;
+      // A session cancel still waiting in the session group in service is not added again
+      if (!service_is_account) joined_sessions &= ~service_session;
+      pending_session |= joined_sessions;
       if (joined.account_valid) pending_account[joined.account] = 1;
     end
     stream_edge(n, valid_seen, abort_seen);
@@ -584,6 +615,74 @@ module ptr_kill_tb;
     fires.delete();
   endtask
 
+  // Worst case of the mass-cancel bound. Account 0 is killed, its cancels start, every other
+  // account is killed, and account 0 is killed again, so its second turn comes after every other
+  // account, while all-scope and session kills come again and again. Its second mass cancels
+  // must still all be injected by k + 8 + (2 x AccountCount + 1) x SessionCount.
+  task automatic case_bound();
+    longint k;
+    longint bound;
+    longint last_fire;
+    longint last_other;
+    int enabled;
+    int per_account[int];
+    int all_scope;
+    enabled = $countones(session_enable);
+    fires.delete();
+    fire_sessions.delete();
+    fire_accounts.delete();
+    host(ScopeAccount, 1, 0, 0);
+    cycles(8);
+    for (int a = 1; a < AccountCount; a++) begin
+      host(ScopeAccount, 1, 0, a);
+      if (a % 3 == 0) host(ScopeAll, (a % 6) == 0);
+      if (a % 5 == 0) host(ScopeSession, 1, a % SessionCount);
+    end
+    k = edge_count;
+    host(ScopeAccount, 1, 0, 0);
+    bound = k + 8 + (2 * AccountCount + 1) * SessionCount;
+    while (edge_count <= bound + 8) begin
+      host(ScopeAll, 1);
+      cycles(2);
+      host(ScopeAll, 0);
+      cycles(2);
+    end
+    for (int s = 0; s < SessionCount; s++) host(ScopeSession, 0, s);
+    for (int a = 0; a < AccountCount; a++) host(ScopeAccount, 0, 0, a);
+    last_fire = 0;
+    last_other = 0;
+    all_scope = 0;
+    foreach (fires[i]) begin
+      if (fire_accounts[i] == 16'hffff) begin
+        all_scope++;
+      end else begin
+        per_account[fire_accounts[i]]++;
+        if (fire_accounts[i] == 0) last_fire = fires[i];
+        else last_other = fires[i];
+      end
+    end
+    if (per_account.num() != AccountCount) begin
+      fail($sformatf("mass cancels for %0d accounts, expected %0d", per_account.num(),
+                     AccountCount));
+    end
+    foreach (per_account[a]) begin
+      if (per_account[a] != ((a == 0) ? 2 * enabled : enabled)) begin
+        fail($sformatf("account %0d sent %0d mass cancels", a, per_account[a]));
+      end
+    end
+    if (last_fire == 0 || last_fire > bound) begin
+      fail($sformatf("account 0 done at edge %0d, bound %0d", last_fire, bound));
+    end
+    if (last_fire < last_other) fail("account 0 was not served after every other account");
+    if (all_scope < 4 * enabled) fail("too few all-scope mass cancels in the bound case");
+    $display("bound case: account 0 done %0d edges after its kill, bound %0d, %0d all-scope cancels",
+             last_fire - k, bound - k, all_scope);
+    cycles(8);
+    fires.delete();
+    fire_sessions.delete();
+    fire_accounts.delete();
+  endtask
+
   // A message paused at the kill is aborted at k + 8, and the mass cancels follow at once
   task automatic case_abort();
     longint k;
@@ -649,6 +748,7 @@ module ptr_kill_tb;
     case_pin();
     case_watchdog();
     case_abort();
+    case_bound();
     session_enable = SessionCount'(1);
     case_scopes();
     session_enable = '1;
@@ -663,6 +763,7 @@ module ptr_kill_tb;
     host(ScopeAll, 0);
     random_run(RandomCycles / 2);
 
+    if (groups_alternated == 0 || accounts_wrapped == 0) fail("group rotation never seen");
     if (messages_checked < 4000 || hits_seen < 500 || messages_checked - hits_seen < 500
         || aborts_taken < 20) begin
       fail($sformatf("too little seen: %0d messages, %0d hits, %0d aborts", messages_checked,

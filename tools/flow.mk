@@ -13,12 +13,22 @@ MACRO_MODELS := $(shell sed -e 's/\#.*//' rtl/ptr_macros.f)
 ELAB_MACROS := $(foreach model,$(MACRO_MODELS),--ours $(model) --blackbox $(basename $(notdir $(model))))
 ELAB_RULES := --rules chip --no-latches
 
+# Front-end warnings on which simulation and the netlist can differ fail the
+# check: SV-222, a function that reads a signal it does not take as an
+# argument, and SV-276, an array read that can pass the end of the array.
+ELAB_FATAL_WARNINGS := \[(SV-222|SV-276)\]
+
+# $(call elab_fatal_check,log) fails when the log holds such a warning
+elab_fatal_check = ! grep -E '$(ELAB_FATAL_WARNINGS)' $(1)
+
 # $(call elab_command,build,log)
-elab_command = gatesyn lint $(ELAB_RULES) --top ptr_top $(ELAB_MACROS) -f rtl/ptr_$(1).f > $(2) 2>&1
+elab_command = gatesyn lint $(ELAB_RULES) --top ptr_top $(ELAB_MACROS) -f rtl/ptr_$(1).f > $(2) 2>&1 \
+  && $(call elab_fatal_check,$(2))
 
 # $(call elab_lib_command,top,parameters,log) for one library module
 elab_lib_command = gatesyn lint $(ELAB_RULES) --top $(1) \
-  $$(for p in $(2); do printf -- ' -G %s' "$$p"; done) $(ELAB_MACROS) -f lint/lib.f > $(3) 2>&1
+  $$(for p in $(2); do printf -- ' -G %s' "$$p"; done) $(ELAB_MACROS) -f lint/lib.f > $(3) 2>&1 \
+  && $(call elab_fatal_check,$(3))
 
 # Presence and versions of the simulator and of synthesis
 check-tools:

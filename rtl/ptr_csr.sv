@@ -76,11 +76,6 @@ module ptr_csr
     input  peek_result_t  slot_csr_peek_i
 );
 
-  localparam int unsigned StageWordCount = 8;
-  localparam int unsigned QueuePointerWidth = $clog2(UpdateQueueDepth);
-  localparam int unsigned QueueLevelWidth = $clog2(UpdateQueueDepth + 1);
-  localparam int unsigned AgeWidth = (UpdateDelay > 2) ? $clog2(UpdateDelay) : 1;
-  localparam logic [AgeWidth-1:0] AgeMature = AgeWidth'(UpdateDelay - 1);
   localparam int unsigned WordShift = 2;
   localparam int unsigned WordWidth = CsrAddrWidth - WordShift;
   localparam int unsigned TickIndexWidth = $clog2(TickClassCount);
@@ -94,7 +89,6 @@ module ptr_csr
   localparam int unsigned StatusFull = 12;
   localparam int unsigned ShiftLowLsb = 0;
   localparam int unsigned ShiftHighLsb = 8;
-  localparam int unsigned StageIndexWidth = 16;
   localparam int unsigned KillQueryWidth = 16;
   localparam int unsigned KillScopeLsb = 1;
   localparam int unsigned KillScopeWidth = 2;
@@ -109,7 +103,6 @@ module ptr_csr
   localparam int unsigned AuditControlError = 1;
   localparam int unsigned PeekStatusBusy = 0;
   localparam int unsigned PeekStatusFound = 1;
-  localparam int unsigned PeekAccountWidth = 16;
 
   localparam logic [CsrDataWidth-1:0] BuildValue = {
     16'(DataWidth), 8'(SessionCount), 8'(LaneCount)
@@ -250,7 +243,7 @@ module ptr_csr
   logic                               kill_refused_fire;
   logic                               bvalid_q;
   logic         [                1:0] bresp_q;
-  logic         [QueueLevelWidth-1:0] level_q;
+  logic         [QueueLevelWidth-1:0] queue_level;
   logic                               queue_full;
   update_kind_e                       commit_kind;
 
@@ -262,7 +255,6 @@ module ptr_csr
   assign write_fire    = write_ready;
 
   assign write_decoded = decode(csr_awaddr_i);
-  assign queue_full    = level_q == QueueLevelWidth'(UpdateQueueDepth);
   assign commit_kind   = update_kind_e'(csr_wdata_i[UpdateKindWidth-1:0]);
 
   // A KILL write with scope 3, or naming a session or account past the table, is refused
@@ -523,196 +515,57 @@ module ptr_csr
   assign csr_aud_size_write_o = write_audit_size;
   assign csr_aud_control_write_o = write_audit_control;
 
-  // Peek registers. The request goes out one edge after the PEEK_START write, and a write
-  // while busy is ignored.
-  logic [PeekAccountWidth-1:0] peek_account_q;
-  logic [    CsrDataWidth-1:0] peek_instrument_q;
-  logic                        peek_busy_q;
-  logic                        peek_valid_q;
-  logic                        peek_found_q;
-  logic                        peek_start;
+  // Peek registers. A PEEK_START write while busy is ignored.
+  logic [PeekAccountWidth-1:0]                   peek_account;
+  logic [    CsrDataWidth-1:0]                   peek_instrument;
+  logic                                          peek_busy;
+  logic                                          peek_found;
+  logic [ PeekResultWords-1:0][CsrDataWidth-1:0] peek_words;
+  logic                                          peek_start;
 
-  assign peek_start = write_peek_start && !peek_busy_q;
+  assign peek_start = write_peek_start && !peek_busy;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      peek_account_q <= '0;
-    end else if (write_peek_account) begin
-      peek_account_q <= csr_wdata_i[PeekAccountWidth-1:0];
-    end
-  end
+  ptr_csr_peek u_peek (
+      .clk_i                      (clk_i),
+      .rst_ni                     (rst_ni),
+      .csr_peek_account_write_i   (write_peek_account),
+      .csr_peek_instrument_write_i(write_peek_instrument),
+      .csr_peek_start_i           (peek_start),
+      .csr_wdata_i                (csr_wdata_i),
+      .csr_slot_peek_valid_o      (csr_slot_peek_valid_o),
+      .csr_slot_peek_o            (csr_slot_peek_o),
+      .slot_csr_peek_done_i       (slot_csr_peek_done_i),
+      .slot_csr_peek_i            (slot_csr_peek_i),
+      .peek_csr_account_o         (peek_account),
+      .peek_csr_instrument_o      (peek_instrument),
+      .peek_csr_busy_o            (peek_busy),
+      .peek_csr_found_o           (peek_found),
+      .peek_csr_words_o           (peek_words)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      peek_instrument_q <= '0;
-    end else if (write_peek_instrument) begin
-      peek_instrument_q <= csr_wdata_i;
-    end
-  end
+  // Staging registers and update queue
+  logic [StageIndexWidth-1:0]                   stage_index;
+  logic [ StageWordCount-1:0][CsrDataWidth-1:0] stage_data;
+  logic [   CsrDataWidth-1:0]                   updates_applied;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      peek_busy_q  <= 1'b0;
-      peek_valid_q <= 1'b0;
-    end else begin
-      peek_valid_q <= peek_start;
-      if (peek_start) begin
-        peek_busy_q <= 1'b1;
-      end else if (slot_csr_peek_done_i) begin
-        peek_busy_q <= 1'b0;
-      end
-    end
-  end
-
-  assign csr_slot_peek_valid_o = peek_valid_q;
-  assign csr_slot_peek_o.account = peek_account_q;
-  assign csr_slot_peek_o.instrument = peek_instrument_q;
-
-  // Result words in register order. The slot fields read 0 when no slot holds the key.
-  logic         [PeekResultWords-1:0][CsrDataWidth-1:0] peek_words_d;
-  logic         [PeekResultWords-1:0][CsrDataWidth-1:0] peek_words_q;
-  slot_record_t                                         peek_record;
-
-  always_comb begin
-    peek_record = slot_csr_peek_i.found ? slot_csr_peek_i.record : '0;
-    peek_words_d = '0;
-    peek_words_d[0] = slot_csr_peek_i.headroom[31:0];
-    peek_words_d[1] = slot_csr_peek_i.headroom[63:32];
-    peek_words_d[2] = peek_record.quote.notional[31:0];
-    peek_words_d[3] = peek_record.quote.notional[63:32];
-    peek_words_d[4] = peek_record.holding.open_notional[31:0];
-    peek_words_d[5] = peek_record.holding.open_notional[63:32];
-    peek_words_d[6] = CsrDataWidth'(peek_record.holding.position);
-    peek_words_d[7] = {peek_record.quote.live_ask, peek_record.quote.live_bid};
-    peek_words_d[8] = CsrDataWidth'(peek_record.holding.open_buy);
-    peek_words_d[9] = CsrDataWidth'(peek_record.holding.open_sell);
-    peek_words_d[10] = peek_record.quote.version;
-    peek_words_d[11][0] = peek_record.quote.closed;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      peek_found_q <= 1'b0;
-      peek_words_q <= '0;
-    end else if (slot_csr_peek_done_i && peek_busy_q) begin
-      peek_found_q <= slot_csr_peek_i.found;
-      peek_words_q <= peek_words_d;
-    end
-  end
-
-  // The key and prices of the slot record are not shown
-  logic unused_peek;
-  assign unused_peek = ^{
-    peek_record.valid,
-    peek_record.account,
-    peek_record.instrument,
-    peek_record.quote.bid_px,
-    peek_record.quote.ask_px,
-    peek_record.quote.multiplier
-  };
-
-  // Staging registers
-  logic [StageIndexWidth-1:0]                   stage_index_q;
-  logic [ StageWordCount-1:0][CsrDataWidth-1:0] stage_data_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage_index_q <= '0;
-    end else if (write_stage_index) begin
-      stage_index_q <= csr_wdata_i[StageIndexWidth-1:0];
-    end
-  end
-
-  for (genvar index = 0; index < StageWordCount; index++) begin : g_stage
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        stage_data_q[index] <= '0;
-      end else if (write_stage_data[index]) begin
-        stage_data_q[index] <= csr_wdata_i;
-      end
-    end
-  end
-
-  // Update queue
-  update_t [ UpdateQueueDepth-1:0]               queue_entry_q;
-  logic    [ UpdateQueueDepth-1:0][AgeWidth-1:0] queue_age_q;
-  logic    [QueuePointerWidth-1:0]               head_q;
-  logic    [QueuePointerWidth-1:0]               tail_q;
-  logic                                          queue_pop;
-  update_t                                       commit_entry;
-
-  assign commit_entry.kind = commit_kind;
-  assign commit_entry.index = stage_index_q;
-  assign commit_entry.data = stage_data_q;
-
-  assign queue_pop = ing_csr_update_pop_i && csr_ing_update_valid_o;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_q <= '0;
-    end else if (queue_pop) begin
-      head_q <= head_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tail_q <= '0;
-    end else if (commit_fire) begin
-      tail_q <= tail_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      level_q <= '0;
-    end else if (commit_fire != queue_pop) begin
-      level_q <= commit_fire ? level_q + 1'b1 : level_q - 1'b1;
-    end
-  end
-
-  for (genvar index = 0; index < UpdateQueueDepth; index++) begin : g_queue
-    logic entry_push;
-    assign entry_push = commit_fire && (tail_q == index);
-
-    always_ff @(posedge clk_i) begin
-      if (entry_push) begin
-        queue_entry_q[index] <= commit_entry;
-      end
-    end
-
-    // Age counts edges since the commit and stops once the entry may be presented
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        queue_age_q[index] <= '0;
-      end else if (entry_push) begin
-        queue_age_q[index] <= '0;
-      end else if (queue_age_q[index] != AgeMature) begin
-        queue_age_q[index] <= queue_age_q[index] + 1'b1;
-      end
-    end
-  end
-
-  assign csr_ing_update_valid_o = top_csr_init_done_i && (level_q != '0) &&
-      (queue_age_q[head_q] == AgeMature);
-  // Entries are not reset, so the kind is cleared while nothing is presented
-  always_comb begin
-    csr_ing_update_o = queue_entry_q[head_q];
-    if (!csr_ing_update_valid_o) begin
-      csr_ing_update_o.kind = UpdNone;
-    end
-  end
-
-  // Updates applied
-  logic [CsrDataWidth-1:0] updates_applied_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      updates_applied_q <= '0;
-    end else if (queue_pop) begin
-      updates_applied_q <= updates_applied_q + 1'b1;
-    end
-  end
+  ptr_csr_update u_update (
+      .clk_i                         (clk_i),
+      .rst_ni                        (rst_ni),
+      .csr_update_stage_index_write_i(write_stage_index),
+      .csr_update_stage_data_write_i (write_stage_data),
+      .csr_update_commit_i           (commit_fire),
+      .csr_update_commit_kind_i      (commit_kind),
+      .csr_wdata_i                   (csr_wdata_i),
+      .top_csr_init_done_i           (top_csr_init_done_i),
+      .ing_csr_update_pop_i          (ing_csr_update_pop_i),
+      .csr_ing_update_valid_o        (csr_ing_update_valid_o),
+      .csr_ing_update_o              (csr_ing_update_o),
+      .update_csr_level_o            (queue_level),
+      .update_csr_full_o             (queue_full),
+      .update_csr_stage_index_o      (stage_index),
+      .update_csr_stage_data_o       (stage_data),
+      .update_csr_applied_o          (updates_applied)
+  );
 
   // Read channel
   decode_t                    read_decoded;
@@ -735,7 +588,7 @@ module ptr_csr
     status_value[StatusInitDone]                  = top_csr_init_done_i;
     status_value[StatusKillActive]                = kill_csr_active_i;
     status_value[StatusKillPin]                   = top_csr_kill_pin_i;
-    status_value[StatusLevelLsb+:QueueLevelWidth] = level_q;
+    status_value[StatusLevelLsb+:QueueLevelWidth] = queue_level;
     status_value[StatusFull]                      = queue_full;
   end
 
@@ -759,9 +612,9 @@ module ptr_csr
         read_data[ShiftLowLsb+:ShiftWidth]  = tick_q[read_decoded.offset[TickIndexWidth-1:0]].low_shift;
         read_data[ShiftHighLsb+:ShiftWidth] = tick_q[read_decoded.offset[TickIndexWidth-1:0]].high_shift;
       end
-      SelStageIndex: read_data[StageIndexWidth-1:0] = stage_index_q;
-      SelStageData: read_data = stage_data_q[read_decoded.offset[StageIndexBits-1:0]];
-      SelUpdatesApplied: read_data = updates_applied_q;
+      SelStageIndex: read_data[StageIndexWidth-1:0] = stage_index;
+      SelStageData: read_data = stage_data[read_decoded.offset[StageIndexBits-1:0]];
+      SelUpdatesApplied: read_data = updates_applied;
       SelAuditControl: begin
         read_data[0] = audit_enable_q;
         read_data[AuditControlError] = aud_csr_error_i;
@@ -779,15 +632,15 @@ module ptr_csr
           read_data = aud_csr_stat_i[read_decoded.offset];
         end
       end
-      SelPeekAccount: read_data[PeekAccountWidth-1:0] = peek_account_q;
-      SelPeekInstrument: read_data = peek_instrument_q;
+      SelPeekAccount: read_data[PeekAccountWidth-1:0] = peek_account;
+      SelPeekInstrument: read_data = peek_instrument;
       SelPeekStatus: begin
-        read_data[PeekStatusBusy]  = peek_busy_q;
-        read_data[PeekStatusFound] = peek_found_q;
+        read_data[PeekStatusBusy]  = peek_busy;
+        read_data[PeekStatusFound] = peek_found;
       end
       SelPeekResult: begin
         if (32'(read_decoded.offset) < PeekResultWords) begin
-          read_data = peek_words_q[read_decoded.offset];
+          read_data = peek_words[read_decoded.offset];
         end
       end
       SelSeqResync, SelKill, SelHeartbeat, SelCommit, SelPeekStart: read_data = '0;

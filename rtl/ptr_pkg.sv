@@ -46,6 +46,9 @@ package ptr_pkg;
   localparam int unsigned NoticeCreditLimit = NoticeDepth - 8;
   localparam int unsigned UpdateQueueDepth = 8;
   localparam int unsigned UpdateDelay = 2;
+  localparam int unsigned QueueLevelWidth = $clog2(UpdateQueueDepth + 1);
+  localparam int unsigned StageWordCount = 8;
+  localparam int unsigned StageIndexWidth = 16;
 
   // Report stream, as wide as the order streams. A report is 32 bytes, two
   // beats in the small build and the low half of one beat in the large build.
@@ -147,8 +150,8 @@ package ptr_pkg;
 
   typedef struct packed {
     logic [31:0] reserved;
-    logic [7:0]  flags;
-    logic [7:0]  side;
+    logic [7:0] flags;
+    logic [7:0] side;
     logic [15:0] qty;
     logic signed [31:0] price;
     logic [31:0] instrument;
@@ -303,6 +306,7 @@ package ptr_pkg;
   localparam logic [CsrAddrWidth-1:0] RegPeekStatus = 12'h30c;
   localparam logic [CsrAddrWidth-1:0] RegPeekResult = 12'h310;
   localparam int unsigned PeekResultWords = 12;
+  localparam int unsigned PeekAccountWidth = 16;
 
   localparam logic [31:0] IdValue = 32'h5054_5231;
 

@@ -15,6 +15,8 @@ rtl/ptr_lane.sv
 rtl/ptr_fence.sv
 rtl/ptr_acct.sv
 rtl/ptr_dec.sv
+rtl/ptr_csr_update.sv
+rtl/ptr_csr_peek.sv
 rtl/ptr_csr.sv
 rtl/ptr_kill.sv
 rtl/ptr_thr.sv

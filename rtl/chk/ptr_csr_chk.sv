@@ -120,9 +120,9 @@ bind ptr_csr ptr_csr_chk u_csr_chk (
     .csr_ing_update_valid_o(csr_ing_update_valid_o),
     .csr_ing_update_kind   (csr_ing_update_o.kind),
     .ing_csr_update_pop_i  (ing_csr_update_pop_i),
-    .level_q               (level_q),
+    .level_q               (queue_level),
     .commit_fire           (commit_fire),
     .peek_start            (peek_start),
-    .peek_busy_q           (peek_busy_q),
+    .peek_busy_q           (peek_busy),
     .csr_slot_peek_valid_o (csr_slot_peek_valid_o)
 );

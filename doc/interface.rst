@@ -787,12 +787,13 @@ mass cancel still waiting adds no second one. They are injected in groups, and
 each group is injected to its end before the next one starts. A session group
 takes every session cancel waiting when it starts, in session order, each with
 account ``0xffff``. An account group takes one waiting account, over the
-sessions enabled when it starts, in session order. When both kinds wait, the
-groups alternate, so a session group follows an account group and an account
-group follows a session group. Accounts take their turns round-robin, from the
-account after the last one served (account 0 after reset) up, wrapping at the
-account count. While no session is enabled every waiting account is dropped at
-once and sends nothing.
+sessions enabled when it starts, in session order. The next group is a session
+group when session cancels wait and either no account waits or the last group
+was an account group. Otherwise it is an account group. So when both kinds
+wait the groups alternate. After reset the last group counts as a session
+group. Accounts take their turns round-robin, from the account after the last
+one served (account 0 after reset) up, wrapping at the account count. While no
+session is enabled every waiting account is dropped at once and sends nothing.
 
 A session cancel that is still waiting in the session group being injected is
 not added again by a new kill. An account kill that comes while its own account

@@ -46,7 +46,7 @@ module ptr_thr
   typedef struct packed {
     logic [LevelWidth-1:0] message_level;
     logic [LevelWidth-1:0] entry_level;
-    logic [TimeWidth-1:0] last;
+    logic [TimeWidth-1:0]  last;
   } state_t;
 
   typedef struct packed {
@@ -171,15 +171,15 @@ module ptr_thr
   end
 
   // Loop results, declared here for the forwarding paths
-  logic                        result_valid_q;
+  logic                          result_valid_q;
   logic   [AccountAddrWidth-1:0] result_account_q;
-  state_t                      result_state_q;
+  state_t                        result_state_q;
 
   // Account rates, written in cycle 1 of the update and read in cycle 1 of the message
-  rate_t account_rate_rdata;
-  logic  rate_write;
-  logic  [AccountAddrWidth-1:0] rate_write_addr;
-  rate_t rate_write_data;
+  rate_t                         account_rate_rdata;
+  logic                          rate_write;
+  logic   [AccountAddrWidth-1:0] rate_write_addr;
+  rate_t                         rate_write_data;
 
   assign rate_write = init_busy_q || upd_s1.valid[OwnerAccount];
   assign rate_write_addr = init_busy_q ? init_addr_q : upd_s1.id[AccountAddrWidth-1:0];
@@ -201,8 +201,8 @@ module ptr_thr
 
   // Account levels and refill times, written back the cycle after the loop
   state_t account_state_rdata;
-  logic   state_write;
-  logic   [AccountAddrWidth-1:0] state_write_addr;
+  logic state_write;
+  logic [AccountAddrWidth-1:0] state_write_addr;
   state_t state_write_data;
 
   assign state_write = init_busy_q || result_valid_q;
@@ -320,8 +320,8 @@ module ptr_thr
   logic   [OwnerCount-1:0][   TimeWidth-1:0] last_s2;
 
   always_comb begin
-    rate_s2[OwnerSession] = session_rate_s2;
-    rate_s2[OwnerAccount] = update_now_s2[OwnerAccount] ? upd_s2.rate : account_rate_rdata;
+    rate_s2[OwnerSession]  = session_rate_s2;
+    rate_s2[OwnerAccount]  = update_now_s2[OwnerAccount] ? upd_s2.rate : account_rate_rdata;
 
     state_s2[OwnerSession] = session_state_q[msg_s2.owner_id[OwnerSession][SessionWidth-1:0]];
     if (result_valid_q
@@ -346,8 +346,7 @@ module ptr_thr
       logic [ElapsedWidth-1:0] elapsed_ahead;
       logic [   TimeWidth-1:0] last;
 
-      fresh_s2[owner] = fresh_bit(session_fresh_q, account_fresh_q, owner,
-                                  msg_s2.owner_id[owner])
+      fresh_s2[owner] = fresh_bit(session_fresh_q, account_fresh_q, owner, msg_s2.owner_id[owner])
           || update_now_s2[owner] || update_ahead1_s2[owner] || update_ahead2_s2[owner];
       stored_last = fresh_s2[owner] ? '0 : state_s2[owner].last;
       ahead1_counts = same_ahead1_s2[owner] && eligible_s3 && !update_now_s2[owner];
@@ -385,14 +384,37 @@ module ptr_thr
 
   assign entry_need_s2 = LevelWidth'(msg_s2.count) * MicroPerToken;
 
-  rate_t  [OwnerCount-1:0]                   rate_s3;
-  logic   [LevelWidth-1:0]                   account_message_read_s3;
-  logic   [LevelWidth-1:0]                   account_entry_read_s3;
-  logic   [OwnerCount-1:0][ElapsedWidth-1:0] elapsed_s3;
-  logic   [OwnerCount-1:0][   TimeWidth-1:0] last_s3;
-  logic   [OwnerCount-1:0]                   update_now_s3;
-  logic   [OwnerCount-1:0]                   update_ahead1_s3;
-  logic   [LevelWidth-1:0]                   entry_need_s3;
+  // First stage of the refill product. The rates arrive early in this cycle and the elapsed time
+  // late, so the rate's triple and the cap are made now, and cycle 3 only selects radix-4 rows.
+  localparam int unsigned BucketCount = 2;
+  localparam int unsigned BucketMessage = 0;
+  localparam int unsigned BucketEntry = 1;
+  localparam int unsigned TripleWidth = RateWidth + 2;
+
+  logic [OwnerCount-1:0][BucketCount-1:0][TripleWidth-1:0] rate_triple_s2;
+  logic [OwnerCount-1:0][BucketCount-1:0][ LevelWidth-1:0] rate_cap_s2;
+
+  always_comb begin
+    for (int unsigned owner = 0; owner < OwnerCount; owner++) begin
+      for (int unsigned bucket = 0; bucket < BucketCount; bucket++) begin
+        logic [RateWidth-1:0] rate;
+        rate = (bucket == BucketMessage) ? rate_s2[owner].message_rate : rate_s2[owner].entry_rate;
+        rate_triple_s2[owner][bucket] = TripleWidth'(rate) + {1'b0, rate, 1'b0};
+        rate_cap_s2[owner][bucket] = LevelWidth'(rate) * MicroPerToken;
+      end
+    end
+  end
+
+  rate_t [OwnerCount-1:0]                                    rate_s3;
+  logic  [LevelWidth-1:0]                                    account_message_read_s3;
+  logic  [LevelWidth-1:0]                                    account_entry_read_s3;
+  logic  [OwnerCount-1:0][ElapsedWidth-1:0]                  elapsed_s3;
+  logic  [OwnerCount-1:0][   TimeWidth-1:0]                  last_s3;
+  logic  [OwnerCount-1:0]                                    update_now_s3;
+  logic  [OwnerCount-1:0]                                    update_ahead1_s3;
+  logic  [LevelWidth-1:0]                                    entry_need_s3;
+  logic  [OwnerCount-1:0][ BucketCount-1:0][TripleWidth-1:0] rate_triple_s3;
+  logic  [OwnerCount-1:0][ BucketCount-1:0][ LevelWidth-1:0] rate_cap_s3;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -405,12 +427,14 @@ module ptr_thr
   end
 
   always_ff @(posedge clk_i) begin
-    rate_s3       <= rate_s2;
+    rate_s3                 <= rate_s2;
     account_message_read_s3 <= state_s2[OwnerAccount].message_level;
-    account_entry_read_s3 <= state_s2[OwnerAccount].entry_level;
-    elapsed_s3    <= elapsed_s2;
-    last_s3       <= last_s2;
-    entry_need_s3 <= entry_need_s2;
+    account_entry_read_s3   <= state_s2[OwnerAccount].entry_level;
+    elapsed_s3              <= elapsed_s2;
+    last_s3                 <= last_s2;
+    entry_need_s3           <= entry_need_s2;
+    rate_triple_s3          <= rate_triple_s2;
+    rate_cap_s3             <= rate_cap_s2;
   end
 
   // Cycle 3, refill amounts, caps and the refill time written back. Each bucket also gets the
@@ -432,16 +456,79 @@ module ptr_thr
     logic [TimeWidth-1:0] last;
   } refill_t;
 
-  function automatic bucket_step_t bucket_step(input logic [RateWidth-1:0] rate,
-                                               input logic [ElapsedWidth-1:0] elapsed,
-                                               input logic [LevelWidth-1:0] need,
-                                               input logic cap_ok);
+  // Second stage of the refill product, rate times elapsed in carry-save form. Each radix-4
+  // digit of the elapsed time picks 0, 1, 2 or 3 times the rate.
+  localparam int unsigned DigitCount = ElapsedWidth / 2;
+
+  logic [OwnerCount-1:0][BucketCount-1:0][DigitCount-1:0][MarginWidth-1:0] product_rows_s3;
+  logic [OwnerCount-1:0][BucketCount-1:0][MarginWidth-1:0] product_sum_s3;
+  logic [OwnerCount-1:0][BucketCount-1:0][MarginWidth-1:0] product_carry_s3;
+
+  always_comb begin
+    for (int unsigned owner = 0; owner < OwnerCount; owner++) begin
+      for (int unsigned bucket = 0; bucket < BucketCount; bucket++) begin
+        logic [RateWidth-1:0] rate;
+        rate = (bucket == BucketMessage) ? rate_s3[owner].message_rate : rate_s3[owner].entry_rate;
+        for (int unsigned digit = 0; digit < DigitCount; digit++) begin
+          logic [TripleWidth-1:0] multiple;
+          case (elapsed_s3[owner][2*digit+:2])
+            2'd1: multiple = TripleWidth'(rate);
+            2'd2: multiple = TripleWidth'({rate, 1'b0});
+            2'd3: multiple = rate_triple_s3[owner][bucket];
+            default: multiple = '0;
+          endcase
+          product_rows_s3[owner][bucket][digit] = MarginWidth'(multiple) << (2 * digit);
+        end
+      end
+    end
+  end
+
+  for (genvar owner = 0; owner < OwnerCount; owner++) begin : g_owner_product
+    for (genvar bucket = 0; bucket < BucketCount; bucket++) begin : g_bucket_product
+      ptr_csa #(
+          .Width(MarginWidth),
+          .Rows (DigitCount)
+      ) u_product_csa (
+          .rows_i (product_rows_s3[owner][bucket]),
+          .sum_o  (product_sum_s3[owner][bucket]),
+          .carry_o(product_carry_s3[owner][bucket])
+      );
+    end
+  end
+
+  // A value less a carry-save pair: one row of 3:2 counters, then a single add. The two ones of
+  // the two's complements go into the empty low bit of the carry row and the carry in.
+  function automatic logic [MarginWidth-1:0] less_pair(input logic [MarginWidth-1:0] value,
+                                                       input logic [MarginWidth-1:0] sum,
+                                                       input logic [MarginWidth-1:0] carry);
+    logic [MarginWidth-1:0] first;
+    logic [MarginWidth-1:0] second;
+    logic [MarginWidth-1:0] third;
+    logic [MarginWidth-1:0] counter_sum;
+    logic [MarginWidth-1:0] counter_carry;
+    first = value;
+    second = ~sum;
+    third = ~carry;
+    counter_sum = first ^ second ^ third;
+    counter_carry = {
+      (first[MarginWidth-2:0] & second[MarginWidth-2:0])
+        | (first[MarginWidth-2:0] & third[MarginWidth-2:0])
+        | (second[MarginWidth-2:0] & third[MarginWidth-2:0]),
+      1'b1
+    };
+    return counter_sum + counter_carry + MarginWidth'(1);
+  endfunction
+
+  function automatic bucket_step_t bucket_step(
+      input logic [LevelWidth-1:0] cap, input logic [MarginWidth-1:0] product_sum,
+      input logic [MarginWidth-1:0] product_carry, input logic [LevelWidth-1:0] need,
+      input logic cap_ok);
     bucket_step_t step;
-    step.increment = LevelWidth'(rate) * LevelWidth'(elapsed);
-    step.cap = LevelWidth'(rate) * MicroPerToken;
-    step.cap_less_need = step.cap - need;
-    step.cap_less_increment = MarginWidth'(step.cap) - MarginWidth'(step.increment);
-    step.need_less_increment = MarginWidth'(need) - MarginWidth'(step.increment);
+    step.increment = product_sum[LevelWidth-1:0] + product_carry[LevelWidth-1:0];
+    step.cap = cap;
+    step.cap_less_need = cap - need;
+    step.cap_less_increment = less_pair(MarginWidth'(cap), product_sum, product_carry);
+    step.need_less_increment = less_pair(MarginWidth'(need), product_sum, product_carry);
     step.cap_ok = cap_ok;
     return step;
   endfunction
@@ -456,10 +543,20 @@ module ptr_thr
     for (int unsigned owner = 0; owner < OwnerCount; owner++) begin
       rate_t rate;
       rate = rate_s3[owner];
-      refill_s3[owner].message = bucket_step(rate.message_rate, elapsed_s3[owner], MicroPerToken,
-                                             rate.message_rate != '0);
-      refill_s3[owner].entry = bucket_step(rate.entry_rate, elapsed_s3[owner], entry_need_s3,
-                                           32'(rate.entry_rate) >= 32'(msg_s3.count));
+      refill_s3[owner].message = bucket_step(
+        rate_cap_s3[owner][BucketMessage],
+        product_sum_s3[owner][BucketMessage],
+        product_carry_s3[owner][BucketMessage],
+        MicroPerToken,
+        rate.message_rate != '0
+      );
+      refill_s3[owner].entry = bucket_step(
+        rate_cap_s3[owner][BucketEntry],
+        product_sum_s3[owner][BucketEntry],
+        product_carry_s3[owner][BucketEntry],
+        entry_need_s3,
+        32'(rate.entry_rate) >= 32'(msg_s3.count)
+      );
       refill_s3[owner].enabled = rate.enabled;
       refill_s3[owner].last = last_s3[owner];
       if (eligible_s3 && rate.enabled && msg_s3.time_ns > last_s3[owner]) begin
@@ -477,11 +574,11 @@ module ptr_thr
   // The account record takes the result written at the edge that ends cycle 2
   always_comb begin
     account_message_level_s3 = account_message_read_s3;
-    account_entry_level_s3 = account_entry_read_s3;
+    account_entry_level_s3   = account_entry_read_s3;
     if (result_valid_q
         && (result_account_q == msg_s3.owner_id[OwnerAccount][AccountAddrWidth-1:0])) begin
       account_message_level_s3 = result_state_q.message_level;
-      account_entry_level_s3 = result_state_q.entry_level;
+      account_entry_level_s3   = result_state_q.entry_level;
     end
   end
 
@@ -513,16 +610,16 @@ module ptr_thr
   end
 
   // Cycle 4, the loop
-  logic [OwnerCount-1:0]                  fresh_s4;
-  logic [OwnerCount-1:0][LevelWidth-1:0]  message_level_s4;
-  logic [OwnerCount-1:0][LevelWidth-1:0]  entry_level_s4;
-  logic [OwnerCount-1:0]                  pass_s4;
-  logic [OwnerCount-1:0][LevelWidth-1:0]  message_keep_s4;
-  logic [OwnerCount-1:0][LevelWidth-1:0]  message_take_s4;
-  logic [OwnerCount-1:0][LevelWidth-1:0]  entry_keep_s4;
-  logic [OwnerCount-1:0][LevelWidth-1:0]  entry_take_s4;
-  logic                                   take_s4;
-  state_t [OwnerCount-1:0]                result_s4;
+  logic   [OwnerCount-1:0]                 fresh_s4;
+  logic   [OwnerCount-1:0][LevelWidth-1:0] message_level_s4;
+  logic   [OwnerCount-1:0][LevelWidth-1:0] entry_level_s4;
+  logic   [OwnerCount-1:0]                 pass_s4;
+  logic   [OwnerCount-1:0][LevelWidth-1:0] message_keep_s4;
+  logic   [OwnerCount-1:0][LevelWidth-1:0] message_take_s4;
+  logic   [OwnerCount-1:0][LevelWidth-1:0] entry_keep_s4;
+  logic   [OwnerCount-1:0][LevelWidth-1:0] entry_take_s4;
+  logic                                    take_s4;
+  state_t [OwnerCount-1:0]                 result_s4;
 
   // A fresh bucket starts full. The message just ahead on the same bucket cleared the fresh mark
   // and its result is the level to use.
@@ -534,34 +631,33 @@ module ptr_thr
     end
 
     message_level_s4[OwnerSession] = session_state_q[session].message_level;
-    entry_level_s4[OwnerSession] = session_state_q[session].entry_level;
+    entry_level_s4[OwnerSession]   = session_state_q[session].entry_level;
     if (same_ahead1_s4[OwnerAccount]) begin
       message_level_s4[OwnerAccount] = result_state_q.message_level;
-      entry_level_s4[OwnerAccount] = result_state_q.entry_level;
+      entry_level_s4[OwnerAccount]   = result_state_q.entry_level;
     end else begin
       message_level_s4[OwnerAccount] = account_message_level_s4;
-      entry_level_s4[OwnerAccount] = account_entry_level_s4;
+      entry_level_s4[OwnerAccount]   = account_entry_level_s4;
     end
 
     for (int unsigned owner = 0; owner < OwnerCount; owner++) begin
       if (fresh_s4[owner]) begin
         message_level_s4[owner] = refill_s4[owner].message.cap;
-        entry_level_s4[owner] = refill_s4[owner].entry.cap;
+        entry_level_s4[owner]   = refill_s4[owner].entry.cap;
       end
     end
   end
 
   // One bucket: refill capped at one millisecond's worth, then the take when it holds the need
-  function automatic logic bucket_holds(input logic [LevelWidth-1:0] level,
-                                        input bucket_step_t step,
-                                        output logic [LevelWidth-1:0] keep,
-                                        output logic [LevelWidth-1:0] take);
+  function automatic logic bucket_holds(
+      input logic [LevelWidth-1:0] level, input bucket_step_t step,
+      output logic [LevelWidth-1:0] keep, output logic [LevelWidth-1:0] take);
     logic signed [MarginWidth-1:0] margin;
     logic                          full;
     margin = MarginWidth'(level);
-    full = margin >= $signed(step.cap_less_increment);
-    keep = full ? step.cap : level + step.increment;
-    take = full ? step.cap_less_need : LevelWidth'(margin - $signed(step.need_less_increment));
+    full   = margin >= $signed(step.cap_less_increment);
+    keep   = full ? step.cap : level + step.increment;
+    take   = full ? step.cap_less_need : LevelWidth'(margin - $signed(step.need_less_increment));
     return step.cap_ok && (margin >= $signed(step.need_less_increment));
   endfunction
 
@@ -569,10 +665,14 @@ module ptr_thr
     for (int unsigned owner = 0; owner < OwnerCount; owner++) begin
       logic message_ok;
       logic entry_ok;
-      message_ok = bucket_holds(message_level_s4[owner], refill_s4[owner].message,
-                                message_keep_s4[owner], message_take_s4[owner]);
-      entry_ok = bucket_holds(entry_level_s4[owner], refill_s4[owner].entry,
-                              entry_keep_s4[owner], entry_take_s4[owner]);
+      message_ok = bucket_holds(
+        message_level_s4[owner],
+        refill_s4[owner].message,
+        message_keep_s4[owner],
+        message_take_s4[owner]
+      );
+      entry_ok = bucket_holds(entry_level_s4[owner], refill_s4[owner].entry, entry_keep_s4[owner],
+                              entry_take_s4[owner]);
       pass_s4[owner] = !refill_s4[owner].enabled || (message_ok && entry_ok);
     end
   end
@@ -587,7 +687,7 @@ module ptr_thr
       result_s4[owner].last = refill_s4[owner].last;
       if (eligible_s4 && refill_s4[owner].enabled) begin
         result_s4[owner].message_level = take_s4 ? message_take_s4[owner] : message_keep_s4[owner];
-        result_s4[owner].entry_level = take_s4 ? entry_take_s4[owner] : entry_keep_s4[owner];
+        result_s4[owner].entry_level   = take_s4 ? entry_take_s4[owner] : entry_keep_s4[owner];
       end
     end
   end
@@ -601,8 +701,8 @@ module ptr_thr
 
   assign session_index_s4 = msg_s4.owner_id[OwnerSession][SessionWidth-1:0];
   assign account_index_s4 = msg_s4.owner_id[OwnerAccount][AccountAddrWidth-1:0];
-  assign session_step_s4 = msg_s4.valid && msg_s4.owner_ok[OwnerSession];
-  assign account_step_s4 = msg_s4.valid && msg_s4.owner_ok[OwnerAccount];
+  assign session_step_s4  = msg_s4.valid && msg_s4.owner_ok[OwnerSession];
+  assign account_step_s4  = msg_s4.valid && msg_s4.owner_ok[OwnerAccount];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -1,7 +1,8 @@
 // Single-port RAM with one cycle of read latency. Arrays of up to 4,096 bits
-// are built from flops. Larger ones are tiled from ASAP7 SRAM macros in rows
-// (depth) and columns (width), and the row of the last read is registered to
-// pick the read data. Read data is only valid in the cycle after a read.
+// are built from flops. Larger ones are tiled from one kind of ASAP7 SRAM
+// macro in rows (depth) and columns (width), the kind with the least cost in
+// area and count, and the row of the last read is registered to pick the read
+// data. Read data is only valid in the cycle after a read.
 module ptr_ram_1p #(
     parameter int unsigned Depth = 256,
     parameter int unsigned Width = 32,
@@ -48,9 +49,8 @@ module ptr_ram_1p #(
     endcase
   endfunction
 
-  // Footprint of one macro with a 2 um keep-out on every side, in 0.01 um2.
-  // Counting the halo makes a tiling of many small macros pay for its edges.
-  function automatic longint unsigned macro_cost(macro_e macro);
+  // Footprint of one macro with a 2 um keep-out on every side, in 0.01 um2
+  function automatic longint unsigned macro_footprint(macro_e macro);
     case (macro)
       Macro2048x39: return 415070;
       Macro256x256: return 327800;
@@ -59,6 +59,20 @@ module ptr_ram_1p #(
       MacroFlops: return 0;
       default: return 0;
     endcase
+  endfunction
+
+  // Every macro is also charged the footprint of the smallest one, for its
+  // pins, its power hookup and its place in the floorplan. A tiling of many
+  // small macros must then save that much area for each extra macro, which
+  // puts a 256-deep bank of up to 256 bits into one 256x256 macro and a deep,
+  // narrow table into 2048x39 macros.
+  localparam longint unsigned MacroCharge = 53043;
+
+  function automatic longint unsigned macro_cost(macro_e macro);
+    if (macro == MacroFlops) begin
+      return 0;
+    end
+    return macro_footprint(macro) + MacroCharge;
   endfunction
 
   function automatic longint unsigned tiling_cost(macro_e macro);

@@ -37,12 +37,13 @@ MUTANT_RANDOM := dv/mutants/random_source.bin
 
 .DEFAULT_GOAL := help
 .PHONY: help lint lint-small lint-large lint-lib test elab elab-small elab-large elab-lib
-.PHONY: coverage formal mutants mutants-draw synth pnr clean
+.PHONY: coverage formal mutants mutants-draw synth pnr equiv gate clean
 
 help:
 	@echo "make lint | test | elab | mutants | mutants-draw UNITS=\"...\" COUNT=n"
 	@echo "  BUILD=small|large (default small), SEED=n (default 1), TEST=name"
 	@echo "make synth BUILD=small|large"
+	@echo "make pnr BUILD=small | equiv BUILD=small [NETLIST=synth] | gate BUILD=small"
 	@echo "  lint and elab run both builds unless BUILD is given"
 
 # Lint, Verilator and slang, on each build and on the library alone
@@ -138,7 +139,34 @@ formal:
 	if [ $$status -ne 0 ]; then echo "formal: FAILED (logs in build/formal)"; exit 1; fi; \
 	echo "formal: every proof passed (partial: only the headroom loop has a proof so far)"
 
-coverage pnr:
+# Place and route of one build from its synthesized netlist, with the checks
+# after layout
+pnr:
+	@[ -s build/$(BUILD)/synth/ptr_top.v ] || $(call synth_command,$(BUILD),build/$(BUILD)/synth)
+	@$(call pnr_command,$(BUILD),build/$(BUILD)/synth/ptr_top.v,build/$(BUILD)/pnr)
+
+# Netlists of one build: synthesized, and routed by make pnr
+NETLIST ?= routed
+SYNTH_NETLIST = build/$(BUILD)/synth/ptr_top.v
+ROUTED_NETLIST = build/$(BUILD)/pnr/results/asap7/ptr_$(BUILD)/base/6_final.v
+ifeq ($(NETLIST),synth)
+  CHECKED_NETLIST = $(SYNTH_NETLIST)
+else ifeq ($(NETLIST),routed)
+  CHECKED_NETLIST = $(ROUTED_NETLIST)
+else
+  $(error NETLIST must be synth or routed, not "$(NETLIST)")
+endif
+
+# Equivalence of the routed (or NETLIST=synth) netlist with the RTL
+equiv:
+	@$(call eq_command,$(BUILD),$(CHECKED_NETLIST),build/$(BUILD)/synth/stages,build/$(BUILD)/equiv_$(NETLIST))
+
+# Gate-level simulation of the synthesized (or NETLIST=routed) netlist from
+# unknown values: the reset check and one top-level test per GATE_TESTS
+gate:
+	@$(call gate_command,$(BUILD),$(if $(filter command line,$(origin NETLIST)),$(CHECKED_NETLIST),$(SYNTH_NETLIST)),build/$(BUILD)/gate)
+
+coverage:
 	@echo "$@: not built yet"
 	@exit 1
 

@@ -1,5 +1,5 @@
-# Barometer-PTR timing constraints. Times are in ps, the unit of the ASAP7
-# standard-cell libraries.
+# Barometer-PTR timing constraints, for synthesis and layout. Times are in ps,
+# the unit of the ASAP7 standard-cell libraries.
 
 set clock_period 3125
 set input_delay_max 1000
@@ -10,17 +10,14 @@ set output_delay_min 50
 create_clock -name clk -period $clock_period [get_ports clk_i]
 set_clock_uncertainty 50 [get_clocks clk]
 
-set async_ports [get_ports {rst_ni kill_i}]
-
-# Synchronous ports, every input that ends in _i except the clock and the
-# kill pin
-set sync_inputs [get_ports {ing_*_i rpt_*_i egr_*_i ntc_*_i csr_*_i aud_*_i tod_ns_i}]
-set_input_delay -clock clk -max $input_delay_max $sync_inputs
-set_input_delay -clock clk -min $input_delay_min $sync_inputs
+# Every port but the clock has its own late and early delay
+set inputs [all_inputs -no_clocks]
+set_input_delay -clock clk -max $input_delay_max $inputs
+set_input_delay -clock clk -min $input_delay_min $inputs
 set_output_delay -clock clk -max $output_delay_max [all_outputs]
 set_output_delay -clock clk -min $output_delay_min [all_outputs]
 
 # The reset and the kill pin have no timing relation to clk_i. Each enters
 # through its own two-flop synchronizer (the reset only at the asynchronous
 # reset pins of the reset synchronizer), so both are cut from timing.
-set_false_path -from $async_ports
+set_false_path -from [get_ports {rst_ni kill_i}]

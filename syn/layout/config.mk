@@ -1,0 +1,43 @@
+# Layout of ptr_top on ASAP7, in the variables of the OpenROAD flow. The
+# Makefile passes PTR_ROOT (the project folder), PTR_NETLIST (the synthesized
+# netlist) and PTR_BUILD.
+
+export DESIGN_NAME = ptr_top
+export DESIGN_NICKNAME = ptr_$(PTR_BUILD)
+export PLATFORM = asap7
+
+export SYNTH_NETLIST_FILES = $(PTR_NETLIST)
+export SDC_FILE = $(PTR_ROOT)/syn/ptr_top.sdc
+
+# SRAM macros, one for each model in rtl/ptr_macros.f
+PTR_MACROS := $(basename $(notdir $(shell sed -e 's/\#.*//' $(PTR_ROOT)/rtl/ptr_macros.f)))
+export ADDITIONAL_LEFS = $(foreach macro,$(PTR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PTR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Slow corner for the steps, both corners for timing
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan. The macros take most of the area, so the core is sized on the
+# whole instance area and the cells get room between the macro columns.
+export CORE_UTILIZATION = 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 4
+export PLACE_DENSITY = 0.55
+export MACRO_PLACE_HALO = 2 2
+
+# Resets are not buffered before placement, so their pins are not timed
+# until the placement step has buffered them
+export PRE_FLOORPLAN_TCL = $(PTR_ROOT)/syn/layout/data_pins_only.tcl
+export PRE_MACRO_PLACE_TCL = $(PTR_ROOT)/syn/layout/data_pins_only.tcl
+export PRE_TAPCELL_TCL = $(PTR_ROOT)/syn/layout/data_pins_only.tcl
+export PRE_PDN_TCL = $(PTR_ROOT)/syn/layout/data_pins_only.tcl
+export PRE_GLOBAL_PLACE_SKIP_IO_TCL = $(PTR_ROOT)/syn/layout/data_pins_only.tcl
+export PRE_IO_PLACEMENT_TCL = $(PTR_ROOT)/syn/layout/data_pins_only.tcl
+export PRE_GLOBAL_PLACE_TCL = $(PTR_ROOT)/syn/layout/data_pins_only.tcl
+
+# Slack of each corner and the routing state, for the checks after layout
+export POST_FINAL_REPORT_TCL = $(PTR_ROOT)/syn/layout/final_checks.tcl

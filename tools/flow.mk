@@ -33,3 +33,8 @@ check-tools:
 
 # Synthesis and timing at the slow corner
 include tools/synth.mk
+
+# Place and route, equivalence and gate-level simulation
+include tools/pnr.mk
+include tools/eq.mk
+include tools/gate.mk

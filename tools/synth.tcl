@@ -106,7 +106,8 @@ foreach list_file [setting SYN_LISTS] {
 read_rtl -top $top {*}$sources
 read_sdc [setting SYN_SDC]
 
-synthesize -effort [setting SYN_EFFORT]
+# The inner stages are kept as hints for the equivalence check
+synthesize -effort [setting SYN_EFFORT] -stages $out/stages
 
 # Netlist and reports
 set endpoint_limit 100000

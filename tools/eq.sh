@@ -1,0 +1,84 @@
+#!/bin/sh
+# Proves a netlist of ptr_top equal to the RTL with eqcheck. The reference is
+# written by gatesyn ref with the SRAM macros as black boxes, so the macros
+# are compared at their pins. Only exit 0 of eqcheck passes. The settings
+# come in the environment (tools/eq.mk).
+
+set -u
+build=$EQ_BUILD
+work=$EQ_WORK
+
+fail() {
+  echo "equivalence $build: FAILED, $1"
+  exit 1
+}
+
+command -v eqcheck > /dev/null 2>&1 || fail "eqcheck is not on PATH"
+command -v gatesyn > /dev/null 2>&1 || fail "gatesyn is not on PATH"
+[ -s "$EQ_NETLIST" ] || fail "$EQ_NETLIST is missing"
+[ -d "$EQ_STAGES" ] || fail "$EQ_STAGES is missing, synthesize again to write the stages"
+
+# eqcheck refuses a path through a symbolic link and inputs in its working
+# folder, so it runs in the real folder with the inputs one folder below
+rm -rf "$work"
+mkdir -p "$work/in"
+work=$(cd "$work" && pwd -P)
+cp "$EQ_NETLIST" "$work/in/net.v"
+cp -r "$EQ_STAGES" "$work/in/stages"
+
+sources=$(sed -e 's/#.*//' -e 's#//.*##' "$EQ_LISTS")
+boxes=""
+for macro in $EQ_MACROS; do
+  boxes="$boxes --blackbox $macro"
+done
+libs=""
+for lib in $EQ_LIBS; do
+  libs="$libs --lib $lib"
+done
+echo "equivalence $build: writing the reference"
+gatesyn ref --top ptr_top $libs $boxes --findings "$work/in/findings.txt" \
+  -o "$work/in/ref.v" $sources > "$work/ref.log" 2>&1 \
+  || { tail -n 20 "$work/ref.log"; fail "gatesyn ref ended with an error (log in $work/ref.log)"; }
+
+# The findings name x, undriven values and the like that the check must know
+if grep -qE '^(x|z|undriven|full_case|parallel_case) ' "$work/in/findings.txt"; then
+  care=dont_care
+else
+  care=free
+fi
+
+lib_list=""
+for lib in $EQ_LIBS; do
+  lib_list="$lib_list${lib_list:+, }'$lib'"
+done
+cat > "$work/job.yaml" <<JOB
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/net.v', 'in/ref.v.boxes']
+verilog_design1_top: 'ptr_top'
+verilog_design2_top: 'ptr_top'
+liberty_files: [$lib_list]
+mode: replace
+golden_x: $care
+coarse_cells: true
+clock: ['clk_i']
+hints: ['in/stages']
+budget_wall_s: $EQ_WALL
+threads: $EQ_THREADS
+report_json: 'report.json'
+log_file: 'eqcheck.log'
+JOB
+
+echo "equivalence $build: proving $EQ_NETLIST, at most $EQ_WALL s"
+start=$(date +%s)
+(cd "$work" && eqcheck --config job.yaml) > "$work/eqcheck.out" 2>&1
+status=$?
+end=$(date +%s)
+tail -n 15 "$work/eqcheck.out"
+echo "equivalence $build: eqcheck ran $((end - start)) s and ended with $status"
+case $status in
+  0) echo "equivalence $build: equivalent" ;;
+  1) fail "the netlist differs from the RTL (report in $work)" ;;
+  2) fail "no answer within the budget, which does not count as a pass (report in $work)" ;;
+  *) fail "eqcheck refused the job or could not run (status $status, log in $work)" ;;
+esac

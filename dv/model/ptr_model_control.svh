@@ -132,7 +132,7 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     if (addr >= RegTickThreshold0 && addr <= RegTickShift3) return 1'b1;
     if (addr >= RegStageIndex && addr <= RegUpdatesApplied) return 1'b1;
     if (addr >= RegAuditControl && addr <= RegAuditDrops) return 1'b1;
-    if (addr >= RegMsgIn && addr <= RegStallCycles) return 1'b1;
+    if (addr >= RegMsgIn && addr <= RegKillsRefused) return 1'b1;
     if (addr >= RegPeekAccount && addr <= RegPeekFlags) return 1'b1;
     return 1'b0;
   endfunction
@@ -240,6 +240,11 @@ virtual class ptr_model_control extends ptr_model_message_flow;
             from_pin: 1'b0,
             from_watchdog: 1'b0
         };
+        if (kill_refused(kill_in)) begin
+          counters[CountKillsRefused]++;
+          kills_refused_edge = e;
+          return RespSlverr;
+        end
         if (kill_in.kill) raise_kill(kill_in);
         else begin
           kill_now.apply(kill_in);
@@ -269,6 +274,16 @@ virtual class ptr_model_control extends ptr_model_message_flow;
       end
     endcase
     return RespOkay;
+  endfunction
+
+  // A kill or unkill of scope 3, or of a session or account past the build's counts
+  static function bit kill_refused(kill_event_t kill_in);
+    case (kill_in.scope)
+      2'd1: return int'(kill_in.session) >= SessionCount;
+      2'd2: return int'(kill_in.account) >= AccountCount;
+      2'd3: return 1'b1;
+      default: return 1'b0;
+    endcase
   endfunction
 
   function bit counters_quiet(longint e);
@@ -416,7 +431,13 @@ virtual class ptr_model_control extends ptr_model_message_flow;
       end
       RegAuditHead, RegAuditDrops: mask = '0;
       default: begin
-        if (addr >= RegMsgIn && addr <= RegStallCycles) begin
+        if (addr == RegKillsRefused) begin
+          // Only refused writes move it, so it is known a few edges after the last one
+          if (e - kills_refused_edge >= 4) begin
+            data = 32'(counters[CountKillsRefused]);
+            mask = '1;
+          end
+        end else if (addr >= RegMsgIn && addr <= RegStallCycles) begin
           if (counters_quiet(e)) begin
             data = 32'(counters[(int'(addr)-int'(RegMsgIn))>>2]);
             mask = '1;

@@ -70,6 +70,7 @@ localparam bit [7:0] ReasonCapacity = 8'h18;
 localparam bit [7:0] ReasonLong = 8'h19;
 localparam bit [7:0] ReasonShort = 8'h1a;
 localparam bit [7:0] ReasonGross = 8'h1b;
+localparam bit [7:0] ReasonSide = 8'h1c;
 
 // Notice flags
 localparam bit [7:0] FlagNeutralized = 8'h01;
@@ -115,6 +116,7 @@ localparam bit [11:0] RegAuditTail = 12'h114;
 localparam bit [11:0] RegAuditDrops = 12'h118;
 localparam bit [11:0] RegMsgIn = 12'h200;
 localparam bit [11:0] RegStallCycles = 12'h228;
+localparam bit [11:0] RegKillsRefused = 12'h22c;
 localparam bit [11:0] RegPeekAccount = 12'h300;
 localparam bit [11:0] RegPeekInstrument = 12'h304;
 localparam bit [11:0] RegPeekStart = 12'h308;
@@ -145,7 +147,8 @@ localparam int CountReportsIn = 7;
 localparam int CountReportsUnknown = 8;
 localparam int CountFramingErrors = 9;
 localparam int CountStallCycles = 10;
-localparam int CounterCount = 11;
+localparam int CountKillsRefused = 11;
+localparam int CounterCount = 12;
 
 // Update kinds
 localparam bit [1:0] KindInstrument = 2'd1;

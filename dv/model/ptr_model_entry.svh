@@ -83,6 +83,7 @@ virtual class ptr_model_entry extends ptr_model_state;
     reason = ReasonNone;
     if (!instrument_valid(instrument)) reason = ReasonInstrument;
     else if (row.restricted) reason = ReasonRestricted;
+    else if (current.msg_type == TypeNewOrder && entry[87:81] != '0) reason = ReasonSide;
     else if (bid_present && ask_present && bid_price > ask_price) reason = ReasonCrossed;
     else if (bid_present && ask_present && bid_price == ask_price && eff_control[0]) begin
       reason = ReasonLocked;
@@ -178,10 +179,14 @@ virtual class ptr_model_entry extends ptr_model_state;
     current.undo_headroom = current.undo_headroom + delta;
   endfunction
 
+  // A slot the message creates is logged as an empty quote with its version closed
   function void log_slot(longint key);
+    slot_t prior;
     if (current.undo_existed.exists(key)) return;
     current.undo_existed[key] = slots.exists(key);
-    current.undo_slot[key] = slot_or_empty(key);
+    prior = slot_or_empty(key);
+    if (!slots.exists(key)) prior.version_closed = 1'b1;
+    current.undo_slot[key] = prior;
   endfunction
 
   // New order or replace, never taken back because a single order is judged on its last beat
@@ -228,7 +233,9 @@ virtual class ptr_model_entry extends ptr_model_state;
     current.undo_headroom = '0;
   endfunction
 
-  // Take back the quote writes and headroom deltas of a message
+  // Take back the quote writes of a message. Only the quote fields go back, so positions and open
+  // orders that reports and single orders made meanwhile stay, and headroom is worked out again
+  // from the account's slots.
   function void restore(ptr_model_message msg);
     account_t acct;
     if (msg.undo_slot.size() > 0) pool_inexact(now + SelectDelay + FenceBase + 300);
@@ -236,32 +243,36 @@ virtual class ptr_model_entry extends ptr_model_state;
       slot_t prior;
       slot_t slot;
       restored_until[key] = now + SelectDelay + FenceBase + longint'(msg.count);
+      if (!slots.exists(key)) continue;
       prior = msg.undo_slot[key];
-      slot = slot_or_empty(key);
-      // The take-back keeps what the lane copies hold: quantities and notional come back, while
-      // prices, multiplier and version read 0 with the version open
-      slot.bid_price = '0;
-      slot.ask_price = '0;
+      slot = slots[key];
+      slot.bid_price = prior.bid_price;
+      slot.ask_price = prior.ask_price;
       slot.bid_quantity = prior.bid_quantity;
       slot.ask_quantity = prior.ask_quantity;
-      slot.multiplier = '0;
+      slot.multiplier = prior.multiplier;
       slot.notional = prior.notional;
-      slot.version = '0;
-      slot.version_closed = 1'b0;
-      if (!msg.undo_existed[key]) begin
-        drop_slot(key);
-      end else begin
-        put_slot(key, slot);
-      end
+      slot.version = prior.version;
+      slot.version_closed = prior.version_closed;
+      put_slot(key, slot);
+      if (!msg.undo_existed[key]) free_created_slot(key);
     end
     msg.undo_slot.delete();
     msg.undo_existed.delete();
-    if (msg.undo_headroom != 0) begin
-      acct = account_row(msg.account);
-      acct.headroom = acct.headroom - msg.undo_headroom;
+    msg.undo_headroom = '0;
+    if (accounts.exists(int'(msg.account))) begin
+      acct = accounts[int'(msg.account)];
+      acct.headroom = wide_t'(acct.gross_limit) - wide_t'(exposure(int'(msg.account)));
       accounts[int'(msg.account)] = acct;
-      msg.undo_headroom = '0;
     end
+  endfunction
+
+  // A slot the restored message created leaves the table when it holds nothing, and stays with
+  // any position or open order that reached it meanwhile
+  function void free_created_slot(longint key);
+    slot_t slot;
+    slot = slots[key];
+    if (slot.position == 0 && slot.open_buy == 0 && slot.open_sell == 0) drop_slot(key);
   endfunction
 
   // Execution reports: one packet of the build's shape, anything else discarded to its tlast
@@ -458,15 +469,14 @@ virtual class ptr_model_entry extends ptr_model_state;
 
     if (kind == 8'd0) begin
       key = slot_key(account, instrument);
-      if (!slots.exists(key)) begin
+      if (first[71:64] > 8'd1 || !slots.exists(key)) begin
         counters[CountReportsUnknown]++;
         return;
       end
       slot = slots[key];
 
-      // A quote entry still in flight on the slot, or a restored quote, leaves the report only
-      // the position
-      if (touched_in_flight(key, r) || slot.multiplier == 0) begin
+      // A quote entry still in flight on the slot leaves the report only the position
+      if (touched_in_flight(key, r)) begin
         if (kind_type == ReportFill) begin
           slot.position += sell ? -longint'(quantity) : longint'(quantity);
           put_slot(key, slot);

@@ -235,7 +235,7 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
     if (!orders.exists(order_key(current.account, current.client))) return 1'b0;
     entry = word_of(data, 1 - index * LaneCount);
     order = orders[order_key(current.account, current.client)];
-    return entry[31:0] != order.instrument || entry[80] != order.sell;
+    return entry[31:0] != order.instrument || entry[87:80] != {7'd0, order.sell};
   endfunction
 
   // Lane reads of the slot table at ingest, for the write pool
@@ -519,7 +519,7 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
     record.data[159:152] = flags;
     record.data[191:160] = msg.client;
     for (int j = 0; j < entries; j++) begin
-      if (msg.entry_reason[j] >= ReasonInstrument && msg.entry_reason[j] <= ReasonGross) begin
+      if (msg.entry_reason[j] >= ReasonInstrument && msg.entry_reason[j] <= ReasonSide) begin
         reason_set[int'(msg.entry_reason[j])-int'(ReasonInstrument)] = 1'b1;
       end
       if (msg.entry_judged[j] && msg.entry_reason[j] == ReasonNone) record.data[208+j] = 1'b1;

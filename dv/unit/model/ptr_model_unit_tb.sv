@@ -28,6 +28,18 @@ module ptr_model_unit_tb;
     return {32'h0, 8'h0, 7'h0, sell, qty, 32'(price), instrument};
   endfunction
 
+  function automatic word_t order_side(bit [31:0] instrument, int price, bit [15:0] qty,
+                                       bit [7:0] side);
+    return {32'h0, 8'h0, side, qty, 32'(price), instrument};
+  endfunction
+
+  // Report words: type, account, instrument, side byte, kind, quantity and reference
+  function automatic bit [127:0] report_word(bit [7:0] kind_type, bit [15:0] account_id,
+                                             bit [31:0] instrument_id, bit [7:0] side,
+                                             bit [7:0] kind, bit [15:0] qty);
+    return {32'd0, qty, kind, side, instrument_id, account_id, 8'd0, kind_type};
+  endfunction
+
   // Beats of a message, position p in beat p / LaneCount
   function automatic void pack(word_t words[$], output beat_t beats[$],
                                output bit [Keep-1:0] keeps[$]);
@@ -382,7 +394,10 @@ module ptr_model_unit_tb;
     begin
       longint headroom_before;
       longint fence_end;
+      slot_t slot_before;
+      slot_t slot_after;
       headroom_before = model.headroom(4);
+      slot_before = model.slots[longint'({16'd4, 32'd5})];
       words = {
         header(4, 0, 2, seq, 4, 32'h2222), quote(5, 1010, 1012, 5, 5), quote(7, 2500, 2502, 1, 1)
       };
@@ -397,8 +412,10 @@ module ptr_model_unit_tb;
       expect_quiet("entry drop");
       check(model.headroom(4) == headroom_before, $sformatf(
             "restore headroom %0d, expected %0d", model.headroom(4), headroom_before));
-      check(model.slots[longint'({16'd4, 32'd5})].bid_price == 0 &&
-              model.slots[longint'({16'd4, 32'd5})].multiplier == 0, "restored quote keeps no price");
+      slot_after = model.slots[longint'({16'd4, 32'd5})];
+      check(slot_after == slot_before && slot_after.bid_price == 1000 &&
+              slot_after.multiplier == 10 && slot_after.version[7:0] == 0,
+            "restore brings the whole quote back");
       fence_end = t_last + 5 + 16 + ((LaneCount == 1) ? 2 : 1);
 
       // Fenced right behind it
@@ -862,7 +879,7 @@ module ptr_model_unit_tb;
             "headroom %0d after the drop, expected %0d", model.headroom(4), start + 40000));
       check(
           model.slots[key_bid].position == 8 && model.slots[key_bid].bid_quantity == 20 &&
-            model.slots[key_bid].version == 0 && model.slots[key_bid].notional == 400000,
+            model.slots[key_bid].version == version_bid && model.slots[key_bid].notional == 400000,
           "replaced quote's quantities and notional back with the fill's position");
       check(model.slots[key_other].bid_quantity == 6, "credited fill lowers the live bid");
     end
@@ -1214,6 +1231,228 @@ module ptr_model_unit_tb;
       csr(RegWatchdogPeriod, 32'd100000);
       check(model.watchdog_start == edge_now - 1, "new period restarts the count");
       csr(RegWatchdogPeriod, 32'd0);
+    end
+
+
+    // SIDE: a new order with side byte 2 is dropped for its entry, a replace with side byte 2
+    // is UNKNOWN_ID, a quote report with side byte 2 is unknown and a single-order report ignores
+    // its side byte
+    begin
+      bit [31:0] read_data;
+      bit [31:0] read_mask;
+      bit [1:0] read_resp;
+      longint unknown;
+      longint okey;
+      longint start;
+      longint key;
+      slot_t prior;
+      idle(40);
+      words = {header(1, 0, 1, seq, 3, 32'h1c01), order_side(7, 2000, 5, 8'd2)};
+      t = send(words);
+      t_last = edge_now - 1;
+      seq++;
+      clear_notice_fields();
+      bitmap[0]  = 1'b1;
+      reasons[0] = 8'h1c;
+      notice_words(words[0], bitmap, reasons, 1, 8'h00, 8'h02, expected_words);
+      expect_notice(t_last + 7, expected_words, "SIDE drop, neutralize");
+      expect_quiet("SIDE drop, neutralize");
+      check(!model.orders.exists(longint'({16'd3, 32'h1c01})), "SIDE order not open");
+      words = {header(1, 0, 1, seq, 4, 32'h1c02), order_side(7, 2000, 5, 8'hff)};
+      t = send(words);
+      t_last = edge_now - 1;
+      seq++;
+      notice_words(words[0], bitmap, reasons, 1, 8'h0b, 8'h02, expected_words);
+      expect_notice(t_last + 7, expected_words, "SIDE drop, reject mode");
+      expect_quiet("SIDE drop, reject mode");
+
+      // An open buy of 5, replaced with side byte 2 and then with side byte 0
+      okey = longint'({16'd3, 32'h1c03});
+      words = {header(1, 0, 1, seq, 3, 32'h1c03), order(7, 2000, 5, 1'b0)};
+      t = send(words);
+      seq++;
+      model.egress_q.delete();
+      idle(4);
+      words = {header(3, 0, 1, seq, 3, 32'h1c03), order_side(7, 2000, 6, 8'd2)};
+      t = send(words);
+      t_last = edge_now - 1;
+      seq++;
+      clear_notice_fields();
+      notice_words(words[0], bitmap, reasons, 0, 8'h0a, 8'h02, expected_words);
+      expect_notice(t_last + 7, expected_words, "replace with side byte 2");
+      expect_quiet("replace with side byte 2");
+      check(model.orders[okey].quantity == 5, "order kept after a refused replace");
+      idle(4);
+      words = {header(3, 0, 1, seq, 3, 32'h1c03), order_side(7, 2000, 6, 8'd0)};
+      t = send(words);
+      seq++;
+      model.egress_q.delete();
+      expect_quiet("replace with side byte 0");
+      check(model.orders[okey].quantity == 6, "replace with side byte 0 accepted");
+
+      // A quote fill with side byte 2 is counted and changes nothing
+      idle(20);
+      words = {header(4, 0, 1, seq, 3, 32'h1c04), quote(5, 1000, 1002, 7, 7)};
+      t = send(words);
+      seq++;
+      model.egress_q.delete();
+      idle(20);
+      key = longint'({16'd3, 32'd5});
+      prior = model.slots[key];
+      unknown = model.counters[CountReportsUnknown];
+      start = model.headroom(3);
+      report(report_word(8'd2, 16'd3, 32'd5, 8'd2, 8'd0, 16'd3), {96'h0, prior.version});
+      idle(12);
+      check(model.counters[CountReportsUnknown] == unknown + 1, "quote report side 2 unknown");
+      check(model.slots[key] == prior && model.headroom(3) == start,
+            "quote report side 2 changes nothing");
+
+      // An order fill with side byte 7 acts on the order's own side
+      report(report_word(8'd2, 16'd3, 32'd99, 8'd7, 8'd1, 16'd2), {96'h0, 32'h1c03});
+      idle(12);
+      check(model.counters[CountReportsUnknown] == unknown + 1, "order report side 7 found");
+      check(model.orders[okey].quantity == 4 &&
+              model.slots[longint'({16'd3, 32'd7})].open_buy >= 4,
+            "order fill with side byte 7 takes from the buy");
+      check(model.headroom(3) == start + 2 * 2000 * 10, "order fill credit");
+
+      // The audit reason set has bit 12 for SIDE
+      check(model.exp_audit_q.size() > 0, "audit records kept");
+    end
+
+    // KILL writes of scope 3, of a session or account past the counts, kill or unkill, are
+    // refused with SLVERR and counted, and change no kill state
+    begin
+      bit [31:0] read_data;
+      bit [31:0] read_mask;
+      bit [1:0] read_resp;
+      longint refused;
+      longint changed;
+      refused = model.counters[CountKillsRefused];
+      changed = model.kill_change_edge;
+      csr(12'h020, 32'h7, 2'b10);
+      csr(12'h020, 32'h6, 2'b10);
+      csr(12'h020, {16'd0, 8'(SessionCount), 8'h03}, 2'b10);
+      csr(12'h020, {16'(AccountCount), 8'd0, 8'h05}, 2'b10);
+      csr(12'h020, {16'(AccountCount), 8'd0, 8'h04}, 2'b10);
+      csr(12'h020, {16'(AccountCount - 1), 8'd0, 8'h04}, 2'b00);
+      check(model.counters[CountKillsRefused] == refused + 5, "five refused kill writes");
+      check(model.kill_change_edge == edge_now - 1, "the unkill in range is taken");
+      check(!model.kill_now.any(), "no kill set by a refused write");
+      void'(model.csr_read(edge_now, 12'h22c, read_data, read_mask, read_resp));
+      check(read_resp == 2'b00 && read_mask == 0, "KILLS_REFUSED unknown right after a refusal");
+      idle(4);
+      void'(model.csr_read(edge_now, 12'h22c, read_data, read_mask, read_resp));
+      check(read_resp == 2'b00 && read_mask == '1 && read_data == 32'(refused + 5),
+            $sformatf("KILLS_REFUSED %0d", read_data));
+      idle(8);
+    end
+
+    // A restored quote is live: a fill on its version returns notional at its own prices and
+    // multiplier. An aborted message whose new quote was filled ends with headroom equal to the
+    // gross limit less the exposure of the account's slots.
+    begin
+      int count;
+      longint key;
+      slot_t prior;
+      slot_t after;
+      bit [31:0] new_version;
+      longint start;
+      idle(64);
+      key = longint'({16'd3, 32'd7});
+      words = {header(4, 0, 1, seq, 3, 32'h2a01), quote(7, 2000, 2002, 10, 10)};
+      t = send(words);
+      seq++;
+      model.egress_q.delete();
+      idle(20);
+      prior = model.slots[key];
+      count = 20 * LaneCount - 1;
+      words = {header(4, 0, 16'(count), seq, 3, 32'h2a02), quote(7, 2010, 2012, 4, 4)};
+      for (int j = 1; j < count; j++) words.push_back(quote(5, 1000, 0, 1, 0));
+      new_version = {24'(seq), 8'd0};
+      seq++;
+      pack(words, beats, keeps);
+      for (int b = 0; b < 19; b++) begin
+        model.tick(edge_now, 1'b1);
+        model.ingress(edge_now, beats[b], keeps[b], b == 18, 64'(tod_now));
+        if (b == 1 && LaneCount > 1) begin
+          beat_t data;
+          bit [Keep-1:0] keep;
+          data = '0;
+          data[255:0] = {96'h0, new_version, report_word(8'd2, 16'd3, 32'd7, 8'd0, 8'd0, 16'd3)};
+          keep = '0;
+          keep[31:0] = '1;
+          model.report(edge_now, data, keep, 1'b1);
+        end
+        if (b == 1 && LaneCount == 1) begin
+          model.report(edge_now, beat_t'(report_word(8'd2, 16'd3, 32'd7, 8'd0, 8'd0, 16'd3)), '1,
+                       1'b0);
+        end
+        if (b == 2 && LaneCount == 1) begin
+          model.report(edge_now, beat_t'({96'h0, new_version}), '1, 1'b1);
+        end
+        edge_now++;
+        tod_now += 3;
+      end
+      check(model.notice_q.size() > 0 && model.notice_q[0].data[95:88] == 8'h04,
+            "short framing after the commit point aborts");
+      model.notice_q.delete();
+      model.egress_q.delete();
+      after = model.slots[key];
+      check(after.bid_price == prior.bid_price && after.ask_price == prior.ask_price &&
+              after.bid_quantity == prior.bid_quantity && after.multiplier == prior.multiplier &&
+              after.notional == prior.notional && after.version == prior.version &&
+              after.version_closed == prior.version_closed,
+            "aborted message's quote taken back whole");
+      check(after.position == prior.position + 3, "fill on the aborted quote moved the position");
+      check(model.headroom(3) == 1_000_000_000 - model.exposure(3), $sformatf(
+            "headroom %0d after the abort, gross less exposure %0d", model.headroom(3),
+            1_000_000_000 - model.exposure(3)));
+
+      // Now a fill on the restored version takes from its live bid at 2000 x 10
+      idle(64);
+      start = model.headroom(3);
+      fill_report(3, 7, 1'b0, 4, prior.version);
+      idle(12);
+      check(model.slots[key].bid_quantity == prior.bid_quantity - 4, "fill lowers restored bid");
+      check(model.headroom(3) == start + 4 * 2000 * 10, $sformatf(
+            "fill on the restored quote returns %0d", model.headroom(3) - start));
+    end
+
+    // A slot created by a doomed reject-mode message gets an empty quote with its version closed
+    // back, and keeps the position a fill gave it meanwhile
+    begin
+      int count;
+      longint key;
+      slot_t after;
+      idle(64);
+      instrument(9, 2000, 100, 10, 1000, 64'd1_000_000_000, 0);
+      idle(4);
+      key = longint'({16'd4, 32'd9});
+      check(!model.slots.exists(key), "no slot before the doomed message");
+      count = 20 * LaneCount - 1;
+      words = {header(4, 0, 16'(count), seq, 4, 32'h2b01), quote(9, 2000, 0, 4, 0)};
+      for (int j = 1; j < count - 1; j++) words.push_back(quote(5, 1000, 0, 1, 0));
+      words.push_back(quote(5, 1400, 0, 1, 0));
+      seq++;
+      pack(words, beats, keeps);
+      foreach (beats[b]) begin
+        if (b == 4) fill_report(4, 9, 1'b1, 2, 32'h1234);
+        model.tick(edge_now, 1'b1);
+        model.ingress(edge_now, beats[b], keeps[b], b == beats.size() - 1, 64'(tod_now));
+        edge_now++;
+        tod_now += 3;
+      end
+      check(model.notice_q.size() > 0 && model.notice_q[0].data[87:80] == 8'h0b,
+            "doomed message dropped with ENTRY");
+      model.notice_q.delete();
+      expect_quiet("created slot");
+      check(model.slots.exists(key), "created slot with a position stays");
+      after = model.slots[key];
+      check(after.position == -2 && after.bid_quantity == 0 && after.notional == 0 &&
+              after.version == 0 && after.version_closed && after.bid_price == 0 &&
+              after.multiplier == 0, "created slot gets an empty quote, version closed");
+      check(model.headroom(4) == 1_000_000_000 - model.exposure(4), "headroom gross less exposure");
     end
 
     $display("model unit: %0d checks, %0d failures", checks, failures);

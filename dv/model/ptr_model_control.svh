@@ -1,20 +1,18 @@
 // Edge handling, register file, updates and kill
 virtual class ptr_model_control extends ptr_model_message_flow;
 
+  // Edge e as seen at the ports. Register state, the framer and the marker rule follow the edge
+  // itself, and the judging of beats and reports runs JudgeLag edges behind.
   function void tick(longint e, bit ing_tready);
-    now = e;
-    if (reset_flag) last_reset_edge = e;
-    reset_flag = 1'b0;
-    if (ing_tready) init_seen = 1'b1;
-
-    pool.step(e);
-    if (pool.hold(e - 1)) pool_held_at[e] = 1'b1;
-    apply_due_reports(e);
-
-    // Direct registers
-    while (direct_q.size() > 0 && direct_q[0].effect_edge <= e) begin
-      apply_direct(direct_q.pop_front());
+    input_edge = e;
+    if (reset_flag) begin
+      last_reset_edge = e;
+      stepped_edge = e - JudgeLag;
     end
+    reset_flag = 1'b0;
+    if (ing_tready && !init_seen) init_edge = e - 1;
+    if (ing_tready) init_seen = 1'b1;
+    ready_at[e] = ing_tready;
 
     // Watchdog expiry is judged for the previous edge, so a heartbeat at that edge wins
     if (reg_watchdog_period != 0 && !kill_now.all_watchdog &&
@@ -33,38 +31,160 @@ virtual class ptr_model_control extends ptr_model_message_flow;
       raise_kill(expiry);
     end
 
-    // Kills reach new messages
-    while (kill_pending_q.size() > 0 && kill_pending_q[0].set_edge + KillDelay <= e) begin
-      kill_seen.apply(kill_pending_q.pop_front());
-    end
-
-    // Kill abort of a message still open 8 edges after the kill
-    while (kill_abort_q.size() > 0 && kill_abort_q[0].set_edge + KillAbortDelay < e) begin
-      kill_event_t kill_in;
-      kill_in = kill_abort_q.pop_front();
-      if (current != null && current.t_first <= kill_in.set_edge && !current.discarding) begin
-        kill_abort(kill_in);
-      end
-      kill_inject_q.push_back(kill_in);
-    end
-
-    // Neutralize beats are committed once no late rejection can drop them whole
-    if (current != null && e > current.t_first + CommitThreshold) commit_current();
-
-    // Injected mass cancels go in between messages while ingress is held. The rest of an aborted
-    // message may still be discarded behind them, since their bound does not wait for its tlast.
-    if (kill_inject_q.size() > 0 && current == null && !ing_tready) begin
-      inject_mass_cancels(e);
+    // A message still open at k + 8 is cut there, the rest discarded up to its tlast
+    while (framer_abort_q.size() > 0 && framer_abort_q[0].set_edge + KillAbortDelay < e) begin
+      void'(framer_abort_q.pop_front());
+      framer.abort();
     end
 
     // A commit at this edge sees the queue as it was before the edge
     update_level_edge = update_q.size();
 
-    // Marker rule
-    if (ing_tready && current == null && !discard_to_last && update_q.size() > 0 &&
+    // Marker rule, the tables change when the judging reaches this edge
+    if (ing_tready && !framer.busy() && update_q.size() > 0 &&
         update_q[0].commit_edge <= e - MarkerDelay) begin
-      apply_update(update_q.pop_front());
+      update_t update;
+      update = update_q.pop_front();
+      scheduled_updates[e] = update;
+      updates_applied++;
+      update_change_edge = e;
+      if (update.kind == KindInstrument && int'(update.index) < InstrumentCount) begin
+        instrument_store.add_update(int'(update.index) % 4, e + 1);
+      end
+      if (verbose) begin
+        $display("[model] update kind %0d index %0d committed at edge %0d applied at edge %0d",
+                 update.kind, update.index, update.commit_edge, e);
+      end
     end
+
+    catch_up(e - JudgeLag);
+  endfunction
+
+  // Judge every edge up to x, once all of its port events are in
+  function void catch_up(longint x);
+    while (stepped_edge < x) begin
+      stepped_edge++;
+      step(stepped_edge);
+    end
+  endfunction
+
+  function void step(longint x);
+    now = x;
+    order_banks.step(x);
+    instrument_store.step(x);
+    pool.step(x);
+    if (pool.hold(x - 1)) pool_held_at[x] = 1'b1;
+    apply_due_reports(x);
+
+    // Direct registers
+    while (direct_q.size() > 0 && direct_q[0].effect_edge <= x) begin
+      apply_direct(direct_q.pop_front());
+    end
+
+    // Kills reach new messages
+    while (kill_pending_q.size() > 0 && kill_pending_q[0].set_edge + KillDelay <= x) begin
+      kill_seen.apply(kill_pending_q.pop_front());
+    end
+
+    // Neutralize beats are committed once no late rejection can drop them whole
+    if (current != null && x > current.t_first + CommitThreshold) commit_current();
+
+    // Mass cancels: one enters at x when some waited after x - 2 and no message was open after
+    // x - 1, and a kill's cancels wait from k + 6
+    if (cancel_waiting_after.exists(x - 2) && cancel_waiting_after[x-2] && !message_open()) begin
+      inject_mass_cancel(x);
+    end
+    while (kill_join_q.size() > 0 && kill_join_q[0].set_edge + KillJoinDelay <= x) begin
+      join_mass_cancels(kill_join_q.pop_front(), x);
+    end
+    cancel_waiting_after[x] = cancels_waiting();
+    if (cancel_waiting_after.exists(x - 8)) cancel_waiting_after.delete(x - 8);
+
+    if (scheduled_updates.exists(x)) begin
+      apply_update(scheduled_updates[x]);
+      scheduled_updates.delete(x);
+    end
+    while (ingress_buffer.size() > 0 && ingress_buffer[0].edge_taken <= x) begin
+      ingress_beat_t beat;
+      beat = ingress_buffer.pop_front();
+      process_ingress(beat.edge_taken, beat.data, beat.keep, beat.last, beat.tod);
+    end
+
+    // Kill abort of a message still open at k + 8
+    while (kill_abort_q.size() > 0 && kill_abort_q[0].set_edge + KillAbortDelay <= x) begin
+      kill_event_t kill_in;
+      kill_in = kill_abort_q.pop_front();
+      if (message_open()) kill_abort(kill_in);
+    end
+
+    predict_ready(x);
+  endfunction
+
+  // A message is open at the ingress, and not being discarded
+  function bit message_open();
+    return current != null && !current.discarding;
+  endfunction
+
+  // Beats taken at the ingress are framed now and judged later
+  function void ingress(longint e, bit [DataWidth-1:0] data, bit [KeepWidth-1:0] keep, bit last,
+                        bit [63:0] tod);
+    ingress_beat_t beat;
+    last_activity = e;
+    last_ingress_edge = e;
+    if (!held_delta.exists(e)) held_delta[e] = 0;
+    held_delta[e]++;
+    framer.beat(data, keep, last);
+    beat = '{edge_taken: e, data: data, keep: keep, last: last, tod: tod};
+    ingress_buffer.push_back(beat);
+  endfunction
+
+  // Holds of ingress ready in the cycle that starts at x, certain and possible
+  function void predict_ready(longint x);
+    bit certain;
+    bit possible;
+    string why;
+    certain = 1'b0;
+    possible = 1'b0;
+    why = "";
+    if (x <= pool_inexact_until) begin
+      possible = 1'b1;
+    end else if (pool.hold(x)) begin
+      certain = 1'b1;
+      why = {why, " write pool"};
+    end
+    if (order_banks.hold(x)) begin
+      certain = 1'b1;
+      why = {why, " open-order bank"};
+    end
+    if (cancel_waiting_after.exists(x - 1) && cancel_waiting_after[x-1] && !message_open()) begin
+      certain = 1'b1;
+      why = {why, " mass cancels"};
+    end
+    if (instrument_store.hold_certain(x)) begin
+      certain = 1'b1;
+      why = {why, " instrument store"};
+    end else if (instrument_store.hold_possible(x)) begin
+      possible = 1'b1;
+    end
+    if (other_hold_possible(x)) possible = 1'b1;
+    hold_certain_at[x] = certain;
+    hold_possible_at[x] = certain || possible;
+    hold_reason_at[x] = why;
+    if (hold_certain_at.exists(x - 64)) begin
+      hold_certain_at.delete(x - 64);
+      hold_possible_at.delete(x - 64);
+      hold_reason_at.delete(x - 64);
+    end
+    if (ready_at.exists(x - 64)) ready_at.delete(x - 64);
+  endfunction
+
+  // Holds that the model does not time exactly: reset and init, the egress path (whose
+  // discards it bounds from above), and a restore that runs up to the end of its fence
+  function bit other_hold_possible(longint c);
+    if (!init_seen || c < init_edge) return 1'b1;
+    if (egress_held_bound(c) >= longint'(EgressBeats) - 32) return 1'b1;
+    foreach (fence_until[a]) if (fence_until[a] + 8 >= c) return 1'b1;
+    return 1'b0;
   endfunction
 
   // Kill pin as sampled at edge e, two synchronizer flops
@@ -95,9 +215,15 @@ virtual class ptr_model_control extends ptr_model_message_flow;
   endfunction
 
   function void raise_kill(kill_event_t kill_in);
+    if (verbose) begin
+      $display("[model] kill scope %0d session %0d account %0d set at edge %0d", kill_in.scope,
+               kill_in.session, kill_in.account, kill_in.set_edge);
+    end
     kill_now.apply(kill_in);
     kill_pending_q.push_back(kill_in);
     kill_abort_q.push_back(kill_in);
+    kill_join_q.push_back(kill_in);
+    framer_abort_q.push_back(kill_in);
     kill_change_edge = kill_in.set_edge;
     counters_exact   = 1'b0;
   endfunction
@@ -227,6 +353,8 @@ virtual class ptr_model_control extends ptr_model_message_flow;
       RegControl, RegSessionEnable: begin
         store(e, addr, data);
         direct_q.push_back(write);
+        if (addr == RegSessionEnable) session_enable_log.push_back('{edge_written: e, value: data});
+        if (session_enable_log.size() > 16) void'(session_enable_log.pop_front());
       end
       RegSeqResync: direct_q.push_back(write);
       RegKill: begin
@@ -288,13 +416,15 @@ virtual class ptr_model_control extends ptr_model_message_flow;
 
   function bit counters_quiet(longint e);
     return counters_exact && current == null && !discard_to_last && report_state == 0 &&
-        pending_reports.size() == 0 && egress_q.size() == 0 && notice_q.size() == 0 &&
-        kill_inject_q.size() == 0 && (e - last_activity) >= QuietEdges;
+        ingress_buffer.size() == 0 && pending_reports.size() == 0 && egress_q.size() == 0 &&
+        notice_q.size() == 0 && !cancels_waiting() && kill_join_q.size() == 0 &&
+        (e - last_activity) >= QuietEdges;
   endfunction
 
   // No message, report or restore in flight, so a peek started now is exact
   function bit exposure_quiet(longint e);
-    if (current != null || discard_to_last || report_state != 0 || pending_reports.size() != 0)
+    if (current != null || discard_to_last || report_state != 0 || pending_reports.size() != 0 ||
+        ingress_buffer.size() != 0)
       return 1'b0;
     if (e - last_ingress_edge < QuietEdges || e - last_report_edge < QuietEdges) return 1'b0;
     foreach (fence_until[a]) begin
@@ -463,10 +593,6 @@ virtual class ptr_model_control extends ptr_model_message_flow;
 
   // Table updates
   function void apply_update(update_t update);
-    if (verbose) begin
-      $display("[model] update kind %0d index %0d committed at edge %0d applied at edge %0d",
-               update.kind, update.index, update.commit_edge, now);
-    end
     case (update.kind)
       KindInstrument: begin
         if (int'(update.index) < InstrumentCount) begin
@@ -528,11 +654,9 @@ virtual class ptr_model_control extends ptr_model_message_flow;
       end
       default: ;
     endcase
-    updates_applied++;
-    update_change_edge = now;
   endfunction
 
-  // Kill abort of the open message, decided 8 edges after the kill
+  // Kill abort of the open message at edge k + 8, taken back and fenced like a framing error
   function void kill_abort(kill_event_t kill_in);
     longint decided;
     decided = kill_in.set_edge + KillAbortDelay;
@@ -582,48 +706,94 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     egress_q.push_back(beat);
   endfunction
 
-  // One mass cancel per affected session
-  function void inject_mass_cancels(longint e);
-    while (kill_inject_q.size() > 0) begin
-      kill_event_t kill_in;
-      kill_in = kill_inject_q.pop_front();
-      for (int s = 0; s < SessionCount; s++) begin
-        bit affected;
-        affected = (kill_in.scope == 2'd1) ? (kill_in.session == 8'(s)) : reg_session_enable[s];
-        if (affected && kill_in.kill) begin
-          exp_beat_t beat;
-          exp_audit_t record;
-          bit [WordBits-1:0] header;
-          header = '0;
-          header[7:0] = TypeMassCancel;
-          header[15:8] = 8'(s);
-          header[79:64] = (kill_in.scope == 2'd2) ? kill_in.account : InjectedAccount;
-          header[95:80] = InjectedFlags;
-          beat = '{
-              due: e,
-              deadline: kill_in.set_edge + KillAbortDelay + longint'(SessionCount) + LatencyL + 4,
-              data: '0,
-              keep: lanes_keep(1),
-              compare: lanes_keep(1),
-              last: 1'b1,
-              user: 1'b0,
-              message: -1,
-              first: 1'b1,
-              held: 1'b0,
-              t_first: e,
-              t_last: e
-          };
-          beat.data[WordBits-1:0] = header;
-          egress_q.push_back(beat);
-          record.data = '0;
-          record.data[79:64] = {8'(s), TypeMassCancel};
-          record.data[143:128] = header[79:64];
-          record.length = 32;
-          record.time_known = 1'b0;
-          exp_audit_q.push_back(record);
-        end
+  // A kill's mass cancels start to wait at k + 6, one per session for the all-scope and session
+  // kills and one per account for the account kills, none twice
+  function void join_mass_cancels(kill_event_t kill_in, longint x);
+    bit [31:0] enabled;
+    if (!kill_in.kill) return;
+    enabled = session_enable_at(x);
+    case (kill_in.scope)
+      2'd0: begin
+        for (int s = 0; s < SessionCount; s++) if (enabled[s]) cancel_session[s] = 1'b1;
+      end
+      2'd1: cancel_session[int'(kill_in.session)] = 1'b1;
+      2'd2: begin
+        if (int'(kill_in.account) != active_account) cancel_account[int'(kill_in.account)] = 1'b1;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // One mass cancel enters at edge x: sessions first in session order, then the accounts in
+  // account order, each over the sessions enabled when its turn comes
+  function void inject_mass_cancel(longint x);
+    int session;
+    bit [15:0] account;
+    session = -1;
+    account = InjectedAccount;
+    foreach (cancel_session[s]) begin
+      if (cancel_session[s]) begin
+        session = s;
+        cancel_session[s] = 1'b0;
+        break;
       end
     end
+    while (session < 0 && (active_sessions.size() > 0 || cancel_account.size() > 0)) begin
+      if (active_sessions.size() == 0) begin
+        bit [31:0] enabled;
+        int first_account;
+        void'(cancel_account.first(first_account));
+        cancel_account.delete(first_account);
+        active_account = first_account;
+        enabled = session_enable_at(x);
+        for (int s = 0; s < SessionCount; s++) if (enabled[s]) active_sessions.push_back(s);
+        continue;
+      end
+      session = active_sessions.pop_front();
+      account = 16'(active_account);
+      if (active_sessions.size() == 0) active_account = -1;
+    end
+    if (session < 0) return;
+    if (verbose) $display("[model] mass cancel of session %0d account %0d enters at edge %0d", session,
+                          account, x);
+    emit_mass_cancel(x, session, account);
+  endfunction
+
+  // The header's account gives the mode as for any message, so the cancel of an account kill in
+  // reject-message mode is held and leaves at x + M
+  function void emit_mass_cancel(longint x, int session, bit [15:0] account);
+    exp_beat_t beat;
+    exp_audit_t record;
+    bit [WordBits-1:0] header;
+    bit held;
+    held = account_valid(account) && account_row(account).reject_mode;
+    header = '0;
+    header[7:0] = TypeMassCancel;
+    header[15:8] = 8'(session);
+    header[79:64] = account;
+    header[95:80] = InjectedFlags;
+    beat = '{
+        due: x + (held ? LatencyM : LatencyL),
+        deadline: 0,
+        data: '0,
+        keep: lanes_keep(1),
+        compare: lanes_keep(1),
+        last: 1'b1,
+        user: 1'b0,
+        message: -1,
+        first: 1'b1,
+        held: held,
+        t_first: x,
+        t_last: x
+    };
+    beat.data[WordBits-1:0] = header;
+    egress_q.push_back(beat);
+    record.data = '0;
+    record.data[79:64] = {8'(session), TypeMassCancel};
+    record.data[143:128] = account;
+    record.length = 32;
+    record.time_known = 1'b0;
+    exp_audit_q.push_back(record);
   endfunction
 
 endclass

@@ -5,6 +5,7 @@ localparam int unsigned KeepWidth = DataWidth / 8;
 localparam int unsigned WordBits = 128;
 localparam int unsigned MaxEntries = 256;
 localparam int unsigned UpdateQueueDepth = 8;
+localparam int unsigned EgressBeats = 16384 / KeepWidth;
 
 // Quote-slot table, 4 ways per set
 localparam int unsigned SlotWays = 4;
@@ -24,6 +25,10 @@ localparam longint DirectDelay = 2;
 localparam longint MarkerDelay = 2;
 localparam longint KillDelay = 4;
 localparam longint KillAbortDelay = 8;
+localparam longint KillJoinDelay = 6;
+localparam longint DiscardBound = 28;
+localparam longint OrderWriteDelay = 6;
+localparam longint ReportOrderWriteDelay = 5;
 localparam longint FenceBase = 16;
 localparam longint ReportApplyDelay = 9;
 localparam longint ReportInFlightFirst = 4;
@@ -307,3 +312,18 @@ typedef struct {
   bit from_pin;
   bit from_watchdog;
 } kill_event_t;
+
+// Ingress beat waiting to be judged
+typedef struct {
+  longint edge_taken;
+  bit [DataWidth-1:0] data;
+  bit [KeepWidth-1:0] keep;
+  bit last;
+  bit [63:0] tod;
+} ingress_beat_t;
+
+// SESSION_ENABLE write
+typedef struct {
+  longint edge_written;
+  bit [31:0] value;
+} session_enable_t;

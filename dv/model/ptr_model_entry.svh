@@ -212,6 +212,7 @@ virtual class ptr_model_entry extends ptr_model_state;
       change_headroom(wide_t'(old_order.notional));
     end
     order.placed_edge = now;
+    order_banks.write(int'(order_set(current.account, current.client) % 4), now + OrderWriteDelay);
     order.replaced = current.msg_type == TypeReplace;
     order.instrument = instrument;
     order.sell = entry[80];
@@ -278,7 +279,6 @@ virtual class ptr_model_entry extends ptr_model_state;
   // Execution reports: one packet of the build's shape, anything else discarded to its tlast
   function void report(longint e, bit [DataWidth-1:0] data, bit [KeepWidth-1:0] keep, bit last);
     bit [255:0] packet;
-    now = e;
     last_activity = e;
     last_report_edge = e;
     packet = '0;
@@ -318,6 +318,11 @@ virtual class ptr_model_entry extends ptr_model_state;
 
   function void queue_report(longint r, bit [255:0] packet);
     pending_report_t pending;
+
+    // A single-order report reads the second copy of its order's bank at r + 1
+    if (packet[79:72] != 8'd0 && int'(packet[31:16]) < AccountCount) begin
+      order_banks.read(1, int'(order_set(packet[31:16], packet[159:128]) % 4), r + 1);
+    end
     pending.r = r;
     pending.data = packet;
     pending_reports.push_back(pending);
@@ -356,13 +361,16 @@ virtual class ptr_model_entry extends ptr_model_state;
     if (!pending.found) return;
     order = orders[okey];
 
-    // The report sees new orders and replaces with l <= r - 3 only
-    if (order.placed_edge > pending.r - 3) begin
-      if (!order.replaced) begin
-        pending.found = 1'b0;
-        return;
-      end
-      note_unpredictable("single-order report right behind the replace it names");
+    // The report sees new orders with l <= r - 3 only. A replace that it does not see has kept
+    // the order's instrument and side, and when the report is a fill, cancel or exchange reject
+    // the replace window has refused it, so the order stands as the report would find it.
+    if (order.placed_edge > pending.r - 3 && !order.replaced) begin
+      pending.found = 1'b0;
+      return;
+    end
+    if (kind_type inside {ReportFill, ReportCancel, ReportReject}) begin
+      order_banks.write(int'(order_set(account, pending.data[159:128]) % 4),
+                        pending.r + ReportOrderWriteDelay);
     end
     pending.key  = slot_key(account, order.instrument);
     pending.sell = order.sell;

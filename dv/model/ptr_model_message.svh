@@ -39,6 +39,8 @@ class ptr_model_message;
   bit [KeepWidth-1:0] out_keep[$];
   longint out_edge[$];
   int flushed;
+  int beats_taken;
+  int beats_out;
 
   // Undo log for restore
   slot_t undo_slot[longint];

@@ -1,13 +1,11 @@
 // Ingress framing, message checks, verdicts, notices and audit records
 virtual class ptr_model_message_flow extends ptr_model_entry;
 
-  function void ingress(longint e, bit [DataWidth-1:0] data, bit [KeepWidth-1:0] keep, bit last,
-                        bit [63:0] tod);
-    now = e;
-    last_activity = e;
-    last_ingress_edge = e;
+  function void process_ingress(longint e, bit [DataWidth-1:0] data, bit [KeepWidth-1:0] keep,
+                                bit last, bit [63:0] tod);
     if (discard_to_last) begin
       if (last) discard_to_last = 1'b0;
+      add_discards(e + DiscardBound, 1);
       return;
     end
     if (current == null) start_message(e, data, keep, last, tod);
@@ -44,6 +42,7 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
     msg.id = message_number;
     msg.t_first = e;
     msg.tod = tod;
+    msg.beats_taken = 1;
     header = word_of(data, 0);
     msg.msg_type = header[7:0];
     msg.session = header[15:8];
@@ -58,6 +57,9 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
       if (order_edges.size() > 16) void'(order_edges.pop_front());
     end
     msg.reject_mode = account_valid(msg.account) && account_row(msg.account).reject_mode;
+    if (msg.msg_type >= TypeNewOrder && msg.msg_type <= TypeReplace) begin
+      order_banks.read(0, int'(order_set(msg.account, msg.client) % 4), e + 1);
+    end
 
     // Type and count
     type_ok = msg.msg_type >= TypeNewOrder && msg.msg_type <= TypeMassCancel;
@@ -142,6 +144,7 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
   function void continue_message(longint e, bit [DataWidth-1:0] data, bit [KeepWidth-1:0] keep,
                                  bit last);
     int index;
+    current.beats_taken++;
     if (current.discarding) begin
       if (last) finish(e, 1'b0);
       return;
@@ -171,8 +174,9 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
       note_flight_order(e);
     end
 
-    // A replace must keep its order's instrument and side, known at the order entry's beat
-    if (replace_moves_order(index, data)) begin
+    // A replace must keep its order's instrument and side and meet no report on its order,
+    // known at the order entry's beat
+    if (replace_refused(e, index, data)) begin
       if (index == 0) begin
         current.header_reason = ReasonUnknownId;
       end else begin
@@ -226,21 +230,32 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
     while (flight_orders.size() > 0 && flight_orders[0].l < l - 2) void'(flight_orders.pop_front());
   endfunction
 
-  function bit replace_moves_order(int index, bit [DataWidth-1:0] data);
+  function bit replace_refused(longint l, int index, bit [DataWidth-1:0] data);
     bit [WordBits-1:0] entry;
     order_t order;
     if (current.msg_type != TypeReplace || current.header_reason != ReasonNone || current.late)
       return 1'b0;
     if (index * LaneCount > 1 || index * LaneCount + LaneCount <= 1) return 1'b0;
     if (!orders.exists(order_key(current.account, current.client))) return 1'b0;
+
+    // A fill, cancel or exchange reject of its order from l - 1 to l + 2
+    foreach (pending_reports[i]) begin
+      bit [255:0] packet;
+      packet = pending_reports[i].data;
+      if (pending_reports[i].r < l - 1 || pending_reports[i].r > l + 2) continue;
+      if (packet[79:72] == 8'd0 || !(packet[7:0] inside {ReportFill, ReportCancel, ReportReject}))
+        continue;
+      if (packet[31:16] == current.account && packet[159:128] == current.client) return 1'b1;
+    end
     entry = word_of(data, 1 - index * LaneCount);
     order = orders[order_key(current.account, current.client)];
     return entry[31:0] != order.instrument || entry[87:80] != {7'd0, order.sell};
   endfunction
 
-  // Lane reads of the slot table at ingest, for the write pool
+  // Lane reads of the slot table at ingest, for the write pool, and of the instrument table
   function void note_pool_reads(longint e, int index, bit [DataWidth-1:0] data);
     int banks[LaneCount];
+    int instruments[LaneCount];
     bit framer_passed;
     bit slot_message;
     framer_passed = current.header_reason != ReasonType && current.header_reason != ReasonLength &&
@@ -250,7 +265,13 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
       int position;
       bit [WordBits-1:0] entry;
       banks[lane] = -1;
+      instruments[lane] = -1;
       position = index * LaneCount + lane;
+      entry = word_of(data, lane);
+      if (position >= 1 && position <= int'(current.count) &&
+          longint'(entry[31:0]) < longint'(InstrumentCount)) begin
+        instruments[lane] = int'(entry[31:0]);
+      end
       if (!framer_passed || !slot_message || position < 1 || position > int'(current.count))
         continue;
       entry = word_of(data, lane);
@@ -258,6 +279,7 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
       banks[lane] = int'(slot_set(current.account, entry[31:0]) & (SlotBankCount - 1));
     end
     pool.beat_reads(e, banks);
+    instrument_store.beat_reads(e, instruments);
   endfunction
 
   // Quote entries that touch their slots for the in-flight rule of reports, whatever their
@@ -307,6 +329,7 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
           t_last: e
       };
       egress_q.push_back(beat);
+      current.beats_out++;
     end
     restore(current);
   endfunction
@@ -335,6 +358,7 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
       };
       beat.last = current.beats_seen == current.expected_beats && i == current.out_data.size() - 1;
       egress_q.push_back(beat);
+      current.beats_out++;
       current.flushed++;
     end
   endfunction
@@ -398,6 +422,9 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
           e, reason, flags);
     end
     emit_audit(msg, reason, flags);
+    if (msg.beats_taken > msg.beats_out) begin
+      add_discards(e + DiscardBound, longint'(msg.beats_taken - msg.beats_out));
+    end
   endfunction
 
   function void release_message(ptr_model_message msg);
@@ -419,6 +446,7 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
             t_last: msg.t_last
         };
         egress_q.push_back(beat);
+        msg.beats_out++;
       end
     end else begin
       ptr_model_message saved;

@@ -25,6 +25,26 @@ virtual class ptr_model_state;
   longint touch_edges[longint][$];
   longint restored_until[longint];
 
+  // Judging runs this many edges behind the ports, so that a replace sees the reports that come
+  // up to two edges after its order entry
+  localparam longint JudgeLag = 3;
+  longint stepped_edge;
+  ingress_beat_t ingress_buffer[$];
+  bit ready_at[longint];
+  update_t scheduled_updates[longint];
+  ptr_model_framer framer;
+
+  // Holds of ingress ready worked out per cycle, certain and possible
+  ptr_model_order_banks order_banks;
+  ptr_model_instrument_store instrument_store;
+  bit hold_certain_at[longint];
+  bit hold_possible_at[longint];
+  string hold_reason_at[longint];
+  longint discards_at[longint];
+  longint held_delta[longint];
+  longint held_running;
+  longint held_running_edge;
+
   // Quote-slot write pool, and the slot writes of the beat being judged
   ptr_model_pool pool;
   longint pool_inexact_until;
@@ -82,7 +102,17 @@ virtual class ptr_model_state;
   ptr_model_kill_state kill_seen;
   kill_event_t kill_pending_q[$];
   kill_event_t kill_abort_q[$];
-  kill_event_t kill_inject_q[$];
+  kill_event_t kill_join_q[$];
+  kill_event_t framer_abort_q[$];
+  session_enable_t session_enable_log[$];
+
+  // Mass cancels waiting: sessions of the all-scope and session kills, then accounts in order,
+  // each over the sessions enabled when its turn comes
+  bit cancel_session[SessionCount];
+  bit cancel_account[int];
+  int active_account;
+  int active_sessions[$];
+  bit cancel_waiting_after[longint];
   longint kill_change_edge;
   longint kills_refused_edge;
   bit kill_pin_known;
@@ -105,10 +135,12 @@ virtual class ptr_model_state;
   longint last_report_edge;
   longint last_ingress_edge;
 
-  // Bookkeeping
+  // Bookkeeping: the last edge seen at the ports, and the edge being judged
+  longint input_edge;
   longint now;
   longint last_activity;
   bit init_seen;
+  longint init_edge;
   bit counters_exact;
   int unpredictable;
   int reset_calls;
@@ -138,7 +170,24 @@ virtual class ptr_model_state;
     if (pool == null) pool = new();
     pool.clear();
     pool_held_at.delete();
-    pool_inexact_until = now + 16;
+    if (framer == null) framer = new();
+    framer.clear();
+    if (order_banks == null) order_banks = new();
+    order_banks.clear();
+    if (instrument_store == null) instrument_store = new();
+    instrument_store.clear();
+    stepped_edge = input_edge;
+    ingress_buffer.delete();
+    ready_at.delete();
+    scheduled_updates.delete();
+    hold_certain_at.delete();
+    hold_possible_at.delete();
+    hold_reason_at.delete();
+    discards_at.delete();
+    held_delta.delete();
+    held_running = 0;
+    held_running_edge = input_edge;
+    pool_inexact_until = input_edge + 16;
     order_edges.delete();
     flight_orders.delete();
     collect_writes = 1'b0;
@@ -194,20 +243,27 @@ virtual class ptr_model_state;
     kill_seen.clear();
     kill_pending_q.delete();
     kill_abort_q.delete();
-    kill_inject_q.delete();
+    kill_join_q.delete();
+    framer_abort_q.delete();
+    session_enable_log.delete();
+    foreach (cancel_session[s]) cancel_session[s] = 1'b0;
+    cancel_account.delete();
+    active_account = -1;
+    active_sessions.delete();
+    cancel_waiting_after.delete();
     kill_change_edge = -1000;
     kills_refused_edge = -1000;
     pin_history[0]   = 1'b0;
     pin_history[1]   = 1'b0;
     discard_to_last  = 1'b0;
-    watchdog_start   = now;
+    watchdog_start   = input_edge;
     fence_after.delete();
     fence_until.delete();
     foreach (counters[i]) counters[i] = 0;
     current = null;
     report_state = 0;
     report_first = '0;
-    last_activity = now;
+    last_activity = input_edge;
     init_seen = 1'b0;
     counters_exact = 1'b1;
   endfunction
@@ -446,18 +502,48 @@ virtual class ptr_model_state;
     if (last_edge > pool_inexact_until) pool_inexact_until = last_edge;
   endfunction
 
-  // Holds of ingress ready other than the write pool and the notices that might apply in the
-  // cycle that starts at c, judged conservatively
-  function bit other_hold_possible(longint c);
-    int recent_orders;
-    if (!init_seen || c - last_reset_edge < 64) return 1'b1;
-    if (kill_inject_q.size() > 0 || kill_abort_q.size() > 0 || c - kill_change_edge < 64)
-      return 1'b1;
-    if (egress_q.size() + 64 >= 16384 / KeepWidth - 32) return 1'b1;
-    foreach (fence_until[a]) if (fence_until[a] + 8 >= c) return 1'b1;
-    recent_orders = 0;
-    foreach (order_edges[i]) if (order_edges[i] + 64 >= c) recent_orders++;
-    return recent_orders >= 8;
+  function bit cancels_waiting();
+    if (active_sessions.size() > 0 || cancel_account.size() > 0) return 1'b1;
+    foreach (cancel_session[i]) if (cancel_session[i]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Upper bound on the beats held in the egress path after edge c: beats taken, less those
+  // transferred, less those that can no longer reach egress
+  function longint egress_held_bound(longint c);
+    while (held_running_edge < c) begin
+      held_running_edge++;
+      if (held_delta.exists(held_running_edge)) begin
+        held_running += held_delta[held_running_edge];
+        held_delta.delete(held_running_edge);
+      end
+      if (discards_at.exists(held_running_edge)) begin
+        held_running -= discards_at[held_running_edge];
+        discards_at.delete(held_running_edge);
+      end
+    end
+    return held_running;
+  endfunction
+
+  // A transfer of a beat that the ingress took
+  function void note_egress_transfer(longint e);
+    if (!held_delta.exists(e)) held_delta[e] = 0;
+    held_delta[e]--;
+  endfunction
+
+  function void add_discards(longint x, longint beats);
+    if (!discards_at.exists(x)) discards_at[x] = 0;
+    discards_at[x] += beats;
+  endfunction
+
+  // SESSION_ENABLE as written at or before edge x
+  function bit [31:0] session_enable_at(longint x);
+    bit [31:0] value;
+    value = '0;
+    foreach (session_enable_log[i]) begin
+      if (session_enable_log[i].edge_written <= x) value = session_enable_log[i].value;
+    end
+    return value;
   endfunction
 
   function void note_stall();

@@ -32,16 +32,19 @@ package ptr_scoreboard_pkg;
     bit flagged_early[2];
     bit flagged_late[2];
 
-    // Notice hold
+    // Ingress ready: notices counted per edge, ready per edge, checked behind the judging
     localparam int NoticeHoldCount = 24;
-    bit notice_hold;
-    bit flagged_hold;
+    localparam int ReadyErrorLimit = 10;
     int notice_waiting;
-
-    // Write pool hold
-    localparam int PoolErrorLimit = 10;
-    int pool_errors;
+    bit notice_hold_at[longint];
+    bit ready_seen[longint];
+    longint ready_checked;
+    int ready_errors;
     longint pool_hold_cycles;
+
+    // Exposure invariant of the model
+    longint invariant_activity;
+    int invariant_checks;
 
     function new(ptr_model reference_model);
       model = reference_model;
@@ -54,6 +57,11 @@ package ptr_scoreboard_pkg;
       latency_m_max = 0;
       latency_m_count = 0;
       egress_last_transfer = -1;
+      ready_checked = -1;
+      ready_errors = 0;
+      pool_hold_cycles = 0;
+      invariant_activity = -1;
+      invariant_checks = 0;
       foreach (flagged_early[s]) begin
         flagged_early[s] = 1'b0;
         flagged_late[s]  = 1'b0;
@@ -148,6 +156,10 @@ package ptr_scoreboard_pkg;
                            bit [DataWidth/8-1:0] keep, bit last, bit user);
       exp_beat_t head;
       int found;
+      if (model.verbose) begin
+        $display("[scoreboard] %s edge %0d: keep %h last %0b data %h", name, e, keep, last,
+                 data[127:0]);
+      end
       if (queue_size(stream) == 0) begin
         fail($sformatf(
              "%s edge %0d: beat with nothing expected (keep %h last %0b data %h)",
@@ -227,7 +239,10 @@ package ptr_scoreboard_pkg;
              head.due
              ));
       end
-      if (stream == Egress) measure(e, head);
+      if (stream == Egress) begin
+        measure(e, head);
+        if (head.message >= 0 && head.keep != 0) model.note_egress_transfer(e);
+      end
       queue_drop(stream, 1);
     endfunction
 
@@ -269,6 +284,7 @@ package ptr_scoreboard_pkg;
       egress_ready_at[e] = tready;
       if (egress_ready_at.exists(e - 4096)) egress_ready_at.delete(e - 4096);
       stream_edge(Egress, "egress", e, tvalid, tready, data, keep, last, user);
+      check_model_exposure(e);
     endfunction
 
     function void notice_edge(longint e, bit tvalid, bit tready, bit [DataWidth-1:0] data,
@@ -277,40 +293,66 @@ package ptr_scoreboard_pkg;
       stream_edge(Notice, "notice", e, tvalid, tready, data, keep, last, 1'b0);
     endfunction
 
-    // Notice hold of the ingress: with 8 or more notices counted from t_last + 6 and not yet
-    // fully sent at edge e, ingress ready is low in the cycle after e
+    // Ingress ready against the holds. The ready sampled at edge e belongs to the cycle that
+    // started at e - 1, and the model's holds of a cycle are known once its judging has reached
+    // the cycle's first edge, a few edges behind the ports.
     function void ready_edge(longint e, bit ing_ready);
       bit counted[int];
       if (!after_reset(e)) return;
-      if (notice_hold && ing_ready && !flagged_hold) begin
-        fail($sformatf("ingress ready high at edge %0d with %0d notices waiting", e, notice_waiting));
-        flagged_hold = 1'b1;
-      end
-      if (!notice_hold) flagged_hold = 1'b0;
+      ready_seen[e] = ing_ready;
       foreach (model.notice_q[i]) begin
         if (model.notice_q[i].t_last + NoticeDelay - 1 <= e) counted[model.notice_q[i].message] = 1'b1;
       end
-
-      // Write pool hold of the cycle that started at e - 1, both ways where nothing else can hold
-      if (model.init_seen && e > model.pool_inexact_until) begin
-        bit pool_hold;
-        pool_hold = model.pool.hold(e - 1);
-        if (pool_hold && ing_ready) begin
-          pool_errors++;
-          if (pool_errors <= PoolErrorLimit)
-            fail($sformatf("ingress ready high at edge %0d with the write pool count %0d", e,
-                           model.pool.count_after[e-2]));
-        end
-        if (!pool_hold && !ing_ready && !notice_hold && !model.other_hold_possible(e - 1)) begin
-          pool_errors++;
-          if (pool_errors <= PoolErrorLimit)
-            fail($sformatf("ingress ready low at edge %0d with no hold, write pool count %0d", e,
-                           model.pool.count_after.exists(e - 2) ? model.pool.count_after[e-2] : -1));
-        end
-        if (pool_hold) pool_hold_cycles++;
-      end
       notice_waiting = counted.size();
-      notice_hold = notice_waiting >= NoticeHoldCount;
+      notice_hold_at[e] = notice_waiting >= NoticeHoldCount;
+      if (ready_checked < model.last_reset_edge) ready_checked = model.last_reset_edge;
+      while (ready_checked < model.stepped_edge) begin
+        ready_checked++;
+        check_ready(ready_checked);
+      end
+      if (ready_seen.exists(e - 64)) ready_seen.delete(e - 64);
+      if (notice_hold_at.exists(e - 64)) notice_hold_at.delete(e - 64);
+    endfunction
+
+    // Cycle c: ready low when a hold is certain, high when none is possible
+    function void check_ready(longint c);
+      bit ready;
+      bit notice_hold;
+      bit certain;
+      bit possible;
+      if (!ready_seen.exists(c + 1) || !model.hold_certain_at.exists(c)) return;
+      ready = ready_seen[c+1];
+      notice_hold = notice_hold_at.exists(c) && notice_hold_at[c];
+      certain = model.hold_certain_at[c];
+      possible = model.hold_possible_at[c];
+      if (model.pool.hold(c)) pool_hold_cycles++;
+      if (ready && (certain || notice_hold)) begin
+        ready_errors++;
+        if (ready_errors <= ReadyErrorLimit)
+          fail($sformatf("ingress ready high in the cycle from edge %0d with a hold:%s%s", c,
+                         model.hold_reason_at[c], notice_hold ? " notices" : ""));
+      end
+      if (!ready && !certain && !possible && !notice_hold) begin
+        ready_errors++;
+        if (ready_errors <= ReadyErrorLimit)
+          fail($sformatf("ingress ready low in the cycle from edge %0d with no hold, write pool count %0d",
+                         c, model.pool.count_after.exists(c - 1) ? model.pool.count_after[c-1] : -1));
+      end
+    endfunction
+
+    // Exposure invariant of the model at its quiet points: every account's headroom is its gross
+    // limit less the exposure of its slots
+    function void check_model_exposure(longint e);
+      if (!model.exposure_quiet(e) || model.last_activity == invariant_activity) return;
+      invariant_activity = model.last_activity;
+      invariant_checks++;
+      foreach (model.accounts[a]) begin
+        longint gross_less;
+        gross_less = longint'(model.accounts[a].gross_limit) - model.exposure(a);
+        if (model.headroom(a) != gross_less)
+          fail($sformatf("model exposure invariant: account %0d headroom %0d, gross less exposure %0d",
+                         a, model.headroom(a), gross_less));
+      end
     endfunction
 
     function void final_check();
@@ -342,7 +384,9 @@ package ptr_scoreboard_pkg;
       end
       $display("[scoreboard] ingress stall cycles %0d, write pool hold predicted in %0d cycles",
                stall_cycles, pool_hold_cycles);
-      $display("[scoreboard] write pool count at most %0d", model.pool.count_max);
+      $display("[scoreboard] write pool count at most %0d, open-order queue at most %0d, instrument store at most %0d",
+               model.pool.count_max, model.order_banks.level_max, model.instrument_store.level_max);
+      $display("[scoreboard] model exposure invariant checked at %0d quiet points", invariant_checks);
       if (model.pool.overflowed) fail("the model's write pool ran out of entries");
       if (model.unpredictable != 0) begin
         $display("[scoreboard] %0d model predictions were not exact", model.unpredictable);

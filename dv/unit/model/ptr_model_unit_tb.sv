@@ -63,13 +63,21 @@ module ptr_model_unit_tb;
     end
   endfunction
 
-  // Edge stepping
+  // Edge stepping. The model judges a few edges behind the ports, so the helpers let it catch up
+  // with every edge they have finished, unless a case needs the lag itself.
+  bit follow_now = 1'b1;
+
+  function automatic void settle();
+    if (follow_now) model.catch_up(edge_now - 1);
+  endfunction
+
   function automatic void idle(int edges, bit ready = 1'b1);
     repeat (edges) begin
       model.tick(edge_now, ready);
       edge_now++;
       tod_now += 3;
     end
+    settle();
   endfunction
 
   function automatic void csr(bit [11:0] addr, bit [31:0] data, bit [1:0] resp = 2'b00,
@@ -80,6 +88,7 @@ module ptr_model_unit_tb;
     check(seen == resp, $sformatf("write %h resp %0d, expected %0d", addr, seen, resp));
     edge_now++;
     tod_now += 3;
+    settle();
   endfunction
 
   // Sends the words as one message with optional framing faults, returns the first edge
@@ -100,6 +109,7 @@ module ptr_model_unit_tb;
       tod_now += 3;
       if (last) break;
     end
+    settle();
     return first;
   endfunction
 
@@ -236,6 +246,7 @@ module ptr_model_unit_tb;
       model.report(edge_now, beat_t'(second), '1, 1'b1);
       edge_now++;
     end
+    settle();
   endfunction
 
   // Quote fill report
@@ -668,6 +679,7 @@ module ptr_model_unit_tb;
         model.ingress(edge_now, (b < 3) ? beats[b] : '0, '1, b == 4, 64'(tod_now));
         edge_now++;
       end
+      settle();
       seq++;
       clear_notice_fields();
       notice_words(words[0], bitmap, reasons, 2 * LaneCount - 1, 8'h02, 8'h02, expected_words);
@@ -684,6 +696,7 @@ module ptr_model_unit_tb;
                       64'(tod_now));
         edge_now++;
       end
+      settle();
       seq++;
       notice_words(words[0], bitmap, reasons, LaneCount - 1, 8'h02, 8'h02, expected_words);
       expect_notice(t + 1 + 7, expected_words, "keep framing notice");
@@ -871,6 +884,7 @@ module ptr_model_unit_tb;
         edge_now++;
         tod_now += 3;
       end
+      settle();
       check(model.notice_q.size() > 0 && model.notice_q[0].data[87:80] == 8'h0b,
             "undecided message dropped with ENTRY");
       model.notice_q.delete();
@@ -948,8 +962,9 @@ module ptr_model_unit_tb;
           beat = model.egress_q.pop_front();
           check(beat.data == data && beat.keep == Keep'(16'hffff) && beat.last, $sformatf(
                 "mass cancel %0d: %h", s, beat.data));
-          check(beat.deadline == kill_edge + 8 + longint'(SessionCount) + 12 + 4,
-                "mass cancel deadline");
+          check(beat.due == kill_edge + 8 + longint'(s) + 12 && beat.deadline == 0, $sformatf(
+                "mass cancel %0d enters at k + %0d, expected k + %0d", s, beat.due - 12 - kill_edge,
+                8 + s));
         end
       end
       expect_quiet("kill");
@@ -1054,6 +1069,7 @@ module ptr_model_unit_tb;
       model.tick(edge_now, 1'b1);
       model.report(edge_now, '0, '1, LaneCount == 1 ? 1'b1 : 1'b1);
       edge_now++;
+      settle();
       idle(10);
       check(model.counters[CountReportsUnknown] == start + 1, "malformed report counted");
 
@@ -1394,6 +1410,7 @@ module ptr_model_unit_tb;
         edge_now++;
         tod_now += 3;
       end
+      settle();
       check(model.notice_q.size() > 0 && model.notice_q[0].data[95:88] == 8'h04,
             "short framing after the commit point aborts");
       model.notice_q.delete();
@@ -1443,6 +1460,7 @@ module ptr_model_unit_tb;
         edge_now++;
         tod_now += 3;
       end
+      settle();
       check(model.notice_q.size() > 0 && model.notice_q[0].data[87:80] == 8'h0b,
             "doomed message dropped with ENTRY");
       model.notice_q.delete();

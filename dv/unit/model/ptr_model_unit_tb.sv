@@ -1473,6 +1473,195 @@ module ptr_model_unit_tb;
       check(model.headroom(4) == 1_000_000_000 - model.exposure(4), "headroom gross less exposure");
     end
 
+
+    // Open-order bank queues: a copy read at every edge takes nothing, so seven writes hold the
+    // ingress from the cycle after the edge that leaves seven, and one edge without a read
+    // lets the copy drop to six
+    begin
+      ptr_model_order_banks banks;
+      bit held[longint];
+      banks = new();
+      for (longint x = 0; x < 40; x++) begin
+        if (x <= 22) banks.read(0, 2, x);
+        if (x >= 10 && x < 17) banks.write(2, x);
+        banks.step(x);
+        held[x+1] = banks.hold(x + 1);
+      end
+      check(!held[16] && held[17], "first copy holds from the cycle after its seventh write");
+      check(held[23] && !held[24], "first copy drains at the first edge it is not read");
+      check(banks.level[2][1] == 0, "second copy took one write per edge");
+      check(banks.level[2][0] == 0, "first copy empty after seven free edges");
+
+      // Writes and reads come from the model: a new order reads the first copy at f + 1 and
+      // writes at l + 6, a fill that found its order reads the second copy at r + 1 and writes
+      // at r + 5
+      banks = new();
+      banks.write(1, 5);
+      banks.write(1, 5);
+      banks.read(0, 1, 6);
+      banks.step(5);
+      banks.step(6);
+      check(banks.level[1][0] == 2 && banks.level[1][1] == 1,
+            "two writes at one edge, one taken by the copy that was not read");
+    end
+
+    // Instrument store: a lane that reads a new row of a bank every cycle writes none of its
+    // updates, so seven updates for that bank hold the ingress, and the same instrument read
+    // again is no new row
+    begin
+      ptr_model_instrument_store table_store;
+      int reads[LaneCount];
+      int first_hold;
+      table_store = new();
+      first_hold = -1;
+      for (longint n = 0; n < 40; n++) begin
+        foreach (reads[lane]) reads[lane] = -1;
+        if (n < 30) reads[0] = (n % 2 == 0) ? 8 : 12;
+        table_store.beat_reads(n, reads);
+        if (n >= 2 && n < 9) table_store.add_update(0, n);
+        table_store.step(n);
+        if (first_hold < 0 && table_store.hold_certain(n)) first_hold = int'(n);
+      end
+      check(first_hold == 9, $sformatf("store hold certain from cycle %0d, expected 9", first_hold));
+      check(table_store.level_after[38] == 0, "store drains once the lane stops reading new rows");
+      table_store.clear();
+      for (longint n = 0; n < 20; n++) begin
+        foreach (reads[lane]) reads[lane] = -1;
+        reads[0] = 8;
+        table_store.beat_reads(n, reads);
+        if (n >= 2 && n < 9) table_store.add_update(0, n);
+        table_store.step(n);
+      end
+      check(table_store.level_max <= 1, $sformatf(
+            "the same row read again lets the lane write, store at most %0d", table_store.level_max));
+    end
+
+    // Mass cancels: an all-scope kill at k, the same again at k + 1 and an account kill at
+    // k + 2 wait from k + 6, k + 7 and k + 8. The second all-scope kill finds its cancels waiting
+    // and adds none. The sessions go first at k + 8 and k + 9, then the account over both
+    // sessions, and the ingress is held from the cycle at k + 7 to the one at k + 11.
+    begin
+      longint kill_edge;
+      int expected_session[4] = '{0, 1, 0, 1};
+      bit [15:0] expected_account[4] = '{16'hffff, 16'hffff, 16'd3, 16'd3};
+      idle(64);
+      kill_edge = edge_now;
+      csr(12'h020, 32'h1);
+      csr(12'h020, 32'h1);
+      csr(12'h020, {16'd3, 8'd0, 8'h05});
+      idle(20);
+      check(model.egress_q.size() == 4, $sformatf("%0d mass cancels, expected 4",
+                                                  model.egress_q.size()));
+      for (int i = 0; i < 4 && model.egress_q.size() > 0; i++) begin
+        exp_beat_t beat;
+        beat = model.egress_q.pop_front();
+        check(beat.due == kill_edge + 8 + i + 12 && beat.data[15:8] == 8'(expected_session[i]) &&
+                beat.data[79:64] == expected_account[i] && beat.data[95:80] == 16'h8000,
+              $sformatf("mass cancel %0d: due k + %0d, session %0d, account %h", i,
+                        beat.due - kill_edge, beat.data[15:8], beat.data[79:64]));
+      end
+      for (int c = 5; c <= 13; c++) begin
+        check(model.hold_certain_at.exists(kill_edge + c) &&
+                model.hold_certain_at[kill_edge+c] == (c >= 7 && c <= 11), $sformatf(
+              "mass-cancel hold in the cycle from k + %0d", c));
+      end
+      model.exp_audit_q.delete();
+      csr(12'h020, 32'h0);
+      csr(12'h020, {16'd3, 8'd0, 8'h04});
+      idle(8);
+
+      // Behind a message that ends at k + 8 the first cancel enters at k + 9
+      kill_edge = edge_now;
+      csr(12'h020, {16'd0, 8'd1, 8'h03});
+      idle(6);
+      words = {header(4, 0, 16'(2 * LaneCount - 1), seq, 3, 32'h5c01)};
+      for (int j = 0; j < 2 * LaneCount - 1; j++) words.push_back(quote(5, 1000, 0, 1, 0));
+      t = send(words);
+      seq++;
+      check(t == kill_edge + 7 && edge_now - 1 == kill_edge + 8, "message from k + 7 to k + 8");
+      model.egress_q.delete();
+      model.notice_q.delete();
+      idle(6);
+      check(model.egress_q.size() == 1 && model.egress_q[0].due == kill_edge + 9 + 12,
+            "session cancel enters at k + 9 behind the message");
+      model.egress_q.delete();
+      model.exp_audit_q.delete();
+      csr(12'h020, {16'd0, 8'd1, 8'h02});
+      idle(8);
+    end
+
+    // A message that starts after the kill and is still open at k + 8 is aborted there
+    begin
+      longint kill_edge;
+      int count;
+      idle(40);
+      kill_edge = edge_now;
+      csr(12'h020, {16'd0, 8'd1, 8'h03});
+      idle(1);
+      count = 12 * LaneCount - 1;
+      words = {header(4, 0, 16'(count), seq, 3, 32'h5d01)};
+      for (int j = 0; j < count; j++) words.push_back(quote(5, 1000, 0, 1, 0));
+      t = send(words);
+      seq++;
+      check(t == kill_edge + 2, "message from k + 2");
+      check(model.notice_q.size() > 0 && model.notice_q[0].data[87:80] == 8'h06 &&
+              model.notice_q[0].data[95:88] == 8'h04, $sformatf(
+            "message open at k + 8 aborted with KILL, notice %h", model.notice_q[0].data[127:0]));
+      check(model.notice_q.size() > 0 && model.notice_q[0].due == kill_edge + 8 + 7,
+            "abort notice at k + 15");
+      model.notice_q.delete();
+      model.egress_q.delete();
+      model.exp_audit_q.delete();
+      csr(12'h020, {16'd0, 8'd1, 8'h02});
+      idle(64);
+    end
+
+    // Replace window: a fill of the replaced order with r = l + 2 refuses the replace with
+    // UNKNOWN_ID, one with r = l + 3 sees it and takes from the new quantity
+    begin
+      longint okey;
+      longint l;
+      bit [127:0] fill_word;
+      okey = longint'({16'd3, 32'h3e01});
+      words = {header(1, 0, 1, seq, 3, 32'h3e01), order(7, 2000, 10, 1'b0)};
+      t = send(words);
+      seq++;
+      model.egress_q.delete();
+      idle(8);
+      fill_word = report_word(8'd2, 16'd3, 32'd7, 8'd0, 8'd1, 16'd3);
+      follow_now = 1'b0;
+      words = {header(3, 0, 1, seq, 3, 32'h3e01), order(7, 2000, 12, 1'b0)};
+      t = send(words);
+      l = edge_now - 1;
+      seq++;
+      if (LaneCount > 1) idle(1);
+      report(fill_word, {96'h0, 32'h3e01});
+      check(edge_now - 1 == l + 2, "fill at l + 2");
+      follow_now = 1'b1;
+      idle(12);
+      clear_notice_fields();
+      notice_words(words[0], bitmap, reasons, 0, 8'h0a, 8'h02, expected_words);
+      expect_notice(l + 7, expected_words, "replace met by a fill at l + 2");
+      expect_quiet("replace met by a fill at l + 2");
+      check(model.orders[okey].quantity == 7, $sformatf(
+            "fill takes from the order as it was, %0d left", model.orders[okey].quantity));
+      idle(8);
+      follow_now = 1'b0;
+      words = {header(3, 0, 1, seq, 3, 32'h3e01), order(7, 2000, 12, 1'b0)};
+      t = send(words);
+      l = edge_now - 1;
+      seq++;
+      idle((LaneCount > 1) ? 2 : 1);
+      report(fill_word, {96'h0, 32'h3e01});
+      check(edge_now - 1 == l + 3, "fill at l + 3");
+      follow_now = 1'b1;
+      idle(12);
+      model.egress_q.delete();
+      expect_quiet("replace ahead of a fill at l + 3");
+      check(model.orders[okey].quantity == 9, $sformatf(
+            "fill takes from the replaced order, %0d left", model.orders[okey].quantity));
+    end
+
     $display("model unit: %0d checks, %0d failures", checks, failures);
     if (failures == 0) $display("TEST PASSED");
     else $fatal(1, "model unit: %0d failures", failures);

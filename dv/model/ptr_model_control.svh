@@ -14,7 +14,8 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     if (ing_tready) init_seen = 1'b1;
     ready_at[e] = ing_tready;
 
-    // Watchdog expiry is judged for the previous edge, so a heartbeat at that edge wins
+    // Watchdog expiry is judged for the previous edge, so a heartbeat at that edge wins. With no
+    // heartbeat since, an all-scope unkill clears the watchdog kill and it is set again at once.
     if (reg_watchdog_period != 0 && !kill_now.all_watchdog &&
         (e - 1 - watchdog_start) >= longint'(reg_watchdog_period)) begin
       kill_event_t expiry;
@@ -27,7 +28,6 @@ virtual class ptr_model_control extends ptr_model_message_flow;
           from_pin: 1'b0,
           from_watchdog: 1'b1
       };
-      watchdog_start = e - 1;
       raise_kill(expiry);
     end
 
@@ -664,7 +664,8 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     current.late = 1'b1;
     if (current.late_reason == ReasonNone) current.late_reason = ReasonKill;
     current.t_reveal = decided;
-    if (current.header_reason == ReasonNone && !current.reject_mode) begin
+    if (current.header_reason == ReasonNone && !current.reject_mode &&
+        decided - current.t_first > CommitThreshold) begin
       commit_current();
       current.aborted = 1'b1;
       mark_abort_beat(decided);

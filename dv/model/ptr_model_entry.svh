@@ -402,7 +402,7 @@ virtual class ptr_model_entry extends ptr_model_state;
     account = pending.data[31:16];
     counters[CountReportsIn]++;
     pool_inexact(pending.r + 24);
-    if (!pending.found) begin
+    if (!pending.found || !report_finds(pending.key, pending.r)) begin
       counters[CountReportsUnknown]++;
       return;
     end
@@ -477,7 +477,7 @@ virtual class ptr_model_entry extends ptr_model_state;
 
     if (kind == 8'd0) begin
       key = slot_key(account, instrument);
-      if (first[71:64] > 8'd1 || !slots.exists(key)) begin
+      if (first[71:64] > 8'd1 || !report_finds(key, r)) begin
         counters[CountReportsUnknown]++;
         return;
       end

@@ -581,6 +581,9 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
     bit late_framing;
     if (msg.header_reason != ReasonNone) return 1'b0;
     if (msg.aborted) return 1'b1;
+
+    // A kill abort counts as an abort in either mode, dropped whole or not
+    if (msg.late && msg.late_reason == ReasonKill) return 1'b1;
     if (msg.msg_type != TypeMassQuote || !dropped) return 1'b0;
     late_framing = msg.late && msg.late_reason == ReasonLength;
     return reason == ReasonEntry || late_framing;

@@ -18,6 +18,7 @@ virtual class ptr_model_state;
 
   // Slots in use per quote-slot set, and freed ways not yet free for a new key
   int slot_set_used[int];
+  longint slot_created_at[longint];
   freed_way_t freed_ways[$];
 
   // Reports waiting for their edge, and the edges of quote entries that touched each slot
@@ -166,6 +167,7 @@ virtual class ptr_model_state;
     accounts.delete();
     slots.delete();
     slot_set_used.delete();
+    slot_created_at.delete();
     freed_ways.delete();
     if (pool == null) pool = new();
     pool.clear();
@@ -374,6 +376,11 @@ virtual class ptr_model_state;
     return restored_until.exists(key) && now <= restored_until[key];
   endfunction
 
+  // A report finds its slot when the slot held its key after the beats up to r + 5
+  function bit report_finds(longint key, longint r);
+    return slots.exists(key) && slot_created_at[key] <= r + 5;
+  endfunction
+
   function bit way_held(longint key);
     foreach (freed_ways[i]) begin
       if (freed_ways[i].key == key && freed_ways[i].reuse_edge > now) return 1'b1;
@@ -388,6 +395,7 @@ virtual class ptr_model_state;
       target = slot_key_set(key);
       if (!slot_set_used.exists(target)) slot_set_used[target] = 0;
       slot_set_used[target]++;
+      slot_created_at[key] = now;
       for (int i = freed_ways.size() - 1; i >= 0; i--) begin
         if (freed_ways[i].key == key) freed_ways.delete(i);
       end
@@ -418,6 +426,7 @@ virtual class ptr_model_state;
     if (!slots.exists(key)) return;
     target = slot_key_set(key);
     slots.delete(key);
+    slot_created_at.delete(key);
     slot_set_used[target]--;
     if (slot_set_used[target] == 0) slot_set_used.delete(target);
   endfunction

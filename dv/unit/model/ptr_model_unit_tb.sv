@@ -1597,13 +1597,12 @@ module ptr_model_unit_tb;
       idle(40);
       kill_edge = edge_now;
       csr(12'h020, {16'd0, 8'd1, 8'h03});
-      idle(1);
       count = 12 * LaneCount - 1;
       words = {header(4, 0, 16'(count), seq, 3, 32'h5d01)};
       for (int j = 0; j < count; j++) words.push_back(quote(5, 1000, 0, 1, 0));
       t = send(words);
       seq++;
-      check(t == kill_edge + 2, "message from k + 2");
+      check(t == kill_edge + 1, "message from k + 1");
       check(model.notice_q.size() > 0 && model.notice_q[0].data[87:80] == 8'h06 &&
               model.notice_q[0].data[95:88] == 8'h04, $sformatf(
             "message open at k + 8 aborted with KILL, notice %h", model.notice_q[0].data[127:0]));

@@ -117,6 +117,8 @@ virtual class ptr_model_control extends ptr_model_message_flow;
       if (message_open()) kill_abort(kill_in);
     end
 
+    restore_step(x);
+    apply_deferred_reports(x);
     predict_ready(x);
   endfunction
 
@@ -160,6 +162,10 @@ virtual class ptr_model_control extends ptr_model_message_flow;
       certain = 1'b1;
       why = {why, " mass cancels"};
     end
+    if (restore_hold_at.exists(x) && restore_hold_at[x]) begin
+      certain = 1'b1;
+      why = {why, " restore"};
+    end
     if (instrument_store.hold_certain(x)) begin
       certain = 1'b1;
       why = {why, " instrument store"};
@@ -178,13 +184,11 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     if (ready_at.exists(x - 64)) ready_at.delete(x - 64);
   endfunction
 
-  // Holds that the model does not time exactly: reset and init, the egress path (whose
-  // discards it bounds from above), and a restore that runs up to the end of its fence
+  // Holds that the model does not time exactly: reset and init, and the egress path, whose
+  // discards it bounds from above
   function bit other_hold_possible(longint c);
     if (!init_seen || c < init_edge) return 1'b1;
-    if (egress_held_bound(c) >= longint'(EgressBeats) - 32) return 1'b1;
-    foreach (fence_until[a]) if (fence_until[a] + 8 >= c) return 1'b1;
-    return 1'b0;
+    return egress_held_bound(c) >= longint'(EgressBeats) - 32;
   endfunction
 
   // Kill pin as sampled at edge e, two synchronizer flops
@@ -424,7 +428,7 @@ virtual class ptr_model_control extends ptr_model_message_flow;
   // No message, report or restore in flight, so a peek started now is exact
   function bit exposure_quiet(longint e);
     if (current != null || discard_to_last || report_state != 0 || pending_reports.size() != 0 ||
-        ingress_buffer.size() != 0)
+        ingress_buffer.size() != 0 || deferred_reports.size() != 0 || takebacks.size() != 0)
       return 1'b0;
     if (e - last_ingress_edge < QuietEdges || e - last_report_edge < QuietEdges) return 1'b0;
     foreach (fence_until[a]) begin
@@ -670,7 +674,7 @@ virtual class ptr_model_control extends ptr_model_message_flow;
       current.aborted = 1'b1;
       mark_abort_beat(decided);
     end
-    restore(current);
+    restore(current, decided);
     finish(decided, 1'b1);
     discard_to_last = 1'b1;
   endfunction

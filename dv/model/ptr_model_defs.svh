@@ -302,6 +302,15 @@ typedef struct {
   bit [31:0] data;
 } direct_t;
 
+// Mass quote that passed the framer's header checks, for reports on undecided quotes
+typedef struct {
+  int id;
+  bit [15:0] account;
+  bit [23:0] sequence_bits;
+  longint t_first;
+  longint t_last;
+} quote_message_t;
+
 // Kill or unkill
 typedef struct {
   longint set_edge;

@@ -144,7 +144,7 @@ virtual class ptr_model_entry extends ptr_model_state;
     if (reason == ReasonInstrument || reason == ReasonCapacity) return reason;
     if (reason == ReasonNone || current.reject_mode) begin
       if (!slot_exists && set_full(key)) return reason;
-      log_slot(key);
+      log_cell(key);
       slot.bid_price = bid_price;
       slot.ask_price = ask_price;
       slot.bid_quantity = bid_quantity;
@@ -156,7 +156,7 @@ virtual class ptr_model_entry extends ptr_model_state;
       put_slot(key, slot);
       change_headroom(-(wide_t'(new_notional) - wide_t'(old_notional)));
     end else if (slot_exists) begin
-      log_slot(key);
+      log_cell(key);
       slot.bid_price = bid_price;
       slot.ask_price = ask_price;
       slot.bid_quantity = '0;
@@ -176,17 +176,19 @@ virtual class ptr_model_entry extends ptr_model_state;
     acct = account_row(current.account);
     acct.headroom = acct.headroom + delta;
     accounts[int'(current.account)] = acct;
-    current.undo_headroom = current.undo_headroom + delta;
   endfunction
 
-  // A slot the message creates is logged as an empty quote with its version closed
-  function void log_slot(longint key);
+  // The beat's undo row keeps each slot's quote before the beat, an empty quote with its version
+  // closed for a slot the beat creates
+  function void log_cell(longint key);
     slot_t prior;
-    if (current.undo_existed.exists(key)) return;
-    current.undo_existed[key] = slots.exists(key);
+    if (current.beat_row == null) begin
+      current.beat_row = new();
+      current.beat_row.t = now;
+    end
     prior = slot_or_empty(key);
     if (!slots.exists(key)) prior.version_closed = 1'b1;
-    current.undo_slot[key] = prior;
+    current.beat_row.add(key, prior);
   endfunction
 
   // New order or replace, never taken back because a single order is judged on its last beat
@@ -231,49 +233,121 @@ virtual class ptr_model_entry extends ptr_model_state;
     slot.open_notional += new_notional;
     put_slot(key, slot);
     change_headroom(-wide_t'(new_notional));
-    current.undo_headroom = '0;
   endfunction
 
-  // Take back the quote writes of a message. Only the quote fields go back, so positions and open
-  // orders that reports and single orders made meanwhile stay, and headroom is worked out again
-  // from the account's slots.
-  function void restore(ptr_model_message msg);
-    account_t acct;
-    if (msg.undo_slot.size() > 0) pool_inexact(now + SelectDelay + FenceBase + 300);
-    foreach (msg.undo_slot[key]) begin
-      slot_t prior;
-      slot_t slot;
-      restored_until[key] = now + SelectDelay + FenceBase + longint'(msg.count);
-      if (!slots.exists(key)) continue;
-      prior = msg.undo_slot[key];
-      slot = slots[key];
-      slot.bid_price = prior.bid_price;
-      slot.ask_price = prior.ask_price;
-      slot.bid_quantity = prior.bid_quantity;
-      slot.ask_quantity = prior.ask_quantity;
-      slot.multiplier = prior.multiplier;
-      slot.notional = prior.notional;
-      slot.version = prior.version;
-      slot.version_closed = prior.version_closed;
-      put_slot(key, slot);
-      if (!msg.undo_existed[key]) free_created_slot(key);
+  // A message that wrote quotes and is rejected joins the restore list at d + 1, where d is the
+  // select edge of its last beat
+  function void restore(ptr_model_message msg, longint last_beat);
+    ptr_model_takeback back;
+    if (msg.beat_row != null) begin
+      msg.rows.push_back(msg.beat_row);
+      msg.beat_row = null;
     end
-    msg.undo_slot.delete();
-    msg.undo_existed.delete();
-    msg.undo_headroom = '0;
-    if (accounts.exists(int'(msg.account))) begin
-      acct = accounts[int'(msg.account)];
-      acct.headroom = wide_t'(acct.gross_limit) - wide_t'(exposure(int'(msg.account)));
-      accounts[int'(msg.account)] = acct;
-    end
+    if (msg.rows.size() == 0) return;
+    back = new();
+    back.id = msg.id;
+    back.account = msg.account;
+    back.sequence_bits = msg.seq_number[23:0];
+    back.join_edge = last_beat + SelectDelay + 1;
+    back.fence_end = last_beat + SelectDelay + FenceBase + fence_beats(msg.count);
+    back.rows = msg.rows;
+    back.unread = msg.rows.size();
+    msg.rows.delete();
+    takebacks.push_back(back);
   endfunction
 
-  // A slot the restored message created leaves the table when it holds nothing, and stays with
-  // any position or open order that reached it meanwhile
-  function void free_created_slot(longint key);
+  static function longint fence_beats(bit [15:0] count);
+    return (longint'(count) + longint'(LaneCount) - 1) / longint'(LaneCount);
+  endfunction
+
+  // In the cycle that ends at x + 1 the restore reads the two newest rows of the take-back whose
+  // fence ends first, when the write-pool count after x allows it, and writes them at x + 2.
+  // The quote is put back now: until that edge only the account's own reports, which wait for
+  // this step, could see the difference.
+  function void restore_step(longint x);
+    ptr_model_takeback pick;
+    int reads;
+    pick = null;
+    foreach (takebacks[i]) begin
+      if (takebacks[i].join_edge > x || takebacks[i].unread == 0) continue;
+      if (pick == null || takebacks[i].fence_end < pick.fence_end) pick = takebacks[i];
+    end
+    if (pick != null && pool.count_after.exists(x) && pool.count_after[x] <= ptr_model_pool::HoldAbove) begin
+      reads = (pick.unread >= 2) ? 2 : 1;
+      repeat (reads) begin
+        ptr_model_undo_row row;
+        row = pick.rows[pick.unread-1];
+        pick.unread--;
+        foreach (row.keys[i]) restore_write(row.keys[i], row.priors[i], x + 2);
+      end
+    end
+    for (int i = takebacks.size() - 1; i >= 0; i--) begin
+      if (takebacks[i].join_edge <= x && takebacks[i].unread == 0) begin
+        finish_takeback(takebacks[i]);
+        takebacks.delete(i);
+      end
+    end
+
+    // Hold of the cycle that starts at x + 2: rows left after x + 1 and the fence near its end
+    restore_hold_at[x+2] = 1'b0;
+    foreach (takebacks[i]) begin
+      if (takebacks[i].join_edge <= x + 1 && takebacks[i].unread > 0 &&
+          x + 2 >= takebacks[i].fence_end - 3) begin
+        restore_hold_at[x+2] = 1'b1;
+      end
+    end
+    if (restore_hold_at.exists(x - 62)) restore_hold_at.delete(x - 62);
+  endfunction
+
+  // A restore write puts back the quote fields alone, never the position or open orders
+  function void restore_write(longint key, slot_t prior, longint w);
+    pool_write_t write;
     slot_t slot;
+    write.key  = key;
+    write.bank = int'(slot_key_set(key) & (SlotBankCount - 1));
+    pool.writes_at[w].push_back(write);
+    if (!slots.exists(key)) return;
     slot = slots[key];
-    if (slot.position == 0 && slot.open_buy == 0 && slot.open_sell == 0) drop_slot(key);
+    slot.bid_price = prior.bid_price;
+    slot.ask_price = prior.ask_price;
+    slot.bid_quantity = prior.bid_quantity;
+    slot.ask_quantity = prior.ask_quantity;
+    slot.multiplier = prior.multiplier;
+    slot.notional = prior.notional;
+    slot.version = prior.version;
+    slot.version_closed = prior.version_closed;
+    slots[key] = slot;
+  endfunction
+
+  // After its last restore write the account's headroom is its gross limit less the exposure of
+  // its slots
+  function void finish_takeback(ptr_model_takeback back);
+    account_t acct;
+    if (!accounts.exists(int'(back.account))) return;
+    acct = accounts[int'(back.account)];
+    acct.headroom = wide_t'(acct.gross_limit) - wide_t'(exposure(int'(back.account)));
+    accounts[int'(back.account)] = acct;
+  endfunction
+
+  // A quote report acts only on the position when the slot's live version belongs to a mass
+  // quote of its account that is still undecided: open across r + 5 and r + 6, or taken back with
+  // a restore write at r + 13 or later
+  function bit quote_undecided(slot_t slot, bit [15:0] account, longint r);
+    foreach (quote_messages[i]) begin
+      if (quote_messages[i].account != account || quote_messages[i].sequence_bits != slot.version[31:8])
+        continue;
+      if (quote_messages[i].t_first <= r + 5 &&
+          (quote_messages[i].t_last < 0 || quote_messages[i].t_last >= r + 6)) begin
+        return 1'b1;
+      end
+    end
+    foreach (takebacks[i]) begin
+      if (takebacks[i].account == account && takebacks[i].sequence_bits == slot.version[31:8] &&
+          takebacks[i].unread > 0) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   // Execution reports: one packet of the build's shape, anything else discarded to its tlast
@@ -341,8 +415,24 @@ virtual class ptr_model_entry extends ptr_model_state;
     while (pending_reports.size() > 0 && pending_reports[0].r + ReportApplyDelay <= e) begin
       pending_report_t pending;
       pending = pending_reports.pop_front();
-      if (pending.data[79:72] != 8'd0) order_slot_phase(pending);
-      else apply_report(pending.r, pending.data[127:0], pending.data[255:128]);
+      if (pending.data[79:72] != 8'd0) begin
+        order_slot_phase(pending);
+      end else if (account_restoring(pending.data[31:16])) begin
+        // The account's messages are fenced or held until its restore is done, so its quote
+        // reports can wait one edge for the restore reads that decide them
+        deferred_reports.push_back(pending);
+      end else begin
+        apply_report(pending.r, pending.data[127:0], pending.data[255:128]);
+      end
+    end
+  endfunction
+
+  // Quote reports of an account being restored, after the restore reads of edge r + 10
+  function void apply_deferred_reports(longint x);
+    while (deferred_reports.size() > 0 && deferred_reports[0].r + ReportApplyDelay + 1 <= x) begin
+      pending_report_t pending;
+      pending = deferred_reports.pop_front();
+      apply_report(pending.r, pending.data[127:0], pending.data[255:128]);
     end
   endfunction
 
@@ -483,15 +573,15 @@ virtual class ptr_model_entry extends ptr_model_state;
       end
       slot = slots[key];
 
-      // A quote entry still in flight on the slot leaves the report only the position
-      if (touched_in_flight(key, r)) begin
+      // A quote entry still in flight on the slot, or an undecided mass quote that wrote its live
+      // version, leaves the report only the position
+      if (touched_in_flight(key, r) || quote_undecided(slot, account, r)) begin
         if (kind_type == ReportFill) begin
           slot.position += sell ? -longint'(quantity) : longint'(quantity);
           put_slot(key, slot);
         end
         return;
       end
-      if (restoring(key)) note_unpredictable("quote report meets the restore of its slot");
       if (kind_type == ReportFill) begin
         slot.position += sell ? -longint'(quantity) : longint'(quantity);
         if (report_reference == slot.version) begin

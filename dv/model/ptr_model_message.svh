@@ -42,15 +42,13 @@ class ptr_model_message;
   int beats_taken;
   int beats_out;
 
-  // Undo log for restore
-  slot_t undo_slot[longint];
-  bit undo_existed[longint];
-  wide_t undo_headroom;
+  // Undo rows of the beats that wrote quotes
+  ptr_model_undo_row rows[$];
+  ptr_model_undo_row beat_row;
 
   function new();
     t_last = -1;
     t_reveal = -1;
-    undo_headroom = '0;
     foreach (entry_reason[j]) begin
       entry_reason[j] = ReasonNone;
       entry_judged[j] = 1'b0;

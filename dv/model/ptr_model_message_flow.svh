@@ -126,6 +126,19 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
       if (reason == ReasonNone) reason = order_reason;
     end
     msg.header_reason = reason;
+    if (msg.msg_type == TypeMassQuote &&
+        !(reason inside {ReasonType, ReasonLength, ReasonSession, ReasonSequence})) begin
+      quote_message_t quote_message;
+      quote_message = '{
+          id: msg.id,
+          account: msg.account,
+          sequence_bits: msg.seq_number[23:0],
+          t_first: e,
+          t_last: -1
+      };
+      quote_messages.push_back(quote_message);
+      if (quote_messages.size() > 8) void'(quote_messages.pop_front());
+    end
 
     // A framing error ends the message at the beat that shows it, the rest is discarded
     if (framing_error) begin
@@ -200,6 +213,10 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
       end
     end
     collect_writes = 1'b0;
+    if (current.beat_row != null) begin
+      current.rows.push_back(current.beat_row);
+      current.beat_row = null;
+    end
     pool.beat_writes(e, beat_write_list);
     note_beat_touches(e, index, data);
     current.out_data.push_back(out);
@@ -331,7 +348,7 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
       egress_q.push_back(beat);
       current.beats_out++;
     end
-    restore(current);
+    restore(current, e);
   endfunction
 
   // Hand neutralize beats to the expected egress queue
@@ -374,6 +391,7 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
     msg = current;
     current = null;
     msg.t_last = e;
+    foreach (quote_messages[i]) if (quote_messages[i].id == msg.id) quote_messages[i].t_last = e;
     if (!ended_by_kill) counters[CountMsgIn]++;
     rejected_entries = msg.any_entry_rejected();
     flags = 8'h00;
@@ -391,7 +409,7 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
     end else if (msg.reject_mode && rejected_entries) begin
       reason  = ReasonEntry;
       dropped = 1'b1;
-      restore(msg);
+      restore(msg, e);
     end else begin
       reason = ReasonNone;
       if (rejected_entries) flags |= FlagNeutralized;
@@ -587,12 +605,6 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
     if (msg.msg_type != TypeMassQuote || !dropped) return 1'b0;
     late_framing = msg.late && msg.late_reason == ReasonLength;
     return reason == ReasonEntry || late_framing;
-  endfunction
-
-  static function longint fence_beats(bit [15:0] count);
-    longint beats;
-    beats = (longint'(count) + longint'(LaneCount) - 1) / longint'(LaneCount);
-    return beats;
   endfunction
 
   function bit fenced(ptr_model_message msg);

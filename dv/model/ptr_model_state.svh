@@ -23,8 +23,13 @@ virtual class ptr_model_state;
 
   // Reports waiting for their edge, and the edges of quote entries that touched each slot
   pending_report_t pending_reports[$];
+  pending_report_t deferred_reports[$];
   longint touch_edges[longint][$];
-  longint restored_until[longint];
+
+  // Take-backs from their decision until their last restore write, and the restore hold
+  ptr_model_takeback takebacks[$];
+  bit restore_hold_at[longint];
+  quote_message_t quote_messages[$];
 
   // Judging runs this many edges behind the ports, so that a replace sees the reports that come
   // up to two edges after its order entry
@@ -196,7 +201,10 @@ virtual class ptr_model_state;
     beat_write_list.delete();
     pending_reports.delete();
     touch_edges.delete();
-    restored_until.delete();
+    deferred_reports.delete();
+    takebacks.delete();
+    restore_hold_at.delete();
+    quote_messages.delete();
     reg_peek_account = '0;
     reg_peek_instrument = '0;
     peek_start_edge = -1000;
@@ -371,9 +379,10 @@ virtual class ptr_model_state;
     return used >= SlotWays;
   endfunction
 
-  // The restore's replay edges are not specified, so a quote report on its slots is not exact
-  function bit restoring(longint key);
-    return restored_until.exists(key) && now <= restored_until[key];
+  // A take-back of the account is decided and has rows left to write
+  function bit account_restoring(bit [15:0] account);
+    foreach (takebacks[i]) if (takebacks[i].account == account) return 1'b1;
+    return 1'b0;
   endfunction
 
   // A report finds its slot when the slot held its key after the beats up to r + 5

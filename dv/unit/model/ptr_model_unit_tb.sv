@@ -421,6 +421,7 @@ module ptr_model_unit_tb;
       notice_words(words[0], bitmap, reasons, 2, 8'h0b, 8'h02, expected_words);
       expect_notice(t_last + 7, expected_words, "entry drop notice");
       expect_quiet("entry drop");
+      idle(8);
       check(model.headroom(4) == headroom_before, $sformatf(
             "restore headroom %0d, expected %0d", model.headroom(4), headroom_before));
       slot_after = model.slots[longint'({16'd4, 32'd5})];
@@ -885,6 +886,7 @@ module ptr_model_unit_tb;
         tod_now += 3;
       end
       settle();
+      idle(20);
       check(model.notice_q.size() > 0 && model.notice_q[0].data[87:80] == 8'h0b,
             "undecided message dropped with ENTRY");
       model.notice_q.delete();
@@ -1039,6 +1041,7 @@ module ptr_model_unit_tb;
       check(model.notice_q.size() > 0 && model.notice_q[0].data[87:80] == 8'h0b,
             "doomed message dropped for its entry");
       model.notice_q.delete();
+      idle(6);
 
       // Fill A at r1 ahead of a fenced entry at r1 + 3, fill B at r2 = r1 + 5 with one at r2 + 4
       start = model.headroom(6);
@@ -1411,6 +1414,7 @@ module ptr_model_unit_tb;
         tod_now += 3;
       end
       settle();
+      idle(30);
       check(model.notice_q.size() > 0 && model.notice_q[0].data[95:88] == 8'h04,
             "short framing after the commit point aborts");
       model.notice_q.delete();
@@ -1461,6 +1465,7 @@ module ptr_model_unit_tb;
         tod_now += 3;
       end
       settle();
+      idle(30);
       check(model.notice_q.size() > 0 && model.notice_q[0].data[87:80] == 8'h0b,
             "doomed message dropped with ENTRY");
       model.notice_q.delete();

@@ -1,0 +1,29 @@
+// Undo log rows and the take-backs of the restore list
+
+// One row per beat that writes a quote: each slot it writes, with its quote before the beat
+class ptr_model_undo_row;
+
+  longint t;
+  longint keys[$];
+  slot_t priors[$];
+
+  function void add(longint key, slot_t prior);
+    foreach (keys[i]) if (keys[i] == key) return;
+    keys.push_back(key);
+    priors.push_back(prior);
+  endfunction
+
+endclass
+
+// A message being taken back, in the restore list from d + 1
+class ptr_model_takeback;
+
+  int id;
+  bit [15:0] account;
+  bit [23:0] sequence_bits;
+  longint join_edge;
+  longint fence_end;
+  ptr_model_undo_row rows[$];
+  int unread;
+
+endclass

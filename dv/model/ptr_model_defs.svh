@@ -249,6 +249,7 @@ typedef struct {
 // Way of a freed slot, still taken for beats accepted before the reuse edge
 typedef struct {
   longint key;
+  int way;
   longint reuse_edge;
 } freed_way_t;
 

@@ -20,8 +20,19 @@ virtual class ptr_model_entry extends ptr_model_state;
     return (size & ((longint'(1) << shift) - 1)) != 0;
   endfunction
 
-  // Judge entry j of the open message and apply its effect
+  // Judge entry j of the open message and apply its effect. An entry that passed the framer, with
+  // its account and instrument configured and not rejected with CAPACITY, touches its slot's way.
   function bit [7:0] judge_entry(int j, bit [WordBits-1:0] entry);
+    bit [7:0] reason;
+    longint key;
+    key = slot_key(current.account, entry[31:0]);
+    reason = judge_entry_effect(j, entry);
+    if (reason != ReasonCapacity && account_valid(current.account) && instrument_valid(entry[31:0]))
+      touch_way(key, now, (j + 1) % LaneCount);
+    return reason;
+  endfunction
+
+  function bit [7:0] judge_entry_effect(int j, bit [WordBits-1:0] entry);
     bit [31:0] instrument;
     bit signed [31:0] bid_price;
     bit signed [31:0] ask_price;
@@ -41,6 +52,7 @@ virtual class ptr_model_entry extends ptr_model_state;
     longint old_quantity;
     order_t old_order;
     wide_t change;
+    int chosen;
 
     is_order   = current.single_order;
     instrument = entry[31:0];
@@ -62,6 +74,7 @@ virtual class ptr_model_entry extends ptr_model_state;
     key = slot_key(current.account, instrument);
     slot_exists = slots.exists(key);
     slot = slot_or_empty(key);
+    chosen = slot_exists ? -1 : pick_way(key, now, (j + 1) % LaneCount);
     acct = account_row(current.account);
     row = '{default: '0};
     if (instrument_valid(instrument)) row = instruments[int'(instrument)];
@@ -108,7 +121,7 @@ virtual class ptr_model_entry extends ptr_model_state;
             ask_price, ask_quantity, row.multiplier
         ) > row.max_notional)) begin
       reason = ReasonNotional;
-    end else if (!slot_exists && set_full(key)) begin
+    end else if (!slot_exists && chosen < 0) begin
       reason = ReasonCapacity;
     end else if (current.msg_type == TypeNewOrder && current.order_set_full) begin
       reason = ReasonCapacity;
@@ -137,13 +150,15 @@ virtual class ptr_model_entry extends ptr_model_state;
     current.entry_judged[j] = 1'b1;
 
     // Effects
+    if (!slot_exists && chosen >= 0) way_choice[key] = chosen;
     if (is_order) begin
       if (reason == ReasonNone) apply_order(instrument, entry, row, new_notional);
+      if (way_choice.exists(key)) way_choice.delete(key);
       return reason;
     end
     if (reason == ReasonInstrument || reason == ReasonCapacity) return reason;
     if (reason == ReasonNone || current.reject_mode) begin
-      if (!slot_exists && set_full(key)) return reason;
+      if (!slot_exists && chosen < 0) return reason;
       log_cell(key);
       slot.bid_price = bid_price;
       slot.ask_price = ask_price;
@@ -168,6 +183,7 @@ virtual class ptr_model_entry extends ptr_model_state;
       put_slot(key, slot);
       change_headroom(wide_t'(old_notional));
     end
+    if (way_choice.exists(key)) way_choice.delete(key);
     return reason;
   endfunction
 
@@ -397,6 +413,10 @@ virtual class ptr_model_entry extends ptr_model_state;
     if (packet[79:72] != 8'd0 && int'(packet[31:16]) < AccountCount) begin
       order_banks.read(1, int'(order_set(packet[31:16], packet[159:128]) % 4), r + 1);
     end
+    if (packet[79:72] == 8'd0 && int'(packet[31:16]) < AccountCount &&
+        longint'(packet[63:32]) < longint'(InstrumentCount)) begin
+      note_set_report(slot_key(packet[31:16], packet[63:32]), r);
+    end
     pending.r = r;
     pending.data = packet;
     pending_reports.push_back(pending);
@@ -464,6 +484,7 @@ virtual class ptr_model_entry extends ptr_model_state;
     end
     pending.key  = slot_key(account, order.instrument);
     pending.sell = order.sell;
+    note_set_report(pending.key, pending.r);
     if (kind_type == ReportFill) begin
       bit [15:0] taken;
       taken = (quantity > order.quantity) ? order.quantity : quantity;

@@ -51,7 +51,7 @@ class ptr_model_instrument_store;
     for (int b = 0; b < Banks; b++) begin
       for (int lane = 0; lane < LaneCount; lane++) begin
         if (new_bank[lane] == b) continue;
-        foreach (store[b][i]) begin
+        for (int i = 0; i < store[b].size(); i++) begin
           if (!store[b][i][lane]) begin
             store[b][i][lane] = 1'b1;
             break;
@@ -61,7 +61,7 @@ class ptr_model_instrument_store;
       while (store[b].size() > 0 && store[b][0] == '1) void'(store[b].pop_front());
     end
     if (joins_at.exists(n)) begin
-      foreach (joins_at[n][i]) store[joins_at[n][i]].push_back('0);
+      for (int i = 0; i < joins_at[n].size(); i++) store[joins_at[n][i]].push_back('0);
       joins_at.delete(n);
     end
     level = 0;

@@ -199,6 +199,7 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
     end
     collect_writes = 1'b1;
     beat_write_list.delete();
+    if (current.header_reason != ReasonNone || current.late) note_way_touches(e, index, data);
     if (current.header_reason == ReasonNone && !current.late) begin
       for (int lane = 0; lane < LaneCount; lane++) begin
         int position;
@@ -297,6 +298,21 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
     end
     pool.beat_reads(e, banks);
     instrument_store.beat_reads(e, instruments);
+  endfunction
+
+  // Entries not judged still touch their slots' ways when they passed the framer
+  function void note_way_touches(longint e, int index, bit [DataWidth-1:0] data);
+    if (current.header_reason inside {ReasonType, ReasonLength, ReasonSession, ReasonSequence}) return;
+    if (!account_valid(current.account)) return;
+    for (int lane = 0; lane < LaneCount; lane++) begin
+      int position;
+      bit [WordBits-1:0] entry;
+      position = index * LaneCount + lane;
+      if (position < 1 || position > int'(current.count)) continue;
+      entry = word_of(data, lane);
+      if (!instrument_valid(entry[31:0])) continue;
+      touch_way(slot_key(current.account, entry[31:0]), e, lane);
+    end
   endfunction
 
   // Quote entries that touch their slots for the in-flight rule of reports, whatever their

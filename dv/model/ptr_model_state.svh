@@ -17,8 +17,14 @@ virtual class ptr_model_state;
   bucket_t account_entry_buckets[int];
 
   // Slots in use per quote-slot set, and freed ways not yet free for a new key
-  int slot_set_used[int];
   longint slot_created_at[longint];
+  longint way_owner[int];
+  int slot_way[longint];
+  int way_choice[longint];
+  longint touch_edge[int];
+  int touch_lanes[int];
+  longint touch_prior[int];
+  longint set_reports[int][$];
   freed_way_t freed_ways[$];
 
   // Reports waiting for their edge, and the edges of quote entries that touched each slot
@@ -171,8 +177,14 @@ virtual class ptr_model_state;
     instruments.delete();
     accounts.delete();
     slots.delete();
-    slot_set_used.delete();
     slot_created_at.delete();
+    way_owner.delete();
+    slot_way.delete();
+    way_choice.delete();
+    touch_edge.delete();
+    touch_lanes.delete();
+    touch_prior.delete();
+    set_reports.delete();
     freed_ways.delete();
     if (pool == null) pool = new();
     pool.clear();
@@ -357,26 +369,88 @@ virtual class ptr_model_state;
     return slot_set(key[47:32], key[31:0]);
   endfunction
 
-  // A freed way counts as taken for beats accepted before its reuse edge, except for its own key
-  function int freed_in_set(int unsigned target, longint key);
-    int count;
-    count = 0;
-    foreach (freed_ways[i]) begin
-      if (freed_ways[i].reuse_edge > now && freed_ways[i].key != key &&
-          slot_key_set(freed_ways[i].key) == target) begin
-        count++;
-      end
+  // Ways of the quote-slot sets, index set * 4 + way
+  static function int way_index(longint key, int way);
+    return int'(slot_key_set(key)) * SlotWays + way;
+  endfunction
+
+  static function bit slot_empty(slot_t slot);
+    return slot.bid_quantity == 0 && slot.ask_quantity == 0 && slot.open_buy == 0 &&
+        slot.open_sell == 0 && slot.position == 0 && slot.version_closed;
+  endfunction
+
+  // An entry of the beat at t, or of an earlier lane of it, touched or created a slot in the way
+  function bit way_touched(int index, longint t, int lane);
+    if (!touch_edge.exists(index)) return 1'b0;
+    if (touch_edge[index] == t && (touch_lanes[index] & ((1 << lane) - 1)) != 0) return 1'b1;
+    if (touch_edge[index] >= t - 4 && touch_edge[index] <= t - 1) return 1'b1;
+    return touch_prior[index] >= t - 4 && touch_prior[index] <= t - 1;
+  endfunction
+
+  function void touch_way(longint key, longint t, int lane);
+    int index;
+    if (!slot_way.exists(key)) return;
+    index = way_index(key, slot_way[key]);
+    if (!touch_edge.exists(index)) begin
+      touch_edge[index] = t;
+      touch_lanes[index] = 0;
+      touch_prior[index] = -1000;
+    end else if (touch_edge[index] != t) begin
+      touch_prior[index] = touch_edge[index];
+      touch_edge[index] = t;
+      touch_lanes[index] = 0;
     end
-    return count;
+    touch_lanes[index] |= 1 << lane;
+  endfunction
+
+  // A report whose key lies in the set, with r from t - 10 to t - 3, may still move a position
+  function void note_set_report(longint key, longint r);
+    int unsigned target;
+    target = slot_key_set(key);
+    set_reports[target].push_back(r);
+    while (set_reports[target].size() > 0 && set_reports[target][0] < r - 16) begin
+      void'(set_reports[target].pop_front());
+    end
+  endfunction
+
+  function bit set_report_near(int unsigned target, longint t);
+    if (!set_reports.exists(target)) return 1'b0;
+    for (int i = 0; i < set_reports[target].size(); i++) begin
+      if (set_reports[target][i] >= t - 10 && set_reports[target][i] <= t - 3) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // The way a new key takes at the beat accepted at t: the lowest that holds no slot or an empty
+  // one, not touched by the four beats before or an earlier lane, an empty slot not while a
+  // report of the set may still move it, and a way a report freed only from r + 11 (its own key
+  // finds it again). -1 when the set is full.
+  function int pick_way(longint key, longint t, int lane);
+    for (int way = 0; way < SlotWays; way++) begin
+      int index;
+      bit held;
+      index = way_index(key, way);
+      if (way_touched(index, t, lane)) continue;
+      if (way_owner.exists(index)) begin
+        if (way_owner[index] == key) return way;
+        if (!slot_empty(slots[way_owner[index]])) continue;
+        if (set_report_near(slot_key_set(key), t)) continue;
+        return way;
+      end
+      held = 1'b0;
+      foreach (freed_ways[i]) begin
+        if (freed_ways[i].reuse_edge > t && freed_ways[i].key != key &&
+            way_index(freed_ways[i].key, freed_ways[i].way) == index) begin
+          held = 1'b1;
+        end
+      end
+      if (!held) return way;
+    end
+    return -1;
   endfunction
 
   function bit set_full(longint key);
-    int unsigned target;
-    int used;
-    target = slot_key_set(key);
-    used = freed_in_set(target, key);
-    if (slot_set_used.exists(target)) used += slot_set_used[target];
-    return used >= SlotWays;
+    return pick_way(key, now, 0) < 0;
   endfunction
 
   // A take-back of the account is decided and has rows left to write
@@ -397,18 +471,31 @@ virtual class ptr_model_state;
     return 1'b0;
   endfunction
 
-  // Every slot write and free goes through these two, so the set counts stay right
+  // Every slot write and free goes through these, so the ways stay right. A new slot takes the
+  // way its entry chose, and an empty slot of another key there is gone.
   function void put_slot(longint key, slot_t slot);
-    int unsigned target;
     if (!slots.exists(key)) begin
-      target = slot_key_set(key);
-      if (!slot_set_used.exists(target)) slot_set_used[target] = 0;
-      slot_set_used[target]++;
+      int way;
+      int index;
+      way = way_choice.exists(key) ? way_choice[key] : pick_way(key, now, 0);
+      if (way < 0) begin
+        for (way = 0; way < SlotWays; way++) if (!way_owner.exists(way_index(key, way))) break;
+        if (way == SlotWays) begin
+          $error("[model] no way left for slot %h", key);
+          way = 0;
+        end
+      end
+      index = way_index(key, way);
+      if (way_owner.exists(index) && way_owner[index] != key) drop_slot(way_owner[index]);
+      way_owner[index] = key;
+      slot_way[key] = way;
       slot_created_at[key] = now;
       for (int i = freed_ways.size() - 1; i >= 0; i--) begin
-        if (freed_ways[i].key == key) freed_ways.delete(i);
+        if (way_index(freed_ways[i].key, freed_ways[i].way) == index || freed_ways[i].key == key)
+          freed_ways.delete(i);
       end
     end
+    if (way_choice.exists(key)) way_choice.delete(key);
     if (collect_writes) begin
       pool_write_t write;
       write.key  = key;
@@ -421,23 +508,25 @@ virtual class ptr_model_state;
   // A slot freed by a report keeps its way until the reuse edge
   function void free_way(longint key, longint r);
     freed_way_t way;
+    if (!slot_way.exists(key)) return;
+    way.key = key;
+    way.way = slot_way[key];
+    way.reuse_edge = r + WayReuseDelay;
     drop_slot(key);
     for (int i = freed_ways.size() - 1; i >= 0; i--) begin
       if (freed_ways[i].reuse_edge <= now) freed_ways.delete(i);
     end
-    way.key = key;
-    way.reuse_edge = r + WayReuseDelay;
     freed_ways.push_back(way);
   endfunction
 
   function void drop_slot(longint key);
-    int unsigned target;
     if (!slots.exists(key)) return;
-    target = slot_key_set(key);
     slots.delete(key);
     slot_created_at.delete(key);
-    slot_set_used[target]--;
-    if (slot_set_used[target] == 0) slot_set_used.delete(target);
+    if (slot_way.exists(key)) begin
+      way_owner.delete(way_index(key, slot_way[key]));
+      slot_way.delete(key);
+    end
   endfunction
 
   // Open-order set, the low bits of client ^ (client >> S) ^ account

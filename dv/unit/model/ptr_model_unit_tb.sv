@@ -1666,6 +1666,128 @@ module ptr_model_unit_tb;
             "fill takes from the replaced order, %0d left", model.orders[okey].quantity));
     end
 
+
+    // Free slots: a new key takes the lowest way with no slot or an empty slot, not one touched
+    // by the four beats before it, and an empty slot not while a report of its set may still
+    // move it. The empty slot it takes is gone.
+    begin
+      ptr_model scratch;
+      longint keys[5];
+      slot_t empty;
+      scratch = new();
+      foreach (keys[k]) keys[k] = longint'({16'(k), 32'(scratch.slot_set(16'(k), 32'd9))});
+      scratch.now = 90;
+      for (int k = 0; k < 4; k++) scratch.put_slot(keys[k], scratch.empty_slot());
+      check(scratch.pick_way(keys[4], 100, 0) < 0, "set of four live slots is full");
+      empty = scratch.empty_slot();
+      empty.version_closed = 1'b1;
+      scratch.slots[keys[2]] = empty;
+      check(scratch.pick_way(keys[4], 100, 0) == 2, "empty slot's way taken");
+      scratch.slots[keys[1]] = empty;
+      check(scratch.pick_way(keys[4], 100, 0) == 1, "lowest empty way taken");
+      scratch.touch_way(keys[1], 96, 0);
+      check(scratch.pick_way(keys[4], 100, 0) == 2, "way touched at t - 4 skipped");
+      check(scratch.pick_way(keys[4], 101, 0) == 1, "way touched at t - 5 taken");
+      if (LaneCount > 1) begin
+        scratch.touch_way(keys[1], 101, 0);
+        check(scratch.pick_way(keys[4], 101, 1) == 2, "way touched by an earlier lane skipped");
+        check(scratch.pick_way(keys[4], 106, 0) == 1, "touch of the same beat, five beats on");
+      end
+      scratch.note_set_report(keys[3], 120);
+      check(scratch.pick_way(keys[4], 130, 0) < 0 && scratch.pick_way(keys[4], 123, 0) < 0,
+            "empty slots kept while a report of the set is at t - 10 to t - 3");
+      check(scratch.pick_way(keys[4], 122, 0) == 1 && scratch.pick_way(keys[4], 131, 0) == 1,
+            "empty slots free outside the report window");
+      scratch.now = 131;
+      scratch.way_choice[keys[4]] = 1;
+      scratch.put_slot(keys[4], scratch.empty_slot());
+      check(!scratch.slots.exists(keys[1]) && scratch.slot_way[keys[4]] == 1,
+            "the empty slot taken over is gone");
+    end
+
+    // Restore timing: a reject-mode mass quote of account 4 whose entries all requote one slot
+    // is taken back two undo rows per cycle from d + 1, the newest first. A fill naming the
+    // version that a row still to be written holds finds the message undecided and moves the
+    // position only, and a fill after the last restore write acts on the old quote.
+    begin
+      int count;
+      int rows;
+      longint key;
+      longint d;
+      longint start;
+      slot_t original;
+      bit [31:0] doomed;
+      int mid_entry;
+      idle(64);
+      check(model.slots[longint'({16'd4, 32'd5})].bid_quantity >= 1, "a live bid on account 4's slot");
+      key = longint'({16'd4, 32'd5});
+      original = model.slots[key];
+      count = 40;
+      words = {header(4, 0, 16'(count), seq, 4, 32'h7e01)};
+      for (int j = 0; j < count - 1; j++) words.push_back(quote(5, 1000, 1001, 2, 2));
+      words.push_back(quote(5, 1300, 1301, 2, 2));
+      doomed = {24'(seq), 8'd0};
+      seq++;
+      pack(words, beats, keeps);
+      rows = (LaneCount > 1) ? beats.size() : beats.size() - 1;
+      mid_entry = (LaneCount > 1) ? 4 * (rows - 10) - 2 : rows - 11;
+      t = edge_now;
+      foreach (beats[b]) begin
+        bit [127:0] fill_word;
+        fill_word = report_word(8'd2, 16'd4, 32'd5, 8'd0, 8'd0, 16'd1);
+        model.tick(edge_now, 1'b1);
+        model.ingress(edge_now, beats[b], keeps[b], b == beats.size() - 1, 64'(tod_now));
+
+        // A fill with its last beat at the message's last beat, r = d - 5
+        if (LaneCount > 1 && b == beats.size() - 1) begin
+          beat_t data;
+          bit [Keep-1:0] keep;
+          data = '0;
+          data[255:0] = {96'h0, doomed[31:8], 8'(mid_entry), fill_word};
+          keep = '0;
+          keep[31:0] = '1;
+          model.report(edge_now, data, keep, 1'b1);
+        end
+        if (LaneCount == 1 && b == beats.size() - 2) model.report(edge_now, beat_t'(fill_word), '1, 1'b0);
+        if (LaneCount == 1 && b == beats.size() - 1) begin
+          model.report(edge_now, beat_t'({96'h0, doomed[31:8], 8'(mid_entry)}), '1, 1'b1);
+        end
+        edge_now++;
+        tod_now += 3;
+      end
+      t_last = edge_now - 1;
+      d = t_last + 5;
+      settle();
+      model.notice_q.delete();
+      model.egress_q.delete();
+      idle(int'(d - edge_now) + 1);
+      check(model.takebacks.size() == 1 && model.takebacks[0].unread == rows, $sformatf(
+            "take-back of %0d rows waits until d + 1", rows));
+      idle(1);
+      check(model.takebacks.size() == 1 && model.takebacks[0].unread == rows - 2,
+            "two rows read in the cycle that ends at d + 2");
+      idle(4);
+      check(model.slots[key].version == {doomed[31:8], 8'(mid_entry)} &&
+              model.slots[key].position == original.position + 1 &&
+              model.slots[key].bid_quantity == 2, $sformatf(
+            "fill on the undecided version %h moves the position only", model.slots[key].version));
+      idle(int'(rows / 2) + 4);
+      check(model.takebacks.size() == 0, "take-back done");
+      check(model.slots[key].bid_price == original.bid_price &&
+              model.slots[key].bid_quantity == original.bid_quantity &&
+              model.slots[key].version == original.version &&
+              model.slots[key].notional == original.notional, "old quote back after the last row");
+      check(model.headroom(4) == 1_000_000_000 - model.exposure(4), "headroom gross less exposure");
+
+      // After the restore a fill of the old version acts on the old quote
+      idle(64);
+      start = model.headroom(4);
+      fill_report(4, 5, 1'b0, 1, original.version);
+      idle(12);
+      check(model.headroom(4) == start + longint'(original.bid_price) * longint'(original.multiplier),
+            "fill of the restored version credits one lot");
+    end
+
     $display("model unit: %0d checks, %0d failures", checks, failures);
     if (failures == 0) $display("TEST PASSED");
     else $fatal(1, "model unit: %0d failures", failures);

@@ -439,9 +439,23 @@ virtual class ptr_model_control extends ptr_model_message_flow;
 
   // A start while a peek may still be busy may be ignored, so nothing after it is predicted.
   // The host starts a peek only after it read busy clear, and the testbench passes that on.
+  // A peek that is not ignored reads the report copy in the cycle that ends at w + 2, or w + 3
+  // behind a report's read
   function void start_peek(longint e);
-    pool_inexact(e + PeekLimit + 16);
-    peek_exact = exposure_quiet(e) && (peek_done_seen || e - peek_start_edge > PeekLimit);
+    bit taken;
+    taken = peek_done_seen || e - peek_start_edge > PeekLimit;
+    if (taken) begin
+      longint x;
+      int unsigned account;
+      int unsigned instrument;
+      account = reg_peek_account[15:0] % AccountCount;
+      instrument = reg_peek_instrument % InstrumentCount;
+      x = pool.report_read_at.exists(e + 2) ? e + 3 : e + 2;
+      pool.report_read(x, int'(slot_set(16'(account), 32'(instrument)) & (SlotBankCount - 1)));
+    end else begin
+      pool_inexact(e + 8);
+    end
+    peek_exact = exposure_quiet(e) && taken;
     peek_start_edge = e;
     peek_done_seen = 1'b0;
   endfunction

@@ -270,6 +270,10 @@ virtual class ptr_model_entry extends ptr_model_state;
     back.unread = msg.rows.size();
     msg.rows.delete();
     takebacks.push_back(back);
+    if (verbose) begin
+      $display("[model] message %0d taken back from edge %0d, %0d rows, fence ends at %0d", back.id,
+               back.join_edge, back.unread, back.fence_end);
+    end
   endfunction
 
   static function longint fence_beats(bit [15:0] count);
@@ -339,6 +343,7 @@ virtual class ptr_model_entry extends ptr_model_state;
   // its slots
   function void finish_takeback(ptr_model_takeback back);
     account_t acct;
+    if (verbose) $display("[model] message %0d restored by edge %0d", back.id, now + 2);
     if (!accounts.exists(int'(back.account))) return;
     acct = accounts[int'(back.account)];
     acct.headroom = wide_t'(acct.gross_limit) - wide_t'(exposure(int'(back.account)));
@@ -416,6 +421,12 @@ virtual class ptr_model_entry extends ptr_model_state;
     if (packet[79:72] == 8'd0 && int'(packet[31:16]) < AccountCount &&
         longint'(packet[63:32]) < longint'(InstrumentCount)) begin
       note_set_report(slot_key(packet[31:16], packet[63:32]), r);
+
+      // A quote report in range reads the report copy in the cycle that ends at r + 9
+      if (packet[71:64] <= 8'd1) begin
+        pool.report_read(r + ReportApplyDelay, int'(slot_set(packet[31:16], packet[63:32]) &
+                                                    (SlotBankCount - 1)));
+      end
     end
     pending.r = r;
     pending.data = packet;
@@ -485,6 +496,8 @@ virtual class ptr_model_entry extends ptr_model_state;
     pending.key  = slot_key(account, order.instrument);
     pending.sell = order.sell;
     note_set_report(pending.key, pending.r);
+    pool.report_read(pending.r + ReportApplyDelay, int'(slot_set(account, order.instrument) &
+                                                        (SlotBankCount - 1)));
     if (kind_type == ReportFill) begin
       bit [15:0] taken;
       taken = (quantity > order.quantity) ? order.quantity : quantity;
@@ -549,13 +562,35 @@ virtual class ptr_model_entry extends ptr_model_state;
     return 1'b0;
   endfunction
 
+  // The report frees the slot when it leaves nothing in it. New orders of beats at r + 7 and
+  // r + 8 write the slot after the free, so they count as creating it again with no quote.
   function void free_slot_if_idle(longint key, longint r);
     slot_t slot;
+    longint late_buy;
+    longint late_sell;
     slot = slots[key];
-    if (slot.bid_quantity == 0 && slot.ask_quantity == 0 && slot.open_buy == 0 &&
-        slot.open_sell == 0 && slot.position == 0 && slot.version_closed) begin
-      free_way(key, r);
+    late_buy = 0;
+    late_sell = 0;
+    foreach (orders[k]) begin
+      if (slot_key(16'(k >> 32), orders[k].instrument) != key || orders[k].replaced) continue;
+      if (orders[k].placed_edge < r + 7 || orders[k].placed_edge > r + 8) continue;
+      if (orders[k].sell) late_sell += longint'(orders[k].quantity);
+      else late_buy += longint'(orders[k].quantity);
     end
+    if (slot.bid_quantity != 0 || slot.ask_quantity != 0 || slot.position != 0 ||
+        !slot.version_closed || slot.open_buy != late_buy || slot.open_sell != late_sell) begin
+      return;
+    end
+    if (late_buy == 0 && late_sell == 0) begin
+      free_way(key, r);
+      return;
+    end
+    slot.bid_price = '0;
+    slot.ask_price = '0;
+    slot.multiplier = '0;
+    slot.notional = '0;
+    slot.version = '0;
+    slots[key] = slot;
   endfunction
 
   function void credit(bit [15:0] account, bit [63:0] amount);

@@ -22,6 +22,9 @@ class ptr_model_pool;
   int read_count_at[longint];
   pool_write_t writes_at[longint][$];
 
+  // Bank the report copy reads in the cycle that ends at an edge, for a report or a peek
+  int report_read_at[longint];
+
   // Count after each recent edge
   int count_after[longint];
   int count_max;
@@ -44,6 +47,7 @@ class ptr_model_pool;
     reads_at.delete();
     read_count_at.delete();
     writes_at.delete();
+    report_read_at.delete();
     count_after.delete();
     count_max  = 0;
     overflowed = 1'b0;
@@ -128,7 +132,7 @@ class ptr_model_pool;
       bit free[Copies];
       if (live_in_bank[b] == 0) continue;
       for (int lane = 0; lane < LaneCount; lane++) free[lane] = !lane_reads_bank(x - 1, lane, b);
-      free[LaneCount] = 1'b1;
+      free[LaneCount] = !(report_read_at.exists(x) && report_read_at[x] == b);
       for (int n = 0; n < PoolSize; n++) begin
         int i;
         bit drains;
@@ -172,9 +176,14 @@ class ptr_model_pool;
     if (count_after[x] > count_max) count_max = count_after[x];
 
     // History kept for a few edges
+    if (report_read_at.exists(x - 8)) report_read_at.delete(x - 8);
     if (count_after.exists(x - 8)) count_after.delete(x - 8);
     if (reads_at.exists(x - 8)) reads_at.delete(x - 8);
     if (read_count_at.exists(x - 8)) read_count_at.delete(x - 8);
+  endfunction
+
+  function void report_read(longint x, int bank);
+    report_read_at[x] = bank;
   endfunction
 
   // Hold of the cycle that starts at edge e, from the count after e - 1

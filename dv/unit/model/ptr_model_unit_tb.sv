@@ -1788,6 +1788,66 @@ module ptr_model_unit_tb;
             "fill of the restored version credits one lot");
     end
 
+
+    // A cancel at r that empties a slot frees it, and a new order of the beat at r + 7 on it
+    // creates it again holding no quote
+    begin
+      longint key;
+      longint r;
+      bit [31:0] version;
+      slot_t after;
+      idle(64);
+      key = longint'({16'd3, 32'd9});
+      words = {header(4, 0, 1, seq, 3, 32'h8f01), quote(9, 2000, 0, 1, 0)};
+      t = send(words);
+      version = {24'(seq), 8'd0};
+      seq++;
+      model.egress_q.delete();
+      idle(20);
+      check(model.slots.exists(key) && model.slots[key].multiplier == 10, "quote on instrument 9");
+      report(report_word(8'd3, 16'd3, 32'd9, 8'd0, 8'd0, 16'd0), {96'h0, version});
+      r = edge_now - 1;
+      idle((LaneCount > 1) ? 6 : 5);
+      words = {header(1, 0, 1, seq, 3, 32'h8f02), order(9, 2000, 4, 1'b0)};
+      t = send(words);
+      seq++;
+      check(edge_now - 1 == r + 7, "order entry at r + 7");
+      model.egress_q.delete();
+      idle(12);
+      check(model.slots.exists(key), "slot created again by the order");
+      after = model.slots[key];
+      check(after.open_buy == 4 && after.bid_quantity == 0 && after.bid_price == 0 &&
+              after.multiplier == 0 && after.version == 0 && after.version_closed,
+            "the order's slot holds no quote");
+    end
+
+    // A message killed at k + 8 six beats after its start is dropped whole, not aborted, and
+    // still fences its account
+    begin
+      longint kill_edge;
+      int count;
+      idle(40);
+      kill_edge = edge_now;
+      csr(12'h020, {16'd0, 8'd1, 8'h03});
+      idle(1);
+      count = 12 * LaneCount - 1;
+      words = {header(4, 0, 16'(count), seq, 3, 32'h8f03)};
+      for (int j = 0; j < count; j++) words.push_back(quote(5, 1000, 0, 1, 0));
+      t = send(words);
+      seq++;
+      check(t == kill_edge + 2, "message from k + 2");
+      check(model.notice_q.size() > 0 && model.notice_q[0].data[87:80] == 8'h06 &&
+              model.notice_q[0].data[95:88] == 8'h02, "killed six beats in, dropped whole");
+      foreach (model.egress_q[i]) check(model.egress_q[i].message < 0, "nothing of it on egress");
+      model.egress_q.delete();
+      model.notice_q.delete();
+      check(model.fence_until.exists(3) && model.fence_until[3] >= kill_edge + 8 + 5 + 16,
+            "the kill drop fences the account");
+      model.exp_audit_q.delete();
+      csr(12'h020, {16'd0, 8'd1, 8'h02});
+      idle(64);
+    end
+
     $display("model unit: %0d checks, %0d failures", checks, failures);
     if (failures == 0) $display("TEST PASSED");
     else $fatal(1, "model unit: %0d failures", failures);

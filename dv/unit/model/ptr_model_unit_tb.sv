@@ -1394,7 +1394,7 @@ module ptr_model_unit_tb;
       for (int b = 0; b < 19; b++) begin
         model.tick(edge_now, 1'b1);
         model.ingress(edge_now, beats[b], keeps[b], b == 18, 64'(tod_now));
-        if (b == 1 && LaneCount > 1) begin
+        if (LaneCount > 1 && b == 1) begin
           beat_t data;
           bit [Keep-1:0] keep;
           data = '0;
@@ -1547,8 +1547,8 @@ module ptr_model_unit_tb;
     // sessions, and the ingress is held from the cycle at k + 7 to the one at k + 11.
     begin
       longint kill_edge;
-      int expected_session[4] = '{0, 1, 0, 1};
-      bit [15:0] expected_account[4] = '{16'hffff, 16'hffff, 16'd3, 16'd3};
+      automatic int expected_session[4] = '{0, 1, 0, 1};
+      automatic bit [15:0] expected_account[4] = '{16'hffff, 16'hffff, 16'd3, 16'd3};
       idle(64);
       kill_edge = edge_now;
       csr(12'h020, 32'h1);

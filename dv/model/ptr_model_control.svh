@@ -477,6 +477,11 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     key = slot_key(reg_peek_account[15:0], reg_peek_instrument);
     found = slots.exists(key);
     slot = found ? slots[key] : empty_slot();
+    if (verbose && addr == RegPeekFlags) begin
+      $display("[model] peek of slot %h: found %0b, version %h closed %0b, position %0d, created at %0d",
+               key, found, slot.version, slot.version_closed, slot.position,
+               found ? slot_created_at[key] : -1);
+    end
     room = 64'(headroom(int'(reg_peek_account[15:0])));
     case (addr)
       RegPeekStatus: return {30'd0, found, 1'b0};

@@ -1848,6 +1848,32 @@ module ptr_model_unit_tb;
       idle(64);
     end
 
+
+    // Write pool: a report or peek that reads the report copy of a bank keeps that copy's entry
+    // pending for the cycle, so the entry drains one cycle later
+    begin
+      ptr_model_pool pool;
+      pool_write_t writes[$];
+      pool_write_t write;
+      int banks[LaneCount];
+      foreach (banks[lane]) banks[lane] = -1;
+      for (int read_bank = 0; read_bank < 2; read_bank++) begin
+        pool = new();
+        write.key = 5;
+        write.bank = 1;
+        writes = {write};
+        for (longint x = 0; x < 10; x++) begin
+          if (x == 0) pool.beat_writes(-1, writes);
+          if (read_bank == 1 && x == 6) pool.report_read(6, 1);
+          pool.step(x);
+          pool.beat_reads(x, banks);
+        end
+        check(pool.count_after[6] == read_bank && pool.count_after[7] == 0, $sformatf(
+              "entry written at 5 drains at %0d with the report copy %s", 6 + read_bank,
+              read_bank ? "read at 6" : "free"));
+      end
+    end
+
     $display("model unit: %0d checks, %0d failures", checks, failures);
     if (failures == 0) $display("TEST PASSED");
     else $fatal(1, "model unit: %0d failures", failures);

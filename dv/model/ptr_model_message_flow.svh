@@ -165,7 +165,6 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
     index = current.beats_seen;
     if (!framing_ok(index, keep, last)) begin
       counters[CountFramingErrors]++;
-      pool_inexact(e + 16);
       current.beats_seen++;
       late_reject(e, ReasonLength, data, keep);
       finish(e, 1'b0);

@@ -595,6 +595,7 @@ virtual class ptr_model_entry extends ptr_model_state;
 
   function void credit(bit [15:0] account, bit [63:0] amount);
     account_t acct;
+    if (verbose) $display("[model] %0d: account %0d credited %0d", now, account, amount);
     acct = account_row(account);
     acct.headroom = acct.headroom + wide_t'(amount);
     accounts[int'(account)] = acct;

@@ -20,8 +20,19 @@ virtual class ptr_model_entry extends ptr_model_state;
     return (size & ((longint'(1) << shift) - 1)) != 0;
   endfunction
 
-  // Judge entry j of the open message and apply its effect
+  // Judge entry j of the open message and apply its effect. An entry that passed the framer, with
+  // its account and instrument configured and not rejected with CAPACITY, touches its slot's way.
   function bit [7:0] judge_entry(int j, bit [WordBits-1:0] entry);
+    bit [7:0] reason;
+    longint key;
+    key = slot_key(current.account, entry[31:0]);
+    reason = judge_entry_effect(j, entry);
+    if (reason != ReasonCapacity && account_valid(current.account) && instrument_valid(entry[31:0]))
+      touch_way(key, now, (j + 1) % LaneCount);
+    return reason;
+  endfunction
+
+  function bit [7:0] judge_entry_effect(int j, bit [WordBits-1:0] entry);
     bit [31:0] instrument;
     bit signed [31:0] bid_price;
     bit signed [31:0] ask_price;
@@ -41,6 +52,7 @@ virtual class ptr_model_entry extends ptr_model_state;
     longint old_quantity;
     order_t old_order;
     wide_t change;
+    int chosen;
 
     is_order   = current.single_order;
     instrument = entry[31:0];
@@ -62,6 +74,7 @@ virtual class ptr_model_entry extends ptr_model_state;
     key = slot_key(current.account, instrument);
     slot_exists = slots.exists(key);
     slot = slot_or_empty(key);
+    chosen = slot_exists ? -1 : pick_way(key, now, (j + 1) % LaneCount);
     acct = account_row(current.account);
     row = '{default: '0};
     if (instrument_valid(instrument)) row = instruments[int'(instrument)];
@@ -83,6 +96,7 @@ virtual class ptr_model_entry extends ptr_model_state;
     reason = ReasonNone;
     if (!instrument_valid(instrument)) reason = ReasonInstrument;
     else if (row.restricted) reason = ReasonRestricted;
+    else if (current.msg_type == TypeNewOrder && entry[87:81] != '0) reason = ReasonSide;
     else if (bid_present && ask_present && bid_price > ask_price) reason = ReasonCrossed;
     else if (bid_present && ask_present && bid_price == ask_price && eff_control[0]) begin
       reason = ReasonLocked;
@@ -107,7 +121,7 @@ virtual class ptr_model_entry extends ptr_model_state;
             ask_price, ask_quantity, row.multiplier
         ) > row.max_notional)) begin
       reason = ReasonNotional;
-    end else if (!slot_exists && set_full(key)) begin
+    end else if (!slot_exists && chosen < 0) begin
       reason = ReasonCapacity;
     end else if (current.msg_type == TypeNewOrder && current.order_set_full) begin
       reason = ReasonCapacity;
@@ -136,14 +150,16 @@ virtual class ptr_model_entry extends ptr_model_state;
     current.entry_judged[j] = 1'b1;
 
     // Effects
+    if (!slot_exists && chosen >= 0) way_choice[key] = chosen;
     if (is_order) begin
       if (reason == ReasonNone) apply_order(instrument, entry, row, new_notional);
+      if (way_choice.exists(key)) way_choice.delete(key);
       return reason;
     end
     if (reason == ReasonInstrument || reason == ReasonCapacity) return reason;
     if (reason == ReasonNone || current.reject_mode) begin
-      if (!slot_exists && set_full(key)) return reason;
-      log_slot(key);
+      if (!slot_exists && chosen < 0) return reason;
+      log_cell(key);
       slot.bid_price = bid_price;
       slot.ask_price = ask_price;
       slot.bid_quantity = bid_quantity;
@@ -155,7 +171,7 @@ virtual class ptr_model_entry extends ptr_model_state;
       put_slot(key, slot);
       change_headroom(-(wide_t'(new_notional) - wide_t'(old_notional)));
     end else if (slot_exists) begin
-      log_slot(key);
+      log_cell(key);
       slot.bid_price = bid_price;
       slot.ask_price = ask_price;
       slot.bid_quantity = '0;
@@ -167,6 +183,7 @@ virtual class ptr_model_entry extends ptr_model_state;
       put_slot(key, slot);
       change_headroom(wide_t'(old_notional));
     end
+    if (way_choice.exists(key)) way_choice.delete(key);
     return reason;
   endfunction
 
@@ -175,13 +192,19 @@ virtual class ptr_model_entry extends ptr_model_state;
     acct = account_row(current.account);
     acct.headroom = acct.headroom + delta;
     accounts[int'(current.account)] = acct;
-    current.undo_headroom = current.undo_headroom + delta;
   endfunction
 
-  function void log_slot(longint key);
-    if (current.undo_existed.exists(key)) return;
-    current.undo_existed[key] = slots.exists(key);
-    current.undo_slot[key] = slot_or_empty(key);
+  // The beat's undo row keeps each slot's quote before the beat, an empty quote with its version
+  // closed for a slot the beat creates
+  function void log_cell(longint key);
+    slot_t prior;
+    if (current.beat_row == null) begin
+      current.beat_row = new();
+      current.beat_row.t = now;
+    end
+    prior = slot_or_empty(key);
+    if (!slots.exists(key)) prior.version_closed = 1'b1;
+    current.beat_row.add(key, prior);
   endfunction
 
   // New order or replace, never taken back because a single order is judged on its last beat
@@ -207,6 +230,7 @@ virtual class ptr_model_entry extends ptr_model_state;
       change_headroom(wide_t'(old_order.notional));
     end
     order.placed_edge = now;
+    order_banks.write(int'(order_set(current.account, current.client) % 4), now + OrderWriteDelay);
     order.replaced = current.msg_type == TypeReplace;
     order.instrument = instrument;
     order.sell = entry[80];
@@ -225,49 +249,131 @@ virtual class ptr_model_entry extends ptr_model_state;
     slot.open_notional += new_notional;
     put_slot(key, slot);
     change_headroom(-wide_t'(new_notional));
-    current.undo_headroom = '0;
   endfunction
 
-  // Take back the quote writes and headroom deltas of a message
-  function void restore(ptr_model_message msg);
-    account_t acct;
-    if (msg.undo_slot.size() > 0) pool_inexact(now + SelectDelay + FenceBase + 300);
-    foreach (msg.undo_slot[key]) begin
-      slot_t prior;
-      slot_t slot;
-      restored_until[key] = now + SelectDelay + FenceBase + longint'(msg.count);
-      prior = msg.undo_slot[key];
-      slot = slot_or_empty(key);
-      // The take-back keeps what the lane copies hold: quantities and notional come back, while
-      // prices, multiplier and version read 0 with the version open
-      slot.bid_price = '0;
-      slot.ask_price = '0;
-      slot.bid_quantity = prior.bid_quantity;
-      slot.ask_quantity = prior.ask_quantity;
-      slot.multiplier = '0;
-      slot.notional = prior.notional;
-      slot.version = '0;
-      slot.version_closed = 1'b0;
-      if (!msg.undo_existed[key]) begin
-        drop_slot(key);
-      end else begin
-        put_slot(key, slot);
+  // A message that wrote quotes and is rejected joins the restore list at d + 1, where d is the
+  // select edge of its last beat
+  function void restore(ptr_model_message msg, longint last_beat);
+    ptr_model_takeback back;
+    if (msg.beat_row != null) begin
+      msg.rows.push_back(msg.beat_row);
+      msg.beat_row = null;
+    end
+    if (msg.rows.size() == 0) return;
+    back = new();
+    back.id = msg.id;
+    back.account = msg.account;
+    back.sequence_bits = msg.seq_number[23:0];
+    back.join_edge = last_beat + SelectDelay + 1;
+    back.fence_end = last_beat + SelectDelay + FenceBase + fence_beats(msg.count);
+    back.rows = msg.rows;
+    back.unread = msg.rows.size();
+    msg.rows.delete();
+    takebacks.push_back(back);
+    if (verbose) begin
+      $display("[model] message %0d taken back from edge %0d, %0d rows, fence ends at %0d", back.id,
+               back.join_edge, back.unread, back.fence_end);
+    end
+  endfunction
+
+  static function longint fence_beats(bit [15:0] count);
+    return (longint'(count) + longint'(LaneCount) - 1) / longint'(LaneCount);
+  endfunction
+
+  // In the cycle that ends at x + 1 the restore reads the two newest rows of the take-back whose
+  // fence ends first, when the write-pool count after x allows it, and writes them at x + 2.
+  // The quote is put back now: until that edge only the account's own reports, which wait for
+  // this step, could see the difference.
+  function void restore_step(longint x);
+    ptr_model_takeback pick;
+    int reads;
+    pick = null;
+    foreach (takebacks[i]) begin
+      if (takebacks[i].join_edge > x || takebacks[i].unread == 0) continue;
+      if (pick == null || takebacks[i].fence_end < pick.fence_end) pick = takebacks[i];
+    end
+    if (pick != null && pool.count_after.exists(x) && pool.count_after[x] <= ptr_model_pool::HoldAbove) begin
+      reads = (pick.unread >= 2) ? 2 : 1;
+      repeat (reads) begin
+        ptr_model_undo_row row;
+        row = pick.rows[pick.unread-1];
+        pick.unread--;
+        foreach (row.keys[i]) restore_write(row.keys[i], row.priors[i], x + 2);
       end
     end
-    msg.undo_slot.delete();
-    msg.undo_existed.delete();
-    if (msg.undo_headroom != 0) begin
-      acct = account_row(msg.account);
-      acct.headroom = acct.headroom - msg.undo_headroom;
-      accounts[int'(msg.account)] = acct;
-      msg.undo_headroom = '0;
+    for (int i = takebacks.size() - 1; i >= 0; i--) begin
+      if (takebacks[i].join_edge <= x && takebacks[i].unread == 0) begin
+        finish_takeback(takebacks[i]);
+        takebacks.delete(i);
+      end
     end
+
+    // Hold of the cycle that starts at x + 2: rows left after x + 1 and the fence near its end
+    restore_hold_at[x+2] = 1'b0;
+    foreach (takebacks[i]) begin
+      if (takebacks[i].join_edge <= x + 1 && takebacks[i].unread > 0 &&
+          x + 2 >= takebacks[i].fence_end - 3) begin
+        restore_hold_at[x+2] = 1'b1;
+      end
+    end
+    if (restore_hold_at.exists(x - 62)) restore_hold_at.delete(x - 62);
+  endfunction
+
+  // A restore write puts back the quote fields alone, never the position or open orders
+  function void restore_write(longint key, slot_t prior, longint w);
+    pool_write_t write;
+    slot_t slot;
+    write.key  = key;
+    write.bank = int'(slot_key_set(key) & (SlotBankCount - 1));
+    pool.writes_at[w].push_back(write);
+    if (!slots.exists(key)) return;
+    slot = slots[key];
+    slot.bid_price = prior.bid_price;
+    slot.ask_price = prior.ask_price;
+    slot.bid_quantity = prior.bid_quantity;
+    slot.ask_quantity = prior.ask_quantity;
+    slot.multiplier = prior.multiplier;
+    slot.notional = prior.notional;
+    slot.version = prior.version;
+    slot.version_closed = prior.version_closed;
+    slots[key] = slot;
+  endfunction
+
+  // After its last restore write the account's headroom is its gross limit less the exposure of
+  // its slots
+  function void finish_takeback(ptr_model_takeback back);
+    account_t acct;
+    if (verbose) $display("[model] message %0d restored by edge %0d", back.id, now + 2);
+    if (!accounts.exists(int'(back.account))) return;
+    acct = accounts[int'(back.account)];
+    acct.headroom = wide_t'(acct.gross_limit) - wide_t'(exposure(int'(back.account)));
+    accounts[int'(back.account)] = acct;
+  endfunction
+
+  // A quote report acts only on the position when the slot's live version belongs to a mass
+  // quote of its account that is still undecided: open across r + 5 and r + 6, or taken back with
+  // a restore write at r + 13 or later
+  function bit quote_undecided(slot_t slot, bit [15:0] account, longint r);
+    foreach (quote_messages[i]) begin
+      if (quote_messages[i].account != account || quote_messages[i].sequence_bits != slot.version[31:8])
+        continue;
+      if (quote_messages[i].t_first <= r + 5 &&
+          (quote_messages[i].t_last < 0 || quote_messages[i].t_last >= r + 6)) begin
+        return 1'b1;
+      end
+    end
+    foreach (takebacks[i]) begin
+      if (takebacks[i].account == account && takebacks[i].sequence_bits == slot.version[31:8] &&
+          takebacks[i].unread > 0) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   // Execution reports: one packet of the build's shape, anything else discarded to its tlast
   function void report(longint e, bit [DataWidth-1:0] data, bit [KeepWidth-1:0] keep, bit last);
     bit [255:0] packet;
-    now = e;
     last_activity = e;
     last_report_edge = e;
     packet = '0;
@@ -307,6 +413,21 @@ virtual class ptr_model_entry extends ptr_model_state;
 
   function void queue_report(longint r, bit [255:0] packet);
     pending_report_t pending;
+
+    // A single-order report reads the second copy of its order's bank at r + 1
+    if (packet[79:72] != 8'd0 && int'(packet[31:16]) < AccountCount) begin
+      order_banks.read(1, int'(order_set(packet[31:16], packet[159:128]) % 4), r + 1);
+    end
+    if (packet[79:72] == 8'd0 && int'(packet[31:16]) < AccountCount &&
+        longint'(packet[63:32]) < longint'(InstrumentCount)) begin
+      note_set_report(slot_key(packet[31:16], packet[63:32]), r);
+
+      // A quote report in range reads the report copy in the cycle that ends at r + 9
+      if (packet[71:64] <= 8'd1) begin
+        pool.report_read(r + ReportApplyDelay, int'(slot_set(packet[31:16], packet[63:32]) &
+                                                    (SlotBankCount - 1)));
+      end
+    end
     pending.r = r;
     pending.data = packet;
     pending_reports.push_back(pending);
@@ -325,8 +446,24 @@ virtual class ptr_model_entry extends ptr_model_state;
     while (pending_reports.size() > 0 && pending_reports[0].r + ReportApplyDelay <= e) begin
       pending_report_t pending;
       pending = pending_reports.pop_front();
-      if (pending.data[79:72] != 8'd0) order_slot_phase(pending);
-      else apply_report(pending.r, pending.data[127:0], pending.data[255:128]);
+      if (pending.data[79:72] != 8'd0) begin
+        order_slot_phase(pending);
+      end else if (account_restoring(pending.data[31:16])) begin
+        // The account's messages are fenced or held until its restore is done, so its quote
+        // reports can wait one edge for the restore reads that decide them
+        deferred_reports.push_back(pending);
+      end else begin
+        apply_report(pending.r, pending.data[127:0], pending.data[255:128]);
+      end
+    end
+  endfunction
+
+  // Quote reports of an account being restored, after the restore reads of edge r + 10
+  function void apply_deferred_reports(longint x);
+    while (deferred_reports.size() > 0 && deferred_reports[0].r + ReportApplyDelay + 1 <= x) begin
+      pending_report_t pending;
+      pending = deferred_reports.pop_front();
+      apply_report(pending.r, pending.data[127:0], pending.data[255:128]);
     end
   endfunction
 
@@ -345,16 +482,22 @@ virtual class ptr_model_entry extends ptr_model_state;
     if (!pending.found) return;
     order = orders[okey];
 
-    // The report sees new orders and replaces with l <= r - 3 only
-    if (order.placed_edge > pending.r - 3) begin
-      if (!order.replaced) begin
-        pending.found = 1'b0;
-        return;
-      end
-      note_unpredictable("single-order report right behind the replace it names");
+    // The report sees new orders with l <= r - 3 only. A replace that it does not see has kept
+    // the order's instrument and side, and when the report is a fill, cancel or exchange reject
+    // the replace window has refused it, so the order stands as the report would find it.
+    if (order.placed_edge > pending.r - 3 && !order.replaced) begin
+      pending.found = 1'b0;
+      return;
+    end
+    if (kind_type inside {ReportFill, ReportCancel, ReportReject}) begin
+      order_banks.write(int'(order_set(account, pending.data[159:128]) % 4),
+                        pending.r + ReportOrderWriteDelay);
     end
     pending.key  = slot_key(account, order.instrument);
     pending.sell = order.sell;
+    note_set_report(pending.key, pending.r);
+    pool.report_read(pending.r + ReportApplyDelay, int'(slot_set(account, order.instrument) &
+                                                        (SlotBankCount - 1)));
     if (kind_type == ReportFill) begin
       bit [15:0] taken;
       taken = (quantity > order.quantity) ? order.quantity : quantity;
@@ -383,7 +526,7 @@ virtual class ptr_model_entry extends ptr_model_state;
     account = pending.data[31:16];
     counters[CountReportsIn]++;
     pool_inexact(pending.r + 24);
-    if (!pending.found) begin
+    if (!pending.found || !report_finds(pending.key, pending.r)) begin
       counters[CountReportsUnknown]++;
       return;
     end
@@ -419,17 +562,40 @@ virtual class ptr_model_entry extends ptr_model_state;
     return 1'b0;
   endfunction
 
+  // The report frees the slot when it leaves nothing in it. New orders of beats at r + 7 and
+  // r + 8 write the slot after the free, so they count as creating it again with no quote.
   function void free_slot_if_idle(longint key, longint r);
     slot_t slot;
+    longint late_buy;
+    longint late_sell;
     slot = slots[key];
-    if (slot.bid_quantity == 0 && slot.ask_quantity == 0 && slot.open_buy == 0 &&
-        slot.open_sell == 0 && slot.position == 0 && slot.version_closed) begin
-      free_way(key, r);
+    late_buy = 0;
+    late_sell = 0;
+    foreach (orders[k]) begin
+      if (slot_key(16'(k >> 32), orders[k].instrument) != key || orders[k].replaced) continue;
+      if (orders[k].placed_edge < r + 7 || orders[k].placed_edge > r + 8) continue;
+      if (orders[k].sell) late_sell += longint'(orders[k].quantity);
+      else late_buy += longint'(orders[k].quantity);
     end
+    if (slot.bid_quantity != 0 || slot.ask_quantity != 0 || slot.position != 0 ||
+        !slot.version_closed || slot.open_buy != late_buy || slot.open_sell != late_sell) begin
+      return;
+    end
+    if (late_buy == 0 && late_sell == 0) begin
+      free_way(key, r);
+      return;
+    end
+    slot.bid_price = '0;
+    slot.ask_price = '0;
+    slot.multiplier = '0;
+    slot.notional = '0;
+    slot.version = '0;
+    slots[key] = slot;
   endfunction
 
   function void credit(bit [15:0] account, bit [63:0] amount);
     account_t acct;
+    if (verbose) $display("[model] %0d: account %0d credited %0d", now, account, amount);
     acct = account_row(account);
     acct.headroom = acct.headroom + wide_t'(amount);
     accounts[int'(account)] = acct;
@@ -458,22 +624,21 @@ virtual class ptr_model_entry extends ptr_model_state;
 
     if (kind == 8'd0) begin
       key = slot_key(account, instrument);
-      if (!slots.exists(key)) begin
+      if (first[71:64] > 8'd1 || !report_finds(key, r)) begin
         counters[CountReportsUnknown]++;
         return;
       end
       slot = slots[key];
 
-      // A quote entry still in flight on the slot, or a restored quote, leaves the report only
-      // the position
-      if (touched_in_flight(key, r) || slot.multiplier == 0) begin
+      // A quote entry still in flight on the slot, or an undecided mass quote that wrote its live
+      // version, leaves the report only the position
+      if (touched_in_flight(key, r) || quote_undecided(slot, account, r)) begin
         if (kind_type == ReportFill) begin
           slot.position += sell ? -longint'(quantity) : longint'(quantity);
           put_slot(key, slot);
         end
         return;
       end
-      if (restoring(key)) note_unpredictable("quote report meets the restore of its slot");
       if (kind_type == ReportFill) begin
         slot.position += sell ? -longint'(quantity) : longint'(quantity);
         if (report_reference == slot.version) begin

@@ -10,7 +10,12 @@ from pathlib import Path
 
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "enabled"]
 ENABLED = {"yes", "y", "1", "true", "on"}
+WAIVED = "waived"
+WAIVER_LIMIT = 2
 RUNNER = Path("dv/run_tests.py")
+# The testbench ends a failing test, its cycle watchdog included, with exit code 1. Any other
+# failure (a crash, a signal, a missing pass line) is no verdict and is never counted as a kill.
+KILL_DETAIL = "exit code 1"
 
 
 def read_table(path):
@@ -49,12 +54,12 @@ def run_test(args, root, test, out_dir):
     return "error", f"no test named {test}"
 
 
-def run_mutant(args, row, baseline):
+def run_mutant(args, row, baseline, name):
     base_status = baseline.get(row["test"], ("error", ""))
     if base_status[0] != "pass":
         return "not run", f"test {row['test']} fails without the mutant"
 
-    tree = Path(args.out).resolve() / row["id"]
+    tree = Path(args.out).resolve() / name
     if tree.exists():
         shutil.rmtree(tree)
     tree.mkdir(parents=True)
@@ -74,8 +79,9 @@ def run_mutant(args, row, baseline):
     target.write_text("".join(lines))
 
     status, detail = run_test(args, tree, row["test"], tree / "tests")
+    if status == "fail":
+        return ("killed", detail) if detail == KILL_DETAIL else ("no verdict", detail)
     outcome = {
-        "fail": "killed",
         "pass": "survived",
         "error": "build error",
         "timeout": "time-out",
@@ -94,16 +100,33 @@ def main():
     parser.add_argument("--check", required=True)
     parser.add_argument("--top-options", default="")
     parser.add_argument("--out", required=True)
+    parser.add_argument("--only", default="",
+                        help="comma-separated row ids to run, enabled or not")
+    parser.add_argument("--tests", default="",
+                        help="comma-separated tests to try on each row instead of its own")
     args = parser.parse_args()
 
     table = Path(args.table)
     if not table.exists():
         print(f"ERROR: {table} is missing; draw rows with make mutants-draw")
         return 1
-    rows = [row for row in read_table(table) if row["enabled"].strip().lower() in ENABLED]
+    table_rows = read_table(table)
+    waived = [row["id"] for row in table_rows if row["enabled"].strip().lower() == WAIVED]
+    if args.only:
+        wanted = set(args.only.split(","))
+        rows = [row for row in table_rows if row["id"] in wanted]
+    else:
+        rows = [row for row in table_rows if row["enabled"].strip().lower() in ENABLED]
     if not rows:
         print(f"ERROR: {table} has no enabled rows; draw rows with make mutants-draw")
         return 1
+
+    # A search tries each chosen row against other tests, one run per pair
+    if args.tests:
+        rows = [dict(row, test=test, run=f"{row['id']}-{test}")
+                for row in rows for test in args.tests.split(",")]
+    for row in rows:
+        row.setdefault("run", row["id"])
 
     out = Path(args.out).resolve()
     out.mkdir(parents=True, exist_ok=True)
@@ -120,11 +143,11 @@ def main():
 
     outcomes = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        jobs = {pool.submit(run_mutant, args, row, baseline): row for row in rows}
+        jobs = {pool.submit(run_mutant, args, row, baseline, row["run"]): row for row in rows}
         for job in concurrent.futures.as_completed(jobs):
             row = jobs[job]
             outcome, detail = job.result()
-            outcomes[row["id"]] = (outcome, detail)
+            outcomes[row["run"]] = (outcome, detail)
             text = f" ({detail})" if detail and outcome != "killed" else ""
             print(f"{row['id']} {row['file']}:{row['line']} {row['test']}: {outcome}{text}",
                   flush=True)
@@ -132,16 +155,20 @@ def main():
     with open(out / "results.tsv", "w") as results:
         results.write("id\tunit\tfile\tline\tkind\ttest\toutcome\tdetail\n")
         for row in rows:
-            outcome, detail = outcomes[row["id"]]
+            outcome, detail = outcomes[row["run"]]
             results.write("\t".join([row["id"], row["unit"], row["file"], row["line"],
                                      row["kind"], row["test"], outcome, detail]) + "\n")
 
     counts = {}
     for outcome, _ in outcomes.values():
         counts[outcome] = counts.get(outcome, 0) + 1
-    order = ["killed", "survived", "build error", "time-out", "stale", "not run"]
+    order = ["killed", "survived", "no verdict", "build error", "time-out", "stale", "not run"]
     print(", ".join(f"{counts.get(name, 0)} {name}" for name in order))
+    print(f"{len(waived)} waived: {' '.join(waived) if waived else 'none'}")
     print(f"results in {out / 'results.tsv'}")
+    if len(waived) > WAIVER_LIMIT:
+        print(f"ERROR: {len(waived)} rows are waived, and at most {WAIVER_LIMIT} may be")
+        return 1
     return 0 if counts.get("killed", 0) == len(rows) else 1
 
 

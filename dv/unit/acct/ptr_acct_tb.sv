@@ -514,9 +514,9 @@ module ptr_acct_tb;
         reason_e reason;
         bit moved;
         if (beat_s1.first) begin
+          int unsigned account;
           message_killed = side_s1.killed;
           message_throttled = side_s1.throttled;
-          int unsigned account;
           account = 32'(beat_s1.msg.header.account);
           seen_header++;
           if (account < AccountCount) begin

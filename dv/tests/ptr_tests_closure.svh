@@ -51,3 +51,43 @@ task automatic test_return_beside_update(ptr_env env);
     finish_checks(env);
   end
 endtask
+
+// Two fences at once. Reject-mode accounts 2 and 3 each have a mass quote dropped on its last
+// entry, back to back, so the second fence is set while the first still runs. A mass cancel of
+// each account, after the second fence is set and before the first ends, must find its own
+// account fenced.
+task automatic test_fence_two_accounts(ptr_env env);
+  ptr_msg doomed;
+  ptr_msg behind;
+  ptr_expect item;
+
+  env.bring_up();
+  for (int account = 2; account <= 3; account++) begin
+    doomed = env.engine.mass_quote(0, account);
+    add_valid_quotes(doomed, 2);
+    doomed.entries[1][63:32] = 850;
+    doomed.entries[1][111:96] = 10;
+    doomed.gap_before = (account == 2) ? 20 : 0;
+    doomed.gap_inside = 0;
+    env.engine.send(doomed, 1);
+    item = expect_msg(doomed, OutDropped, ReasonEntry);
+    item.entry_reasons.push_back(0);
+    item.entry_reasons.push_back(ReasonCollar);
+  end
+  for (int account = 2; account <= 3; account++) begin
+    behind = env.engine.mass_cancel(0, account);
+    behind.gap_before = (account == 2) ? 8 : 0;
+    env.engine.send(behind, 1);
+    void'(expect_msg(behind, OutDropped, ReasonFence));
+  end
+  finish_checks(env);
+
+  // Both fences end, and both accounts pass again
+  for (int account = 2; account <= 3; account++) begin
+    behind = env.engine.mass_cancel(0, account);
+    behind.gap_before = 40;
+    env.engine.send(behind, 1);
+    void'(expect_msg(behind, OutPass));
+  end
+  finish_checks(env);
+endtask

@@ -1666,6 +1666,7 @@ package ptr_tests_pkg;
       "replace_breaks_limit": test_replace_breaks_limit(env);
       "update_during_long_hot": test_update_during_long_hot(env);
       "return_beside_update": test_return_beside_update(env);
+      "fence_two_accounts": test_fence_two_accounts(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask

@@ -176,6 +176,8 @@ module ptr_slot_report_tb;
   task automatic model_apply(ref pending_t item, input slot_write_t [LaneCount-1:0] lanes,
                              input slot_write_t [2*LaneCount-1:0] restores,
                              input slot_message_t [ReplayDepth:0] messages,
+  task automatic model_apply(inout pending_t item, input slot_write_t [LaneCount-1:0] lanes,
+                             input slot_write_t [LaneCount-1:0] restores,
                              input logic [InflightBeats-1:0][LaneCount-1:0] touches,
                              input slot_id_t [InflightBeats-1:0][LaneCount-1:0] touch_ids,
                              output slot_write_t result);

@@ -173,11 +173,9 @@ module ptr_slot_report_tb;
 
   // A quote report acts on the live quote unless a touch is in flight or its
   // quote was written after the row was read
-  task automatic model_apply(ref pending_t item, input slot_write_t [LaneCount-1:0] lanes,
+  task automatic model_apply(inout pending_t item, input slot_write_t [LaneCount-1:0] lanes,
                              input slot_write_t [2*LaneCount-1:0] restores,
                              input slot_message_t [ReplayDepth:0] messages,
-  task automatic model_apply(inout pending_t item, input slot_write_t [LaneCount-1:0] lanes,
-                             input slot_write_t [LaneCount-1:0] restores,
                              input logic [InflightBeats-1:0][LaneCount-1:0] touches,
                              input slot_id_t [InflightBeats-1:0][LaneCount-1:0] touch_ids,
                              output slot_write_t result);

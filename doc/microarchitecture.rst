@@ -149,11 +149,11 @@ that holds no slot or an empty one (nothing live, held or open, version
 closed), unless a beat ahead claims that way or, for an empty slot, a report
 of the same set is between its arrival and its write (stages ``r + 5`` to
 ``r + 12``), because that report may still give the slot a position. A key
-that finds no such way is rejected with CAPACITY. The resolve stage lays the writes of the beats three and four ahead
-over the RAM data, so the loop sees every slot settled up to beat n-3. Once
-the loop has decided, the write stage builds each new slot record and sends it
-to every copy, where a per-bank queue holds it until the bank has a cycle
-without a read.
+that finds no such way is rejected with CAPACITY. The resolve stage
+(ptr_slot_resolve) lays the writes of the beats three and four ahead over the
+RAM data, so the loop sees every slot settled up to beat n-3. Once the loop has decided, the write stage (ptr_slot_write)
+builds each new slot record and sends it to every copy, where a per-bank queue
+holds it until the bank has a cycle without a read.
 
 A write names the parts of the record it changes. A quote entry writes the
 quote part (prices, live quantities, the multiplier it was judged with, its
@@ -269,7 +269,9 @@ laid over a cycle later from a register, to keep its logic off the path into
 the multipliers, but ahead of the live quantity, so our fill sees what it
 left. Reports never change a price or multiplier, so the first multiply stage
 needs nothing of it. A restore of the same cycle keeps the quote part, as in
-the store.
+the store. Restores do change prices, so a restore write to the slot from
+``r + 10`` to ``r + 12`` counts as a rewrite and leaves the report only the
+position.
 
 The write at ``r + 12`` must hold no data of the lane writes of its own cycle,
 or its logic would sit between the write stage and the lanes' resolve stage.
@@ -330,8 +332,8 @@ shifting: an entry stays at its index from the write that opens it until the
 last copy has drained it.
 
 Merge rule. In a cycle the writes are taken in port order: ``write_i`` lanes 0
-up, then ``report_write_i``, then ``restore_i``, the newer undo row's lanes 0
-up and then the older row's. A write to slot
+up, then ``report_write_i``, then ``restore_i``, the first undo row's lanes 0
+up and then the second row's. A write to slot
 (set, way) goes into the live entry of that slot if there is one, else into
 the entry that an earlier write of the same cycle opened for the slot, else it
 opens a new entry at the lowest index that was not live after the previous
@@ -453,20 +455,33 @@ four-lane rows large), enough for four of the longest messages. It is split
 into two RAMs, even rows and odd rows, each in four banks by row, so the walk
 can read two neighbouring rows in one cycle through one read port per RAM,
 while appends, at most one row per cycle and alternating between the RAMs,
-find their bank free within a cycle or two.
+find their bank free within a cycle or two. An append waits in its bank's
+pending register until the bank is free, and a read of that row is served
+from the register, so the walk can read a row in the cycle after it was
+appended.
 
 A message to be taken back (a reject-mode mass quote with a rejected entry, a
 mass quote with a framing error after its first beat, or an aborted message)
-joins a list of eight take-backs at the write edge of its last beat, ``d + 1``
+joins a list of 16 take-backs at the write edge of its last beat, ``d + 1``
 for select edge ``d``. An entry holds its first row, its next unread row, the
-account and ``sequence[23:0]`` of the message, and a countdown to four cycles
-before its fence end, loaded with ``F − 5``. In each cycle with
+account, session and ``sequence[23:0]`` of the message, and a countdown to
+four cycles before its fence end, loaded with ``F − 5``. In each cycle with
 ``store_low_o`` high the walk takes the entry whose countdown is lowest, the
 oldest on a tie by a small age matrix, and reads its two newest unread rows,
 one from each RAM. A cycle later both rows go to the pool as restore writes,
 the newer row on the lower ports, so where the rows name one slot the older
-row, the earlier state, wins. The entry leaves the list when its last row is
-read.
+row, the earlier state, wins. When that entry has one row left, the other RAM
+serves the newest row of the entry that comes next in the same order, if that
+row lies there. Without this a stream of one-beat drops in the large build,
+one take-back per cycle, would take every walk cycle and starve a long drop
+behind them. The entry leaves the list when its last row is read.
+
+The list is held from filling by the ingress: while the entries in the list
+plus the mass-quote ends in stages 1 to 6 reach 14, the ingress is held. That
+leaves room for the beat the registered ready has already let in and for a kill
+abort, which ends the open message without a beat. With the walk running, the
+list rarely holds more than three entries, so the hold comes only when the pool
+keeps the walk waiting.
 
 The order between take-backs does not matter for the data, because two
 take-backs in the list never share a slot: a later message of the same account
@@ -491,14 +506,15 @@ The message's whole charge goes back to headroom through the loop's credit
 port, as before. That is exact only when no report has returned notional from
 the message's own quotes in the meantime, so the report path asks, at
 ``r + 12``, whether the live quote it is about to act on may still be taken
-back: its account and version bits ``[31:8]`` are compared with the open mass
-quote at the write stage and with every entry of the list, all from registers.
-On a match the report acts only on the position, as for the in-flight rule. A
-false match with another session's message of the same account and sequence
-bits is harmless, because a report that moves only the position cannot leave
-headroom wrong. With the lane copies holding the whole quote, a restored
-quote has its prices, multiplier and version again, and reports act on it as
-on any other.
+back: its account, the session that the quote part now keeps, and version
+bits ``[31:8]`` are compared with the open mass quote at the write stage and
+with every entry of the list, all from registers. On a match the report acts
+only on the position, as for the in-flight rule. A restore write to the slot at
+``r + 10`` to ``r + 12`` already counts as a rewrite of the quote, as before,
+so a report whose read saw the message's quote and whose multipliers took its
+prices never acts on the restored quote in the same pass. With the lane
+copies holding the whole quote, a restored quote has its prices, multiplier
+and version again, and reports act on it as on any other.
 
 Later messages of the same account that start within the fence are rejected
 before their first select stage and change nothing, so they leave no rows.
@@ -532,11 +548,19 @@ as waiting at ``k + 6`` and stage 6 drives the framer's abort in the cycle that
 ends at ``k + 8``. The framer ignores the abort when no message is open or
 when the open message's last beat arrives at that very edge. Waiting mass
 cancels sit in one bit per session and one bit per account, so any number of
-kills fits. A request is offered to the framer as long as something waits:
-session bits first, then the account in service, then the lowest waiting
-account, which takes a copy of the enabled sessions and is served over them.
-The framer holds ``ing_tready_o`` low for one cycle before each injected beat,
-so with one-beat traffic the first mass cancel enters at ``k + 8``.
+kills fits. A request is offered to the framer as long as something waits.
+We serve the cancels in groups held in one service register: a session group
+takes a copy of every waiting session bit, and an account group takes a copy of
+the enabled sessions. A group runs to its end, and session and account groups
+alternate when both wait, so repeated all-scope kills cannot starve the
+accounts. The next account is the first waiting one at or after a round-robin
+pointer, found with the two-level search on the waiting bits masked below the
+pointer, and on all of them when the mask leaves none. Every waiting cancel is
+therefore served within one pass over the accounts, which gives the bound in
+the specification. The framer holds ``ing_tready_o`` low for one cycle before
+each injected beat, so with one-beat traffic the first mass cancel enters at
+``k + 8``. It injects only while the egress credit leaves room, because account
+kills can queue far more cancels than the credit margin holds.
 
 Throttle
 --------

@@ -5,6 +5,7 @@ localparam int unsigned KeepWidth = DataWidth / 8;
 localparam int unsigned WordBits = 128;
 localparam int unsigned MaxEntries = 256;
 localparam int unsigned UpdateQueueDepth = 8;
+localparam int unsigned EgressBeats = 16384 / KeepWidth;
 
 // Quote-slot table, 4 ways per set
 localparam int unsigned SlotWays = 4;
@@ -24,6 +25,10 @@ localparam longint DirectDelay = 2;
 localparam longint MarkerDelay = 2;
 localparam longint KillDelay = 4;
 localparam longint KillAbortDelay = 8;
+localparam longint KillJoinDelay = 6;
+localparam longint DiscardBound = 28;
+localparam longint OrderWriteDelay = 6;
+localparam longint ReportOrderWriteDelay = 5;
 localparam longint FenceBase = 16;
 localparam longint ReportApplyDelay = 9;
 localparam longint ReportInFlightFirst = 4;
@@ -70,6 +75,7 @@ localparam bit [7:0] ReasonCapacity = 8'h18;
 localparam bit [7:0] ReasonLong = 8'h19;
 localparam bit [7:0] ReasonShort = 8'h1a;
 localparam bit [7:0] ReasonGross = 8'h1b;
+localparam bit [7:0] ReasonSide = 8'h1c;
 
 // Notice flags
 localparam bit [7:0] FlagNeutralized = 8'h01;
@@ -115,6 +121,7 @@ localparam bit [11:0] RegAuditTail = 12'h114;
 localparam bit [11:0] RegAuditDrops = 12'h118;
 localparam bit [11:0] RegMsgIn = 12'h200;
 localparam bit [11:0] RegStallCycles = 12'h228;
+localparam bit [11:0] RegKillsRefused = 12'h22c;
 localparam bit [11:0] RegPeekAccount = 12'h300;
 localparam bit [11:0] RegPeekInstrument = 12'h304;
 localparam bit [11:0] RegPeekStart = 12'h308;
@@ -145,7 +152,8 @@ localparam int CountReportsIn = 7;
 localparam int CountReportsUnknown = 8;
 localparam int CountFramingErrors = 9;
 localparam int CountStallCycles = 10;
-localparam int CounterCount = 11;
+localparam int CountKillsRefused = 11;
+localparam int CounterCount = 12;
 
 // Update kinds
 localparam bit [1:0] KindInstrument = 2'd1;
@@ -241,6 +249,7 @@ typedef struct {
 // Way of a freed slot, still taken for beats accepted before the reuse edge
 typedef struct {
   longint key;
+  int way;
   longint reuse_edge;
 } freed_way_t;
 
@@ -294,6 +303,15 @@ typedef struct {
   bit [31:0] data;
 } direct_t;
 
+// Mass quote that passed the framer's header checks, for reports on undecided quotes
+typedef struct {
+  int id;
+  bit [15:0] account;
+  bit [23:0] sequence_bits;
+  longint t_first;
+  longint t_last;
+} quote_message_t;
+
 // Kill or unkill
 typedef struct {
   longint set_edge;
@@ -304,3 +322,18 @@ typedef struct {
   bit from_pin;
   bit from_watchdog;
 } kill_event_t;
+
+// Ingress beat waiting to be judged
+typedef struct {
+  longint edge_taken;
+  bit [DataWidth-1:0] data;
+  bit [KeepWidth-1:0] keep;
+  bit last;
+  bit [63:0] tod;
+} ingress_beat_t;
+
+// SESSION_ENABLE write
+typedef struct {
+  longint edge_written;
+  bit [31:0] value;
+} session_enable_t;

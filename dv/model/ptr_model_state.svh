@@ -17,13 +17,45 @@ virtual class ptr_model_state;
   bucket_t account_entry_buckets[int];
 
   // Slots in use per quote-slot set, and freed ways not yet free for a new key
-  int slot_set_used[int];
+  longint slot_created_at[longint];
+  longint way_owner[int];
+  int slot_way[longint];
+  int way_choice[longint];
+  longint touch_edge[int];
+  int touch_lanes[int];
+  longint touch_prior[int];
+  longint set_reports[int][$];
   freed_way_t freed_ways[$];
 
   // Reports waiting for their edge, and the edges of quote entries that touched each slot
   pending_report_t pending_reports[$];
+  pending_report_t deferred_reports[$];
   longint touch_edges[longint][$];
-  longint restored_until[longint];
+
+  // Take-backs from their decision until their last restore write, and the restore hold
+  ptr_model_takeback takebacks[$];
+  bit restore_hold_at[longint];
+  quote_message_t quote_messages[$];
+
+  // Judging runs this many edges behind the ports, so that a replace sees the reports that come
+  // up to two edges after its order entry
+  localparam longint JudgeLag = 3;
+  longint stepped_edge;
+  ingress_beat_t ingress_buffer[$];
+  bit ready_at[longint];
+  update_t scheduled_updates[longint];
+  ptr_model_framer framer;
+
+  // Holds of ingress ready worked out per cycle, certain and possible
+  ptr_model_order_banks order_banks;
+  ptr_model_instrument_store instrument_store;
+  bit hold_certain_at[longint];
+  bit hold_possible_at[longint];
+  string hold_reason_at[longint];
+  longint discards_at[longint];
+  longint held_delta[longint];
+  longint held_running;
+  longint held_running_edge;
 
   // Quote-slot write pool, and the slot writes of the beat being judged
   ptr_model_pool pool;
@@ -82,8 +114,19 @@ virtual class ptr_model_state;
   ptr_model_kill_state kill_seen;
   kill_event_t kill_pending_q[$];
   kill_event_t kill_abort_q[$];
-  kill_event_t kill_inject_q[$];
+  kill_event_t kill_join_q[$];
+  kill_event_t framer_abort_q[$];
+  session_enable_t session_enable_log[$];
+
+  // Mass cancels waiting: sessions of the all-scope and session kills, then accounts in order,
+  // each over the sessions enabled when its turn comes
+  bit cancel_session[SessionCount];
+  bit cancel_account[int];
+  int active_account;
+  int active_sessions[$];
+  bit cancel_waiting_after[longint];
   longint kill_change_edge;
+  longint kills_refused_edge;
   bit kill_pin_known;
   bit pin_history[2];
   longint watchdog_start;
@@ -104,10 +147,12 @@ virtual class ptr_model_state;
   longint last_report_edge;
   longint last_ingress_edge;
 
-  // Bookkeeping
+  // Bookkeeping: the last edge seen at the ports, and the edge being judged
+  longint input_edge;
   longint now;
   longint last_activity;
   bit init_seen;
+  longint init_edge;
   bit counters_exact;
   int unpredictable;
   int reset_calls;
@@ -132,19 +177,46 @@ virtual class ptr_model_state;
     instruments.delete();
     accounts.delete();
     slots.delete();
-    slot_set_used.delete();
+    slot_created_at.delete();
+    way_owner.delete();
+    slot_way.delete();
+    way_choice.delete();
+    touch_edge.delete();
+    touch_lanes.delete();
+    touch_prior.delete();
+    set_reports.delete();
     freed_ways.delete();
     if (pool == null) pool = new();
     pool.clear();
     pool_held_at.delete();
-    pool_inexact_until = now + 16;
+    if (framer == null) framer = new();
+    framer.clear();
+    if (order_banks == null) order_banks = new();
+    order_banks.clear();
+    if (instrument_store == null) instrument_store = new();
+    instrument_store.clear();
+    stepped_edge = input_edge;
+    ingress_buffer.delete();
+    ready_at.delete();
+    scheduled_updates.delete();
+    hold_certain_at.delete();
+    hold_possible_at.delete();
+    hold_reason_at.delete();
+    discards_at.delete();
+    held_delta.delete();
+    held_running = 0;
+    held_running_edge = input_edge;
+    pool_inexact_until = input_edge + 16;
     order_edges.delete();
     flight_orders.delete();
     collect_writes = 1'b0;
     beat_write_list.delete();
     pending_reports.delete();
     touch_edges.delete();
-    restored_until.delete();
+    deferred_reports.delete();
+    takebacks.delete();
+    restore_hold_at.delete();
+    quote_messages.delete();
     reg_peek_account = '0;
     reg_peek_instrument = '0;
     peek_start_edge = -1000;
@@ -193,19 +265,27 @@ virtual class ptr_model_state;
     kill_seen.clear();
     kill_pending_q.delete();
     kill_abort_q.delete();
-    kill_inject_q.delete();
+    kill_join_q.delete();
+    framer_abort_q.delete();
+    session_enable_log.delete();
+    foreach (cancel_session[s]) cancel_session[s] = 1'b0;
+    cancel_account.delete();
+    active_account = -1;
+    active_sessions.delete();
+    cancel_waiting_after.delete();
     kill_change_edge = -1000;
+    kills_refused_edge = -1000;
     pin_history[0]   = 1'b0;
     pin_history[1]   = 1'b0;
     discard_to_last  = 1'b0;
-    watchdog_start   = now;
+    watchdog_start   = input_edge;
     fence_after.delete();
     fence_until.delete();
     foreach (counters[i]) counters[i] = 0;
     current = null;
     report_state = 0;
     report_first = '0;
-    last_activity = now;
+    last_activity = input_edge;
     init_seen = 1'b0;
     counters_exact = 1'b1;
   endfunction
@@ -289,31 +369,99 @@ virtual class ptr_model_state;
     return slot_set(key[47:32], key[31:0]);
   endfunction
 
-  // A freed way counts as taken for beats accepted before its reuse edge, except for its own key
-  function int freed_in_set(int unsigned target, longint key);
-    int count;
-    count = 0;
-    foreach (freed_ways[i]) begin
-      if (freed_ways[i].reuse_edge > now && freed_ways[i].key != key &&
-          slot_key_set(freed_ways[i].key) == target) begin
-        count++;
-      end
+  // Ways of the quote-slot sets, index set * 4 + way
+  static function int way_index(longint key, int way);
+    return int'(slot_key_set(key)) * SlotWays + way;
+  endfunction
+
+  static function bit slot_empty(slot_t slot);
+    return slot.bid_quantity == 0 && slot.ask_quantity == 0 && slot.open_buy == 0 &&
+        slot.open_sell == 0 && slot.position == 0 && slot.version_closed;
+  endfunction
+
+  // An entry of the beat at t, or of an earlier lane of it, touched or created a slot in the way
+  function bit way_touched(int index, longint t, int lane);
+    if (!touch_edge.exists(index)) return 1'b0;
+    if (touch_edge[index] == t && (touch_lanes[index] & ((1 << lane) - 1)) != 0) return 1'b1;
+    if (touch_edge[index] >= t - 4 && touch_edge[index] <= t - 1) return 1'b1;
+    return touch_prior[index] >= t - 4 && touch_prior[index] <= t - 1;
+  endfunction
+
+  function void touch_way(longint key, longint t, int lane);
+    int index;
+    if (!slot_way.exists(key)) return;
+    index = way_index(key, slot_way[key]);
+    if (!touch_edge.exists(index)) begin
+      touch_edge[index] = t;
+      touch_lanes[index] = 0;
+      touch_prior[index] = -1000;
+    end else if (touch_edge[index] != t) begin
+      touch_prior[index] = touch_edge[index];
+      touch_edge[index] = t;
+      touch_lanes[index] = 0;
     end
-    return count;
+    touch_lanes[index] |= 1 << lane;
+  endfunction
+
+  // A report whose key lies in the set, with r from t - 10 to t - 3, may still move a position
+  function void note_set_report(longint key, longint r);
+    int unsigned target;
+    target = slot_key_set(key);
+    set_reports[target].push_back(r);
+    while (set_reports[target].size() > 0 && set_reports[target][0] < r - 16) begin
+      void'(set_reports[target].pop_front());
+    end
+  endfunction
+
+  function bit set_report_near(int unsigned target, longint t);
+    if (!set_reports.exists(target)) return 1'b0;
+    for (int i = 0; i < set_reports[target].size(); i++) begin
+      if (set_reports[target][i] >= t - 10 && set_reports[target][i] <= t - 3) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // The way a new key takes at the beat accepted at t: the lowest that holds no slot or an empty
+  // one, not touched by the four beats before or an earlier lane, an empty slot not while a
+  // report of the set may still move it, and a way a report freed only from r + 11 (its own key
+  // finds it again). -1 when the set is full.
+  function int pick_way(longint key, longint t, int lane);
+    for (int way = 0; way < SlotWays; way++) begin
+      int index;
+      bit held;
+      index = way_index(key, way);
+      if (way_touched(index, t, lane)) continue;
+      if (way_owner.exists(index)) begin
+        if (way_owner[index] == key) return way;
+        if (!slot_empty(slots[way_owner[index]])) continue;
+        if (set_report_near(slot_key_set(key), t)) continue;
+        return way;
+      end
+      held = 1'b0;
+      foreach (freed_ways[i]) begin
+        if (freed_ways[i].reuse_edge > t && freed_ways[i].key != key &&
+            way_index(freed_ways[i].key, freed_ways[i].way) == index) begin
+          held = 1'b1;
+        end
+      end
+      if (!held) return way;
+    end
+    return -1;
   endfunction
 
   function bit set_full(longint key);
-    int unsigned target;
-    int used;
-    target = slot_key_set(key);
-    used = freed_in_set(target, key);
-    if (slot_set_used.exists(target)) used += slot_set_used[target];
-    return used >= SlotWays;
+    return pick_way(key, now, 0) < 0;
   endfunction
 
-  // The restore's replay edges are not specified, so a quote report on its slots is not exact
-  function bit restoring(longint key);
-    return restored_until.exists(key) && now <= restored_until[key];
+  // A take-back of the account is decided and has rows left to write
+  function bit account_restoring(bit [15:0] account);
+    foreach (takebacks[i]) if (takebacks[i].account == account) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // A report finds its slot when the slot held its key after the beats up to r + 5
+  function bit report_finds(longint key, longint r);
+    return slots.exists(key) && slot_created_at[key] <= r + 5;
   endfunction
 
   function bit way_held(longint key);
@@ -323,17 +471,31 @@ virtual class ptr_model_state;
     return 1'b0;
   endfunction
 
-  // Every slot write and free goes through these two, so the set counts stay right
+  // Every slot write and free goes through these, so the ways stay right. A new slot takes the
+  // way its entry chose, and an empty slot of another key there is gone.
   function void put_slot(longint key, slot_t slot);
-    int unsigned target;
     if (!slots.exists(key)) begin
-      target = slot_key_set(key);
-      if (!slot_set_used.exists(target)) slot_set_used[target] = 0;
-      slot_set_used[target]++;
+      int way;
+      int index;
+      way = way_choice.exists(key) ? way_choice[key] : pick_way(key, now, 0);
+      if (way < 0) begin
+        for (way = 0; way < SlotWays; way++) if (!way_owner.exists(way_index(key, way))) break;
+        if (way == SlotWays) begin
+          $error("[model] no way left for slot %h", key);
+          way = 0;
+        end
+      end
+      index = way_index(key, way);
+      if (way_owner.exists(index) && way_owner[index] != key) drop_slot(way_owner[index]);
+      way_owner[index] = key;
+      slot_way[key] = way;
+      slot_created_at[key] = now;
       for (int i = freed_ways.size() - 1; i >= 0; i--) begin
-        if (freed_ways[i].key == key) freed_ways.delete(i);
+        if (way_index(freed_ways[i].key, freed_ways[i].way) == index || freed_ways[i].key == key)
+          freed_ways.delete(i);
       end
     end
+    if (way_choice.exists(key)) way_choice.delete(key);
     if (collect_writes) begin
       pool_write_t write;
       write.key  = key;
@@ -346,22 +508,25 @@ virtual class ptr_model_state;
   // A slot freed by a report keeps its way until the reuse edge
   function void free_way(longint key, longint r);
     freed_way_t way;
+    if (!slot_way.exists(key)) return;
+    way.key = key;
+    way.way = slot_way[key];
+    way.reuse_edge = r + WayReuseDelay;
     drop_slot(key);
     for (int i = freed_ways.size() - 1; i >= 0; i--) begin
       if (freed_ways[i].reuse_edge <= now) freed_ways.delete(i);
     end
-    way.key = key;
-    way.reuse_edge = r + WayReuseDelay;
     freed_ways.push_back(way);
   endfunction
 
   function void drop_slot(longint key);
-    int unsigned target;
     if (!slots.exists(key)) return;
-    target = slot_key_set(key);
     slots.delete(key);
-    slot_set_used[target]--;
-    if (slot_set_used[target] == 0) slot_set_used.delete(target);
+    slot_created_at.delete(key);
+    if (slot_way.exists(key)) begin
+      way_owner.delete(way_index(key, slot_way[key]));
+      slot_way.delete(key);
+    end
   endfunction
 
   // Open-order set, the low bits of client ^ (client >> S) ^ account
@@ -444,18 +609,48 @@ virtual class ptr_model_state;
     if (last_edge > pool_inexact_until) pool_inexact_until = last_edge;
   endfunction
 
-  // Holds of ingress ready other than the write pool and the notices that might apply in the
-  // cycle that starts at c, judged conservatively
-  function bit other_hold_possible(longint c);
-    int recent_orders;
-    if (!init_seen || c - last_reset_edge < 64) return 1'b1;
-    if (kill_inject_q.size() > 0 || kill_abort_q.size() > 0 || c - kill_change_edge < 64)
-      return 1'b1;
-    if (egress_q.size() + 64 >= 16384 / KeepWidth - 32) return 1'b1;
-    foreach (fence_until[a]) if (fence_until[a] + 8 >= c) return 1'b1;
-    recent_orders = 0;
-    foreach (order_edges[i]) if (order_edges[i] + 64 >= c) recent_orders++;
-    return recent_orders >= 8;
+  function bit cancels_waiting();
+    if (active_sessions.size() > 0 || cancel_account.size() > 0) return 1'b1;
+    foreach (cancel_session[i]) if (cancel_session[i]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Upper bound on the beats held in the egress path after edge c: beats taken, less those
+  // transferred, less those that can no longer reach egress
+  function longint egress_held_bound(longint c);
+    while (held_running_edge < c) begin
+      held_running_edge++;
+      if (held_delta.exists(held_running_edge)) begin
+        held_running += held_delta[held_running_edge];
+        held_delta.delete(held_running_edge);
+      end
+      if (discards_at.exists(held_running_edge)) begin
+        held_running -= discards_at[held_running_edge];
+        discards_at.delete(held_running_edge);
+      end
+    end
+    return held_running;
+  endfunction
+
+  // A transfer of a beat that the ingress took
+  function void note_egress_transfer(longint e);
+    if (!held_delta.exists(e)) held_delta[e] = 0;
+    held_delta[e]--;
+  endfunction
+
+  function void add_discards(longint x, longint beats);
+    if (!discards_at.exists(x)) discards_at[x] = 0;
+    discards_at[x] += beats;
+  endfunction
+
+  // SESSION_ENABLE as written at or before edge x
+  function bit [31:0] session_enable_at(longint x);
+    bit [31:0] value;
+    value = '0;
+    foreach (session_enable_log[i]) begin
+      if (session_enable_log[i].edge_written <= x) value = session_enable_log[i].value;
+    end
+    return value;
   endfunction
 
   function void note_stall();

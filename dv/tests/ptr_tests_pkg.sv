@@ -1606,6 +1606,7 @@ package ptr_tests_pkg;
   `include "ptr_tests_exposure.svh"
   `include "ptr_tests_restore.svh"
   `include "ptr_tests_holds.svh"
+  `include "ptr_tests_closure.svh"
 
   task automatic run_test(string name, ptr_env env);
     case (name)
@@ -1676,6 +1677,8 @@ package ptr_tests_pkg;
       "hold_order_bank": test_hold_order_bank(env);
       "hold_instrument_store": test_hold_instrument_store(env);
       "hold_kill_cancels": test_hold_kill_cancels(env);
+      "return_beside_update": test_return_beside_update(env);
+      "fence_two_accounts": test_fence_two_accounts(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask

@@ -303,10 +303,10 @@ update_during_long_hot                  band updates during a 256-entry message 
                                         between back-to-back quotes on the updated     ``UPDATES_APPLIED``
                                         instrument at full load
 restore_fill_window                     a fill for a restored row taken at every edge  position only before the row's restore
-                                        from 9 before a doomed 32-entry reject-mode    write, the old quote filled from a write
-                                        message's last beat to 2 past its fence, for   at ``r + 12`` on, the write edge worked
-                                        the row its restore writes last and the one    out from the restore timing rule
-                                        it writes first
+                                        from 9 before a doomed 32-entry reject-mode    write, the old quote filled once that
+                                        message's last beat to 2 past its fence, for   write comes at or before ``r + 9``, the
+                                        the row its restore writes last and the one    write edge worked out from the restore
+                                        it writes first                                timing rule
 restore_created_slot_holdings           slots created by a reject-mode drop and by an  empty closed quote with the position and
                                         abort and given a position meanwhile, one left the open order kept, slot freed by the
                                         with nothing, and an order's slot quoted by a  report that zeroes it, an empty slot's
@@ -324,8 +324,9 @@ side_byte_values                        side bytes 0, 1, 2 and 255 on new orders
                                         cancel of a dropped order, in both modes       touched, ``REPORTS_UNKNOWN``
 kill_all_scopes_full_load               refused ``KILL`` writes, then two account      SLVERR and ``KILLS_REFUSED``, no kill
                                         kills, a kill of every session and the         state change, one mass cancel per account
-                                        all-scope kill at full load, then the unkill   and session, the first kill's bound, the
-                                        of every scope                                 latest mass cancel logged
+                                        all-scope kill at full load, then the unkill   and session, the first kill's bound and
+                                        of every scope                                 the worst-case bounds of every kill, each
+                                                                                       cancel's delay logged
 hold_write_pool                         256-entry messages cycling over 4 x LaneCount  no hold just under, stalls exactly at
                                         + 8 and + 9 slots of one bank                  +14 to +16 (large) or +21 to +23 (small)
                                                                                        from the first beat just over

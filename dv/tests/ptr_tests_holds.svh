@@ -156,6 +156,11 @@ function automatic void injected_after(ptr_env env, int unsigned session, int un
   end
 endfunction
 
+// Worst-case mass cancel bounds after the kill edge, for session and all-scope kills and for
+// account kills
+localparam longint SessionCancelBound = 8 + 3 * SessionCount + 12 + 4;
+localparam longint AccountCancelBound = 8 + (2 * AccountCount + 1) * SessionCount + 12 + 4;
+
 // Every scope killed at once during full-load traffic, and refused kill writes
 task automatic test_kill_all_scopes_full_load(ptr_env env);
   int unsigned killed_accounts[2] = '{1, 3};
@@ -245,6 +250,14 @@ task automatic test_kill_all_scopes_full_load(ptr_env env);
                   edges[0],
                   first_kill + KillInjectSlack
                   ));
+      foreach (edges[i])
+      env.check(edges[i] <= account_kills[a] + AccountCancelBound, $sformatf(
+                "account %0d mass cancel of session %0d left at edge %0d, worst-case bound %0d",
+                killed_accounts[a],
+                s,
+                edges[i],
+                account_kills[a] + AccountCancelBound
+                ));
       foreach (edges[i]) begin
         if (edges[i] > latest) latest = edges[i];
         $display("mass cancel of account %0d in session %0d left %0d edges after its kill",
@@ -256,6 +269,21 @@ task automatic test_kill_all_scopes_full_load(ptr_env env);
     longint edges[$];
     injected_after(env, s, 32'hffff, since, edges);
     env.check(edges.size() >= 1, $sformatf("no all-scope mass cancel in session %0d", s));
+
+    // The session kill's cancel is the first one or went into it, and the all-scope kill's is
+    // the last one or went into an earlier one
+    if (edges.size() > 0)
+      env.check(
+          edges[0] <= session_kills[s] + SessionCancelBound &&
+                    edges[$] <= all_kill + SessionCancelBound,
+          $sformatf(
+          "session %0d mass cancels left at edges %0d to %0d, worst-case bounds %0d and %0d",
+          s,
+          edges[0],
+          edges[$],
+          session_kills[s] + SessionCancelBound,
+          all_kill + SessionCancelBound
+          ));
     foreach (edges[i]) begin
       if (edges[i] > latest) latest = edges[i];
       $display(

@@ -104,9 +104,10 @@ function automatic int restore_write_offset(int count, int j);
 endfunction
 
 // A fill for a restored row in every cycle around the restore of a reject-mode drop, for the
-// row written first and the row written last. Before the row's restore write it finds the
-// doomed quote, or an undecided one, and moves only the position. A report acts at r + 12 on the slot as the writes up to that edge leave it, so from
-// a restore write at r + 12 on it finds the old quote live again.
+// row written first and the row written last. The report reads its slot in the cycle that ends
+// at r + 9, which sees the writes up to that edge. Before the row's restore write it reads the
+// doomed quote and moves only the position, and from a restore write at r + 9 on it finds the
+// old quote live again.
 task automatic test_restore_fill_window(ptr_env env);
   int unsigned account = 21;
   int unsigned rows[$];
@@ -126,7 +127,7 @@ task automatic test_restore_fill_window(ptr_env env);
   env.engine.set_gaps(0, 0);
 
   foreach (targets[t]) begin
-    int first_credit = restore_write_offset(count, targets[t]) - 12;
+    int first_credit = restore_write_offset(count, targets[t]) - 9;
     for (int offset = -9; offset <= fence + 2; offset++) begin
       bit credited;
       position[t] += 3;
@@ -138,7 +139,7 @@ task automatic test_restore_fill_window(ptr_env env);
                 targets[t],
                 offset,
                 credited ? "reached the quote" : "moved only the position",
-                first_credit + 12
+                first_credit + 9
                 ));
     end
   end
@@ -302,7 +303,7 @@ task automatic test_kill_mid_message_reports(ptr_env env);
   int unsigned versions[8];
   int position[8];
   int pin_wait = 8;
-  longint limit = 1_000_000;
+  longint limit = 100_000;
   ptr_msg msg;
   probe_setup(env);
   cfg_small_instruments(env, RowInstrumentBase, rows);

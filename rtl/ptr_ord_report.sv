@@ -105,7 +105,12 @@ module ptr_ord_report
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign report_view_s2 = fold_cycle(
-      view_of_row(read_row_i, report_s2.key), report_s2.key, report_s2.set, commit_write_i,
+      view_of_row(
+          read_row_i, report_s2.key
+      ),
+      report_s2.key,
+      report_s2.set,
+      commit_write_i,
       report_write_o
   );
 
@@ -115,8 +120,9 @@ module ptr_ord_report
     end
   end
 
-  assign report_view_s3 = fold_cycle(report_view_s3_q, report_s3.key, report_s3.set,
-                                      commit_write_i, report_write_o);
+  assign report_view_s3 = fold_cycle(
+      report_view_s3_q, report_s3.key, report_s3.set, commit_write_i, report_write_o
+  );
 
   // Quantity that leaves the order and what stays
   logic [QtyWidth-1:0] leave_s3;

@@ -25,7 +25,10 @@ module ptr_csr_chk
     input logic                            commit_fire,
     input logic                            peek_start,
     input logic                            peek_busy_q,
-    input logic                            csr_slot_peek_valid_o
+    input logic                            csr_slot_peek_valid_o,
+    input logic                            kill_refused_fire,
+    input logic                            csr_kill_command_valid_o,
+    input logic         [CsrDataWidth-1:0] kills_refused_q
 );
 
   // Readies in reset
@@ -85,6 +88,14 @@ module ptr_csr_chk
       csr_ing_update_valid_o && !ing_csr_update_pop_i |=> csr_ing_update_valid_o)
   else $error("presented update withdrawn");
 
+  // Refused kills answer SLVERR, are counted and reach no kill state
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      kill_refused_fire |=> csr_bvalid_o && csr_bresp_o == AxiRespSlverr && !csr_kill_command_valid_o
+      && kills_refused_q == $past(
+      kills_refused_q
+  ) + 1)
+  else $error("refused kill write not answered or counted as specified");
+
   // Peeks, one request per start and none while busy
   assert property (@(posedge clk_i) disable iff (!rst_ni) peek_start |-> !peek_busy_q)
   else $error("peek started while busy");
@@ -101,28 +112,31 @@ module ptr_csr_chk
 endmodule
 
 bind ptr_csr ptr_csr_chk u_csr_chk (
-    .clk_i                 (clk_i),
-    .rst_ni                (rst_ni),
-    .csr_awvalid_i         (csr_awvalid_i),
-    .csr_awready_o         (csr_awready_o),
-    .csr_wvalid_i          (csr_wvalid_i),
-    .csr_wready_o          (csr_wready_o),
-    .csr_bvalid_o          (csr_bvalid_o),
-    .csr_bready_i          (csr_bready_i),
-    .csr_bresp_o           (csr_bresp_o),
-    .csr_arvalid_i         (csr_arvalid_i),
-    .csr_arready_o         (csr_arready_o),
-    .csr_rvalid_o          (csr_rvalid_o),
-    .csr_rready_i          (csr_rready_i),
-    .csr_rdata_o           (csr_rdata_o),
-    .csr_rresp_o           (csr_rresp_o),
-    .top_csr_init_done_i   (top_csr_init_done_i),
-    .csr_ing_update_valid_o(csr_ing_update_valid_o),
-    .csr_ing_update_kind   (csr_ing_update_o.kind),
-    .ing_csr_update_pop_i  (ing_csr_update_pop_i),
-    .level_q               (queue_level),
-    .commit_fire           (commit_fire),
-    .peek_start            (peek_start),
-    .peek_busy_q           (peek_busy),
-    .csr_slot_peek_valid_o (csr_slot_peek_valid_o)
+    .clk_i                   (clk_i),
+    .rst_ni                  (rst_ni),
+    .csr_awvalid_i           (csr_awvalid_i),
+    .csr_awready_o           (csr_awready_o),
+    .csr_wvalid_i            (csr_wvalid_i),
+    .csr_wready_o            (csr_wready_o),
+    .csr_bvalid_o            (csr_bvalid_o),
+    .csr_bready_i            (csr_bready_i),
+    .csr_bresp_o             (csr_bresp_o),
+    .csr_arvalid_i           (csr_arvalid_i),
+    .csr_arready_o           (csr_arready_o),
+    .csr_rvalid_o            (csr_rvalid_o),
+    .csr_rready_i            (csr_rready_i),
+    .csr_rdata_o             (csr_rdata_o),
+    .csr_rresp_o             (csr_rresp_o),
+    .top_csr_init_done_i     (top_csr_init_done_i),
+    .csr_ing_update_valid_o  (csr_ing_update_valid_o),
+    .csr_ing_update_kind     (csr_ing_update_o.kind),
+    .ing_csr_update_pop_i    (ing_csr_update_pop_i),
+    .level_q                 (queue_level),
+    .commit_fire             (commit_fire),
+    .peek_start              (peek_start),
+    .peek_busy_q             (peek_busy),
+    .csr_slot_peek_valid_o   (csr_slot_peek_valid_o),
+    .kill_refused_fire       (kill_refused_fire),
+    .csr_kill_command_valid_o(csr_kill_command_valid_o),
+    .kills_refused_q         (kills_refused_q)
 );

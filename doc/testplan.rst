@@ -138,9 +138,6 @@ counts every prediction that was not exact.
   including messages later rejected for a kill, a throttle or a fence.
 * A direct register written while a message is open applies in a free order
   to that message's entries.
-* The instrument store hold of ingress ready is not modeled. The test of that
-  hold pauses the model's ready check for its window and checks every stall
-  of it against the rule itself.
 
 Tests
 -----

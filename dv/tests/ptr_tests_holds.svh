@@ -529,9 +529,6 @@ task automatic test_hold_instrument_store(ptr_env env);
   env.check(long_msg.beats_accepted < long_msg.beat_count() && env.host.commit_refusals == 0,
             "the eight commits did not all land while the long message was open");
 
-  // The model does not follow this hold, so its check of the write pool would call every
-  // held cycle unexplained. The window is checked edge by edge below instead.
-  env.model.pool_inexact(env.edge_now() + long_msg.beat_count() * (long_msg.gap_inside + 1) + 200);
   env.engine.wait_idle();
   finish_checks(env);
 

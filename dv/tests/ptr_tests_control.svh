@@ -225,7 +225,9 @@ endtask
 
 task automatic test_watchdog_expiry(ptr_env env);
   bit [31:0] state;
-  bit beating;
+  // Static, so the heartbeat process sees it cleared. Verilator gives a forked process its own
+  // copy of an automatic variable.
+  static bit beating;
   int injected[];
   longint k;
 

@@ -13,6 +13,7 @@ MUTANT_TEST ?=
 
 PYTHON ?= python3
 VERILATOR ?= verilator
+VERILATOR_COVERAGE ?= verilator_coverage
 SLANG ?= slang
 
 BUILDS := small large
@@ -21,7 +22,7 @@ ifeq ($(filter $(BUILD),$(BUILDS)),)
   $(error BUILD must be small or large, not "$(BUILD)")
 endif
 
-# Lint and elab cover both builds unless BUILD is given on the command line
+# Lint, elab and coverage cover both builds unless BUILD is given on the command line
 ifeq ($(origin BUILD),command line)
   SELECTED_BUILDS := $(BUILD)
 else
@@ -43,7 +44,8 @@ help:
 	@echo "make lint | test | elab | mutants | mutants-draw UNITS=\"...\" COUNT=n"
 	@echo "  BUILD=small|large (default small), SEED=n (default 1), TEST=name"
 	@echo "make synth BUILD=small|large"
-	@echo "  lint and elab run both builds unless BUILD is given"
+	@echo "make coverage"
+	@echo "  lint, elab and coverage run both builds unless BUILD is given"
 
 # Lint, Verilator and slang, on each build and on the library alone
 lint:
@@ -138,7 +140,18 @@ formal:
 	if [ $$status -ne 0 ]; then echo "formal: FAILED (logs in build/formal)"; exit 1; fi; \
 	echo "formal: every proof passed (partial: only the headroom loop has a proof so far)"
 
-coverage pnr:
+# Line, branch and cover-point coverage of each build, every test run by Verilator
+coverage:
+	@status=0; \
+	for build in $(SELECTED_BUILDS); do \
+	  mkdir -p build/$$build/coverage; \
+	  $(PYTHON) dv/coverage.py --build $$build --seed $(SEED) --jobs $(JOBS) \
+	    --verilator $(VERILATOR) --verilator-coverage $(VERILATOR_COVERAGE) \
+	    --out build/$$build/coverage || status=1; \
+	done; \
+	exit $$status
+
+pnr:
 	@echo "$@: not built yet"
 	@exit 1
 

@@ -1667,6 +1667,9 @@ package ptr_tests_pkg;
       "update_during_long_hot": test_update_during_long_hot(env);
       "return_beside_update": test_return_beside_update(env);
       "fence_two_accounts": test_fence_two_accounts(env);
+      "order_and_quote_limits": test_order_and_quote_limits(env);
+      "commit_queue_full": test_commit_queue_full(env);
+      "order_side_byte": test_order_side_byte(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask

@@ -139,7 +139,7 @@ endtask
 // Nine commits during init, when the update queue holds eight: the ninth is refused with SLVERR
 // and the eight queued ones apply once init is done
 task automatic test_commit_queue_full(ptr_env env);
-  bit [31:0] words[8];
+  bit [31:0] words  [8];
   bit [31:0] status;
 
   env.bring_up();
@@ -147,8 +147,8 @@ task automatic test_commit_queue_full(ptr_env env);
   env.host.instr_words(words, 1000, 100, 1, 1000, 64'd1_000_000_000, 3, 1'b0, 1'b1);
   for (int index = 0; index < 9; index++) begin
     env.host.commit(KindInstrument, 40 + index, words, 6, 0);
-    env.check(env.host.last_commit_resp == ((index < 8) ? 2'b00 : 2'b10),
-              $sformatf("commit %0d answered %0d", index, env.host.last_commit_resp));
+    env.check(env.host.last_commit_resp == ((index < 8) ? 2'b00 : 2'b10), $sformatf(
+              "commit %0d answered %0d", index, env.host.last_commit_resp));
   end
   env.host.read(RegStatus, status);
   env.check(!status[0], "init already done, the commits did not land during init");

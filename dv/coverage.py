@@ -7,8 +7,10 @@ import fnmatch
 import os
 import re
 import shlex
+import signal
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -28,6 +30,21 @@ VERILATOR_OPTIONS = [
 ]
 
 
+# Every running build or test, so that an interrupt takes them down too
+RUNNING = set()
+RUNNING_LOCK = threading.Lock()
+
+
+def stop_all(signum, _frame):
+    with RUNNING_LOCK:
+        for process in RUNNING:
+            try:
+                os.killpg(process.pid, 9)
+            except OSError:
+                pass
+    sys.exit(128 + signum)
+
+
 def log_run(command, cwd, log, timeout):
     """Exit code of a command, or None after a time-out."""
     with open(log, "w") as out:
@@ -39,6 +56,8 @@ def log_run(command, cwd, log, timeout):
         except OSError as error:
             out.write(f"cannot start: {error}\n")
             return 127
+        with RUNNING_LOCK:
+            RUNNING.add(process)
         try:
             return process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
@@ -46,6 +65,9 @@ def log_run(command, cwd, log, timeout):
             process.wait()
             out.write(f"\nwall-clock time-out after {timeout} s\n")
             return None
+        finally:
+            with RUNNING_LOCK:
+                RUNNING.discard(process)
 
 
 def build(args, top, files, lists, extra, folder, build_jobs):
@@ -166,6 +188,8 @@ def main():
                         help="measure the merged data of the last run again, with the exclusions")
     args = parser.parse_args()
 
+    signal.signal(signal.SIGTERM, stop_all)
+    signal.signal(signal.SIGINT, stop_all)
     start = time.monotonic()
     root = Path.cwd()
     out = Path(args.out).resolve()

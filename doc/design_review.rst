@@ -28,7 +28,7 @@ does not exist yet, or a test that exists and is listed as a known failure in
      - A slot's value after a beat depends only on that beat's last lane on
        it. Beat n sums against a zero base and computes a correction for each
        decision vector of beat n-1, folded in carry-save form.
-     - *shared_slots_headroom_edge*, ptr_acct_loop, headroom proof
+     - shared_slots_headroom_edge, ptr_acct_loop, headroom proof
    * - 2
      - A fill for the live version lands between a re-quote's slot read and
        its write, so the re-quote's delta uses the notional before the fill
@@ -37,14 +37,14 @@ does not exist yet, or a test that exists and is listed as a known failure in
      - A report is ordered after every order-path write whose entry has read
        the slot, so that fill finds the newer version and moves only the
        position.
-     - *fill_at_every_offset*
+     - fill_at_every_offset
    * - 3
      - Report credits are lost when written to a table copy while the
        account's message is in flight, or erased by a checkpoint restore.
      - serious
      - Headroom has one live copy that takes credits. A restore adds back the
        message's own applied deltas.
-     - *credits_during_messages*
+     - credits_during_messages
    * - 4
      - Messages start on beat boundaries, so back-to-back cancels in the large
        build carry 41 Gb/s and single orders 82 Gb/s.
@@ -65,14 +65,14 @@ does not exist yet, or a test that exists and is listed as a known failure in
        never leaves idle.
      - serious
      - The report path has its own copy of the slot fields it reads.
-     - *mq_hot_instrument with fills*
+     - mq_hot_instrument_fills
    * - 7
      - 64-byte audit records take four beats on the 128-bit master, so short
        messages at full rate lose three records in four.
      - minor
      - 32-byte records plus 16 bytes per further 128 entries. Drops are
        counted.
-     - *audit_sustained*
+     - audit_sustained
    * - 8
      - A one-beat reject-mode message behind a 65-beat one cannot leave six
        cycles after its last beat.
@@ -86,14 +86,14 @@ does not exist yet, or a test that exists and is listed as a known failure in
      - serious
      - Undo writes carry quote fields only and are ordered against reports
        like order-path writes. The conservative fill rule is specified.
-     - *fill_during_doom*
+     - fill_during_doom
    * - 10
      - A 512-entry undo ring is overwritten by other accounts while a
        256-entry doomed message replays into one bank.
      - serious
      - The ring holds at least 1,024 entries and ingress ready drops when it
        cannot take the writes in flight.
-     - *restore_concentrated_bank*
+     - restore_bank_concentrated
    * - 11
      - A commit in the first cycles after reset is applied during init and
        then cleared by the init engine.
@@ -106,18 +106,18 @@ does not exist yet, or a test that exists and is listed as a known failure in
      - serious
      - The message in flight gets a fixed number of cycles, then it is
        aborted and its remaining beats are discarded.
-     - *kill_mid_message*
+     - kill_mid_message
    * - 13
      - The throttle capped the refill, not the level, so an idle account
        banks tokens and bursts past its rate.
      - minor
      - The level is capped at one millisecond's worth.
-     - *throttle_time_step*
+     - throttle_time_step
    * - 14
      - A watchdog on the time input fires on a forward time step.
      - minor
      - The watchdog counts clock cycles.
-     - *watchdog_expiry*
+     - watchdog_expiry
    * - 15
      - Lane copies from two-port register files need about 640 macros in the
        small build, which is placed and routed whole.
@@ -146,7 +146,7 @@ does not exist yet, or a test that exists and is listed as a known failure in
      - Each lane gets its own corrected headroom, holding only corrections for
        slots replaced by that lane or an earlier one, compared with sums that
        stop at that lane.
-     - *shared_slots_headroom_edge*, ptr_acct_loop, headroom proof
+     - shared_slots_headroom_edge, ptr_acct_loop, headroom proof
    * - R2-2
      - Long and short limits are checked before earlier orders on the same
        slot are decided. Two buy orders of 60 in consecutive cycles against a
@@ -155,7 +155,7 @@ does not exist yet, or a test that exists and is listed as a known failure in
      - The quantity checks are computed at resolve for every outcome of the
        undecided beats n-1 and n-2 on the slot and chosen with their actual
        decisions.
-     - *long_limit_back_to_back_orders*, ptr_acct_loop
+     - long_limit_back_to_back_orders, ptr_acct_loop
    * - R2-3
      - Undoing a message fenced behind a doomed one restores a quote the
        exchange never saw, or waits for beats that ingress no longer accepts.
@@ -177,7 +177,7 @@ does not exist yet, or a test that exists and is listed as a known failure in
      - serious
      - The slot and the open-order record keep the multiplier used at
        acceptance, in the undo fields too, and every credit uses it.
-     - *multiplier_change_fill*
+     - multiplier_change_live_quote
    * - R2-6
      - Slots have no release rule. Never releasing fills sets for good, and
        releasing at zero quantity loses a late fill's position.
@@ -185,7 +185,7 @@ does not exist yet, or a test that exists and is listed as a known failure in
      - A slot is released only when empty, flat and with its last version
        acknowledged. Versions come from sequence and entry index, which both
        sides see.
-     - *slot_release*
+     - slot_release
    * - W-1
      - A replace whose entry names another instrument than its open order
        (order on instrument 5 replaced by one on instrument 9, large build,
@@ -218,7 +218,8 @@ does not exist yet, or a test that exists and is listed as a known failure in
        take a freed way, which a report read after the write of beat
        ``r + 6`` (edge ``r + 12``) still meets, because a lane read in the
        cycle ending at ``r + 12`` sees the pool after that edge.
-     - *slot_release*, a freed way tried by beats ``r + 9`` to ``r + 15``
+     - slot_release for a freed way tried by beats ``r + 9`` to ``r + 11``,
+       *a test of beats r + 12 to r + 15*
    * - W-3
      - The specification defines ``ing_tready_o`` from the pool count, which
        falls when a bank drains into a free report copy. When the report copy

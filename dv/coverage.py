@@ -72,11 +72,13 @@ def log_run(command, cwd, log, timeout):
 
 def build(args, top, files, lists, extra, folder, build_jobs):
     folder.mkdir(parents=True, exist_ok=True)
+    if args.reuse_builds and (folder / "obj" / "sim").exists():
+        return True
     command = [args.verilator] + VERILATOR_OPTIONS + [
         "--top-module", top, "-Mdir", str(folder / "obj"), "-o", "sim",
         "-j", str(build_jobs)]
     command += files + [word for name in lists for word in ("-f", name)] + extra
-    code = log_run(command, Path.cwd(), folder / "build.log", args.timeout)
+    code = log_run(command, Path.cwd(), folder / "build.log", args.build_timeout)
     return code == 0 and (folder / "obj" / "sim").exists()
 
 
@@ -179,7 +181,10 @@ def main():
     parser.add_argument("--build", required=True, choices=["small", "large"])
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
-    parser.add_argument("--timeout", type=int, default=1800, help="seconds per build or test")
+    parser.add_argument("--timeout", type=int, default=1800, help="seconds per test")
+    parser.add_argument("--build-timeout", type=int, default=5400, help="seconds per build")
+    parser.add_argument("--reuse-builds", action="store_true",
+                        help="keep every simulator already built in the output folder")
     parser.add_argument("--threshold", type=float, default=90.0)
     parser.add_argument("--verilator", default="verilator")
     parser.add_argument("--verilator-coverage", default="verilator_coverage")

@@ -106,8 +106,9 @@ module ptr_ord
   table_write_t report_write;
 
   function automatic ord_view_t fold_cycle(ord_view_t view, order_key_t key,
-                                           logic [SetWidth-1:0] set);
-    return fold_write(fold_write(view, key, set, commit_write), key, set, report_write);
+                                           logic [SetWidth-1:0] set, table_write_t commit,
+                                           table_write_t report);
+    return fold_write(fold_write(view, key, set, commit), key, set, report);
   endfunction
 
   // Ingest, cycle 1
@@ -196,9 +197,6 @@ module ptr_ord
     if (valid_s3) begin
       ctx_s4    <= ctx_s3;
       lookup_s4 <= lookup_s3;
-    end
-    if (valid_s4) begin
-      ctx_s5 <= ctx_s4;
     end
   end
 
@@ -377,8 +375,15 @@ module ptr_ord
   always_comb begin
     view_s2 = '0;
     if (lookup_s2) begin
-      view_s2 = fold_cycle(view_of_row(bank_rdata[bank_s2][CopyOrder], ctx_s2.key), ctx_s2.key,
-                           ctx_s2.set);
+      view_s2 = fold_cycle(
+        view_of_row(
+          bank_rdata[bank_s2][CopyOrder], ctx_s2.key
+        ),
+        ctx_s2.key,
+        ctx_s2.set,
+        commit_write,
+        report_write
+      );
     end
   end
 
@@ -402,8 +407,10 @@ module ptr_ord
   order_key_t message_key_q;
   logic [SetWidth-1:0] message_set_q;
 
-  assign view_s3 = fold_cycle(view_s3_q, ctx_s3.key, ctx_s3.set);
-  assign message_view = fold_cycle(message_view_q, message_key_q, message_set_q);
+  assign view_s3 = fold_cycle(view_s3_q, ctx_s3.key, ctx_s3.set, commit_write, report_write);
+  assign message_view = fold_cycle(
+      message_view_q, message_key_q, message_set_q, commit_write, report_write
+  );
 
   // A small-build entry right behind its header meets the header at cycle 4
   always_comb begin
@@ -484,7 +491,7 @@ module ptr_ord
   reason_e                       message_reason_q;
   logic                          message_capacity_q;
 
-  assign view_s4 = fold_cycle(view_s4_q, ctx_s4.key, ctx_s4.set);
+  assign view_s4 = fold_cycle(view_s4_q, ctx_s4.key, ctx_s4.set, commit_write, report_write);
 
   always_comb begin
     header_view_s4 = view_s4;
@@ -552,11 +559,23 @@ module ptr_ord
   end
 
   // Write of the entry beat, taken from the view of its message
-  // The write takes only the way
+  // The write takes the way, and for a replace the order's instrument and side
   /* verilator lint_off UNUSEDSIGNAL */
   ord_view_t write_view_s4;
   /* verilator lint_on UNUSEDSIGNAL */
   assign write_view_s4 = ctx_s4.first ? header_view_s4 : message_view;
+
+  // A replace keeps the instrument and side of the order it takes over. A new order with a side
+  // byte other than 0 or 1 fails SIDE and is never written, so bit 0 is enough there.
+  always_ff @(posedge clk_i) begin
+    if (valid_s4) begin
+      ctx_s5 <= ctx_s4;
+      if (ctx_s4.replace) begin
+        ctx_s5.instrument <= write_view_s4.record.instrument;
+        ctx_s5.sell       <= write_view_s4.record.sell;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

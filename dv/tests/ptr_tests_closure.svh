@@ -162,7 +162,6 @@ endtask
 
 // New orders whose side byte is neither 0 nor 1, in both modes: each is dropped whole for SIDE
 // and leaves its slot alone, and a buy of the same key afterwards is the only open quantity
-localparam int unsigned ReasonSide = 'h1c;
 localparam int unsigned ModeAccounts[2] = '{0, 2};
 
 task automatic test_order_side_byte(ptr_env env);

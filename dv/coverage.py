@@ -18,6 +18,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 import run_tests  # noqa: E402
 
 EXCLUSIONS = Path("dv/coverage_exclusions.list")
+# Tests that pass under the simulator of make test but fail under Verilator
+VERILATOR_KNOWN = Path("dv/tests/known_failures_verilator.list")
 COVER_FILES = ["dv/env/ptr_cover.sv"]
 MEASURED = "rtl/"
 PASS_LINE = run_tests.PASS_LINE
@@ -210,6 +212,7 @@ def main():
     tests = run_tests.load_tests(root, args.build, unit_problems, top_problems)
     problems += unit_problems + top_problems
     known = run_tests.load_known(root, args.build, problems)
+    known.update(run_tests.load_known(root, args.build, problems, VERILATOR_KNOWN))
     if not tests:
         problems.append("no test to run")
 

@@ -86,14 +86,15 @@ def load_tests(root, build, unit_problems, top_problems):
     return tests
 
 
-def load_known(root, build, problems):
+def load_known(root, build, problems, listing=None):
     known = {}
-    path = root / KNOWN_LIST
+    listing = listing or KNOWN_LIST
+    path = root / listing
     if not path.exists():
         return known
     for number, words in table_rows(path):
         if len(words) < 3:
-            problems.append(f"{KNOWN_LIST}:{number}: expected name, build and a reason")
+            problems.append(f"{listing}:{number}: expected name, build and a reason")
             continue
         if words[1] == build:
             known[words[0]] = " ".join(words[2:])

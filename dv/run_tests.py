@@ -20,15 +20,31 @@ PASS_LINE = "TEST PASSED"
 
 
 class Test:
-    def __init__(self, name, lists, top, top_level, files=()):
+    def __init__(self, name, lists, top, top_level, files=(), seed=None):
         self.name = name
         self.lists = lists
         self.files = list(files)
         self.top = top
         self.top_level = top_level
+        self.seed = seed
         self.status = "not run"
         self.detail = ""
         self.seconds = 0.0
+
+    @property
+    def label(self):
+        return self.name if self.seed is None else f"{self.name} seed {self.seed}"
+
+    @property
+    def log_name(self):
+        return self.name if self.seed is None else f"{self.name}.seed{self.seed}"
+
+    def known_reason(self, known, run_seed):
+        """Reason of the known-failures row for this seed (name@seed) or for every seed (name)."""
+        seed = run_seed if self.seed is None else self.seed
+        if f"{self.name}@{seed}" in known:
+            return known[f"{self.name}@{seed}"]
+        return known.get(self.name)
 
 
 def table_rows(path):
@@ -44,11 +60,20 @@ def table_rows(path):
 def build_names(words):
     names = set()
     for word in words:
-        names.update(part for part in word.split(",") if part)
+        if "=" not in word:
+            names.update(part for part in word.split(",") if part)
     return names
 
 
-def load_tests(root, build, unit_problems, top_problems):
+def listed_seeds(words):
+    """Seeds of a row's seeds=a,b,c word, or None when it has none."""
+    for word in words:
+        if word.startswith("seeds="):
+            return [int(part) for part in word[len("seeds="):].split(",") if part]
+    return None
+
+
+def load_tests(root, build, unit_problems, top_problems, selected=False):
     tests = []
 
     units = root / UNITS_LIST
@@ -82,7 +107,17 @@ def load_tests(root, build, unit_problems, top_problems):
         builds = build_names(words[1:])
         if builds and build not in builds:
             continue
-        tests.append(Test(words[0], lists, TOP_MODULE, top_level=True))
+        try:
+            seeds = listed_seeds(words[1:])
+        except ValueError:
+            top_problems.append(f"{TESTS_LIST}:{number}: seeds must be integers")
+            continue
+        # A row with its own seeds runs once per seed, unless the test is named alone
+        if seeds and not selected:
+            for seed in seeds:
+                tests.append(Test(words[0], lists, TOP_MODULE, top_level=True, seed=seed))
+        else:
+            tests.append(Test(words[0], lists, TOP_MODULE, top_level=True))
     return tests
 
 
@@ -101,13 +136,17 @@ def load_known(root, build, problems):
 
 
 def command_for(test, args, template):
+    seed = args.seed if test.seed is None else test.seed
+    plusargs = f"+TEST={test.name}"
+    if test.top_level and args.soak:
+        plusargs += f" +SOAK={shlex.quote(args.soak)}"
     fields = {
         "lists": " ".join([shlex.quote(name) for name in test.files] +
                           [f"-f {shlex.quote(name)}" for name in test.lists]),
         "top": test.top,
-        "seed": str(args.seed),
-        "options": args.top_options.format(seed=args.seed) if test.top_level else "",
-        "plusargs": f"+TEST={test.name}",
+        "seed": str(seed),
+        "options": args.top_options.format(seed=seed) if test.top_level else "",
+        "plusargs": plusargs,
     }
     return shlex.split(template.format(**fields))
 
@@ -134,7 +173,7 @@ def run_command(command, cwd, log, timeout, append=False):
 
 
 def run_test(test, args, root, out_dir):
-    log = out_dir / f"{test.name}.log"
+    log = out_dir / f"{test.log_name}.log"
     start = time.monotonic()
     missing = [name for name in test.lists if not (root / name).exists()]
     if missing:
@@ -181,6 +220,9 @@ def main():
     parser.add_argument("--root", default=".", help="tree the tests run in")
     parser.add_argument("--out", required=True, help="folder for the logs")
     parser.add_argument("--results", default="", help="write name and status per test here")
+    parser.add_argument("--soak", default=os.environ.get("SOAK", ""),
+                        help="length of the soak test, long or a number of epochs "
+                             "(default from the SOAK variable)")
     args = parser.parse_args()
     args.check_build = bool(args.check)
 
@@ -191,7 +233,7 @@ def main():
     problems = []
     unit_problems = []
     top_problems = []
-    tests = load_tests(root, args.build, unit_problems, top_problems)
+    tests = load_tests(root, args.build, unit_problems, top_problems, selected=bool(args.test))
     known = load_known(root, args.build, problems)
 
     # A single named unit test does not need the top-level testbench
@@ -205,7 +247,7 @@ def main():
     else:
         problems += unit_problems + top_problems
 
-    names = [test.name for test in tests]
+    names = [test.label for test in tests]
     for name in sorted({name for name in names if names.count(name) > 1}):
         problems.append(f"test name {name} is listed twice")
 
@@ -214,22 +256,24 @@ def main():
         for job in concurrent.futures.as_completed(jobs):
             test = job.result()
             label = "PASS" if test.status == "pass" else test.status.upper()
-            if test.status != "pass" and test.name in known:
+            if test.status != "pass" and test.known_reason(known, args.seed) is not None:
                 label = "KNOWN " + label
             detail = f" ({test.detail})" if test.detail else ""
-            print(f"{label:12} {test.name}{detail} [{test.seconds:.0f} s]", flush=True)
+            print(f"{label:12} {test.label}{detail} [{test.seconds:.0f} s]", flush=True)
 
     passed = [test for test in tests if test.status == "pass"]
-    failed = [test for test in tests if test.status != "pass" and test.name not in known]
-    known_failed = [test for test in tests if test.status != "pass" and test.name in known]
+    failed = [test for test in tests
+              if test.status != "pass" and test.known_reason(known, args.seed) is None]
+    known_failed = [test for test in tests
+                    if test.status != "pass" and test.known_reason(known, args.seed) is not None]
     for test in tests:
-        if test.status == "pass" and test.name in known:
-            print(f"note: {test.name} is listed as a known failure but passed")
+        if test.status == "pass" and test.known_reason(known, args.seed) is not None:
+            print(f"note: {test.label} is listed as a known failure but passed")
 
     if args.results:
         with open(args.results, "w") as results:
             for test in tests:
-                results.write(f"{test.name}\t{test.status}\t{test.detail}\n")
+                results.write(f"{test.label}\t{test.status}\t{test.detail}\n")
 
     for text in problems:
         print(f"ERROR: {text}")

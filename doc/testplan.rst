@@ -320,3 +320,39 @@ Running the tests
 ``--timing``, which is used for coverage. Its sources need a default time
 scale of 1 ns / 1 ps for the files that set none, as the simulator commands
 in tools/ already give.
+
+Soak test
+---------
+
+``soak`` is one long random run that mixes everything the gate sees: mass
+quotes of 1 to 256 entries, new orders, cancels, replaces and mass cancels of
+accounts in both modes, header, framing and sequence faults, execution reports
+(acks, fills of live and older versions, cancels, exchange rejects and unknown
+or malformed reports) after random delays, table updates of every kind, throttle
+buckets with the time source stepping both ways, kills and unkills from the
+host, the pin and the watchdog, and resets in mid-traffic, with random ready on
+egress, notices and the audit bus. The model judges every output and every
+ingress-ready cycle, and at every quiet point the test reaches the exposure
+invariant is peeked for some of the run's accounts, and for all of them at the
+end.
+
+The run is cut into epochs. Each seed draws its instruments and accounts once,
+and every epoch draws its message mix, gaps, ready rates and report rates again
+and brings one or two events (a kill, a reset, a direct register write, or a
+throttle storm). CI runs the seeds given in the test list, which keep the test
+within about two minutes of simulation per build. ``make test TEST=soak SEED=n
+SOAK=long`` runs one seed for 150 epochs, and ``SOAK=<epochs>`` sets the length
+(raise ``TEST_TIMEOUT`` with it).
+
+To keep every verdict predictable, the test keeps some cases apart that the
+specification leaves open or the model does not follow yet:
+
+* Quote reports go only to accounts that stay in neutralize mode and never see
+  a framing error, and they pause around kills until every restore is done, so
+  no quote report meets a restore.
+* Orders that the host may replace get no exchange report until the epoch ends,
+  so no single-order report falls in a replace's window.
+* Direct registers are written between messages, traffic pauses around every
+  unkill, and only one kill is active at a time, after the mass cancels of the
+  previous one have left.
+* Account updates wait for an empty update queue.

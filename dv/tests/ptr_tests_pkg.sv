@@ -1604,6 +1604,7 @@ package ptr_tests_pkg;
   `include "ptr_tests_control.svh"
   `include "ptr_tests_kill_thr.svh"
   `include "ptr_tests_exposure.svh"
+  `include "ptr_tests_soak.svh"
 
   task automatic run_test(string name, ptr_env env);
     case (name)
@@ -1664,6 +1665,7 @@ package ptr_tests_pkg;
       "replace_takes_old_out": test_replace_takes_old_out(env);
       "replace_breaks_limit": test_replace_breaks_limit(env);
       "update_during_long_hot": test_update_during_long_hot(env);
+      "soak": test_soak(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask

@@ -868,13 +868,15 @@ class ptr_soak;
   endtask
 
   task event_process(int epoch);
-    int unsigned pick = $urandom_range(9);
-    env.cycles(200 + $urandom_range(2000));
-    if (traffic_done) return;
-    if (pick < 3) kill_event();
-    else if (pick < 4 && epoch > 0) reset_event();
-    else if (pick < 7) register_event();
-    else throttle_event();
+    repeat (1 + $urandom_range(1)) begin
+      int unsigned pick = $urandom_range(9);
+      env.cycles(200 + $urandom_range(1500));
+      if (traffic_done) return;
+      if (pick < 3) kill_event();
+      else if (pick < 4 && epoch > 0) reset_event();
+      else if (pick < 7) register_event();
+      else throttle_event();
+    end
   endtask
 
   task run_epoch(int epoch);

@@ -348,11 +348,16 @@ To keep every verdict predictable, the test keeps some cases apart that the
 specification leaves open or the model does not follow yet:
 
 * Quote reports go only to accounts that stay in neutralize mode and never see
-  a framing error, and they pause around kills until every restore is done, so
-  no quote report meets a restore.
+  a framing error, so no quote report meets a restore.
 * Orders that the host may replace get no exchange report until the epoch ends,
   so no single-order report falls in a replace's window.
 * Direct registers are written between messages, traffic pauses around every
   unkill, and only one kill is active at a time, after the mass cancels of the
   previous one have left.
+* No message is open from a kill to its abort edge ``k + 8``, because the model
+  aborts only a message that started by ``k`` and judges the entries of a beat
+  taken at ``k + 8``. Kill aborts are covered by the kill tests.
 * Account updates wait for an empty update queue.
+* Order side bytes are 0 or 1, and kill writes name a valid scope, session and
+  account, because the model does not yet follow SIDE, the quote reports with
+  another side byte or the refused kills.

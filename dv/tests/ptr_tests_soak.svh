@@ -1,7 +1,8 @@
 // Long mixed random run, every output judged by the model
 
-// Epochs of a run: CI runs the short length, +SOAK=long or +SOAK=<epochs> runs longer
-localparam int SoakEpochsShort = 4;
+// Epochs of a run: CI runs the short length, +SOAK=long or +SOAK=<epochs> runs longer. The
+// large build simulates about three times slower, so its short run has fewer epochs.
+localparam int SoakEpochsShort = (LaneCount > 1) ? 3 : 8;
 localparam int SoakEpochsLong = 150;
 localparam int SoakQueueBeats = 16;
 localparam int SoakQuietLimit = 20000;
@@ -79,7 +80,6 @@ class ptr_soak;
   bit updating;
   bit traffic_done;
   bit heartbeats;
-  bit killed;
   int observed;
 
   // Orders and keys named so far
@@ -751,16 +751,28 @@ class ptr_soak;
     hold_reports = 1'b0;
   endtask
 
-  // Events, one at a random point of each epoch
+  // Events, one or two at random points of each epoch
 
-  // A kill of each scope and source; its mass cancels leave before anything else changes the kill
-  // state, and traffic pauses around the unkill, whose edge the specification leaves open
+  // A kill of each scope and source. No message is open from the kill to the abort edge k + 8,
+  // since the model does not yet follow the abort of a message open there. The mass cancels of
+  // one kill leave before anything else changes the kill state, and traffic pauses around the
+  // unkill, whose edge the specification leaves open.
   task kill_event();
     int unsigned source = $urandom_range(3);
     int unsigned scope = $urandom_range(2);
     int unsigned session = $urandom_range(SessionCount - 1);
     int unsigned account = account_ids[$urandom_range(account_ids.size() - 1)];
+    longint previous_change = env.model.kill_change_edge;
     pause_reports();
+    if (source >= 2) begin
+      heartbeats = 1'b1;
+      fork
+        heartbeat();
+      join_none
+      env.host.write(RegWatchdogPeriod, SoakWatchdogPeriod);
+      env.cycles(SoakWatchdogPeriod + $urandom_range(SoakWatchdogPeriod));
+    end
+    pause_traffic();
     case (source)
       0: begin
         env.host.kill(scope, session, account);
@@ -771,18 +783,13 @@ class ptr_soak;
         count("kill pin");
       end
       default: begin
-        heartbeats = 1'b1;
-        fork
-          heartbeat();
-        join_none
-        env.host.write(RegWatchdogPeriod, SoakWatchdogPeriod);
-        env.cycles(SoakWatchdogPeriod + $urandom_range(SoakWatchdogPeriod));
         heartbeats = 1'b0;
-        while (!env.model.kill_now.all_watchdog) @(posedge env.ctrl.clk);
         count("watchdog expiry");
       end
     endcase
-    killed = 1'b1;
+    while (env.model.kill_change_edge == previous_change) @(posedge env.ctrl.clk);
+    while (env.edge_now() < env.model.kill_change_edge + 9) @(posedge env.ctrl.clk);
+    hold_traffic = 1'b0;
     env.cycles(8 + SessionCount + 16 + $urandom_range(400));
     while (env.model.kill_inject_q.size() != 0) @(posedge env.ctrl.clk);
     quiet_point("kill active");
@@ -795,7 +802,6 @@ class ptr_soak;
       end
     endcase
     env.cycles(12);
-    killed = 1'b0;
     resume();
   endtask
 

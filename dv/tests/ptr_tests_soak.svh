@@ -914,7 +914,9 @@ class ptr_soak;
     env.cycles(40);
     wait_quiet();
     settle_modes();
-    trim();
+
+    // The last epoch's messages stay for the testbench's own exposure check at the end
+    if (epoch < epochs - 1) trim();
   endtask
 
   task run();

@@ -332,9 +332,10 @@ entry of a beat accepted at edges ``t − 4`` to ``t − 1``, or of an earlier l
 of the same beat, touches a slot in it or creates one there (an entry touches
 or creates a slot when its message passed the framer's checks and its account
 and instrument are configured, and it was not rejected with CAPACITY, whatever
-its later outcome). An empty slot is also not taken while a report whose key
-lies in the same set has its last beat accepted at edges ``t − 10`` to
-``t − 3``, because that report may still move its position. When the way held
+its later outcome). An empty slot is also not taken while a report that reads
+the report copy for a key of the same set (see Ingress ready for which reports
+do) has its last beat accepted at edges ``t − 10`` to ``t − 3``, because that
+report may still move its position. When the way held
 an empty slot of another key, that slot is gone, and a later report for its
 key finds no slot. For example, a slot whose quote was cancelled on both sides
 and whose position is flat, but which an in-flight entry kept from being freed,
@@ -422,7 +423,8 @@ of the message that set the fence. For an aborted message the last beat is the
 one that revealed the rejection. A fenced message is dropped whole, makes no
 slot or headroom change at all and sets no fence itself. Since the fence is
 known before a fenced message's first select stage, nothing of it ever needs
-undoing. A single order dropped for its entry, and any message rejected at its
+undoing. A kill abort with no beat accepted at edge ``k + 8`` ends the open
+message with a beat of its own at that edge, so ``d = k + 13``. A single order dropped for its entry, and any message rejected at its
 header, has written nothing, so it sets no fence.
 
 A restore writes the quote fields alone and never the position or the open
@@ -439,38 +441,45 @@ checks is undecided from its first beat until its last beat (the beat that
 revealed its rejection, when it ended early) has passed the write stage, and a
 mass quote that is taken back stays undecided until its last restore write. A
 quote report whose last beat is accepted at edge ``r`` acts only on the
-position, exactly as under the in-flight rule of Execution reports, when the
-slot's account and the upper 24 bits of its live version equal the account and
-``sequence[23:0]`` of a mass quote that
+position, exactly as under the in-flight rule of Execution reports, when its
+slot's live quote, as the report reads it in the cycle that ends at edge
+``r + 9``, was written by a mass quote (the slot's account, the session and the
+upper 24 bits of the live version equal the message's account, session and
+``sequence[23:0]``) that
 
 * has its first beat accepted at or before edge ``r + 5`` and its last beat at
   or after edge ``r + 6``, or
-* is taken back and makes a restore write at edge ``r + 13`` or later.
+* is taken back and makes a restore write at edge ``r + 10`` or later.
 
 Such a report changes no quote, closes no version, returns no notional and
 frees no slot, so after the take-back the account's headroom is again its
-gross limit less the exposure of its slots. A mass quote of another session
-with the same account and sequence bits makes the report act only on the
-position too.
+gross limit less the exposure of its slots. For example, a fill of the quote
+that a dropped reject-mode message replaced, read while the restore is still
+writing, moves the position and nothing else.
 
 Restore timing. Every beat that writes the quote of at least one slot at its
 write edge ``t + 6`` appends one row to the undo log, whatever becomes of its
 message. A row holds, for each lane that writes a quote, the slot and its key
 and quote as they stood before the write. A message that is taken back joins
 the restore list at edge ``d + 1``, where ``d`` is the select edge of its last
-beat, with the rows of its own beats. The restore reads rows in the cycle that
+beat, with the rows of its own beats. One that appended no row does not join. The restore reads rows in the cycle that
 ends at edge ``x + 1`` when the list holds a take-back with rows left after
 edge ``x`` and the write-pool count after edge ``x`` (see Ingress ready) is at
-most ``9 × LaneCount + 8``. It takes the take-back whose fence ends first, the
-earlier message on a tie, and reads its two newest rows not yet read, or its
-last row when one is left. The rows read in the cycle that ends at edge ``x +
-1`` are written at edge ``x + 2``, the newer row first, each slot of a row as
-one restore write, in lane order. A take-back leaves the list when its last
+most ``9 × LaneCount + 8``. Rows are numbered from 0 after reset in the order
+they are appended, and the even and odd rows lie in two RAMs, one row of each
+per cycle. The restore takes the take-back whose fence ends first, the earlier
+message on a tie, and reads its two newest rows not yet read. When it has one
+row left, the second row is the newest unread row of the take-back whose fence
+ends next, if that row's number has the other parity, and otherwise the cycle
+reads one row. The rows read in the cycle that ends at edge ``x + 1`` are
+written at edge ``x + 2``, the first take-back's rows first and the newer row
+first, each slot of a row as one restore write, in lane order. A take-back leaves the list when its last
 row has been read. For example, in the small build a reject-mode mass quote of
 40 entries dropped with select edge ``d`` is restored by the cycles that end
-at ``d + 2`` to ``d + 21`` when nothing else waits, and a one-entry drop that
-ends three cycles later is restored in the cycle after it joins, between two
-cycles of the long one.
+at ``d + 2`` to ``d + 21`` when nothing else waits. A one-entry drop that
+ends three cycles later has the nearer fence, so its row is read in the cycle
+after it joins, together with the long one's newest unread row when that row
+has the other parity.
 
 Reject notices
 --------------
@@ -590,8 +599,8 @@ that starts it:
     is one, else to the entry that an earlier write of the same edge opened for
     that slot, else it opens an entry at the lowest index (of 80 large, 32
     small) not live after the edge before, the writes of one edge taken in
-    the order entry writes by lane, report write, restore writes (the newer
-    row by lane, then the older row by lane). It
+    the order entry writes by lane, report write, restore writes (the first
+    row read by lane, then the second row by lane). It
     makes the entry pending in every copy (the lane copies and the report
     copy).
   - A copy is free for a bank in a cycle in which it does not read that bank.
@@ -622,6 +631,11 @@ that starts it:
 * a take-back in the restore list still has rows to read after the edge before
   (edge ``e − 1`` for the cycle that starts at edge ``e``), and its fence ends
   at edge ``d + F`` with ``e ≥ d + F − 3`` (see Restore);
+* the restore list (16 places) holds ``n`` take-backs after edge ``e − 1`` and
+  ``m`` beats that end a mass quote (its last beat, or the beat that revealed a
+  framing error or an abort) were accepted at edges ``e − 6`` to ``e − 1``,
+  with ``n + m ≥ 14``, which needs many take-backs whose restores wait for the
+  write pool;
 * some bank store of the instrument table holds 7 or more updates (see
   Updates), which needs updates for one bank while a lane reads changing rows
   of that bank in nearly every cycle.
@@ -839,16 +853,42 @@ handshake, the second synchronizer flop, or the watchdog expiry).
   error) does not hold them back, so its later beats wait behind them. The
   first enters at edge ``k + 8``, or at ``k + 9`` behind a message that ends or
   is aborted at ``k + 8``.
+* Injection pauses in any cycle that starts with ``EgressDepth − 32`` or more
+  beats held in the egress path, counted as in Ingress ready. With
+  ``egr_tready_i`` high this does not happen.
 * With ``egr_tready_i`` high, and no mass cancel of another kill waiting, every
   mass cancel leaves by edge ``k + 8 + SessionCount + L + 4``.
+* With ``egr_tready_i`` high, whatever else waits and however often kills come,
+  every mass cancel of an all-scope or session kill (by host, pin or watchdog)
+  leaves by edge ``k + 8 + 3 × SessionCount + L + 4``, and every mass cancel of
+  an account kill leaves by edge
+  ``k + 8 + (2 × AccountCount + 1) × SessionCount + L + 4``. That is ``k + 30``
+  and ``k + 282`` in the small build, and ``k + 48`` and ``k + 16,416`` in the
+  large build.
 
 Waiting mass cancels are kept as one per session for the all-scope and session
 kills and one per account for the account kills, so a kill that finds the same
-mass cancel still waiting adds no second one. Those of the all-scope and
-session kills go first, in session order. Then the accounts follow in account
-order, each over the sessions enabled when its turn comes. For example, an
-account kill of account 9 while an all-scope kill of 8 enabled sessions is
-still being injected waits for those 8 and then sends its own 8.
+mass cancel still waiting adds no second one. They are injected in groups, and
+each group is injected to its end before the next one starts. A session group
+takes every session cancel waiting when it starts, in session order, each with
+account ``0xffff``. An account group takes one waiting account, over the
+sessions enabled when it starts, in session order. The next group is a session
+group when session cancels wait and either no account waits or the last group
+was an account group. Otherwise it is an account group. So when both kinds
+wait the groups alternate. After reset the last group counts as a session
+group. Accounts take their turns round-robin, from the account after the last
+one served (account 0 after reset) up, wrapping at the account count. While no
+session is enabled every waiting account is dropped at once and sends nothing.
+
+A session cancel that is still waiting in the session group being injected is
+not added again by a new kill. An account kill that comes while its own account
+group is being injected waits for a new turn, and then sends the account's mass
+cancels again.
+
+For example, an account kill of account 9 while an all-scope kill of 8 enabled
+sessions is still being injected waits for those 8 and then sends its own 8.
+If accounts 3 and 20 wait and account 9 was served last, account 20 goes before
+account 3, and a session group goes between them if session cancels wait.
 
 Throttle
 --------

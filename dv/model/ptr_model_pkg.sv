@@ -8,9 +8,13 @@ package ptr_model_pkg;
   /* verilator lint_off UNUSEDSIGNAL */
 
   `include "ptr_model_defs.svh"
+  `include "ptr_model_undo.svh"
   `include "ptr_model_message.svh"
   `include "ptr_model_kill_state.svh"
   `include "ptr_model_pool.svh"
+  `include "ptr_model_framer.svh"
+  `include "ptr_model_order_banks.svh"
+  `include "ptr_model_instrument_store.svh"
   `include "ptr_model_state.svh"
   `include "ptr_model_entry.svh"
   `include "ptr_model_message_flow.svh"

@@ -28,6 +28,18 @@ module ptr_model_unit_tb;
     return {32'h0, 8'h0, 7'h0, sell, qty, 32'(price), instrument};
   endfunction
 
+  function automatic word_t order_side(bit [31:0] instrument, int price, bit [15:0] qty,
+                                       bit [7:0] side);
+    return {32'h0, 8'h0, side, qty, 32'(price), instrument};
+  endfunction
+
+  // Report words: type, account, instrument, side byte, kind, quantity and reference
+  function automatic bit [127:0] report_word(bit [7:0] kind_type, bit [15:0] account_id,
+                                             bit [31:0] instrument_id, bit [7:0] side,
+                                             bit [7:0] kind, bit [15:0] qty);
+    return {32'd0, qty, kind, side, instrument_id, account_id, 8'd0, kind_type};
+  endfunction
+
   // Beats of a message, position p in beat p / LaneCount
   function automatic void pack(word_t words[$], output beat_t beats[$],
                                output bit [Keep-1:0] keeps[$]);
@@ -51,13 +63,21 @@ module ptr_model_unit_tb;
     end
   endfunction
 
-  // Edge stepping
+  // Edge stepping. The model judges a few edges behind the ports, so the helpers let it catch up
+  // with every edge they have finished, unless a case needs the lag itself.
+  bit follow_now = 1'b1;
+
+  function automatic void settle();
+    if (follow_now) model.catch_up(edge_now - 1);
+  endfunction
+
   function automatic void idle(int edges, bit ready = 1'b1);
     repeat (edges) begin
       model.tick(edge_now, ready);
       edge_now++;
       tod_now += 3;
     end
+    settle();
   endfunction
 
   function automatic void csr(bit [11:0] addr, bit [31:0] data, bit [1:0] resp = 2'b00,
@@ -68,6 +88,7 @@ module ptr_model_unit_tb;
     check(seen == resp, $sformatf("write %h resp %0d, expected %0d", addr, seen, resp));
     edge_now++;
     tod_now += 3;
+    settle();
   endfunction
 
   // Sends the words as one message with optional framing faults, returns the first edge
@@ -88,6 +109,7 @@ module ptr_model_unit_tb;
       tod_now += 3;
       if (last) break;
     end
+    settle();
     return first;
   endfunction
 
@@ -224,6 +246,7 @@ module ptr_model_unit_tb;
       model.report(edge_now, beat_t'(second), '1, 1'b1);
       edge_now++;
     end
+    settle();
   endfunction
 
   // Quote fill report
@@ -382,7 +405,10 @@ module ptr_model_unit_tb;
     begin
       longint headroom_before;
       longint fence_end;
+      slot_t slot_before;
+      slot_t slot_after;
       headroom_before = model.headroom(4);
+      slot_before = model.slots[longint'({16'd4, 32'd5})];
       words = {
         header(4, 0, 2, seq, 4, 32'h2222), quote(5, 1010, 1012, 5, 5), quote(7, 2500, 2502, 1, 1)
       };
@@ -395,10 +421,13 @@ module ptr_model_unit_tb;
       notice_words(words[0], bitmap, reasons, 2, 8'h0b, 8'h02, expected_words);
       expect_notice(t_last + 7, expected_words, "entry drop notice");
       expect_quiet("entry drop");
+      idle(8);
       check(model.headroom(4) == headroom_before, $sformatf(
             "restore headroom %0d, expected %0d", model.headroom(4), headroom_before));
-      check(model.slots[longint'({16'd4, 32'd5})].bid_price == 0 &&
-              model.slots[longint'({16'd4, 32'd5})].multiplier == 0, "restored quote keeps no price");
+      slot_after = model.slots[longint'({16'd4, 32'd5})];
+      check(slot_after == slot_before && slot_after.bid_price == 1000 &&
+              slot_after.multiplier == 10 && slot_after.version[7:0] == 0,
+            "restore brings the whole quote back");
       fence_end = t_last + 5 + 16 + ((LaneCount == 1) ? 2 : 1);
 
       // Fenced right behind it
@@ -651,6 +680,7 @@ module ptr_model_unit_tb;
         model.ingress(edge_now, (b < 3) ? beats[b] : '0, '1, b == 4, 64'(tod_now));
         edge_now++;
       end
+      settle();
       seq++;
       clear_notice_fields();
       notice_words(words[0], bitmap, reasons, 2 * LaneCount - 1, 8'h02, 8'h02, expected_words);
@@ -667,6 +697,7 @@ module ptr_model_unit_tb;
                       64'(tod_now));
         edge_now++;
       end
+      settle();
       seq++;
       notice_words(words[0], bitmap, reasons, LaneCount - 1, 8'h02, 8'h02, expected_words);
       expect_notice(t + 1 + 7, expected_words, "keep framing notice");
@@ -854,6 +885,8 @@ module ptr_model_unit_tb;
         edge_now++;
         tod_now += 3;
       end
+      settle();
+      idle(20);
       check(model.notice_q.size() > 0 && model.notice_q[0].data[87:80] == 8'h0b,
             "undecided message dropped with ENTRY");
       model.notice_q.delete();
@@ -862,7 +895,7 @@ module ptr_model_unit_tb;
             "headroom %0d after the drop, expected %0d", model.headroom(4), start + 40000));
       check(
           model.slots[key_bid].position == 8 && model.slots[key_bid].bid_quantity == 20 &&
-            model.slots[key_bid].version == 0 && model.slots[key_bid].notional == 400000,
+            model.slots[key_bid].version == version_bid && model.slots[key_bid].notional == 400000,
           "replaced quote's quantities and notional back with the fill's position");
       check(model.slots[key_other].bid_quantity == 6, "credited fill lowers the live bid");
     end
@@ -931,8 +964,9 @@ module ptr_model_unit_tb;
           beat = model.egress_q.pop_front();
           check(beat.data == data && beat.keep == Keep'(16'hffff) && beat.last, $sformatf(
                 "mass cancel %0d: %h", s, beat.data));
-          check(beat.deadline == kill_edge + 8 + longint'(SessionCount) + 12 + 4,
-                "mass cancel deadline");
+          check(beat.due == kill_edge + 8 + longint'(s) + 12 && beat.deadline == 0, $sformatf(
+                "mass cancel %0d enters at k + %0d, expected k + %0d", s, beat.due - 12 - kill_edge,
+                8 + s));
         end
       end
       expect_quiet("kill");
@@ -1007,6 +1041,7 @@ module ptr_model_unit_tb;
       check(model.notice_q.size() > 0 && model.notice_q[0].data[87:80] == 8'h0b,
             "doomed message dropped for its entry");
       model.notice_q.delete();
+      idle(6);
 
       // Fill A at r1 ahead of a fenced entry at r1 + 3, fill B at r2 = r1 + 5 with one at r2 + 4
       start = model.headroom(6);
@@ -1037,6 +1072,7 @@ module ptr_model_unit_tb;
       model.tick(edge_now, 1'b1);
       model.report(edge_now, '0, '1, LaneCount == 1 ? 1'b1 : 1'b1);
       edge_now++;
+      settle();
       idle(10);
       check(model.counters[CountReportsUnknown] == start + 1, "malformed report counted");
 
@@ -1214,6 +1250,628 @@ module ptr_model_unit_tb;
       csr(RegWatchdogPeriod, 32'd100000);
       check(model.watchdog_start == edge_now - 1, "new period restarts the count");
       csr(RegWatchdogPeriod, 32'd0);
+    end
+
+
+    // SIDE: a new order with side byte 2 is dropped for its entry, a replace with side byte 2
+    // is UNKNOWN_ID, a quote report with side byte 2 is unknown and a single-order report ignores
+    // its side byte
+    begin
+      bit [31:0] read_data;
+      bit [31:0] read_mask;
+      bit [1:0] read_resp;
+      longint unknown;
+      longint okey;
+      longint start;
+      longint key;
+      slot_t prior;
+      idle(40);
+      words = {header(1, 0, 1, seq, 3, 32'h1c01), order_side(7, 2000, 5, 8'd2)};
+      t = send(words);
+      t_last = edge_now - 1;
+      seq++;
+      clear_notice_fields();
+      bitmap[0]  = 1'b1;
+      reasons[0] = 8'h1c;
+      notice_words(words[0], bitmap, reasons, 1, 8'h00, 8'h02, expected_words);
+      expect_notice(t_last + 7, expected_words, "SIDE drop, neutralize");
+      expect_quiet("SIDE drop, neutralize");
+      check(!model.orders.exists(longint'({16'd3, 32'h1c01})), "SIDE order not open");
+      words = {header(1, 0, 1, seq, 4, 32'h1c02), order_side(7, 2000, 5, 8'hff)};
+      t = send(words);
+      t_last = edge_now - 1;
+      seq++;
+      notice_words(words[0], bitmap, reasons, 1, 8'h0b, 8'h02, expected_words);
+      expect_notice(t_last + 7, expected_words, "SIDE drop, reject mode");
+      expect_quiet("SIDE drop, reject mode");
+
+      // An open buy of 5, replaced with side byte 2 and then with side byte 0
+      okey = longint'({16'd3, 32'h1c03});
+      words = {header(1, 0, 1, seq, 3, 32'h1c03), order(7, 2000, 5, 1'b0)};
+      t = send(words);
+      seq++;
+      model.egress_q.delete();
+      idle(4);
+      words = {header(3, 0, 1, seq, 3, 32'h1c03), order_side(7, 2000, 6, 8'd2)};
+      t = send(words);
+      t_last = edge_now - 1;
+      seq++;
+      clear_notice_fields();
+      notice_words(words[0], bitmap, reasons, 0, 8'h0a, 8'h02, expected_words);
+      expect_notice(t_last + 7, expected_words, "replace with side byte 2");
+      expect_quiet("replace with side byte 2");
+      check(model.orders[okey].quantity == 5, "order kept after a refused replace");
+      idle(4);
+      words = {header(3, 0, 1, seq, 3, 32'h1c03), order_side(7, 2000, 6, 8'd0)};
+      t = send(words);
+      seq++;
+      model.egress_q.delete();
+      expect_quiet("replace with side byte 0");
+      check(model.orders[okey].quantity == 6, "replace with side byte 0 accepted");
+
+      // A quote fill with side byte 2 is counted and changes nothing
+      idle(20);
+      words = {header(4, 0, 1, seq, 3, 32'h1c04), quote(5, 1000, 1002, 7, 7)};
+      t = send(words);
+      seq++;
+      model.egress_q.delete();
+      idle(20);
+      key = longint'({16'd3, 32'd5});
+      prior = model.slots[key];
+      unknown = model.counters[CountReportsUnknown];
+      start = model.headroom(3);
+      report(report_word(8'd2, 16'd3, 32'd5, 8'd2, 8'd0, 16'd3), {96'h0, prior.version});
+      idle(12);
+      check(model.counters[CountReportsUnknown] == unknown + 1, "quote report side 2 unknown");
+      check(model.slots[key] == prior && model.headroom(3) == start,
+            "quote report side 2 changes nothing");
+
+      // An order fill with side byte 7 acts on the order's own side
+      report(report_word(8'd2, 16'd3, 32'd99, 8'd7, 8'd1, 16'd2), {96'h0, 32'h1c03});
+      idle(12);
+      check(model.counters[CountReportsUnknown] == unknown + 1, "order report side 7 found");
+      check(model.orders[okey].quantity == 4 &&
+              model.slots[longint'({16'd3, 32'd7})].open_buy >= 4,
+            "order fill with side byte 7 takes from the buy");
+      check(model.headroom(3) == start + 2 * 2000 * 10, "order fill credit");
+
+      // The audit reason set has bit 12 for SIDE
+      check(model.exp_audit_q.size() > 0, "audit records kept");
+    end
+
+    // KILL writes of scope 3, of a session or account past the counts, kill or unkill, are
+    // refused with SLVERR and counted, and change no kill state
+    begin
+      bit [31:0] read_data;
+      bit [31:0] read_mask;
+      bit [1:0] read_resp;
+      longint refused;
+      longint changed;
+      refused = model.counters[CountKillsRefused];
+      changed = model.kill_change_edge;
+      csr(12'h020, 32'h7, 2'b10);
+      csr(12'h020, 32'h6, 2'b10);
+      csr(12'h020, {16'd0, 8'(SessionCount), 8'h03}, 2'b10);
+      csr(12'h020, {16'(AccountCount), 8'd0, 8'h05}, 2'b10);
+      csr(12'h020, {16'(AccountCount), 8'd0, 8'h04}, 2'b10);
+      csr(12'h020, {16'(AccountCount - 1), 8'd0, 8'h04}, 2'b00);
+      check(model.counters[CountKillsRefused] == refused + 5, "five refused kill writes");
+      check(model.kill_change_edge == edge_now - 1, "the unkill in range is taken");
+      check(!model.kill_now.any(), "no kill set by a refused write");
+      void'(model.csr_read(edge_now, 12'h22c, read_data, read_mask, read_resp));
+      check(read_resp == 2'b00 && read_mask == 0, "KILLS_REFUSED unknown right after a refusal");
+      idle(4);
+      void'(model.csr_read(edge_now, 12'h22c, read_data, read_mask, read_resp));
+      check(read_resp == 2'b00 && read_mask == '1 && read_data == 32'(refused + 5),
+            $sformatf("KILLS_REFUSED %0d", read_data));
+      idle(8);
+    end
+
+    // A restored quote is live: a fill on its version returns notional at its own prices and
+    // multiplier. An aborted message whose new quote was filled ends with headroom equal to the
+    // gross limit less the exposure of the account's slots.
+    begin
+      int count;
+      longint key;
+      slot_t prior;
+      slot_t after;
+      bit [31:0] new_version;
+      longint start;
+      idle(64);
+      key = longint'({16'd3, 32'd7});
+      words = {header(4, 0, 1, seq, 3, 32'h2a01), quote(7, 2000, 2002, 10, 10)};
+      t = send(words);
+      seq++;
+      model.egress_q.delete();
+      idle(20);
+      prior = model.slots[key];
+      count = 20 * LaneCount - 1;
+      words = {header(4, 0, 16'(count), seq, 3, 32'h2a02), quote(7, 2010, 2012, 4, 4)};
+      for (int j = 1; j < count; j++) words.push_back(quote(5, 1000, 0, 1, 0));
+      new_version = {24'(seq), 8'd0};
+      seq++;
+      pack(words, beats, keeps);
+      for (int b = 0; b < 19; b++) begin
+        model.tick(edge_now, 1'b1);
+        model.ingress(edge_now, beats[b], keeps[b], b == 18, 64'(tod_now));
+        if (LaneCount > 1 && b == 1) begin
+          beat_t data;
+          bit [Keep-1:0] keep;
+          data = '0;
+          data[255:0] = {96'h0, new_version, report_word(8'd2, 16'd3, 32'd7, 8'd0, 8'd0, 16'd3)};
+          keep = '0;
+          keep[31:0] = '1;
+          model.report(edge_now, data, keep, 1'b1);
+        end
+        if (b == 1 && LaneCount == 1) begin
+          model.report(edge_now, beat_t'(report_word(8'd2, 16'd3, 32'd7, 8'd0, 8'd0, 16'd3)), '1,
+                       1'b0);
+        end
+        if (b == 2 && LaneCount == 1) begin
+          model.report(edge_now, beat_t'({96'h0, new_version}), '1, 1'b1);
+        end
+        edge_now++;
+        tod_now += 3;
+      end
+      settle();
+      idle(30);
+      check(model.notice_q.size() > 0 && model.notice_q[0].data[95:88] == 8'h04,
+            "short framing after the commit point aborts");
+      model.notice_q.delete();
+      model.egress_q.delete();
+      after = model.slots[key];
+      check(after.bid_price == prior.bid_price && after.ask_price == prior.ask_price &&
+              after.bid_quantity == prior.bid_quantity && after.multiplier == prior.multiplier &&
+              after.notional == prior.notional && after.version == prior.version &&
+              after.version_closed == prior.version_closed,
+            "aborted message's quote taken back whole");
+      check(after.position == prior.position + 3, "fill on the aborted quote moved the position");
+      check(model.headroom(3) == 1_000_000_000 - model.exposure(3), $sformatf(
+            "headroom %0d after the abort, gross less exposure %0d", model.headroom(3),
+            1_000_000_000 - model.exposure(3)));
+
+      // Now a fill on the restored version takes from its live bid at 2000 x 10
+      idle(64);
+      start = model.headroom(3);
+      fill_report(3, 7, 1'b0, 4, prior.version);
+      idle(12);
+      check(model.slots[key].bid_quantity == prior.bid_quantity - 4, "fill lowers restored bid");
+      check(model.headroom(3) == start + 4 * 2000 * 10, $sformatf(
+            "fill on the restored quote returns %0d", model.headroom(3) - start));
+    end
+
+    // A slot created by a doomed reject-mode message gets an empty quote with its version closed
+    // back, and keeps the position a fill gave it meanwhile
+    begin
+      int count;
+      longint key;
+      slot_t after;
+      idle(64);
+      instrument(9, 2000, 100, 10, 1000, 64'd1_000_000_000, 0);
+      idle(4);
+      key = longint'({16'd4, 32'd9});
+      check(!model.slots.exists(key), "no slot before the doomed message");
+      count = 20 * LaneCount - 1;
+      words = {header(4, 0, 16'(count), seq, 4, 32'h2b01), quote(9, 2000, 0, 4, 0)};
+      for (int j = 1; j < count - 1; j++) words.push_back(quote(5, 1000, 0, 1, 0));
+      words.push_back(quote(5, 1400, 0, 1, 0));
+      seq++;
+      pack(words, beats, keeps);
+      foreach (beats[b]) begin
+        if (b == 4) fill_report(4, 9, 1'b1, 2, 32'h1234);
+        model.tick(edge_now, 1'b1);
+        model.ingress(edge_now, beats[b], keeps[b], b == beats.size() - 1, 64'(tod_now));
+        edge_now++;
+        tod_now += 3;
+      end
+      settle();
+      idle(30);
+      check(model.notice_q.size() > 0 && model.notice_q[0].data[87:80] == 8'h0b,
+            "doomed message dropped with ENTRY");
+      model.notice_q.delete();
+      expect_quiet("created slot");
+      check(model.slots.exists(key), "created slot with a position stays");
+      after = model.slots[key];
+      check(after.position == -2 && after.bid_quantity == 0 && after.notional == 0 &&
+              after.version == 0 && after.version_closed && after.bid_price == 0 &&
+              after.multiplier == 0, "created slot gets an empty quote, version closed");
+      check(model.headroom(4) == 1_000_000_000 - model.exposure(4), "headroom gross less exposure");
+    end
+
+
+    // Open-order bank queues: a copy read at every edge takes nothing, so seven writes hold the
+    // ingress from the cycle after the edge that leaves seven, and one edge without a read
+    // lets the copy drop to six
+    begin
+      ptr_model_order_banks banks;
+      bit held[longint];
+      banks = new();
+      for (longint x = 0; x < 40; x++) begin
+        if (x <= 22) banks.read(0, 2, x);
+        if (x >= 10 && x < 17) banks.write(2, x);
+        banks.step(x);
+        held[x+1] = banks.hold(x + 1);
+      end
+      check(!held[16] && held[17], "first copy holds from the cycle after its seventh write");
+      check(held[23] && !held[24], "first copy drains at the first edge it is not read");
+      check(banks.level[2][1] == 0, "second copy took one write per edge");
+      check(banks.level[2][0] == 0, "first copy empty after seven free edges");
+
+      // Writes and reads come from the model: a new order reads the first copy at f + 1 and
+      // writes at l + 6, a fill that found its order reads the second copy at r + 1 and writes
+      // at r + 5
+      banks = new();
+      banks.write(1, 5);
+      banks.write(1, 5);
+      banks.read(0, 1, 6);
+      banks.step(5);
+      banks.step(6);
+      check(banks.level[1][0] == 2 && banks.level[1][1] == 1,
+            "two writes at one edge, one taken by the copy that was not read");
+    end
+
+    // Instrument store: a lane that reads a new row of a bank every cycle writes none of its
+    // updates, so seven updates for that bank hold the ingress, and the same instrument read
+    // again is no new row
+    begin
+      ptr_model_instrument_store table_store;
+      int reads[LaneCount];
+      int first_hold;
+      table_store = new();
+      first_hold = -1;
+      for (longint n = 0; n < 40; n++) begin
+        foreach (reads[lane]) reads[lane] = -1;
+        if (n < 30) reads[0] = (n % 2 == 0) ? 8 : 12;
+        table_store.beat_reads(n, reads);
+        if (n >= 2 && n < 9) table_store.add_update(0, n);
+        table_store.step(n);
+        if (first_hold < 0 && table_store.hold_certain(n)) first_hold = int'(n);
+      end
+      check(first_hold == 9, $sformatf("store hold certain from cycle %0d, expected 9", first_hold));
+      check(table_store.level_after[38] == 0, "store drains once the lane stops reading new rows");
+      table_store.clear();
+      for (longint n = 0; n < 20; n++) begin
+        foreach (reads[lane]) reads[lane] = -1;
+        reads[0] = 8;
+        table_store.beat_reads(n, reads);
+        if (n >= 2 && n < 9) table_store.add_update(0, n);
+        table_store.step(n);
+      end
+      check(table_store.level_max <= 1, $sformatf(
+            "the same row read again lets the lane write, store at most %0d", table_store.level_max));
+    end
+
+    // Mass cancels: an all-scope kill at k, the same again at k + 1 and an account kill at
+    // k + 2 wait from k + 6, k + 7 and k + 8. The second all-scope kill finds its cancels waiting
+    // and adds none. The sessions go first at k + 8 and k + 9, then the account over both
+    // sessions, and the ingress is held from the cycle at k + 7 to the one at k + 11.
+    begin
+      longint kill_edge;
+      automatic int expected_session[4] = '{0, 1, 0, 1};
+      automatic bit [15:0] expected_account[4] = '{16'hffff, 16'hffff, 16'd3, 16'd3};
+      idle(64);
+      kill_edge = edge_now;
+      csr(12'h020, 32'h1);
+      csr(12'h020, 32'h1);
+      csr(12'h020, {16'd3, 8'd0, 8'h05});
+      idle(20);
+      check(model.egress_q.size() == 4, $sformatf("%0d mass cancels, expected 4",
+                                                  model.egress_q.size()));
+      for (int i = 0; i < 4 && model.egress_q.size() > 0; i++) begin
+        exp_beat_t beat;
+        beat = model.egress_q.pop_front();
+        check(beat.due == kill_edge + 8 + i + 12 && beat.data[15:8] == 8'(expected_session[i]) &&
+                beat.data[79:64] == expected_account[i] && beat.data[95:80] == 16'h8000,
+              $sformatf("mass cancel %0d: due k + %0d, session %0d, account %h", i,
+                        beat.due - kill_edge, beat.data[15:8], beat.data[79:64]));
+      end
+      for (int c = 5; c <= 13; c++) begin
+        check(model.hold_certain_at.exists(kill_edge + c) &&
+                model.hold_certain_at[kill_edge+c] == (c >= 7 && c <= 11), $sformatf(
+              "mass-cancel hold in the cycle from k + %0d", c));
+      end
+      model.exp_audit_q.delete();
+      csr(12'h020, 32'h0);
+      csr(12'h020, {16'd3, 8'd0, 8'h04});
+      idle(8);
+
+      // Behind a message that ends at k + 8 the first cancel enters at k + 9
+      kill_edge = edge_now;
+      csr(12'h020, {16'd0, 8'd1, 8'h03});
+      idle(6);
+      words = {header(4, 0, 16'(2 * LaneCount - 1), seq, 3, 32'h5c01)};
+      for (int j = 0; j < 2 * LaneCount - 1; j++) words.push_back(quote(5, 1000, 0, 1, 0));
+      t = send(words);
+      seq++;
+      check(t == kill_edge + 7 && edge_now - 1 == kill_edge + 8, "message from k + 7 to k + 8");
+      model.egress_q.delete();
+      model.notice_q.delete();
+      idle(6);
+      check(model.egress_q.size() == 1 && model.egress_q[0].due == kill_edge + 9 + 12,
+            "session cancel enters at k + 9 behind the message");
+      model.egress_q.delete();
+      model.exp_audit_q.delete();
+      csr(12'h020, {16'd0, 8'd1, 8'h02});
+      idle(8);
+    end
+
+    // A message that starts after the kill and is still open at k + 8 is aborted there
+    begin
+      longint kill_edge;
+      int count;
+      idle(40);
+      kill_edge = edge_now;
+      csr(12'h020, {16'd0, 8'd1, 8'h03});
+      count = 12 * LaneCount - 1;
+      words = {header(4, 0, 16'(count), seq, 3, 32'h5d01)};
+      for (int j = 0; j < count; j++) words.push_back(quote(5, 1000, 0, 1, 0));
+      t = send(words);
+      seq++;
+      check(t == kill_edge + 1, "message from k + 1");
+      check(model.notice_q.size() > 0 && model.notice_q[0].data[87:80] == 8'h06 &&
+              model.notice_q[0].data[95:88] == 8'h04, $sformatf(
+            "message open at k + 8 aborted with KILL, notice %h", model.notice_q[0].data[127:0]));
+      check(model.notice_q.size() > 0 && model.notice_q[0].due == kill_edge + 8 + 7,
+            "abort notice at k + 15");
+      model.notice_q.delete();
+      model.egress_q.delete();
+      model.exp_audit_q.delete();
+      csr(12'h020, {16'd0, 8'd1, 8'h02});
+      idle(64);
+    end
+
+    // Replace window: a fill of the replaced order with r = l + 2 refuses the replace with
+    // UNKNOWN_ID, one with r = l + 3 sees it and takes from the new quantity
+    begin
+      longint okey;
+      longint l;
+      bit [127:0] fill_word;
+      okey = longint'({16'd3, 32'h3e01});
+      words = {header(1, 0, 1, seq, 3, 32'h3e01), order(7, 2000, 10, 1'b0)};
+      t = send(words);
+      seq++;
+      model.egress_q.delete();
+      idle(8);
+      fill_word = report_word(8'd2, 16'd3, 32'd7, 8'd0, 8'd1, 16'd3);
+      follow_now = 1'b0;
+      words = {header(3, 0, 1, seq, 3, 32'h3e01), order(7, 2000, 12, 1'b0)};
+      t = send(words);
+      l = edge_now - 1;
+      seq++;
+      if (LaneCount > 1) idle(1);
+      report(fill_word, {96'h0, 32'h3e01});
+      check(edge_now - 1 == l + 2, "fill at l + 2");
+      follow_now = 1'b1;
+      idle(12);
+      clear_notice_fields();
+      notice_words(words[0], bitmap, reasons, 0, 8'h0a, 8'h02, expected_words);
+      expect_notice(l + 7, expected_words, "replace met by a fill at l + 2");
+      expect_quiet("replace met by a fill at l + 2");
+      check(model.orders[okey].quantity == 7, $sformatf(
+            "fill takes from the order as it was, %0d left", model.orders[okey].quantity));
+      idle(8);
+      follow_now = 1'b0;
+      words = {header(3, 0, 1, seq, 3, 32'h3e01), order(7, 2000, 12, 1'b0)};
+      t = send(words);
+      l = edge_now - 1;
+      seq++;
+      idle((LaneCount > 1) ? 2 : 1);
+      report(fill_word, {96'h0, 32'h3e01});
+      check(edge_now - 1 == l + 3, "fill at l + 3");
+      follow_now = 1'b1;
+      idle(12);
+      model.egress_q.delete();
+      expect_quiet("replace ahead of a fill at l + 3");
+      check(model.orders[okey].quantity == 9, $sformatf(
+            "fill takes from the replaced order, %0d left", model.orders[okey].quantity));
+    end
+
+
+    // Free slots: a new key takes the lowest way with no slot or an empty slot, not one touched
+    // by the four beats before it, and an empty slot not while a report of its set may still
+    // move it. The empty slot it takes is gone.
+    begin
+      ptr_model scratch;
+      longint keys[5];
+      slot_t empty;
+      scratch = new();
+      foreach (keys[k]) keys[k] = longint'({16'(k), 32'(scratch.slot_set(16'(k), 32'd9))});
+      scratch.now = 90;
+      for (int k = 0; k < 4; k++) scratch.put_slot(keys[k], scratch.empty_slot());
+      check(scratch.pick_way(keys[4], 100, 0) < 0, "set of four live slots is full");
+      empty = scratch.empty_slot();
+      empty.version_closed = 1'b1;
+      scratch.slots[keys[2]] = empty;
+      check(scratch.pick_way(keys[4], 100, 0) == 2, "empty slot's way taken");
+      scratch.slots[keys[1]] = empty;
+      check(scratch.pick_way(keys[4], 100, 0) == 1, "lowest empty way taken");
+      scratch.touch_way(keys[1], 96, 0);
+      check(scratch.pick_way(keys[4], 100, 0) == 2, "way touched at t - 4 skipped");
+      check(scratch.pick_way(keys[4], 101, 0) == 1, "way touched at t - 5 taken");
+      if (LaneCount > 1) begin
+        scratch.touch_way(keys[1], 101, 0);
+        check(scratch.pick_way(keys[4], 101, 1) == 2, "way touched by an earlier lane skipped");
+        check(scratch.pick_way(keys[4], 106, 0) == 1, "touch of the same beat, five beats on");
+      end
+      scratch.note_set_report(keys[3], 120);
+      check(scratch.pick_way(keys[4], 130, 0) < 0 && scratch.pick_way(keys[4], 123, 0) < 0,
+            "empty slots kept while a report of the set is at t - 10 to t - 3");
+      check(scratch.pick_way(keys[4], 122, 0) == 1 && scratch.pick_way(keys[4], 131, 0) == 1,
+            "empty slots free outside the report window");
+      scratch.now = 131;
+      scratch.way_choice[keys[4]] = 1;
+      scratch.put_slot(keys[4], scratch.empty_slot());
+      check(!scratch.slots.exists(keys[1]) && scratch.slot_way[keys[4]] == 1,
+            "the empty slot taken over is gone");
+    end
+
+    // Restore timing: a reject-mode mass quote of account 4 whose entries all requote one slot
+    // is taken back two undo rows per cycle from d + 1, the newest first. A fill naming the
+    // version that a row still to be written holds finds the message undecided and moves the
+    // position only, and a fill after the last restore write acts on the old quote.
+    begin
+      int count;
+      int rows;
+      longint key;
+      longint d;
+      longint start;
+      slot_t original;
+      bit [31:0] doomed;
+      int mid_entry;
+      idle(64);
+      check(model.slots[longint'({16'd4, 32'd5})].bid_quantity >= 1, "a live bid on account 4's slot");
+      key = longint'({16'd4, 32'd5});
+      original = model.slots[key];
+      count = 40;
+      words = {header(4, 0, 16'(count), seq, 4, 32'h7e01)};
+      for (int j = 0; j < count - 1; j++) words.push_back(quote(5, 1000, 1001, 2, 2));
+      words.push_back(quote(5, 1300, 1301, 2, 2));
+      doomed = {24'(seq), 8'd0};
+      seq++;
+      pack(words, beats, keeps);
+      rows = (LaneCount > 1) ? beats.size() : beats.size() - 1;
+      mid_entry = (LaneCount > 1) ? 4 * (rows - 10) - 2 : rows - 11;
+      t = edge_now;
+      foreach (beats[b]) begin
+        bit [127:0] fill_word;
+        fill_word = report_word(8'd2, 16'd4, 32'd5, 8'd0, 8'd0, 16'd1);
+        model.tick(edge_now, 1'b1);
+        model.ingress(edge_now, beats[b], keeps[b], b == beats.size() - 1, 64'(tod_now));
+
+        // A fill with its last beat at the message's last beat, r = d - 5
+        if (LaneCount > 1 && b == beats.size() - 1) begin
+          beat_t data;
+          bit [Keep-1:0] keep;
+          data = '0;
+          data[255:0] = {96'h0, doomed[31:8], 8'(mid_entry), fill_word};
+          keep = '0;
+          keep[31:0] = '1;
+          model.report(edge_now, data, keep, 1'b1);
+        end
+        if (LaneCount == 1 && b == beats.size() - 2) model.report(edge_now, beat_t'(fill_word), '1, 1'b0);
+        if (LaneCount == 1 && b == beats.size() - 1) begin
+          model.report(edge_now, beat_t'({96'h0, doomed[31:8], 8'(mid_entry)}), '1, 1'b1);
+        end
+        edge_now++;
+        tod_now += 3;
+      end
+      t_last = edge_now - 1;
+      d = t_last + 5;
+      settle();
+      model.notice_q.delete();
+      model.egress_q.delete();
+      idle(int'(d - edge_now) + 1);
+      check(model.takebacks.size() == 1 && model.takebacks[0].unread == rows, $sformatf(
+            "take-back of %0d rows waits until d + 1", rows));
+      idle(1);
+      check(model.takebacks.size() == 1 && model.takebacks[0].unread == rows - 2,
+            "two rows read in the cycle that ends at d + 2");
+      idle(4);
+      check(model.slots[key].version == {doomed[31:8], 8'(mid_entry)} &&
+              model.slots[key].position == original.position + 1 &&
+              model.slots[key].bid_quantity == 2, $sformatf(
+            "fill on the undecided version %h moves the position only", model.slots[key].version));
+      idle(int'(rows / 2) + 4);
+      check(model.takebacks.size() == 0, "take-back done");
+      check(model.slots[key].bid_price == original.bid_price &&
+              model.slots[key].bid_quantity == original.bid_quantity &&
+              model.slots[key].version == original.version &&
+              model.slots[key].notional == original.notional, "old quote back after the last row");
+      check(model.headroom(4) == 1_000_000_000 - model.exposure(4), "headroom gross less exposure");
+
+      // After the restore a fill of the old version acts on the old quote
+      idle(64);
+      start = model.headroom(4);
+      fill_report(4, 5, 1'b0, 1, original.version);
+      idle(12);
+      check(model.headroom(4) == start + longint'(original.bid_price) * longint'(original.multiplier),
+            "fill of the restored version credits one lot");
+    end
+
+
+    // A cancel at r that empties a slot frees it, and a new order of the beat at r + 7 on it
+    // creates it again holding no quote
+    begin
+      longint key;
+      longint r;
+      bit [31:0] version;
+      slot_t after;
+      idle(64);
+      key = longint'({16'd3, 32'd9});
+      words = {header(4, 0, 1, seq, 3, 32'h8f01), quote(9, 2000, 0, 1, 0)};
+      t = send(words);
+      version = {24'(seq), 8'd0};
+      seq++;
+      model.egress_q.delete();
+      idle(20);
+      check(model.slots.exists(key) && model.slots[key].multiplier == 10, "quote on instrument 9");
+      report(report_word(8'd3, 16'd3, 32'd9, 8'd0, 8'd0, 16'd0), {96'h0, version});
+      r = edge_now - 1;
+      idle((LaneCount > 1) ? 6 : 5);
+      words = {header(1, 0, 1, seq, 3, 32'h8f02), order(9, 2000, 4, 1'b0)};
+      t = send(words);
+      seq++;
+      check(edge_now - 1 == r + 7, "order entry at r + 7");
+      model.egress_q.delete();
+      idle(12);
+      check(model.slots.exists(key), "slot created again by the order");
+      after = model.slots[key];
+      check(after.open_buy == 4 && after.bid_quantity == 0 && after.bid_price == 0 &&
+              after.multiplier == 0 && after.version == 0 && after.version_closed,
+            "the order's slot holds no quote");
+    end
+
+    // A message killed at k + 8 six beats after its start is dropped whole, not aborted, and
+    // still fences its account
+    begin
+      longint kill_edge;
+      int count;
+      idle(40);
+      kill_edge = edge_now;
+      csr(12'h020, {16'd0, 8'd1, 8'h03});
+      idle(1);
+      count = 12 * LaneCount - 1;
+      words = {header(4, 0, 16'(count), seq, 3, 32'h8f03)};
+      for (int j = 0; j < count; j++) words.push_back(quote(5, 1000, 0, 1, 0));
+      t = send(words);
+      seq++;
+      check(t == kill_edge + 2, "message from k + 2");
+      check(model.notice_q.size() > 0 && model.notice_q[0].data[87:80] == 8'h06 &&
+              model.notice_q[0].data[95:88] == 8'h02, "killed six beats in, dropped whole");
+      foreach (model.egress_q[i]) check(model.egress_q[i].message < 0, "nothing of it on egress");
+      model.egress_q.delete();
+      model.notice_q.delete();
+      check(model.fence_until.exists(3) && model.fence_until[3] >= kill_edge + 8 + 5 + 16,
+            "the kill drop fences the account");
+      model.exp_audit_q.delete();
+      csr(12'h020, {16'd0, 8'd1, 8'h02});
+      idle(64);
+    end
+
+
+    // Write pool: a report or peek that reads the report copy of a bank keeps that copy's entry
+    // pending for the cycle, so the entry drains one cycle later
+    begin
+      ptr_model_pool pool;
+      pool_write_t writes[$];
+      pool_write_t write;
+      int banks[LaneCount];
+      foreach (banks[lane]) banks[lane] = -1;
+      for (int read_bank = 0; read_bank < 2; read_bank++) begin
+        pool = new();
+        write.key = 5;
+        write.bank = 1;
+        writes = {write};
+        for (longint x = 0; x < 10; x++) begin
+          if (x == 0) pool.beat_writes(-1, writes);
+          if (read_bank == 1 && x == 6) pool.report_read(6, 1);
+          pool.step(x);
+          pool.beat_reads(x, banks);
+        end
+        check(pool.count_after[6] == read_bank && pool.count_after[7] == 0, $sformatf(
+              "entry written at 5 drains at %0d with the report copy %s", 6 + read_bank,
+              read_bank ? "read at 6" : "free"));
+      end
     end
 
     $display("model unit: %0d checks, %0d failures", checks, failures);

@@ -365,13 +365,14 @@ Soak test
 ---------
 
 ``soak`` is one long random run that mixes everything the gate sees: mass
-quotes of 1 to 256 entries, new orders, cancels, replaces and mass cancels of
-accounts in both modes, header, framing and sequence faults, execution reports
-(acks, fills of live and older versions, cancels, exchange rejects and unknown
-or malformed reports) after random delays, table updates of every kind, throttle
-buckets with the time source stepping both ways, kills and unkills from the
-host, the pin and the watchdog, and resets in mid-traffic, with random ready on
-egress, notices and the audit bus. The model judges every output and every
+quotes of 1 to 256 entries, new orders (some with a side byte past 1),
+cancels, replaces and mass cancels of accounts in both modes, header, framing
+and sequence faults, execution reports (acks, fills of live and older versions,
+cancels, exchange rejects and unknown or malformed reports) after random
+delays, table updates of every kind, throttle buckets with the time source
+stepping both ways, kills and unkills from the host, the pin and the watchdog,
+refused kill writes, and resets in mid-traffic, with random ready on egress,
+notices and the audit bus. The model judges every output and every
 ingress-ready cycle, and at every quiet point the test reaches the exposure
 invariant is peeked for some of the run's accounts, and for all of them at the
 end.
@@ -394,10 +395,8 @@ specification leaves open or the model does not follow yet:
 * Direct registers are written between messages, traffic pauses around every
   unkill, and only one kill is active at a time, after the mass cancels of the
   previous one have left.
-* No message is open from a kill to its abort edge ``k + 8``, because the model
-  aborts only a message that started by ``k`` and judges the entries of a beat
-  taken at ``k + 8``. Kill aborts are covered by the kill tests.
+* No message is open from a kill to its abort edge ``k + 8``, because the soak
+  has not yet been checked against the model's abort of a message that starts
+  after ``k`` or of a beat taken at ``k + 8``. Kill aborts are covered by the
+  kill tests.
 * Account updates wait for an empty update queue.
-* Order side bytes are 0 or 1, and kill writes name a valid scope, session and
-  account, because the model does not yet follow SIDE, the quote reports with
-  another side byte or the refused kills.

@@ -341,7 +341,14 @@ class ptr_soak;
       end
       msg = env.engine.make(TypeNewOrder, session, account);
       msg.client = order.client;
-      add_order(msg, account, order.instrument, order.side, bad);
+
+      // A side byte other than 0 and 1 now and then, which fails SIDE
+      if ($urandom_range(29) == 0) begin
+        add_order(msg, account, order.instrument, 2 + $urandom_range(253), bad);
+        count("order side byte past 1");
+      end else begin
+        add_order(msg, account, order.instrument, order.side, bad);
+      end
 
       // Orders that the host may replace get no exchange report until the epoch ends
       if (!duplicate && $urandom_range(2) == 0) begin
@@ -540,7 +547,7 @@ class ptr_soak;
     longint keys[$];
     int unsigned account = account_ids[$urandom_range(account_ids.size() - 1)];
     foreach (env.exchange.book[key]) keys.push_back(key);
-    case ($urandom_range(6))
+    case ($urandom_range(7))
       0: begin
         if (keys.size() > 0) begin
           live_quote_t quote = env.exchange.book[keys[$urandom_range(keys.size() - 1)]];
@@ -557,7 +564,16 @@ class ptr_soak;
       3: env.exchange.push(env.exchange.build(3, 0, account, 0, 0, 1, 0, 0, $urandom()));
       4: env.exchange.push(env.exchange.build(5 + $urandom_range(250), 0, account,
                                               pick_instrument(), 0, $urandom_range(1), 1, 0, 0));
-      5: env.exchange.malformed(ShapeBadKeep);
+      5: begin
+        if (keys.size() > 0) begin
+          live_quote_t quote = env.exchange.book[keys[$urandom_range(keys.size() - 1)]];
+          env.exchange.push(env.exchange.build(2 + $urandom_range(1), quote.session, quote.account,
+                                               quote.instrument, 2 + $urandom_range(253), 0,
+                                               $urandom_range(20, 1), quote.bid_price,
+                                               quote.version));
+        end
+      end
+      6: env.exchange.malformed(ShapeBadKeep);
       default: env.exchange.malformed(ShapeBadLast);
     endcase
     count("unknown or malformed report");
@@ -638,10 +654,9 @@ class ptr_soak;
     env.cycles(16);
   endtask
 
-  // No restore of any slot still running, so quote reports are predictable again
+  // No take-back still writing, so quote reports are predictable again
   function bit restores_done();
-    foreach (env.model.restored_until[key]) if (env.model.restored_until[key] >= env.edge_now()) return 0;
-    return 1;
+    return env.model.takebacks.size() == 0;
   endfunction
 
   task wait_quiet();
@@ -708,7 +723,7 @@ class ptr_soak;
   // Counters are compared with the model by the testbench whenever the model knows them
   task read_counters();
     bit [31:0] value;
-    for (bit [11:0] addr = RegMsgIn; addr <= RegStallCycles; addr += 4) env.host.read(addr, value);
+    for (bit [11:0] addr = RegMsgIn; addr <= RegKillsRefused; addr += 4) env.host.read(addr, value);
     env.host.read(RegUpdatesApplied, value);
     env.host.read(RegStatus, value);
     env.host.read(RegKillState, value);
@@ -791,7 +806,8 @@ class ptr_soak;
     while (env.edge_now() < env.model.kill_change_edge + 9) @(posedge env.ctrl.clk);
     hold_traffic = 1'b0;
     env.cycles(8 + SessionCount + 16 + $urandom_range(400));
-    while (env.model.kill_inject_q.size() != 0) @(posedge env.ctrl.clk);
+    while (env.model.kill_join_q.size() != 0 || env.model.cancels_waiting())
+      @(posedge env.ctrl.clk);
     quiet_point("kill active");
     case (source)
       0: env.host.unkill(scope, session, account);
@@ -831,7 +847,7 @@ class ptr_soak;
     bit [31:0] enable = (1 << SessionCount) - 1;
     pause_traffic();
     env.cycles(2);
-    case ($urandom_range(3))
+    case ($urandom_range(4))
       0: begin
         env.host.set_control($urandom_range(1));
         count("CONTROL write");
@@ -846,9 +862,21 @@ class ptr_soak;
         env.host.enable_sessions(enable);
         count("SESSION_ENABLE write");
       end
-      default: begin
+      3: begin
         env.host.write(RegSeqResync, $urandom_range((1 << SessionCount) - 1));
         count("SEQ_RESYNC write");
+      end
+      default: begin
+        bit [1:0] resp;
+        case ($urandom_range(2))
+          0: env.host.reg_write(RegKill, {16'($urandom), 8'($urandom), 5'b0, 2'd3, 1'($urandom)}, resp);
+          1: env.host.reg_write(RegKill, {16'($urandom), 8'(SessionCount + $urandom_range(200)), 5'b0,
+                                          2'd1, 1'($urandom)}, resp);
+          default: env.host.reg_write(RegKill, {16'(AccountCount + $urandom_range(1000)), 8'($urandom),
+                                                5'b0, 2'd2, 1'($urandom)}, resp);
+        endcase
+        env.check(resp == 2'b10, $sformatf("a KILL write of a scope past the build got resp %0d", resp));
+        count("refused KILL write");
       end
     endcase
     env.cycles(4);

@@ -1607,6 +1607,7 @@ package ptr_tests_pkg;
   `include "ptr_tests_restore.svh"
   `include "ptr_tests_holds.svh"
   `include "ptr_tests_closure.svh"
+  `include "ptr_tests_soak.svh"
 
   task automatic run_test(string name, ptr_env env);
     case (name)
@@ -1682,6 +1683,7 @@ package ptr_tests_pkg;
       "order_and_quote_limits": test_order_and_quote_limits(env);
       "commit_queue_full": test_commit_queue_full(env);
       "order_side_byte": test_order_side_byte(env);
+      "soak": test_soak(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask

@@ -346,6 +346,10 @@ virtual class ptr_model_entry extends ptr_model_state;
     if (verbose) $display("[model] message %0d restored by edge %0d", back.id, now + 2);
     if (!accounts.exists(int'(back.account))) return;
     acct = accounts[int'(back.account)];
+    if (verbose) begin
+      $display("[model] account %0d headroom %0d before the restore ends, %0d after", back.account,
+               acct.headroom, wide_t'(acct.gross_limit) - wide_t'(exposure(int'(back.account))));
+    end
     acct.headroom = wide_t'(acct.gross_limit) - wide_t'(exposure(int'(back.account)));
     accounts[int'(back.account)] = acct;
   endfunction
@@ -629,6 +633,11 @@ virtual class ptr_model_entry extends ptr_model_state;
         return;
       end
       slot = slots[key];
+
+      if (verbose) begin
+        $display("[model] quote report type %0d at r %0d on slot %h names version %h, live %h",
+                 kind_type, r, key, report_reference, slot.version);
+      end
 
       // A quote entry still in flight on the slot, or an undecided mass quote that wrote its live
       // version, leaves the report only the position

@@ -15,6 +15,8 @@ rtl/ptr_lane.sv
 rtl/ptr_fence.sv
 rtl/ptr_acct.sv
 rtl/ptr_dec.sv
+rtl/ptr_csr_update.sv
+rtl/ptr_csr_peek.sv
 rtl/ptr_csr.sv
 rtl/ptr_kill.sv
 rtl/ptr_thr.sv
@@ -34,6 +36,9 @@ rtl/ptr_slot_bank.sv
 rtl/ptr_slot_account.sv
 rtl/ptr_slot_lookup.sv
 rtl/ptr_slot_report.sv
+rtl/ptr_slot_resolve.sv
+rtl/ptr_slot_write.sv
+rtl/ptr_slot_peek.sv
 rtl/ptr_slot.sv
 rtl/ptr_acct_loop.sv
 rtl/ptr_slot_undo.sv

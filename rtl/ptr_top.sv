@@ -124,6 +124,7 @@ module ptr_top
   logic                                                 acct_ing_update_ready;
   logic                                                 acct_init_done;
   logic                                                 dec_ing_hold;
+  logic                                                 dec_ing_egress_full;
   reason_e                                              ord_acct_reason_s5;
   logic         [     LaneCount-1:0]                    ord_acct_capacity_s5;
   logic                                                 ord_ing_hold;
@@ -265,6 +266,7 @@ module ptr_top
       .tod_ns_i                 (tod_ns_i),
       .top_ing_init_done_i      (top_init_done),
       .top_ing_hold_i           (top_ing_hold),
+      .dec_ing_egress_full_i    (dec_ing_egress_full),
       .csr_ing_session_enable_i (csr_ing_session_enable),
       .csr_ing_seq_resync_i     (csr_ing_seq_resync),
       .csr_ing_update_valid_i   (csr_ing_update_valid),
@@ -344,6 +346,7 @@ module ptr_top
         .rst_ni                  (rst_n),
         .ing_lane_valid_s1_i     (ing_beat_s1.valid && ing_beat_s1.entry_valid[lane]),
         .ing_lane_is_order_s1_i  (ing_beat_is_order_s1),
+        .ing_lane_new_order_s1_i (ing_beat_s1.msg.header.msg_type == MsgNewOrder),
         .ing_lane_entry_s1_i     (ing_beat_s1.data[lane*LaneWidth+:LaneWidth]),
         .ref_lane_instr_s2_i     (ref_lane_instr_s2[lane]),
         .csr_lane_reject_locked_i(csr_lane_reject_locked),
@@ -483,6 +486,7 @@ module ptr_top
       .ntc_tkeep_o          (ntc_tkeep_o),
       .ntc_tlast_o          (ntc_tlast_o),
       .dec_ing_hold_o       (dec_ing_hold),
+      .dec_ing_egress_full_o(dec_ing_egress_full),
       .dec_aud_valid_o      (dec_aud_valid),
       .dec_aud_record_o     (dec_aud_record),
       .dec_aud_stat_o       (dec_aud_stat)

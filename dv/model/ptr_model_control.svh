@@ -75,6 +75,7 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     pool.step(x);
     if (pool.hold(x - 1)) pool_held_at[x] = 1'b1;
     apply_due_reports(x);
+    apply_restore_writes(x + 1);
 
     // Direct registers
     while (direct_q.size() > 0 && direct_q[0].effect_edge <= x) begin
@@ -118,7 +119,6 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     end
 
     restore_step(x);
-    apply_deferred_reports(x);
     predict_ready(x);
   endfunction
 
@@ -165,6 +165,10 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     if (restore_hold_at.exists(x) && restore_hold_at[x]) begin
       certain = 1'b1;
       why = {why, " restore"};
+    end
+    if (list_count_at.exists(x) && list_count_at[x] + quote_ends(x - 6, x - 1) >= 14) begin
+      certain = 1'b1;
+      why = {why, " restore list"};
     end
     if (instrument_store.hold_certain(x)) begin
       certain = 1'b1;
@@ -428,7 +432,7 @@ virtual class ptr_model_control extends ptr_model_message_flow;
   // No message, report or restore in flight, so a peek started now is exact
   function bit exposure_quiet(longint e);
     if (current != null || discard_to_last || report_state != 0 || pending_reports.size() != 0 ||
-        ingress_buffer.size() != 0 || deferred_reports.size() != 0 || takebacks.size() != 0)
+        ingress_buffer.size() != 0 || takebacks.size() != 0)
       return 1'b0;
     if (e - last_ingress_edge < QuietEdges || e - last_report_edge < QuietEdges) return 1'b0;
     foreach (fence_until[a]) begin

@@ -228,6 +228,7 @@ typedef struct {
   bit [63:0] notional;
   bit [31:0] version;
   bit version_closed;
+  bit [7:0] session;
   longint position;
   longint open_buy;
   longint open_sell;
@@ -307,10 +308,19 @@ typedef struct {
 typedef struct {
   int id;
   bit [15:0] account;
+  bit [7:0] session;
   bit [23:0] sequence_bits;
   longint t_first;
   longint t_last;
 } quote_message_t;
+
+// Restore write of one slot, put back at its write edge
+typedef struct {
+  int takeback;
+  longint key;
+  slot_t prior;
+  bit last;
+} restore_write_t;
 
 // Kill or unkill
 typedef struct {

@@ -168,6 +168,7 @@ virtual class ptr_model_entry extends ptr_model_state;
       slot.notional = new_notional;
       slot.version = {current.seq_number[23:0], 8'(j)};
       slot.version_closed = 1'b0;
+      slot.session = current.session;
       put_slot(key, slot);
       change_headroom(-(wide_t'(new_notional) - wide_t'(old_notional)));
     end else if (slot_exists) begin
@@ -180,6 +181,7 @@ virtual class ptr_model_entry extends ptr_model_state;
       slot.notional = '0;
       slot.version = {current.seq_number[23:0], 8'(j)};
       slot.version_closed = 1'b0;
+      slot.session = current.session;
       put_slot(key, slot);
       change_headroom(wide_t'(old_notional));
     end
@@ -256,6 +258,8 @@ virtual class ptr_model_entry extends ptr_model_state;
   function void restore(ptr_model_message msg, longint last_beat);
     ptr_model_takeback back;
     if (msg.beat_row != null) begin
+      msg.beat_row.number = row_count;
+      row_count++;
       msg.rows.push_back(msg.beat_row);
       msg.beat_row = null;
     end
@@ -263,6 +267,7 @@ virtual class ptr_model_entry extends ptr_model_state;
     back = new();
     back.id = msg.id;
     back.account = msg.account;
+    back.session = msg.session;
     back.sequence_bits = msg.seq_number[23:0];
     back.join_edge = last_beat + SelectDelay + 1;
     back.fence_end = last_beat + SelectDelay + FenceBase + fence_beats(msg.count);
@@ -280,52 +285,92 @@ virtual class ptr_model_entry extends ptr_model_state;
     return (longint'(count) + longint'(LaneCount) - 1) / longint'(LaneCount);
   endfunction
 
-  // In the cycle that ends at x + 1 the restore reads the two newest rows of the take-back whose
-  // fence ends first, when the write-pool count after x allows it, and writes them at x + 2.
-  // The quote is put back now: until that edge only the account's own reports, which wait for
-  // this step, could see the difference.
+  // In the cycle that ends at x + 1, when the write-pool count after x allows it, the restore
+  // reads the two newest rows of the take-back whose fence ends first. With one row left the
+  // second row is the newest of the next take-back when its number has the other parity, since
+  // even and odd rows lie in two RAMs. The rows are written at x + 2.
   function void restore_step(longint x);
-    ptr_model_takeback pick;
-    int reads;
-    pick = null;
+    ptr_model_takeback first;
+    ptr_model_takeback second;
+    int hold_count;
+    first = null;
+    second = null;
     foreach (takebacks[i]) begin
       if (takebacks[i].join_edge > x || takebacks[i].unread == 0) continue;
-      if (pick == null || takebacks[i].fence_end < pick.fence_end) pick = takebacks[i];
+      if (first == null || takebacks[i].fence_end < first.fence_end) first = takebacks[i];
     end
-    if (pick != null && pool.count_after.exists(x) && pool.count_after[x] <= ptr_model_pool::HoldAbove) begin
-      reads = (pick.unread >= 2) ? 2 : 1;
-      repeat (reads) begin
-        ptr_model_undo_row row;
-        row = pick.rows[pick.unread-1];
-        pick.unread--;
-        foreach (row.keys[i]) restore_write(row.keys[i], row.priors[i], x + 2);
+    if (first != null && pool.count_after.exists(x) && pool.count_after[x] <= ptr_model_pool::HoldAbove) begin
+      if (first.unread == 1) begin
+        foreach (takebacks[i]) begin
+          if (takebacks[i] == first || takebacks[i].join_edge > x || takebacks[i].unread == 0)
+            continue;
+          if (second == null || takebacks[i].fence_end < second.fence_end) second = takebacks[i];
+        end
+        if (second != null && second.rows[second.unread-1].number[0] ==
+                              first.rows[first.unread-1].number[0]) begin
+          second = null;
+        end
       end
-    end
-    for (int i = takebacks.size() - 1; i >= 0; i--) begin
-      if (takebacks[i].join_edge <= x && takebacks[i].unread == 0) begin
-        finish_takeback(takebacks[i]);
-        takebacks.delete(i);
-      end
+      read_rows(first, (first.unread >= 2) ? 2 : 1, x + 2);
+      if (second != null) read_rows(second, 1, x + 2);
     end
 
-    // Hold of the cycle that starts at x + 2: rows left after x + 1 and the fence near its end
+    // The restore hold and the list hold of the cycle that starts at x + 2, from the list after
+    // the reads of the cycle that ends at x + 1
     restore_hold_at[x+2] = 1'b0;
+    hold_count = 0;
     foreach (takebacks[i]) begin
-      if (takebacks[i].join_edge <= x + 1 && takebacks[i].unread > 0 &&
-          x + 2 >= takebacks[i].fence_end - 3) begin
-        restore_hold_at[x+2] = 1'b1;
+      if (takebacks[i].join_edge > x + 1 || takebacks[i].unread == 0) continue;
+      hold_count++;
+      if (x + 2 >= takebacks[i].fence_end - 3) restore_hold_at[x+2] = 1'b1;
+    end
+    list_count_at[x+2] = hold_count;
+    if (restore_hold_at.exists(x - 62)) restore_hold_at.delete(x - 62);
+    if (list_count_at.exists(x - 62)) list_count_at.delete(x - 62);
+  endfunction
+
+  function void read_rows(ptr_model_takeback back, int count, longint w);
+    repeat (count) begin
+      ptr_model_undo_row row;
+      row = back.rows[back.unread-1];
+      back.unread--;
+      foreach (row.keys[i]) begin
+        restore_write_t write;
+        pool_write_t pool_write;
+        pool_write.key  = row.keys[i];
+        pool_write.bank = int'(slot_key_set(row.keys[i]) & (SlotBankCount - 1));
+        pool.writes_at[w].push_back(pool_write);
+        write.takeback = back.id;
+        write.key = row.keys[i];
+        write.prior = row.priors[i];
+        write.last = back.unread == 0 && i == row.keys.size() - 1;
+        restore_writes_at[w].push_back(write);
+        back.writes_due++;
       end
     end
-    if (restore_hold_at.exists(x - 62)) restore_hold_at.delete(x - 62);
+  endfunction
+
+  // Restore writes of edge w go in after the reports that read the slots at w and before the
+  // beat judged at w - 1, which sees the table after them
+  function void apply_restore_writes(longint w);
+    if (!restore_writes_at.exists(w)) return;
+    foreach (restore_writes_at[w][i]) begin
+      restore_write(restore_writes_at[w][i].key, restore_writes_at[w][i].prior);
+      for (int k = takebacks.size() - 1; k >= 0; k--) begin
+        if (takebacks[k].id != restore_writes_at[w][i].takeback) continue;
+        takebacks[k].writes_due--;
+        if (takebacks[k].writes_due == 0 && takebacks[k].unread == 0) begin
+          finish_takeback(takebacks[k]);
+          takebacks.delete(k);
+        end
+      end
+    end
+    restore_writes_at.delete(w);
   endfunction
 
   // A restore write puts back the quote fields alone, never the position or open orders
-  function void restore_write(longint key, slot_t prior, longint w);
-    pool_write_t write;
+  function void restore_write(longint key, slot_t prior);
     slot_t slot;
-    write.key  = key;
-    write.bank = int'(slot_key_set(key) & (SlotBankCount - 1));
-    pool.writes_at[w].push_back(write);
     if (!slots.exists(key)) return;
     slot = slots[key];
     slot.bid_price = prior.bid_price;
@@ -336,6 +381,7 @@ virtual class ptr_model_entry extends ptr_model_state;
     slot.notional = prior.notional;
     slot.version = prior.version;
     slot.version_closed = prior.version_closed;
+    slot.session = prior.session;
     slots[key] = slot;
   endfunction
 
@@ -343,7 +389,7 @@ virtual class ptr_model_entry extends ptr_model_state;
   // its slots
   function void finish_takeback(ptr_model_takeback back);
     account_t acct;
-    if (verbose) $display("[model] message %0d restored by edge %0d", back.id, now + 2);
+    if (verbose) $display("[model] message %0d restored by edge %0d", back.id, now + 1);
     if (!accounts.exists(int'(back.account))) return;
     acct = accounts[int'(back.account)];
     if (verbose) begin
@@ -354,12 +400,13 @@ virtual class ptr_model_entry extends ptr_model_state;
     accounts[int'(back.account)] = acct;
   endfunction
 
-  // A quote report acts only on the position when the slot's live version belongs to a mass
-  // quote of its account that is still undecided: open across r + 5 and r + 6, or taken back with
-  // a restore write at r + 13 or later
+  // A quote report acts only on the position when the quote it reads at r + 9 was written by a
+  // mass quote of the slot's account, session and sequence bits that is still undecided: open
+  // across r + 5 and r + 6, or taken back with a restore write at r + 10 or later
   function bit quote_undecided(slot_t slot, bit [15:0] account, longint r);
     foreach (quote_messages[i]) begin
-      if (quote_messages[i].account != account || quote_messages[i].sequence_bits != slot.version[31:8])
+      if (quote_messages[i].account != account || quote_messages[i].session != slot.session ||
+          quote_messages[i].sequence_bits != slot.version[31:8])
         continue;
       if (quote_messages[i].t_first <= r + 5 &&
           (quote_messages[i].t_last < 0 || quote_messages[i].t_last >= r + 6)) begin
@@ -367,8 +414,8 @@ virtual class ptr_model_entry extends ptr_model_state;
       end
     end
     foreach (takebacks[i]) begin
-      if (takebacks[i].account == account && takebacks[i].sequence_bits == slot.version[31:8] &&
-          takebacks[i].unread > 0) begin
+      if (takebacks[i].account == account && takebacks[i].session == slot.session &&
+          takebacks[i].sequence_bits == slot.version[31:8]) begin
         return 1'b1;
       end
     end
@@ -450,26 +497,11 @@ virtual class ptr_model_entry extends ptr_model_state;
     while (pending_reports.size() > 0 && pending_reports[0].r + ReportApplyDelay <= e) begin
       pending_report_t pending;
       pending = pending_reports.pop_front();
-      if (pending.data[79:72] != 8'd0) begin
-        order_slot_phase(pending);
-      end else if (account_restoring(pending.data[31:16])) begin
-        // The account's messages are fenced or held until its restore is done, so its quote
-        // reports can wait one edge for the restore reads that decide them
-        deferred_reports.push_back(pending);
-      end else begin
-        apply_report(pending.r, pending.data[127:0], pending.data[255:128]);
-      end
+      if (pending.data[79:72] != 8'd0) order_slot_phase(pending);
+      else apply_report(pending.r, pending.data[127:0], pending.data[255:128]);
     end
   endfunction
 
-  // Quote reports of an account being restored, after the restore reads of edge r + 10
-  function void apply_deferred_reports(longint x);
-    while (deferred_reports.size() > 0 && deferred_reports[0].r + ReportApplyDelay + 1 <= x) begin
-      pending_report_t pending;
-      pending = deferred_reports.pop_front();
-      apply_report(pending.r, pending.data[127:0], pending.data[255:128]);
-    end
-  endfunction
 
   function void order_phase(ref pending_report_t pending);
     bit [7:0] kind_type;

@@ -132,6 +132,7 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
       quote_message = '{
           id: msg.id,
           account: msg.account,
+          session: msg.session,
           sequence_bits: msg.seq_number[23:0],
           t_first: e,
           t_last: -1
@@ -214,6 +215,8 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
     end
     collect_writes = 1'b0;
     if (current.beat_row != null) begin
+      current.beat_row.number = row_count;
+      row_count++;
       current.rows.push_back(current.beat_row);
       current.beat_row = null;
     end
@@ -407,6 +410,10 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
     current = null;
     msg.t_last = e;
     foreach (quote_messages[i]) if (quote_messages[i].id == msg.id) quote_messages[i].t_last = e;
+    if (msg.msg_type == TypeMassQuote) begin
+      quote_end_edges.push_back(e);
+      if (quote_end_edges.size() > 16) void'(quote_end_edges.pop_front());
+    end
     if (!ended_by_kill) counters[CountMsgIn]++;
     rejected_entries = msg.any_entry_rejected();
     flags = 8'h00;

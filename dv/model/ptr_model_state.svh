@@ -29,12 +29,15 @@ virtual class ptr_model_state;
 
   // Reports waiting for their edge, and the edges of quote entries that touched each slot
   pending_report_t pending_reports[$];
-  pending_report_t deferred_reports[$];
   longint touch_edges[longint][$];
 
   // Take-backs from their decision until their last restore write, and the restore hold
   ptr_model_takeback takebacks[$];
   bit restore_hold_at[longint];
+  int list_count_at[longint];
+  restore_write_t restore_writes_at[longint][$];
+  longint row_count;
+  longint quote_end_edges[$];
   quote_message_t quote_messages[$];
 
   // Judging runs this many edges behind the ports, so that a replace sees the reports that come
@@ -213,9 +216,12 @@ virtual class ptr_model_state;
     beat_write_list.delete();
     pending_reports.delete();
     touch_edges.delete();
-    deferred_reports.delete();
     takebacks.delete();
     restore_hold_at.delete();
+    list_count_at.delete();
+    restore_writes_at.delete();
+    row_count = 0;
+    quote_end_edges.delete();
     quote_messages.delete();
     reg_peek_account = '0;
     reg_peek_instrument = '0;
@@ -451,6 +457,14 @@ virtual class ptr_model_state;
 
   function bit set_full(longint key);
     return pick_way(key, now, 0) < 0;
+  endfunction
+
+  // Mass quotes that ended at edges from a to b
+  function int quote_ends(longint a, longint b);
+    int count;
+    count = 0;
+    foreach (quote_end_edges[i]) if (quote_end_edges[i] >= a && quote_end_edges[i] <= b) count++;
+    return count;
   endfunction
 
   // A take-back of the account is decided and has rows left to write

@@ -4,6 +4,7 @@
 class ptr_model_undo_row;
 
   longint t;
+  longint number;
   longint keys[$];
   slot_t priors[$];
 
@@ -20,7 +21,9 @@ class ptr_model_takeback;
 
   int id;
   bit [15:0] account;
+  bit [7:0] session;
   bit [23:0] sequence_bits;
+  int writes_due;
   longint join_edge;
   longint fence_end;
   ptr_model_undo_row rows[$];

@@ -92,7 +92,9 @@ virtual class ptr_model_control extends ptr_model_message_flow;
 
     // Mass cancels: one enters at x when some waited after x - 2 and no message was open after
     // x - 1, and a kill's cancels wait from k + 6
-    if (cancel_waiting_after.exists(x - 2) && cancel_waiting_after[x-2] && !message_open()) begin
+    // Injection pauses with the egress path near full, which the model bounds from above only
+    if (cancel_waiting_after.exists(x - 2) && cancel_waiting_after[x-2] && !message_open() &&
+        egress_held_bound(x - 1) < longint'(EgressBeats) - 32) begin
       inject_mass_cancel(x);
     end
     while (kill_join_q.size() > 0 && kill_join_q[0].set_edge + KillJoinDelay <= x) begin
@@ -735,56 +737,76 @@ virtual class ptr_model_control extends ptr_model_message_flow;
   endfunction
 
   // A kill's mass cancels start to wait at k + 6, one per session for the all-scope and session
-  // kills and one per account for the account kills, none twice
+  // kills and one per account for the account kills. A session still waiting in the group being
+  // injected is not added again, while an account whose group is being injected waits for a new
+  // turn.
   function void join_mass_cancels(kill_event_t kill_in, longint x);
     bit [31:0] enabled;
     if (!kill_in.kill) return;
     enabled = session_enable_at(x);
     case (kill_in.scope)
       2'd0: begin
-        for (int s = 0; s < SessionCount; s++) if (enabled[s]) cancel_session[s] = 1'b1;
+        for (int s = 0; s < SessionCount; s++) begin
+          if (enabled[s] && !(group_account == InjectedAccount && s inside {group_sessions})) begin
+            cancel_session[s] = 1'b1;
+          end
+        end
       end
-      2'd1: cancel_session[int'(kill_in.session)] = 1'b1;
-      2'd2: begin
-        if (int'(kill_in.account) != active_account) cancel_account[int'(kill_in.account)] = 1'b1;
+      2'd1: begin
+        if (!(group_account == InjectedAccount && int'(kill_in.session) inside {group_sessions})) begin
+          cancel_session[int'(kill_in.session)] = 1'b1;
+        end
       end
+      2'd2: cancel_account[int'(kill_in.account)] = 1'b1;
       default: ;
     endcase
+    if (enabled[SessionCount-1:0] == '0) cancel_account.delete();
   endfunction
 
-  // One mass cancel enters at edge x: sessions first in session order, then the accounts in
-  // account order, each over the sessions enabled when its turn comes
+  // One mass cancel enters at edge x. A group is injected to its end before the next starts: a
+  // session group when sessions wait and either no account waits or the last group was an
+  // account group, else an account group of the next waiting account after the last one served,
+  // over the sessions enabled when it starts.
   function void inject_mass_cancel(longint x);
     int session;
-    bit [15:0] account;
-    session = -1;
-    account = InjectedAccount;
-    foreach (cancel_session[s]) begin
-      if (cancel_session[s]) begin
-        session = s;
-        cancel_session[s] = 1'b0;
-        break;
+    if (group_sessions.size() == 0) begin
+      bit sessions_wait;
+      bit [31:0] enabled;
+      enabled = session_enable_at(x);
+      if (enabled[SessionCount-1:0] == '0) cancel_account.delete();
+      sessions_wait = 1'b0;
+      foreach (cancel_session[s]) if (cancel_session[s]) sessions_wait = 1'b1;
+      if (sessions_wait && (cancel_account.size() == 0 || last_group_account)) begin
+        foreach (cancel_session[s]) begin
+          if (cancel_session[s]) group_sessions.push_back(s);
+          cancel_session[s] = 1'b0;
+        end
+        group_account = InjectedAccount;
+        last_group_account = 1'b0;
+      end else if (cancel_account.size() > 0) begin
+        int account;
+        account = -1;
+        foreach (cancel_account[a]) begin
+          if (a > last_account_served) begin
+            account = a;
+            break;
+          end
+        end
+        if (account < 0) void'(cancel_account.first(account));
+        cancel_account.delete(account);
+        last_account_served = account;
+        last_group_account = 1'b1;
+        group_account = 16'(account);
+        for (int s = 0; s < SessionCount; s++) if (enabled[s]) group_sessions.push_back(s);
       end
     end
-    while (session < 0 && (active_sessions.size() > 0 || cancel_account.size() > 0)) begin
-      if (active_sessions.size() == 0) begin
-        bit [31:0] enabled;
-        int first_account;
-        void'(cancel_account.first(first_account));
-        cancel_account.delete(first_account);
-        active_account = first_account;
-        enabled = session_enable_at(x);
-        for (int s = 0; s < SessionCount; s++) if (enabled[s]) active_sessions.push_back(s);
-        continue;
-      end
-      session = active_sessions.pop_front();
-      account = 16'(active_account);
-      if (active_sessions.size() == 0) active_account = -1;
+    if (group_sessions.size() == 0) return;
+    session = group_sessions.pop_front();
+    if (verbose) begin
+      $display("[model] mass cancel of session %0d account %0d enters at edge %0d", session,
+               group_account, x);
     end
-    if (session < 0) return;
-    if (verbose) $display("[model] mass cancel of session %0d account %0d enters at edge %0d", session,
-                          account, x);
-    emit_mass_cancel(x, session, account);
+    emit_mass_cancel(x, session, group_account);
   endfunction
 
   // The header's account gives the mode as for any message, so the cancel of an account kill in

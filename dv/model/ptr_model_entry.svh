@@ -469,15 +469,13 @@ virtual class ptr_model_entry extends ptr_model_state;
     if (packet[79:72] != 8'd0 && int'(packet[31:16]) < AccountCount) begin
       order_banks.read(1, int'(order_set(packet[31:16], packet[159:128]) % 4), r + 1);
     end
+    // A quote report in range reads the report copy in the cycle that ends at r + 9, and keeps
+    // empty slots of its set from new keys for a while
     if (packet[79:72] == 8'd0 && int'(packet[31:16]) < AccountCount &&
-        longint'(packet[63:32]) < longint'(InstrumentCount)) begin
+        longint'(packet[63:32]) < longint'(InstrumentCount) && packet[71:64] <= 8'd1) begin
       note_set_report(slot_key(packet[31:16], packet[63:32]), r);
-
-      // A quote report in range reads the report copy in the cycle that ends at r + 9
-      if (packet[71:64] <= 8'd1) begin
-        pool.report_read(r + ReportApplyDelay, int'(slot_set(packet[31:16], packet[63:32]) &
-                                                    (SlotBankCount - 1)));
-      end
+      pool.report_read(r + ReportApplyDelay, int'(slot_set(packet[31:16], packet[63:32]) &
+                                                  (SlotBankCount - 1)));
     end
     pending.r = r;
     pending.data = packet;

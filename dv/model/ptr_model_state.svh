@@ -121,12 +121,14 @@ virtual class ptr_model_state;
   kill_event_t framer_abort_q[$];
   session_enable_t session_enable_log[$];
 
-  // Mass cancels waiting: sessions of the all-scope and session kills, then accounts in order,
-  // each over the sessions enabled when its turn comes
+  // Mass cancels waiting: sessions of the all-scope and session kills, and accounts, injected in
+  // groups that alternate when both kinds wait, the accounts round-robin
   bit cancel_session[SessionCount];
   bit cancel_account[int];
-  int active_account;
-  int active_sessions[$];
+  int group_sessions[$];
+  bit [15:0] group_account;
+  bit last_group_account;
+  int last_account_served;
   bit cancel_waiting_after[longint];
   longint kill_change_edge;
   longint kills_refused_edge;
@@ -276,8 +278,10 @@ virtual class ptr_model_state;
     session_enable_log.delete();
     foreach (cancel_session[s]) cancel_session[s] = 1'b0;
     cancel_account.delete();
-    active_account = -1;
-    active_sessions.delete();
+    group_sessions.delete();
+    group_account = InjectedAccount;
+    last_group_account = 1'b0;
+    last_account_served = -1;
     cancel_waiting_after.delete();
     kill_change_edge = -1000;
     kills_refused_edge = -1000;
@@ -624,7 +628,7 @@ virtual class ptr_model_state;
   endfunction
 
   function bit cancels_waiting();
-    if (active_sessions.size() > 0 || cancel_account.size() > 0) return 1'b1;
+    if (group_sessions.size() > 0 || cancel_account.size() > 0) return 1'b1;
     foreach (cancel_session[i]) if (cancel_session[i]) return 1'b1;
     return 1'b0;
   endfunction

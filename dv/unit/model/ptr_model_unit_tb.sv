@@ -1872,6 +1872,37 @@ module ptr_model_unit_tb;
       end
     end
 
+
+    // Mass-cancel groups: with account 3 served last, account kills of 3 and 20 and a session
+    // kill of session 1 go as account 20, then the session group, then account 3
+    begin
+      longint kill_edge;
+      automatic int expected_session[5] = '{0, 1, 1, 0, 1};
+      automatic bit [15:0] expected_account[5] = '{16'd20, 16'd20, 16'hffff, 16'd3, 16'd3};
+      idle(64);
+      model.egress_q.delete();
+      kill_edge = edge_now;
+      csr(12'h020, {16'd3, 8'd0, 8'h05});
+      csr(12'h020, {16'd20, 8'd0, 8'h05});
+      csr(12'h020, {16'd0, 8'd1, 8'h03});
+      idle(20);
+      check(model.egress_q.size() == 5, $sformatf("%0d mass cancels, expected 5",
+                                                  model.egress_q.size()));
+      for (int i = 0; i < 5 && model.egress_q.size() > 0; i++) begin
+        exp_beat_t beat;
+        beat = model.egress_q.pop_front();
+        check(beat.t_first == kill_edge + 8 + i && beat.data[15:8] == 8'(expected_session[i]) &&
+                beat.data[79:64] == expected_account[i], $sformatf(
+              "mass cancel %0d: enters at k + %0d, session %0d, account %h", i,
+              beat.t_first - kill_edge, beat.data[15:8], beat.data[79:64]));
+      end
+      model.exp_audit_q.delete();
+      csr(12'h020, {16'd3, 8'd0, 8'h04});
+      csr(12'h020, {16'd20, 8'd0, 8'h04});
+      csr(12'h020, {16'd0, 8'd1, 8'h02});
+      idle(8);
+    end
+
     $display("model unit: %0d checks, %0d failures", checks, failures);
     if (failures == 0) $display("TEST PASSED");
     else $fatal(1, "model unit: %0d failures", failures);

@@ -1903,6 +1903,49 @@ module ptr_model_unit_tb;
       idle(8);
     end
 
+
+    // Restore parity: with one row left, the take-back whose fence ends first shares its cycle
+    // with the newest unread row of the next one only when that row has the other parity
+    for (int parity = 0; parity < 2; parity++) begin
+      ptr_model scratch;
+      ptr_model_takeback long_back;
+      ptr_model_takeback short_back;
+      scratch = new();
+      long_back = new();
+      long_back.id = 1;
+      long_back.join_edge = 10;
+      long_back.fence_end = 100;
+      for (int i = 0; i < 6; i++) begin
+        ptr_model_undo_row row;
+        row = new();
+        row.number = i;
+        row.add(longint'({16'd1, 32'(i)}), scratch.empty_slot());
+        long_back.rows.push_back(row);
+      end
+      long_back.unread = 6;
+      short_back = new();
+      short_back.id = 2;
+      short_back.join_edge = 10;
+      short_back.fence_end = 50;
+      begin
+        ptr_model_undo_row row;
+        row = new();
+        row.number = 6 + parity;
+        row.add(longint'({16'd2, 32'd0}), scratch.empty_slot());
+        short_back.rows.push_back(row);
+      end
+      short_back.unread = 1;
+      scratch.takebacks = {long_back, short_back};
+      scratch.pool.step(10);
+      scratch.restore_step(10);
+      check(short_back.unread == 0 && long_back.unread == ((parity == 0) ? 5 : 6), $sformatf(
+            "one-row take-back with row %0d: the long one keeps %0d rows", 6 + parity,
+            long_back.unread));
+      scratch.pool.step(11);
+      scratch.restore_step(11);
+      check(long_back.unread == ((parity == 0) ? 3 : 4), "then two rows of the long one");
+    end
+
     $display("model unit: %0d checks, %0d failures", checks, failures);
     if (failures == 0) $display("TEST PASSED");
     else $fatal(1, "model unit: %0d failures", failures);

@@ -29,12 +29,15 @@ virtual class ptr_model_state;
 
   // Reports waiting for their edge, and the edges of quote entries that touched each slot
   pending_report_t pending_reports[$];
-  pending_report_t deferred_reports[$];
   longint touch_edges[longint][$];
 
   // Take-backs from their decision until their last restore write, and the restore hold
   ptr_model_takeback takebacks[$];
   bit restore_hold_at[longint];
+  int list_count_at[longint];
+  restore_write_t restore_writes_at[longint][$];
+  longint row_count;
+  longint quote_end_edges[$];
   quote_message_t quote_messages[$];
 
   // Judging runs this many edges behind the ports, so that a replace sees the reports that come
@@ -118,12 +121,14 @@ virtual class ptr_model_state;
   kill_event_t framer_abort_q[$];
   session_enable_t session_enable_log[$];
 
-  // Mass cancels waiting: sessions of the all-scope and session kills, then accounts in order,
-  // each over the sessions enabled when its turn comes
+  // Mass cancels waiting: sessions of the all-scope and session kills, and accounts, injected in
+  // groups that alternate when both kinds wait, the accounts round-robin
   bit cancel_session[SessionCount];
   bit cancel_account[int];
-  int active_account;
-  int active_sessions[$];
+  int group_sessions[$];
+  bit [15:0] group_account;
+  bit last_group_account;
+  int last_account_served;
   bit cancel_waiting_after[longint];
   longint kill_change_edge;
   longint kills_refused_edge;
@@ -213,9 +218,12 @@ virtual class ptr_model_state;
     beat_write_list.delete();
     pending_reports.delete();
     touch_edges.delete();
-    deferred_reports.delete();
     takebacks.delete();
     restore_hold_at.delete();
+    list_count_at.delete();
+    restore_writes_at.delete();
+    row_count = 0;
+    quote_end_edges.delete();
     quote_messages.delete();
     reg_peek_account = '0;
     reg_peek_instrument = '0;
@@ -270,8 +278,10 @@ virtual class ptr_model_state;
     session_enable_log.delete();
     foreach (cancel_session[s]) cancel_session[s] = 1'b0;
     cancel_account.delete();
-    active_account = -1;
-    active_sessions.delete();
+    group_sessions.delete();
+    group_account = InjectedAccount;
+    last_group_account = 1'b0;
+    last_account_served = -1;
     cancel_waiting_after.delete();
     kill_change_edge = -1000;
     kills_refused_edge = -1000;
@@ -453,6 +463,14 @@ virtual class ptr_model_state;
     return pick_way(key, now, 0) < 0;
   endfunction
 
+  // Mass quotes that ended at edges from a to b
+  function int quote_ends(longint a, longint b);
+    int count;
+    count = 0;
+    foreach (quote_end_edges[i]) if (quote_end_edges[i] >= a && quote_end_edges[i] <= b) count++;
+    return count;
+  endfunction
+
   // A take-back of the account is decided and has rows left to write
   function bit account_restoring(bit [15:0] account);
     foreach (takebacks[i]) if (takebacks[i].account == account) return 1'b1;
@@ -610,7 +628,7 @@ virtual class ptr_model_state;
   endfunction
 
   function bit cancels_waiting();
-    if (active_sessions.size() > 0 || cancel_account.size() > 0) return 1'b1;
+    if (group_sessions.size() > 0 || cancel_account.size() > 0) return 1'b1;
     foreach (cancel_session[i]) if (cancel_session[i]) return 1'b1;
     return 1'b0;
   endfunction

@@ -25,3 +25,4 @@ rtl/chk/ptr_slot_peek_chk.sv
 rtl/chk/ptr_kill_chk.sv
 rtl/chk/ptr_thr_chk.sv
 rtl/chk/ptr_aud_chk.sv
+rtl/chk/ptr_slot_forward_chk.sv

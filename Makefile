@@ -40,7 +40,7 @@ MUTANT_RANDOM := dv/mutants/random_source.bin
 .PHONY: coverage formal mutants mutants-draw synth pnr clean
 
 help:
-	@echo "make lint | test | elab | mutants | mutants-draw UNITS=\"...\" COUNT=n"
+	@echo "make lint | test | elab | formal | mutants | mutants-draw UNITS=\"...\" COUNT=n"
 	@echo "  BUILD=small|large (default small), SEED=n (default 1), TEST=name"
 	@echo "make synth BUILD=small|large"
 	@echo "  lint and elab run both builds unless BUILD is given"
@@ -124,19 +124,39 @@ mutants-draw:
 synth:
 	@$(call synth_command,$(BUILD),build/$(BUILD)/synth)
 
-# Bounded proofs, one SymbiYosys run per task of every file in formal/
+# Bounded proofs: every task of every file in formal/, FORMAL_JOBS at a
+# time. A task passes only when SymbiYosys reports PASS; a failure, an error,
+# an undecided result or the time limit in its file fails the target.
 SBY ?= sby
+FORMAL_JOBS ?= 4
+FORMAL_PROOFS := $(basename $(notdir $(wildcard formal/*.sby)))
+
 formal:
-	@mkdir -p build/formal
-	@status=0; \
-	for proof in formal/*.sby; do \
-	  name=$$(basename $$proof .sby); \
-	  (cd formal && $(SBY) -f --prefix ../build/formal/$$name $$name.sby) \
-	    > build/formal/$$name.log 2>&1 || { tail -20 build/formal/$$name.log; status=1; }; \
-	  grep -E "DONE \((PASS|FAIL|ERROR|UNKNOWN)" build/formal/$$name.log || status=1; \
-	done; \
+	@rm -rf build/formal && mkdir -p build/formal
+	@if [ -z "$(FORMAL_PROOFS)" ]; then echo "formal: no proof in formal/"; exit 1; fi
+	@command -v $(SBY) > /dev/null || { echo "formal: $(SBY) not found"; exit 1; }
+	@start=$$(date +%s); status=0; \
+	for name in $(FORMAL_PROOFS); do \
+	  tasks=$$(cd formal && $(SBY) --dumptasks $$name.sby); \
+	  if [ -z "$$tasks" ]; then echo "formal: $$name has no tasks"; status=1; fi; \
+	  for task in $$tasks; do echo "$$name $$task"; done; \
+	done > build/formal/tasks.list; \
+	xargs -P $(FORMAL_JOBS) -L 1 sh -c 'cd formal && $(SBY) -f -d ../build/formal/$$0_$$1 \
+	  $$0.sby $$1 > ../build/formal/$$0_$$1.log 2>&1' < build/formal/tasks.list; \
+	while read -r name task; do \
+	  dir=build/formal/$${name}_$$task; \
+	  depth=$$(sed -n 's/^depth  *//p' $$dir/config.sby 2>/dev/null); \
+	  if grep -q "DONE (PASS, rc=0)" $$dir.log; then \
+	    echo "formal: $$name $$task passed, bounded at depth $$depth"; \
+	  else \
+	    echo "formal: $$name $$task FAILED (log in $$dir.log)"; \
+	    tail -15 $$dir.log; \
+	    status=1; \
+	  fi; \
+	done < build/formal/tasks.list; \
+	echo "formal: $$(( $$(date +%s) - start )) s"; \
 	if [ $$status -ne 0 ]; then echo "formal: FAILED (logs in build/formal)"; exit 1; fi; \
-	echo "formal: every proof passed (partial: only the headroom loop has a proof so far)"
+	echo "formal: every proof passed"
 
 coverage pnr:
 	@echo "$@: not built yet"

@@ -1,0 +1,31 @@
+# Slot table reads against serial evaluation of its writes, bounded model
+# check from reset with one lane, as in the small build, and 16 slots. Init
+# takes the two cycles after reset, so depth 8 leaves five cycles of writes,
+# merges and drains, and reads of rows that the pool has drained into every
+# copy and freed.
+[tasks]
+one
+
+[options]
+mode bmc
+depth 8
+multiclock off
+timeout 900
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D FORMAL -D NARROW --top ptr_slot_store_fv ptr_cfg_pkg.sv ptr_pkg.sv ptr_slot_pkg.sv ptr_ram_1p.sv ptr_slot_bank.sv ptr_slot_queue.sv ptr_slot_store.sv ptr_slot_forward_chk.sv ptr_slot_store_fv.sv
+prep -top ptr_slot_store_fv
+
+[files]
+cfg_slot/ptr_cfg_pkg.sv
+../rtl/ptr_pkg.sv
+../rtl/ptr_slot_pkg.sv
+../rtl/lib/ptr_ram_1p.sv
+../rtl/ptr_slot_bank.sv
+../rtl/ptr_slot_queue.sv
+../rtl/ptr_slot_store.sv
+../rtl/chk/ptr_slot_forward_chk.sv
+ptr_slot_store_fv.sv

@@ -13,7 +13,7 @@ mode bmc
 four: depth 4
 two: depth 6
 multiclock off
-timeout 600
+timeout 900
 
 [engines]
 smtbmc bitwuzla

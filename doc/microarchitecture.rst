@@ -653,3 +653,67 @@ accepted up to the edge after the hold commit up to seven writes, reports add
 four more in those cycles while their reads leave the report copy three drains,
 and after that a report's write can meet the next report's read, which is one
 more. That is 9 entries above the hold level, so 16 in all.
+
+Formal proofs
+-------------
+
+Two parts of the exposure path are proved against serial evaluation with
+SymbiYosys: the headroom selection of ``ptr_acct_loop`` and the forwarding of
+the slot table in ``ptr_slot_store``. Both are bounded model checks from reset
+at small sizes, and ``make formal`` fails unless every task passes within the
+time limit of its file (900 s). The same properties are concurrent assertions
+in bound checkers (``ptr_acct_loop_chk`` and ``ptr_slot_forward_chk``), so every
+top-level test runs them in the simulator as well.
+
+============== ================================= ============= ===== ======================
+proof          checker and harness               sizes         depth arithmetic and data
+============== ================================= ============= ===== ======================
+headroom, four ``ptr_acct_loop_chk``,            4 lanes,      4     loop 8 bits,
+               ``formal/ptr_acct_loop_fv.sv``    4 accounts          notionals 0 or 1
+headroom, two  same                              2 lanes,      6     same
+                                                 4 accounts
+slot table     ``ptr_slot_forward_chk``,         1 lane, 16    8     a few bits of each
+               ``formal/ptr_slot_store_fv.sv``   slots in 2          record part vary
+                                                 banks
+============== ================================= ============= ===== ======================
+
+Headroom selection. The checker judges each beat in select again, lane by
+lane in message order, from its own copy of the sum-stage inputs, and requires
+the verdicts, the reasons and the new headroom that the subset sums and the
+four-level select give. Depth 4 judges two beats after reset, so the second
+beat starts from the first beat's headroom and from the slot values it left;
+depth 6 judges four, which also covers the chain through the beat two ahead.
+The slot stage's promises (``slot_relations_valid``) and a squash that takes a
+whole beat are assumed. What is left out: carries beyond 8 bits, since we
+narrow ``LoopWidth`` and keep notionals, bases and credits tiny so that nothing
+wraps; beats beyond the depth; and the long and short reasons, which are free
+inputs here and come from ``ptr_slot_quantity``.
+
+Slot table forwarding. The checker keeps its own table and applies every write
+of a cycle to it one after another, in the store's port order (lanes, report,
+restores), part by part. Every read made after init must return that table's
+row after the read's edge: the lane fields from a lane copy and the whole
+record from the report copy, whichever pool entries have drained into which
+copy. The proof follows one slot that the solver chooses, the simulator every
+slot. The pipeline's promises that the store's own checker asserts are assumed:
+a lane reads two cycles after a cycle with the hold low, lanes write distinct
+slots in one cycle, a restore writes only the quote part after a cycle with
+room, and the report path reads and writes at most once in two cycles. The
+promise that a lane write follows a read of its set five cycles before is
+left out, because it only bounds the pool and would allow no lane write within
+the depth. At this size the init engine runs for two cycles, so depth 8 leaves
+five cycles of writes, merges and drains before the last read that is checked,
+including reads of rows that the pool has drained into both copies and freed,
+and at most four writes a cycle cannot fill the 30 pool entries in that time.
+
+What the slot proof leaves out. It has one lane, so two lanes writing in one
+cycle are covered only as two ports of the same merge (lane and report, or
+lane and restore); a two-lane run at depth 8 did not finish in 40 minutes. The
+forwarding inside ``ptr_slot`` itself (the resolve stage laying the writes of
+the beats three and four ahead over the row, and the write stage laying over
+those of the two cycles before and a report's pending holding part) is not
+proved; only the top-level tests exercise it, through the reference model's
+predictions. Peek reads, the occupancy
+hold and a pool filled over more cycles than the depth are outside the proof,
+and the record values are narrowed, which is safe because no value steers the
+pool.

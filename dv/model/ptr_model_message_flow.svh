@@ -1,13 +1,11 @@
 // Ingress framing, message checks, verdicts, notices and audit records
 virtual class ptr_model_message_flow extends ptr_model_entry;
 
-  function void ingress(longint e, bit [DataWidth-1:0] data, bit [KeepWidth-1:0] keep, bit last,
-                        bit [63:0] tod);
-    now = e;
-    last_activity = e;
-    last_ingress_edge = e;
+  function void process_ingress(longint e, bit [DataWidth-1:0] data, bit [KeepWidth-1:0] keep,
+                                bit last, bit [63:0] tod);
     if (discard_to_last) begin
       if (last) discard_to_last = 1'b0;
+      add_discards(e + DiscardBound, 1);
       return;
     end
     if (current == null) start_message(e, data, keep, last, tod);
@@ -44,6 +42,7 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
     msg.id = message_number;
     msg.t_first = e;
     msg.tod = tod;
+    msg.beats_taken = 1;
     header = word_of(data, 0);
     msg.msg_type = header[7:0];
     msg.session = header[15:8];
@@ -58,6 +57,9 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
       if (order_edges.size() > 16) void'(order_edges.pop_front());
     end
     msg.reject_mode = account_valid(msg.account) && account_row(msg.account).reject_mode;
+    if (msg.msg_type >= TypeNewOrder && msg.msg_type <= TypeReplace) begin
+      order_banks.read(0, int'(order_set(msg.account, msg.client) % 4), e + 1);
+    end
 
     // Type and count
     type_ok = msg.msg_type >= TypeNewOrder && msg.msg_type <= TypeMassCancel;
@@ -124,6 +126,19 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
       if (reason == ReasonNone) reason = order_reason;
     end
     msg.header_reason = reason;
+    if (msg.msg_type == TypeMassQuote &&
+        !(reason inside {ReasonType, ReasonLength, ReasonSession, ReasonSequence})) begin
+      quote_message_t quote_message;
+      quote_message = '{
+          id: msg.id,
+          account: msg.account,
+          sequence_bits: msg.seq_number[23:0],
+          t_first: e,
+          t_last: -1
+      };
+      quote_messages.push_back(quote_message);
+      if (quote_messages.size() > 8) void'(quote_messages.pop_front());
+    end
 
     // A framing error ends the message at the beat that shows it, the rest is discarded
     if (framing_error) begin
@@ -142,6 +157,7 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
   function void continue_message(longint e, bit [DataWidth-1:0] data, bit [KeepWidth-1:0] keep,
                                  bit last);
     int index;
+    current.beats_taken++;
     if (current.discarding) begin
       if (last) finish(e, 1'b0);
       return;
@@ -149,7 +165,6 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
     index = current.beats_seen;
     if (!framing_ok(index, keep, last)) begin
       counters[CountFramingErrors]++;
-      pool_inexact(e + 16);
       current.beats_seen++;
       late_reject(e, ReasonLength, data, keep);
       finish(e, 1'b0);
@@ -171,8 +186,9 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
       note_flight_order(e);
     end
 
-    // A replace must keep its order's instrument and side, known at the order entry's beat
-    if (replace_moves_order(index, data)) begin
+    // A replace must keep its order's instrument and side and meet no report on its order,
+    // known at the order entry's beat
+    if (replace_refused(e, index, data)) begin
       if (index == 0) begin
         current.header_reason = ReasonUnknownId;
       end else begin
@@ -182,6 +198,7 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
     end
     collect_writes = 1'b1;
     beat_write_list.delete();
+    if (current.header_reason != ReasonNone || current.late) note_way_touches(e, index, data);
     if (current.header_reason == ReasonNone && !current.late) begin
       for (int lane = 0; lane < LaneCount; lane++) begin
         int position;
@@ -196,6 +213,10 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
       end
     end
     collect_writes = 1'b0;
+    if (current.beat_row != null) begin
+      current.rows.push_back(current.beat_row);
+      current.beat_row = null;
+    end
     pool.beat_writes(e, beat_write_list);
     note_beat_touches(e, index, data);
     current.out_data.push_back(out);
@@ -226,21 +247,32 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
     while (flight_orders.size() > 0 && flight_orders[0].l < l - 2) void'(flight_orders.pop_front());
   endfunction
 
-  function bit replace_moves_order(int index, bit [DataWidth-1:0] data);
+  function bit replace_refused(longint l, int index, bit [DataWidth-1:0] data);
     bit [WordBits-1:0] entry;
     order_t order;
     if (current.msg_type != TypeReplace || current.header_reason != ReasonNone || current.late)
       return 1'b0;
     if (index * LaneCount > 1 || index * LaneCount + LaneCount <= 1) return 1'b0;
     if (!orders.exists(order_key(current.account, current.client))) return 1'b0;
+
+    // A fill, cancel or exchange reject of its order from l - 1 to l + 2
+    foreach (pending_reports[i]) begin
+      bit [255:0] packet;
+      packet = pending_reports[i].data;
+      if (pending_reports[i].r < l - 1 || pending_reports[i].r > l + 2) continue;
+      if (packet[79:72] == 8'd0 || !(packet[7:0] inside {ReportFill, ReportCancel, ReportReject}))
+        continue;
+      if (packet[31:16] == current.account && packet[159:128] == current.client) return 1'b1;
+    end
     entry = word_of(data, 1 - index * LaneCount);
     order = orders[order_key(current.account, current.client)];
-    return entry[31:0] != order.instrument || entry[80] != order.sell;
+    return entry[31:0] != order.instrument || entry[87:80] != {7'd0, order.sell};
   endfunction
 
-  // Lane reads of the slot table at ingest, for the write pool
+  // Lane reads of the slot table at ingest, for the write pool, and of the instrument table
   function void note_pool_reads(longint e, int index, bit [DataWidth-1:0] data);
     int banks[LaneCount];
+    int instruments[LaneCount];
     bit framer_passed;
     bit slot_message;
     framer_passed = current.header_reason != ReasonType && current.header_reason != ReasonLength &&
@@ -250,7 +282,13 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
       int position;
       bit [WordBits-1:0] entry;
       banks[lane] = -1;
+      instruments[lane] = -1;
       position = index * LaneCount + lane;
+      entry = word_of(data, lane);
+      if (position >= 1 && position <= int'(current.count) &&
+          longint'(entry[31:0]) < longint'(InstrumentCount)) begin
+        instruments[lane] = int'(entry[31:0]);
+      end
       if (!framer_passed || !slot_message || position < 1 || position > int'(current.count))
         continue;
       entry = word_of(data, lane);
@@ -258,6 +296,22 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
       banks[lane] = int'(slot_set(current.account, entry[31:0]) & (SlotBankCount - 1));
     end
     pool.beat_reads(e, banks);
+    instrument_store.beat_reads(e, instruments);
+  endfunction
+
+  // Entries not judged still touch their slots' ways when they passed the framer
+  function void note_way_touches(longint e, int index, bit [DataWidth-1:0] data);
+    if (current.header_reason inside {ReasonType, ReasonLength, ReasonSession, ReasonSequence}) return;
+    if (!account_valid(current.account)) return;
+    for (int lane = 0; lane < LaneCount; lane++) begin
+      int position;
+      bit [WordBits-1:0] entry;
+      position = index * LaneCount + lane;
+      if (position < 1 || position > int'(current.count)) continue;
+      entry = word_of(data, lane);
+      if (!instrument_valid(entry[31:0])) continue;
+      touch_way(slot_key(current.account, entry[31:0]), e, lane);
+    end
   endfunction
 
   // Quote entries that touch their slots for the in-flight rule of reports, whatever their
@@ -307,8 +361,9 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
           t_last: e
       };
       egress_q.push_back(beat);
+      current.beats_out++;
     end
-    restore(current);
+    restore(current, e);
   endfunction
 
   // Hand neutralize beats to the expected egress queue
@@ -335,6 +390,7 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
       };
       beat.last = current.beats_seen == current.expected_beats && i == current.out_data.size() - 1;
       egress_q.push_back(beat);
+      current.beats_out++;
       current.flushed++;
     end
   endfunction
@@ -350,6 +406,7 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
     msg = current;
     current = null;
     msg.t_last = e;
+    foreach (quote_messages[i]) if (quote_messages[i].id == msg.id) quote_messages[i].t_last = e;
     if (!ended_by_kill) counters[CountMsgIn]++;
     rejected_entries = msg.any_entry_rejected();
     flags = 8'h00;
@@ -367,7 +424,7 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
     end else if (msg.reject_mode && rejected_entries) begin
       reason  = ReasonEntry;
       dropped = 1'b1;
-      restore(msg);
+      restore(msg, e);
     end else begin
       reason = ReasonNone;
       if (rejected_entries) flags |= FlagNeutralized;
@@ -398,6 +455,9 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
           e, reason, flags);
     end
     emit_audit(msg, reason, flags);
+    if (msg.beats_taken > msg.beats_out) begin
+      add_discards(e + DiscardBound, longint'(msg.beats_taken - msg.beats_out));
+    end
   endfunction
 
   function void release_message(ptr_model_message msg);
@@ -419,6 +479,7 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
             t_last: msg.t_last
         };
         egress_q.push_back(beat);
+        msg.beats_out++;
       end
     end else begin
       ptr_model_message saved;
@@ -519,7 +580,7 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
     record.data[159:152] = flags;
     record.data[191:160] = msg.client;
     for (int j = 0; j < entries; j++) begin
-      if (msg.entry_reason[j] >= ReasonInstrument && msg.entry_reason[j] <= ReasonGross) begin
+      if (msg.entry_reason[j] >= ReasonInstrument && msg.entry_reason[j] <= ReasonSide) begin
         reason_set[int'(msg.entry_reason[j])-int'(ReasonInstrument)] = 1'b1;
       end
       if (msg.entry_judged[j] && msg.entry_reason[j] == ReasonNone) record.data[208+j] = 1'b1;
@@ -553,15 +614,12 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
     bit late_framing;
     if (msg.header_reason != ReasonNone) return 1'b0;
     if (msg.aborted) return 1'b1;
+
+    // A kill abort counts as an abort in either mode, dropped whole or not
+    if (msg.late && msg.late_reason == ReasonKill) return 1'b1;
     if (msg.msg_type != TypeMassQuote || !dropped) return 1'b0;
     late_framing = msg.late && msg.late_reason == ReasonLength;
     return reason == ReasonEntry || late_framing;
-  endfunction
-
-  static function longint fence_beats(bit [15:0] count);
-    longint beats;
-    beats = (longint'(count) + longint'(LaneCount) - 1) / longint'(LaneCount);
-    return beats;
   endfunction
 
   function bit fenced(ptr_model_message msg);

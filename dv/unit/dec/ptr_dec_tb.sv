@@ -87,6 +87,7 @@ module ptr_dec_tb;
   logic [NoticeWidth/8-1:0] ntc_tkeep;
   logic ntc_tlast;
   logic hold;
+  logic egress_full;
   logic [StatCount-1:0][StatStepWidth-1:0] stat;
   logic aud_valid;
   logic [AuditRecordBeats*AuditDataWidth-1:0] aud_record;
@@ -110,6 +111,7 @@ module ptr_dec_tb;
       .ntc_tkeep_o          (ntc_tkeep),
       .ntc_tlast_o          (ntc_tlast),
       .dec_ing_hold_o       (hold),
+      .dec_ing_egress_full_o(egress_full),
       .dec_aud_valid_o      (aud_valid),
       .dec_aud_record_o     (aud_record),
       .dec_aud_stat_o       (stat)
@@ -644,7 +646,7 @@ module ptr_dec_tb;
                     0, 99
                 ) < reject_odds || (late && header.msg_type == MsgNewOrder)) begin
               offer.verdict.entry_reject[lane] = 1'b1;
-              offer.verdict.entry_reason[lane] = 8'($urandom_range(RsnInstrument, RsnGross));
+              offer.verdict.entry_reason[lane] = 8'($urandom_range(RsnInstrument, RsnSide));
             end
           end
         end
@@ -733,7 +735,7 @@ module ptr_dec_tb;
           offer.beat.entry_valid[lane] = 1'b1;
           offer.beat.entry_index[lane] = EntryIndexWidth'(position - 1);
           offer.verdict.entry_reject[lane] = 1'b1;
-          offer.verdict.entry_reason[lane] = 8'($urandom_range(8'h10, 8'h1b));
+          offer.verdict.entry_reason[lane] = 8'($urandom_range(8'h10, 8'h1c));
         end
       end
       offers.push_back(offer);
@@ -858,6 +860,10 @@ module ptr_dec_tb;
       if (hold !== expect_hold) begin
         $error("edge %0d: hold %b, model %b (held %0d, notices %0d)", edge_now, hold, expect_hold,
                held_count, notice_count);
+        errors++;
+      end
+      if (egress_full !== (held_count >= int'(EgressCreditLimit))) begin
+        $error("edge %0d: egress full %b, model held %0d", edge_now, egress_full, held_count);
         errors++;
       end
       if (hold && phase == PhaseFullLoad) hold_in_full_load++;

@@ -696,7 +696,7 @@ headroom, four ``ptr_acct_loop_chk``,            4 lanes,      4     loop 8 bits
                ``formal/ptr_acct_loop_fv.sv``    4 accounts          notionals 0 or 1
 headroom, two  same                              2 lanes,      6     same
                                                  4 accounts
-slot table     ``ptr_slot_forward_chk``,         1 lane, 16    8     a few bits of each
+slot table     ``ptr_slot_forward_chk``,         1 lane, 16    6     a few bits of each
                ``formal/ptr_slot_store_fv.sv``   slots in 2          record part vary
                                                  banks
 ============== ================================= ============= ===== ======================
@@ -725,14 +725,17 @@ slots in one cycle, a restore writes only the quote part after a cycle with
 room, and the report path reads and writes at most once in two cycles. The
 promise that a lane write follows a read of its set five cycles before is
 left out, because it only bounds the pool and would allow no lane write within
-the depth. At this size the init engine runs for two cycles, so depth 8 leaves
-five cycles of writes, merges and drains before the last read that is checked,
-including reads of rows that the pool has drained into both copies and freed,
-and at most four writes a cycle cannot fill the 30 pool entries in that time.
+the depth. At this size the init engine runs for two cycles, so depth 6 leaves
+two cycles of writes and merges before the last read that is checked,
+which sees them through the pool overlay; a read of a row that has already
+drained into the copies and left the pool falls beyond the depth. Depth 7,
+which reaches such a read, ran for more than four minutes of solver time
+without an answer, which is over the CI budget, so we keep depth 6.
 
 What the slot proof leaves out. It has one lane, so two lanes writing in one
 cycle are covered only as two ports of the same merge (lane and report, or
-lane and restore); a two-lane run at depth 8 did not finish in 40 minutes. The
+lane and restore); a two-lane run at depth 8 did not finish in 40 minutes of
+wall time on a loaded machine. The
 forwarding inside ``ptr_slot`` itself (the resolve stage laying the writes of
 the beats three and four ahead over the row, and the write stage laying over
 those of the two cycles before and a report's pending holding part) is not

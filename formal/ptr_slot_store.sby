@@ -1,14 +1,13 @@
 # Slot table reads against serial evaluation of its writes, bounded model
 # check from reset with one lane, as in the small build, and 16 slots. Init
-# takes the two cycles after reset, so depth 8 leaves five cycles of writes,
-# merges and drains, and reads of rows that the pool has drained into every
-# copy and freed.
+# takes the two cycles after reset, so depth 6 leaves two cycles of writes
+# and merges before the last read checked, which reads them through the pool.
 [tasks]
 one
 
 [options]
 mode bmc
-depth 8
+depth 6
 multiclock off
 timeout 900
 

@@ -40,6 +40,30 @@ gatesyn ref --top ptr_top $libs $boxes --findings "$work/in/findings.txt" \
   -o "$work/in/ref.v" $sources > "$work/ref.log" 2>&1 \
   || { tail -n 20 "$work/ref.log"; fail "gatesyn ref ended with an error (log in $work/ref.log)"; }
 
+# Macros that synthesis removed, because nothing reads their data, have no
+# partner in the netlist, and eqcheck gives no answer then. They are taken
+# out of the reference and listed in removed_boxes.txt. Their data then reads
+# as unknown in the reference, which the check takes as any value.
+box_names() {
+  grep -E '^[[:space:]]*fakeram[^[:space:]]* [^[:space:]]+ +\($' "$1" | awk '{print $2}' | sort
+}
+box_names "$work/in/ref.v" > "$work/ref_boxes.txt"
+box_names "$work/in/net.v" > "$work/net_boxes.txt"
+comm -23 "$work/ref_boxes.txt" "$work/net_boxes.txt" > "$work/removed_boxes.txt"
+comm -13 "$work/ref_boxes.txt" "$work/net_boxes.txt" > "$work/extra_boxes.txt"
+[ -s "$work/extra_boxes.txt" ] && fail "the netlist has macros that the reference lacks, see $work/extra_boxes.txt"
+[ -s "$work/ref_boxes.txt" ] || [ -z "$EQ_MACROS" ] || fail "no macro found in the reference"
+if [ -s "$work/removed_boxes.txt" ]; then
+  echo "equivalence $build: $(wc -l < "$work/removed_boxes.txt") macros that synthesis removed are taken out of the reference:"
+  sed 's/^/  /' "$work/removed_boxes.txt"
+  awk -v list="$work/removed_boxes.txt" '
+    BEGIN { while ((getline name < list) > 0) removed[name] = 1 }
+    skip { if ($0 ~ /\);[[:space:]]*$/) skip = 0; next }
+    $1 ~ /^fakeram/ && ($2 in removed) { skip = 1; next }
+    { print }
+  ' "$work/in/ref.v" > "$work/in/ref_kept.v" && mv "$work/in/ref_kept.v" "$work/in/ref.v"
+fi
+
 # The findings name x, undriven values and the like that the check must know
 if grep -qE '^(x|z|undriven|full_case|parallel_case) ' "$work/in/findings.txt"; then
   care=dont_care

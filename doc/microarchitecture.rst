@@ -113,6 +113,67 @@ We keep every copy in single-port macros because the kit's two-port register
 files are too small: lane copies built from them would need several hundred
 macros in the small build alone.
 
+Macro tiling
+------------
+
+``ptr_ram_1p`` is the only place that knows how a table becomes macros. An
+array of 4,096 bits or fewer stays in flops. A larger one is tiled from one
+kind of macro, in rows for the depth and columns for the width, and the
+wrapper picks the kind with the least cost. The cost of a tiling is its macro
+count times the footprint of one macro with a 2 um keep-out on every side,
+plus a charge of 530 um2 per macro, the footprint of the smallest macro. The
+charge stands for what every macro costs beyond its area: its pins and their
+routes, its power hookup and a place in the floorplan. A tiling of many small
+macros therefore has to save at least that much area for each extra macro.
+
+============ ============ ============= ====================================
+macro        size (um)    with keep-out picked for
+============ ============ ============= ====================================
+256x256      33.3 × 84.0  3,278 um2     banks of 256 rows or more and over
+                                        64 bits (slot ways, undo rows,
+                                        instrument banks, egress, notices)
+128x64       16.7 × 21.6  530 um2       tables of 128 rows or fewer (order
+                                        ways, account records, throttle)
+2048x39      20.3 × 166.6 4,151 um2     deep, narrow tables (1,024 rows of
+                                        65 bits, 4,096 rows of 164 bits)
+256x32       8.4 × 42.0   569 um2       none at present
+============ ============ ============= ====================================
+
+For example, a slot way's holding part in the small build is 512 rows of 160
+bits. It used to be ten 256x32 macros and is now two 256x256 macros. A lane
+quote part of 1,024 rows of 121 bits in the large build goes from sixteen
+128x64 macros to four 256x256 macros, and it stays four when the quote
+words grow to about 233 bits.
+
+The table below gives the figures of ``make synth`` before and after the
+change. The die area is the cell and macro area over the layout's core
+utilization of 45 %, with the 4 um core margin, so it is an estimate until
+layout reports its own. The large build's synthesis after the change did not
+finish in the time we had, so its figures are computed: the macro count and
+area from the RAM instances of the elaborated design and the wrapper's rule,
+and the cell area taken over from before. The same computation gives 270
+macros and 0.512 mm2 for the small build, where synthesis then removed four
+account-record macros whose data nothing reads.
+
+======================= ============== ============== ============== ==================
+figure                  small, before  small, after   large, before  large, after
+======================= ============== ============== ============== ==================
+macros                  774            266            11,726         2,926 (computed)
+macro area              0.343 mm2      0.510 mm2      5.13 mm2       8.10 mm2 (computed)
+area (cells and macros) 0.420 mm2      0.587 mm2      5.45 mm2       8.42 mm2 (computed)
+die area, estimated     0.95 mm2       1.32 mm2       12.2 mm2       18.8 mm2
+======================= ============== ============== ============== ==================
+
+The count falls by two thirds in the small build and three quarters in the
+large one, and the macro area grows by half, because a 256x256 macro holding
+115 to 160 bits leaves much of its width empty. Quote words of about 233 bits
+will fill that width with no more macros. A smaller charge of 20,000 to
+35,000 (200 to 350 um2) keeps the 121-bit lane quote parts in 128x64 macros
+and would give 6,274 macros and 6.71 mm2 of macro area in the large build
+(394 and 0.463 mm2 small), which is the better choice if the quote words stay
+narrow. The large figures before the change are those of ``make synth
+BUILD=large`` on the design before the last fix to the undo log.
+
 Updates
 -------
 
@@ -496,10 +557,11 @@ cycle work
       ahead and with the updates in flight.
 2     Refill time and capped elapsed time. The stored time competes with the
       times of the two messages ahead when they are eligible for the same
-      bucket, because they have not written it back yet.
-3     Refill amounts (``elapsed × R``) and caps (``R × 1,000,000``), the
-      eligibility of the message (framer reason, account configured, kill),
-      and the refill time to write back.
+      bucket, because they have not written it back yet. Caps
+      (``R × 1,000,000``) and ``3R`` of every rate.
+3     Refill amounts (``elapsed × R``), the eligibility of the message
+      (framer reason, account configured, kill), and the refill time to
+      write back.
 4     The loop: level, refill, compare, take, write-back. The reject goes
       straight to the account unit's select register.
 ===== ====================================================================
@@ -511,8 +573,15 @@ message reads the result of the message just ahead on the same account from
 the loop register, and the records of older messages are picked up while its
 RAM read is in flight, so every level it sees is exact.
 
+The refill product is split over cycles 2 and 3. A rate is known early in
+cycle 2 and the elapsed time only late, so cycle 2 makes the cap and ``3R``
+of each rate. Cycle 3 takes each radix-4 digit of the elapsed time as a row
+of 0, ``R``, ``2R`` or ``3R`` and sums the ten rows to a carry-save pair. The
+refill amount is the sum of the pair.
+
 Cycle 3 also works out, per bucket, the cap less the refill amount and the
-need less the refill amount. The loop then compares the level with these two
+need less the refill amount, each from the carry-save pair with one row of
+3:2 counters and a single add. The loop then compares the level with these two
 directly, in parallel with the two adds that give the refilled and the taken
 level, so one carry chain and a four-way AND are all that go round it.
 

@@ -42,8 +42,8 @@ gatesyn ref --top ptr_top $libs $boxes --findings "$work/in/findings.txt" \
 
 # Macros that synthesis removed, because nothing reads their data, have no
 # partner in the netlist, and eqcheck gives no answer then. They are taken
-# out of the reference and listed in removed_boxes.txt. Their data then reads
-# as unknown in the reference, which the check takes as any value.
+# out of the reference, their read data is driven with x, and they are listed
+# in removed_boxes.txt. The check takes that x as any value.
 box_names() {
   grep -E '^[[:space:]]*fakeram[^[:space:]]* [^[:space:]]+ +\($' "$1" | awk '{print $2}' | sort
 }
@@ -58,8 +58,19 @@ if [ -s "$work/removed_boxes.txt" ]; then
   sed 's/^/  /' "$work/removed_boxes.txt"
   awk -v list="$work/removed_boxes.txt" '
     BEGIN { while ((getline name < list) > 0) removed[name] = 1 }
+    skip && /^[[:space:]]*\.rd_out\(/ {
+      data = $0
+      sub(/^[[:space:]]*\.rd_out\(/, "", data)
+      sub(/\),?[[:space:]]*$/, "", data)
+      printf "  assign %s = {%d{1'"'"'bx}};\n", data, width
+    }
     skip { if ($0 ~ /\);[[:space:]]*$/) skip = 0; next }
-    $1 ~ /^fakeram/ && ($2 in removed) { skip = 1; next }
+    $1 ~ /^fakeram/ && ($2 in removed) {
+      width = $1
+      sub(/^.*x/, "", width)
+      skip = 1
+      next
+    }
     { print }
   ' "$work/in/ref.v" > "$work/in/ref_kept.v" && mv "$work/in/ref_kept.v" "$work/in/ref.v"
 fi

@@ -29,6 +29,11 @@ export CORE_MARGIN = 4
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
 
+# The floorplan step times the unplaced netlist, whose wide nets are not yet
+# buffered, and sizing cannot mend those paths. Its timing repair is left
+# out, and the repairs after placement and the clock tree do the work.
+export REMOVE_ABC_BUFFERS = 1
+
 # Resets are not buffered before placement, so their pins are not timed
 # until the placement step has buffered them
 export PRE_FLOORPLAN_TCL = $(PTR_ROOT)/syn/layout/data_pins_only.tcl

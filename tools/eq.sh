@@ -99,6 +99,7 @@ coarse_cells: true
 clock: ['clk_i']
 hints: ['in/stages']
 budget_wall_s: $EQ_WALL
+budget_rss_gb: $EQ_RSS
 threads: $EQ_THREADS
 report_json: 'report.json'
 log_file: 'eqcheck.log'

@@ -319,7 +319,8 @@ module ptr_aud
   assign aud_wvalid_o  = data_valid;
   assign aud_wdata_o   = data_head.data;
   assign aud_wstrb_o   = '1;
-  assign aud_wlast_o   = data_head.last;
+  // The data queue's payload is not reset, so last is held low without data
+  assign aud_wlast_o   = data_valid && data_head.last;
 
   // Responses. A response that matches no burst is left from before a reset and is ignored.
   response_t                               response_head;

@@ -280,6 +280,7 @@ module ptr_dec
   assign buf_pop = head_send && egr_tready_i;
   assign buf_push = push_now && !(bypass_valid && egr_tready_i);
 
+  // The buffer RAM is not reset, so last and user follow the head only while it is sent
   always_comb begin
     if (bypass_valid) begin
       egr_tvalid_o = 1'b1;
@@ -291,8 +292,8 @@ module ptr_dec
       egr_tvalid_o = head_send;
       egr_tdata_o  = head_entry.data;
       egr_tkeep_o  = head_entry.keep;
-      egr_tlast_o  = head_entry.last;
-      egr_tuser_o  = head_entry.user;
+      egr_tlast_o  = head_send && head_entry.last;
+      egr_tuser_o  = head_send && head_entry.user;
     end
   end
 

@@ -192,7 +192,8 @@ module ptr_dec_ntc
   end
 
   assign ntc_tvalid_o = head_valid;
-  assign ntc_tlast_o = beat_q == last_beat;
+  // The queue's records are not reset, so last is held low without a notice
+  assign ntc_tlast_o = head_valid && beat_q == last_beat;
   assign head_pop = head_valid && ntc_tready_i && ntc_tlast_o;
   assign ntc_dec_done_o = head_pop;
 

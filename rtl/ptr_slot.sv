@@ -116,13 +116,15 @@ module ptr_slot
     end
   end
 
-  // Message end flags down to the write stage
+  // Message end flags down to the write stage. The message ends at the beat that revealed a
+  // framing error, so a discarded beat that brings the ingress tlast must not end it again, or a
+  // take-back would join the restore list and return its charge a second time.
   beat_end_t beat_end_s1;
   beat_end_t beat_end_s6;
 
   assign beat_end_s1 = '{
           first: beat_s1.first,
-          ends: beat_s1.last || beat_s1.frame_error,
+          ends: (beat_s1.last || beat_s1.frame_error) && !beat_s1.discard,
           frame_error: beat_s1.frame_error,
           mass_quote: beat_s1.msg.header.msg_type == MsgMassQuote,
           track: beat_judged_s1 && beat_s1.msg.header.msg_type == MsgMassQuote,

@@ -1608,6 +1608,7 @@ package ptr_tests_pkg;
   `include "ptr_tests_holds.svh"
   `include "ptr_tests_closure.svh"
   `include "ptr_tests_soak.svh"
+  `include "ptr_tests_restore_fix.svh"
 
   task automatic run_test(string name, ptr_env env);
     case (name)
@@ -1684,6 +1685,7 @@ package ptr_tests_pkg;
       "commit_queue_full": test_commit_queue_full(env);
       "order_side_byte": test_order_side_byte(env);
       "soak": test_soak(env);
+      "restore_reject_framing": test_restore_reject_framing(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask

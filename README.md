@@ -40,18 +40,25 @@ Which tool runs each step, and the tool versions, are written down in
 make lint BUILD=large
 make test BUILD=small SEED=11
 make test BUILD=large TEST=mq_hot_instrument SEED=3
+make test BUILD=small TEST=soak SEED=7 SOAK=long
 make elab
+make coverage formal mutants BUILD=large
 make synth BUILD=large
 make synth BUILD=large TOP=ptr_slot_store
-make formal
-make mutants
+make pnr BUILD=small
+make equiv BUILD=small
+make gate BUILD=small
 ```
 
 `make test` runs every unit test and every top-level test of one build and ends
-with a line `N passed, N failed`. CI runs `bash .ci/run`, which checks the tools
-it needs and installs missing Debian packages, then runs lint, test and elab for
-both builds and the enabled mutants. `make synth` with `TOP` synthesizes one
-unit alone under generic unit constraints.
+with a line `N passed, N failed`. A test listed in `dv/tests/known_failures.list`
+is run and reported but does not fail the target. CI runs `bash .ci/run`, which
+checks the tools it needs and installs missing Debian packages, then runs lint,
+test and elab for both builds, the bounded proofs, coverage of both builds and
+the mutants. `make synth` with `TOP` synthesizes one unit alone under generic
+unit constraints. `make pnr`, `make equiv` and `make gate` run outside CI.
+Which tool runs each step, and the tool versions, are written down in
+`tools/README.rst`.
 
 ## Features that work
 
@@ -61,32 +68,54 @@ unit alone under generic unit constraints.
 - Instrument table with one read per lane per cycle. Every update takes effect
   exactly at its marker, through a pending store per bank with read bypass and
   reuse of a row read in the cycle before.
-- Every static entry check: unknown or restricted instrument, crossed, locked
-  (when configured), quantity, collar (inclusive), two-tier tick, per-side
-  notional from the two-stage multiply.
+- Every static entry check: unknown or restricted instrument, the side byte of
+  an order (SIDE), crossed, locked (when configured), quantity, collar
+  (inclusive), two-tier tick, per-side notional from the two-stage multiply.
 - Account records with mode, the account fence behind a restored message, and
   the open-order table with DUPLICATE, UNKNOWN_ID, a full order set, a report
   copy and write queues shared by both copies.
-- The quote-slot table: 4-way hashed, one lane copy per lane and a report copy,
-  versioned records with split quote and holding parts, one shared write pool
-  with merging and reservations at ingest, forwarding across lanes and beats,
-  CAPACITY on a full set, and slot release.
+- The quote-slot table: 4-way hashed, one lane copy per lane holding the whole
+  quote and a report copy, versioned records with split quote and holding
+  parts, one shared write pool with merging and reservations at ingest,
+  forwarding across lanes and beats, CAPACITY on a full set, slot release, and
+  empty slots taken over by new keys.
 - The one-cycle headroom loop with per-lane corrected headroom, LONG, SHORT and
-  GROSS, replaces judged with the old order taken out, message-level rejects
-  decided a stage ahead, and the undo log that takes back a dropped
-  reject-mode mass quote (quote part only, so positions stay).
+  GROSS, replaces judged with the old order taken out, and message-level
+  rejects decided a stage ahead.
+- The restore of a dropped reject-mode mass quote, a late LENGTH drop and an
+  aborted message: the undo log brings back each slot's whole quote (prices,
+  quantities, multiplier, version, closed flag, notional), two rows per cycle
+  nearest fence first, and keeps positions and open orders. Reports act on a
+  restored quote as on any other, and a report on a quote whose message may
+  still be taken back moves only the position.
 - Execution reports in both packings: quote and single-order fills, cancels,
   exchange rejects and acks, applied at a fixed point between two beats with
-  the in-flight rule, credits into the loop, unknown reports counted.
-- Throttle (session and account buckets in micro-tokens, exact to the cycle)
-  and kill (host, pin and watchdog, three scopes, abort of the open message,
-  one mass cancel per session).
+  the in-flight rule, credits into the loop, unknown and malformed reports
+  counted.
+- Throttle (session and account buckets in micro-tokens, exact to the cycle,
+  refill product over two stages) and kill (host, pin and watchdog, three
+  scopes, refused kill writes answered with SLVERR and counted, abort of the
+  open message, mass cancels in alternating session and account groups within
+  a stated worst-case bound).
 - Neutralize mode with exact latency L, reject-message mode with exact M, drops
   whole, the late-rejection abort, compact reject notices that keep pace with
   the ingress, egress backpressure, and the ingress credit.
 - The audit writer (one record per message into the host ring over the AXI4
   master, drops counted), the statistics counters, the AXI4-Lite register file
   with staging registers, update queue and peek registers.
+
+## Verification
+
+The testbench drives `ptr_top` through its ports only and judges every output
+and every ingress-ready cycle against a transaction-level model written from
+the specification (`doc/testplan.rst`). The exposure invariant (headroom equals
+the gross limit less the sum of slot exposures) is read from the block by peeks
+at the quiet points of every top-level test and checked in the model at every
+quiet point. The `soak` test mixes every message type, reports, updates,
+throttles, kills, framing errors and resets with random ready on every output,
+on fixed seeds in CI and for as long as `SOAK` asks outside it. Mutants, line
+and branch coverage and the bounded proofs are described in `doc/testplan.rst`
+and `doc/microarchitecture.rst`.
 
 ## Measured results
 

@@ -84,8 +84,10 @@ module ptr_slot
       quote_entry_t quote;
       order_entry_t order;
       /* verilator lint_on UNUSEDSIGNAL */
+      logic side_ok;
       quote = quote_entry_t'(beat_s1.data[lane*LaneWidth+:LaneWidth]);
       order = order_entry_t'(beat_s1.data[lane*LaneWidth+:LaneWidth]);
+      side_ok = order.side[7:1] == '0;
       ingest_s1[lane].candidate = beat_judged_s1 && beat_s1.entry_valid[lane];
       ingest_s1[lane].order = beat_order_s1;
       ingest_s1[lane].instrument_ok = quote.instrument < InstrumentCount;
@@ -101,12 +103,14 @@ module ptr_slot
           },
           session: beat_s1.msg.header.session[SessionWidth-1:0]
       };
+      // A side byte other than 0 or 1 leaves both quantities at zero, because
+      // the new order fails SIDE and a replace finds no order
       if (beat_order_s1) begin
         ingest_s1[lane].quantity.order = 1'b1;
-        ingest_s1[lane].quantity.sell  = order.side != '0;
-        if (order.side != '0) begin
+        ingest_s1[lane].quantity.sell  = side_ok && order.side[0];
+        if (side_ok && order.side[0]) begin
           ingest_s1[lane].quantity.ask = order.qty;
-        end else begin
+        end else if (side_ok) begin
           ingest_s1[lane].quantity.bid = order.qty;
         end
       end else begin

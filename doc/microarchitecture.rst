@@ -137,6 +137,17 @@ every cycle. When a store reaches 7 entries we hold the ingress, and the held
 cycle frees every bank. Two more updates can arrive before the hold takes
 effect, so a store never overflows.
 
+The slot path keeps its own account limits for the lookup stage and turns a
+change of a gross limit into a credit for the headroom loop. They sit in two
+one-read, one-write RAMs (``ptr_ram_1r1w``). One holds the mode and the long
+and short limits and is read by header beats, and the other holds the gross
+limits and is read only by updates. An account update is written into both in
+its marker's cycle, so the slot path never holds the framer back. The RAMs
+return the row from before a write of the same cycle, which is why the header
+of the marker's own beat takes the update itself, and why the gross read of
+that cycle gives the old limit for the credit. Account updates on consecutive
+edges, even to one account, therefore each apply at their own marker.
+
 Quote slots and the headroom loop
 ---------------------------------
 

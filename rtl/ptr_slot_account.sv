@@ -1,11 +1,12 @@
 // Account limits of the exposure path
 //
-// The slot table keeps its own copy of each account's mode, limits and gross
-// limit, because it needs them in the lookup stage and must turn a change of
-// the gross limit into a headroom credit. The header read and the read of the
-// old record for that credit each have a copy of their own. An update is
-// written through a one-entry holding register when the header copy is busy,
-// and every read lays the held and the arriving update over the RAM data.
+// The slot table keeps its own copy of each account's mode and limits for the
+// lookup stage, and of the gross limit, which it turns into a headroom credit
+// when an update changes it. Both tables are one-read, one-write RAMs, so an
+// update is written in its marker's cycle whatever the header reads do, and
+// the ingress never has to wait for this unit. The header read takes the
+// arriving update when it names the same account, and the gross read returns
+// the limit from before the update written in its cycle.
 module ptr_slot_account
   import ptr_pkg::*;
   import ptr_cfg_pkg::*;
@@ -24,12 +25,14 @@ module ptr_slot_account
     output logic         account_init_done_o
 );
 
-  localparam int unsigned RecordWidth = $bits(acct_rec_t);
-  localparam int unsigned ReadPortCount = 2;
-  localparam int unsigned PortHeader = 0;
-  localparam int unsigned PortUpdate = 1;
-  localparam int unsigned BankCount = (AccountCount >= 4) ? 4 : 1;
   localparam logic [AccountWidth-1:0] LastAddr = AccountWidth'(AccountCount - 1);
+
+  typedef struct packed {
+    logic valid;
+    acct_mode_e mode;
+    logic [LimitWidth-1:0] short_limit;
+    logic [LimitWidth-1:0] long_limit;
+  } header_rec_t;
 
   typedef struct packed {
     logic valid;
@@ -37,16 +40,27 @@ module ptr_slot_account
     acct_rec_t record;
   } account_write_t;
 
+  // The gross limit has a table of its own
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic header_rec_t header_part(input acct_rec_t record);
+    /* verilator lint_on UNUSEDSIGNAL */
+    header_rec_t part;
+    part.valid = record.valid;
+    part.mode = record.mode;
+    part.short_limit = record.short_limit;
+    part.long_limit = record.long_limit;
+    return part;
+  endfunction
+
   // Init engine
   logic                    init_busy_q;
   logic [AccountWidth-1:0] init_addr_q;
-  logic                    write_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       init_busy_q <= 1'b1;
       init_addr_q <= '0;
-    end else if (init_busy_q && write_ready) begin
+    end else if (init_busy_q) begin
       init_busy_q <= init_addr_q != LastAddr;
       init_addr_q <= init_addr_q + 1'b1;
     end
@@ -62,115 +76,102 @@ module ptr_slot_account
   assign update_s1.addr = AccountWidth'(ing_account_update_s1_i.index);
   assign update_s1.record = decode_acct(ing_account_update_s1_i);
 
-  // Holding register and write choice
-  logic           held_valid_q;
-  account_write_t held_q;
+  // Write choice, the init engine first
   account_write_t write;
-  logic           write_held;
-  logic           write_update;
 
   always_comb begin
-    write_held   = 1'b0;
-    write_update = 1'b0;
-    write        = '0;
+    write = '0;
     if (init_busy_q) begin
       write.valid = 1'b1;
       write.addr  = init_addr_q;
-    end else if (held_valid_q) begin
-      write = held_q;
-      write.valid = 1'b1;
-      write_held = write_ready;
     end else if (update_s1.valid) begin
       write = update_s1;
-      write_update = write_ready;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      held_valid_q <= 1'b0;
-    end else if (update_s1.valid && !write_update) begin
-      held_valid_q <= 1'b1;
-    end else if (write_held) begin
-      held_valid_q <= 1'b0;
-    end
-  end
+  assign account_ing_update_ready_o = !init_busy_q;
 
-  always_ff @(posedge clk_i) begin
-    if (update_s1.valid && !write_update) begin
-      held_q <= update_s1;
-    end
-  end
+  // Header records
+  logic        header_read_s1;
+  header_rec_t header_rdata_s2;
 
-  // The ingress pops an update only when the holding register is free and no
-  // update is arriving, so an arriving update always finds it empty
-  assign account_ing_update_ready_o = !init_busy_q && !held_valid_q && !update_s1.valid;
+  assign header_read_s1 = slot_account_read_s1_i && !init_busy_q;
 
-  // Records
-  logic [ReadPortCount-1:0]                   read_request;
-  logic [ReadPortCount-1:0][AccountWidth-1:0] read_addr;
-  logic [ReadPortCount-1:0][ RecordWidth-1:0] read_data;
-
-  assign read_request[PortHeader] = slot_account_read_s1_i && !init_busy_q;
-  assign read_addr[PortHeader]    = slot_account_addr_s1_i;
-  assign read_request[PortUpdate] = update_s1.valid && !init_busy_q;
-  assign read_addr[PortUpdate]    = update_s1.addr;
-
-  ptr_ram_nr1w #(
-      .Depth    (AccountCount),
-      .Width    (RecordWidth),
-      .ReadPorts(ReadPortCount),
-      .Banks    (BankCount)
-  ) u_records (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .rd_req_i  (read_request),
-      .rd_addr_i (read_addr),
-      .rd_data_o (read_data),
-      .wr_valid_i(write.valid),
-      .wr_ready_o(write_ready),
-      .wr_addr_i (write.addr),
-      .wr_data_i (write.record)
+  ptr_ram_1r1w #(
+      .Depth(AccountCount),
+      .Width($bits(header_rec_t))
+  ) u_headers (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .rd_req_i (header_read_s1),
+      .rd_addr_i(slot_account_addr_s1_i),
+      .rd_data_o(header_rdata_s2),
+      .wr_req_i (write.valid),
+      .wr_addr_i(write.addr),
+      .wr_data_i(header_part(write.record))
   );
 
-  // Header bypass, the arriving update first, then the held one
-  logic      header_bypass_s2;
-  acct_rec_t header_bypass_record_s2;
+  // Header bypass. The RAM returns the row from before a write of the same
+  // cycle, so the header of the marker's own beat takes the update itself.
+  logic        header_bypass_s2;
+  header_rec_t header_bypass_record_s2;
+  header_rec_t header_record_s2;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       header_bypass_s2 <= 1'b0;
     end else if (slot_account_read_s1_i) begin
-      header_bypass_s2 <= (update_s1.valid && update_s1.addr == slot_account_addr_s1_i)
-          || (held_valid_q && held_q.addr == slot_account_addr_s1_i);
+      header_bypass_s2 <= update_s1.valid && update_s1.addr == slot_account_addr_s1_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (slot_account_read_s1_i) begin
-      if (update_s1.valid && update_s1.addr == slot_account_addr_s1_i) begin
-        header_bypass_record_s2 <= update_s1.record;
-      end else begin
-        header_bypass_record_s2 <= held_q.record;
-      end
+    if (slot_account_read_s1_i && update_s1.valid) begin
+      header_bypass_record_s2 <= header_part(update_s1.record);
     end
   end
 
-  assign account_slot_record_s2_o = header_bypass_s2 ? header_bypass_record_s2 :
-      acct_rec_t'(read_data[PortHeader]);
+  assign header_record_s2 = header_bypass_s2 ? header_bypass_record_s2 : header_rdata_s2;
 
-  // Gross limit credit. The old record comes from the update copy, which has
-  // seen every earlier update because the holding register is empty here.
+  always_comb begin
+    account_slot_record_s2_o             = '0;
+    account_slot_record_s2_o.valid       = header_record_s2.valid;
+    account_slot_record_s2_o.mode        = header_record_s2.mode;
+    account_slot_record_s2_o.short_limit = header_record_s2.short_limit;
+    account_slot_record_s2_o.long_limit  = header_record_s2.long_limit;
+  end
+
+  // Gross limits. The read of the update's own row in its cycle returns the
+  // old limit, and every earlier update has already been written.
+  logic                     gross_read_s1;
+  logic [HeadroomWidth-1:0] update_old_gross_s2;
+
+  assign gross_read_s1 = update_s1.valid && !init_busy_q;
+
+  ptr_ram_1r1w #(
+      .Depth(AccountCount),
+      .Width(HeadroomWidth)
+  ) u_gross (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .rd_req_i (gross_read_s1),
+      .rd_addr_i(update_s1.addr),
+      .rd_data_o(update_old_gross_s2),
+      .wr_req_i (write.valid),
+      .wr_addr_i(write.addr),
+      .wr_data_i(write.record.gross_limit)
+  );
+
+  // Gross limit credit
   logic                     update_valid_s2;
   logic [ AccountWidth-1:0] update_addr_s2;
   logic [HeadroomWidth-1:0] update_gross_s2;
-  logic [HeadroomWidth-1:0] update_old_gross_s2;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       update_valid_s2 <= 1'b0;
     end else begin
-      update_valid_s2 <= update_s1.valid && !init_busy_q;
+      update_valid_s2 <= gross_read_s1;
     end
   end
 
@@ -180,8 +181,6 @@ module ptr_slot_account
       update_gross_s2 <= update_s1.record.gross_limit;
     end
   end
-
-  assign update_old_gross_s2 = HeadroomWidth'(read_data[PortUpdate]);
 
   // The credit reaches the loop in cycle 4 of the marker's beat, the sum
   // cycle of the first beat the update applies to. A cycle earlier it would

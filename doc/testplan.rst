@@ -138,9 +138,6 @@ counts every prediction that was not exact.
   including messages later rejected for a kill, a throttle or a fence.
 * A direct register written while a message is open applies in a free order
   to that message's entries.
-* The instrument store hold of ingress ready is not modeled. The test of that
-  hold pauses the model's ready check for its window and checks every stall
-  of it against the rule itself.
 
 Tests
 -----
@@ -303,9 +300,10 @@ update_during_long_hot                  band updates during a 256-entry message 
                                         between back-to-back quotes on the updated     ``UPDATES_APPLIED``
                                         instrument at full load
 restore_fill_window                     a fill for a restored row taken at every edge  position only before the row's restore
-                                        from 9 before a doomed reject-mode message's   write, the old quote filled from a write
-                                        last beat to 2 past its fence, for its first   at ``r + 12`` on, the write edge worked
-                                        and its seventh row                            out from the restore timing rule
+                                        from 9 before a doomed 32-entry reject-mode    write, the old quote filled once that
+                                        message's last beat to 2 past its fence, for   write comes at or before ``r + 9``, the
+                                        the row its restore writes last and the one    write edge worked out from the restore
+                                        it writes first                                timing rule
 restore_created_slot_holdings           slots created by a reject-mode drop and by an  empty closed quote with the position and
                                         abort and given a position meanwhile, one left the open order kept, slot freed by the
                                         with nothing, and an order's slot quoted by a  report that zeroes it, an empty slot's
@@ -323,8 +321,9 @@ side_byte_values                        side bytes 0, 1, 2 and 255 on new orders
                                         cancel of a dropped order, in both modes       touched, ``REPORTS_UNKNOWN``
 kill_all_scopes_full_load               refused ``KILL`` writes, then two account      SLVERR and ``KILLS_REFUSED``, no kill
                                         kills, a kill of every session and the         state change, one mass cancel per account
-                                        all-scope kill at full load, then the unkill   and session, the first kill's bound, the
-                                        of every scope                                 latest mass cancel logged
+                                        all-scope kill at full load, then the unkill   and session, the first kill's bound and
+                                        of every scope                                 the worst-case bounds of every kill, each
+                                                                                       cancel's delay logged
 hold_write_pool                         256-entry messages cycling over 4 x LaneCount  no hold just under, stalls exactly at
                                         + 8 and + 9 slots of one bank                  +14 to +16 (large) or +21 to +23 (small)
                                                                                        from the first beat just over
@@ -339,6 +338,10 @@ hold_kill_cancels                       an account kill during one-beat messages
                                         during a message open at the kill              from ``k + 7``, or from ``k + 8`` behind
                                                                                        the aborted message
 ================================ ====== ============================================== ===========================================
+
+The instrument store hold cannot be reached in the small build. Its lane is
+idle in the header beat of every message, so it writes each bank's oldest
+update once per message, and updates are applied at most once per message.
 
 Planned tests
 -------------
@@ -360,3 +363,43 @@ Running the tests
 ``--timing``, which is used for coverage. Its sources need a default time
 scale of 1 ns / 1 ps for the files that set none, as the simulator commands
 in tools/ already give.
+
+Soak test
+---------
+
+``soak`` is one long random run that mixes everything the gate sees: mass
+quotes of 1 to 256 entries, new orders (some with a side byte past 1),
+cancels, replaces and mass cancels of accounts in both modes, header, framing
+and sequence faults, execution reports (acks, fills of live and older versions,
+cancels, exchange rejects and unknown or malformed reports) after random
+delays, table updates of every kind, throttle buckets with the time source
+stepping both ways, kills and unkills from the host, the pin and the watchdog,
+refused kill writes, and resets in mid-traffic, with random ready on egress,
+notices and the audit bus. The model judges every output and every
+ingress-ready cycle, and at every quiet point the test reaches the exposure
+invariant is peeked for some of the run's accounts, and for all of them at the
+end.
+
+The run is cut into epochs. Each seed draws its instruments and accounts once,
+and every epoch draws its message mix, gaps, ready rates and report rates again
+and brings one or two events (a kill, a reset, a direct register write, or a
+throttle storm). CI runs the seeds given in the test list, which keep the test
+within about two minutes of simulation per build. ``make test TEST=soak SEED=n
+SOAK=long`` runs one seed for 150 epochs, and ``SOAK=<epochs>`` sets the length
+(raise ``TEST_TIMEOUT`` with it).
+
+To keep every verdict predictable, the test keeps some cases apart that the
+specification leaves open or the model does not follow yet:
+
+* Quote reports go only to accounts that stay in neutralize mode and never see
+  a framing error, so no quote report meets a restore.
+* Orders that the host may replace get no exchange report until the epoch ends,
+  so no single-order report falls in a replace's window.
+* Direct registers are written between messages, traffic pauses around every
+  unkill, and only one kill is active at a time, after the mass cancels of the
+  previous one have left.
+* No message is open from a kill to its abort edge ``k + 8``, because the soak
+  has not yet been checked against the model's abort of a message that starts
+  after ``k`` or of a beat taken at ``k + 8``. Kill aborts are covered by the
+  kill tests.
+* Account updates wait for an empty update queue.

@@ -123,24 +123,25 @@ and `doc/microarchitecture.rst`.
 |---|---|---|---|
 | L, neutralize mode | at most 24, fixed | 12 in every message, both builds | `make test TEST=latency_full_load` |
 | M, reject-message mode | at most 6, fixed | 6 in every message, both builds | `make test TEST=latency_full_load` |
-| ingress stall at full load, egress ready | 0 cycles | 0, both builds, also with reports at full rate and fills on a hot slot | `make test TEST=latency_full_load`, `TEST=mq_hot_instrument`, `TEST=reports_full_rate`, `TEST=mq_hot_instrument_fills` |
-| worst setup slack at 320 MHz, slow corner, large | 0 or more | −14 ps by the layout estimate, −732 ps on the netlist as written | `make synth BUILD=large` |
-| worst setup slack at 320 MHz, slow corner, small | 0 or more | +47 ps by the layout estimate, −1,387 ps on the netlist as written | `make synth BUILD=small` |
-| registers, large | at most 300,000 | 195,577 (was 815,370) | `make synth BUILD=large` |
-| size, large | | 2,346,973 cells, 11,726 macros, 5.45 mm² | `make synth BUILD=large` |
-| size, small | | 537,278 cells (87,661 registers, 742 macros), 0.45 mm² | `make synth BUILD=small` |
-| quote-slot store alone, large | | 33,842 registers, 30,024 of them in the write pool | `make synth BUILD=large TOP=ptr_slot_store` |
-| mutants | every row killed or waived | 37 killed, 1 waived (M0049) | `make mutants` |
-| bounded proofs | pass | headroom loop, depth 4 (four lanes) and 6 (two lanes) | `make formal` |
+| ingress stall at full load, egress ready | 0 cycles | 0, both builds, also with reports at full rate, fills on a hot slot and every message rejected | `make test TEST=latency_full_load`, `TEST=mq_hot_instrument`, `TEST=reports_full_rate`, `TEST=mq_hot_instrument_fills`, `TEST=notices_keep_pace` |
+| mass cancel after a kill, egress ready | a fixed bound | within k + 30 (session scope) and k + 282 (account scope) small, k + 48 and k + 16,416 large, as the specification's section "Kill" gives | `make test TEST=kill_all_scopes_full_load` |
+| worst setup slack at 320 MHz, slow corner, small | 0 or more | +72.6 ps by the layout estimate, −403.9 ps on the netlist as written | `make synth BUILD=small` |
+| worst setup slack at 320 MHz, slow corner, large | 0 or more | not measured on the present design (see Known issues) | `make synth BUILD=large` |
+| registers, large | at most 300,000 | 195,577, measured before the present design | `make synth BUILD=large` |
+| size, small | | 568,279 cells (90,340 registers, 258 macros), 0.571 mm², 0.488 mm² of it macros | `make synth BUILD=small` |
+| size, large | | 2,926 macros, 8.10 mm² of macros, computed from the elaborated design, not synthesized | see `doc/microarchitecture.rst`, "Macro tiling" |
+| line and branch coverage of `rtl/`, small | 90% each | 98.99% lines, 98.30% branches, 124 of 125 cover bins | `make coverage BUILD=small` |
+| line and branch coverage of `rtl/`, large | 90% each | 98.92% lines, 98.45% branches, 123 of 125 cover bins | `make coverage BUILD=large` |
+| mutants | every row killed, at most two waived | 67 killed, 1 waived (M0049) | `make mutants` |
+| bounded proofs | pass | headroom selection at depth 4 (four lanes) and 6 (two lanes), slot table forwarding at depth 6 (one lane) | `make formal` |
 
-The synthesis figures were taken on the design as merged before the last fix
-to the undo log, which only narrows the undo rows. Synthesis reads the whole design at full size with the
-RAMs as ASAP7 macros. Its layout estimate counts wires, the clock tree and port
-buffers, and the netlist figure times the unbuffered netlist with an ideal
-clock. The worst estimated path of the large build is the throttle's refill
-multiply, and the worst netlist paths are wide address nets that fan out to
-many small macros (throttle account buckets, the write pool into the slot
-banks). Place and route has not been run.
+The small-build synthesis figures are of the design before the last two fixes
+(the slot path's own account records and the single take-back per message).
+Synthesis reads the whole design at full size with the RAMs as ASAP7 macros.
+Its layout estimate counts wires, the clock tree and port buffers, and the
+netlist figure times the unbuffered netlist with an ideal clock, so wide
+address nets into the macros look slow there. The coverage and mutant figures
+were taken before the last merges and are rerun by CI.
 
 Message rates follow from one message start per beat. In the large build a
 cancel carries 41 Gb/s of payload, a single order 82 Gb/s and a mass quote of
@@ -149,56 +150,66 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
 
 ## Known issues
 
-- The large build misses 320 MHz by 14 ps by the layout estimate and by 732 ps
-  on the netlist as written (`make synth BUILD=large`). Two attempts in RTL
-  took the headroom loop off the worst path (message-level rejects decided a
-  stage ahead, all gross compares of select made at once). The worst estimated
-  path is now the throttle's refill multiply, and the worst netlist paths are
-  wide address nets into many small macros, which layout buffers.
-- The large build places 11,726 macros (5.13 mm² of macro area), because each
-  slot way is split into quote and holding RAMs and the report copy keeps whole
-  records. Layout at full size is not practical, so place and route will run
-  the large build at reduced table sizes. The small build has 742 macros (was
-  210) for the same reasons.
-- Synthesis warns that `ptr_ord` reads `report_write` inside a function
-  without an argument, and that `ptr_fence` and `ptr_dec_ntc` each have a read
-  that can pass the end of its array. Simulation and the netlist can differ
-  there, and no test isolates it yet.
-- A restored quote keeps its live quantities and notional, but its prices,
-  multiplier and version read 0, because the undo log is filled from the lane
-  copies. Reports cannot act on it until the slot is next quoted (the
-  specification's section "Restore" states the rule).
-- `notices_keep_pace` (small) fails: restores run one row per cycle, one after
-  another, so the restore of a short reject-mode drop that waits behind the
-  restore of a 38- or 40-entry drop misses its fence end and holds the ingress
-  for 14 cycles. The restore rule of "Ingress ready" allows that hold, and its
-  promise of no hold with every message rejected forbids it. A faster restore
-  walk, with matching write-pool rules, would remove it.
-- A report that acts on the live version of a quote whose message is later
-  taken back (only an aborted neutralize message) returns that notional twice,
-  so headroom is overstated for that account. No test covers it yet.
+- The large build's timing is not measured on the present design. Its full
+  synthesis (`make synth BUILD=large`) ran out of memory on a shared machine.
+  The last full figure, before the throttle's refill product was split over
+  two cycles, was −14 ps by the layout estimate. The throttle alone now meets
+  with +18.7 ps (`make synth BUILD=large TOP=ptr_thr`).
+- The large build's macro count (2,926) and macro area (8.10 mm²) are
+  computed, not synthesized, and the new tiling raises macro area by about
+  half in both builds in exchange for a third of the macros.
+- `make pnr BUILD=small` has not finished. One run on a loaded machine stopped
+  in global placement after 17 minutes of floorplan and 27 of macro
+  placement, so there are no routing, DRC or per-corner slack figures yet.
+  `make pnr BUILD=large` at reduced table sizes has not been run.
+- `make equiv BUILD=small` gave no answer within its 3,600 s budget, so it
+  fails. Synthesis removed four account-record macros whose data nothing
+  reads, so the reference and the netlist do not pair there.
+- `make gate BUILD=small` passes `squashed_beat_long_short` on the
+  synthesized netlist. Its reset check found `egr_tlast_o`, `ntc_tlast_o` and
+  `aud_wlast_o` unknown after reset. They are now held low while their valid
+  is low, and the reset check has not been rerun since.
+- `soak` seeds 2 and 5 of the small build fail: ingress ready stays high in
+  cycles where the model counts the write pool above 17, during the restore of
+  a long reject-mode drop. Design or model is not yet traced.
+- Under Verilator, which `make coverage` runs, `ptr_ord` (small), `ptr_aud`
+  (both builds) and `random_traffic` (large) fail while they pass under the
+  simulator of `make test`. `random_traffic` then reads `REPORTS_UNKNOWN` one
+  above the model, a real disagreement not yet traced. They are listed in
+  `dv/tests/known_failures_verilator.list` and their coverage is left out.
+- `make coverage` takes far longer than the rest of CI (about 36 minutes small
+  and 60 large on a loaded machine), so CI runs past the half-hour aim.
+- The slot forwarding proof covers the table copies and the write pool of
+  `ptr_slot_store` with one lane. The forwarding inside the resolve and write
+  stages of the slot path is checked in simulation only. The headroom proof
+  uses notionals of 0 or 1.
+- The model still has no exact edge for the zero-keep beat of a kill abort
+  and its notice, for when an unkill reaches new messages, or for a report's
+  slot write (its pool check pauses 24 edges after each report). Counters are
+  not compared after a kill, and audit times of injected mass cancels are not
+  predicted.
+- The soak keeps some cases apart: quote reports go only to neutralize
+  accounts without framing errors, direct registers are written between
+  messages, one kill is active at a time and no message is open from a kill to
+  k + 8, and account updates wait for an empty update queue.
+- Design-review covers still planned: row 16 (alternating-account credits),
+  W-2 (reports at beats r + 12 to r + 15), W-3 (reports streaming into a bank)
+  and W-4 (a hot slot bank), and rows 15 and 17 wait for `make pnr` and the
+  large synthesis above.
+- Two mass quotes of one account in two sessions with the same sequence bits
+  make a report on either quote move only the position while one is
+  undecided, which the specification allows and which overstates exposure.
+- An account kill's mass cancels may take up to k + 16,416 edges in the large
+  build (about 51 µs), and an account killed again while its own cancels go
+  out sends them again.
 - A replace within two beats of its own order, or of a report on that order,
-  is rejected with UNKNOWN_ID (a conservative rule in the specification). A
-  replace must keep its order's instrument and side.
-- `ptr_ord` takes the side from bit 0 of the side byte, while the lanes and the
-  slot path treat any nonzero byte as a sell, so a replace of an order sent
-  with side byte 2 is rejected with UNKNOWN_ID.
-- The reference model does not yet follow the replace window against reports,
-  the mass-cancel waiting rules, the open-order bank hold or the instrument
-  store hold, so tests keep those cases apart or accept them unchecked.
-- The edges at which the report copy is read for reports and peeks are not
-  specified, so the write-pool hold cannot be predicted exactly while reports
-  or peeks touch a bank (design review W-3), and the model's pool check pauses
-  then.
-- Two account updates on consecutive edges can apply later than the marker
-  rule, because the account units can decline an update in the cycle after
-  another. No test covers it.
-- The mass-cancel bound holds only when no other kill's cancels are waiting,
-  and kills of accounts at or above the account count are ignored.
+  is rejected with UNKNOWN_ID (a conservative rule in the specification).
+- The slot path keeps its own copy of the account records that `ptr_acct`
+  keeps, and `ptr_acct` stores 130-bit records of which it reads only the
+  valid and mode bits.
+- No top-level test sends an audit error response, and which beat a kill
+  abort flags when a beat arrives at k + 7 or k + 8 is not pinned down by a
+  test.
 - Mutant M0049 is waived: the audit writer's restart clears the halt flag at
-  the first edge after reset, before its record FIFO can hand over a record, so
-  no record sees the flag's reset value. This is reasoned, not proved.
-- Coverage and place and route (`make coverage`, `make pnr`) are not built and
-  fail with a message. `make formal` proves only the headroom loop, bounded at
-  depth 4 (four lanes) and 6 (two lanes) on arithmetic narrowed to 8 bits, and
-  takes about 11 minutes, so CI does not run it yet.
+  the first edge after reset, before its record FIFO can hand over a record,
+  so no record sees the flag's reset value. This is reasoned, not proved.

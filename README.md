@@ -165,10 +165,12 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
 - `make equiv BUILD=small` gave no answer within its 3,600 s budget, so it
   fails. Synthesis removed four account-record macros whose data nothing
   reads, so the reference and the netlist do not pair there.
-- `make gate BUILD=small` passes `squashed_beat_long_short` on the
-  synthesized netlist. Its reset check found `egr_tlast_o`, `ntc_tlast_o` and
-  `aud_wlast_o` unknown after reset. They are now held low while their valid
-  is low, and the reset check has not been rerun since.
+- `make gate BUILD=small` passes its reset check (every valid, ready, last
+  and response known after reset from unknown values) and
+  `squashed_beat_long_short`, which has traffic of both account modes, on the
+  synthesized netlist of the design before the last two fixes. The check found
+  `egr_tlast_o`, `ntc_tlast_o` and `aud_wlast_o` unknown after reset before
+  they were held low while their valid is low.
 - `soak` seeds 2 and 5 of the small build fail: ingress ready stays high in
   cycles where the model counts the write pool above 17, during the restore of
   a long reject-mode drop. Design or model is not yet traced.

@@ -134,9 +134,12 @@ and `doc/microarchitecture.rst`.
 | line and branch coverage of `rtl/`, large | 90% each | 98.92% lines, 98.45% branches, 123 of 125 cover bins | `make coverage BUILD=large` |
 | mutants | every row killed, at most two waived | 67 killed, 1 waived (M0049) | `make mutants` |
 | bounded proofs | pass | headroom selection at depth 4 (four lanes) and 6 (two lanes), slot table forwarding at depth 6 (one lane) | `make formal` |
+| gate level, small | control outputs known after reset from unknown values; one test with both account modes passes | both pass (reset check 73 s, `squashed_beat_long_short` 86 s) | `make gate BUILD=small` |
 
-The small-build synthesis figures are of the design before the last two fixes
-(the slot path's own account records and the single take-back per message).
+The small-build synthesis and gate-level figures are of the design before the
+last two fixes (the slot path's own account records and the single take-back
+per message). Before the valid-gated last outputs, the reset check found
+`egr_tlast_o`, `ntc_tlast_o` and `aud_wlast_o` unknown after reset.
 Synthesis reads the whole design at full size with the RAMs as ASAP7 macros.
 Its layout estimate counts wires, the clock tree and port buffers, and the
 netlist figure times the unbuffered netlist with an ideal clock, so wide
@@ -165,12 +168,6 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
 - `make equiv BUILD=small` gave no answer within its 3,600 s budget, so it
   fails. Synthesis removed four account-record macros whose data nothing
   reads, so the reference and the netlist do not pair there.
-- `make gate BUILD=small` passes its reset check (every valid, ready, last
-  and response known after reset from unknown values) and
-  `squashed_beat_long_short`, which has traffic of both account modes, on the
-  synthesized netlist of the design before the last two fixes. The check found
-  `egr_tlast_o`, `ntc_tlast_o` and `aud_wlast_o` unknown after reset before
-  they were held low while their valid is low.
 - `soak` seeds 2 and 5 of the small build fail: ingress ready stays high in
   cycles where the model counts the write pool above 17, during the restore of
   a long reject-mode drop. Design or model is not yet traced.

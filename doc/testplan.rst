@@ -99,43 +99,27 @@ Checks made in every test
 What the model does not predict
 -------------------------------
 
-The model is serial and judges every message exactly, with a few exceptions
-where the specification leaves the timing or the mapping open. The tests
-either stay clear of these cases or check them in their own way, and the log
+The model is serial and judges every message exactly. It predicts ingress
+ready cycle by cycle, including every hold of the specification's section
+"Ingress ready", the restore list and its writes, the mass-cancel groups and
+the write pool with report, peek and restore traffic. A few cases remain where
+the specification gives a deadline or a free order rather than an edge. The
+tests either stay clear of them or check them in their own way, and the log
 counts every prediction that was not exact.
 
-* The replay of a restore has no specified length. A quote report applied
-  on a slot of a restored message before its fence ends is not predicted
-  exactly, and the log counts it.
-* A beat at ``r + 9`` or ``r + 10`` that names the very key whose slot a report
-  freed at ``r`` is taken to find its own way again. The specification only
-  says that such a beat finds the way taken.
-* The edge at which an unkill reaches new messages is not specified. A message
-  that starts within four edges of an unkill is not predicted exactly. Kills
-  are exact, and a message whose first beat is accepted before ``k + 4`` is
-  judged without the kill.
 * A kill abort and its extra zero-keep beat have a deadline, not an exact
   edge. The model takes the abort as revealed at edge ``k + 8``, so a beat of
   the message taken at that edge leaves with the abort flag, and when the
   message's last beat came earlier it leaves unchanged and the zero-keep beat
   follows.
-* The injected mass cancels have a deadline, not an exact edge. The model
-  injects them at the first edge after the abort at which the ingress is held,
-  while the rest of an aborted message may still be discarded behind them,
-  because their bound does not wait for that message's ``tlast``.
-* Audit records are predicted per message, but which of them the gate drops
-  for a full record FIFO is not, so the audit check counts the records that
-  the ring lacks instead. The tests enable the ring with no traffic in flight.
-* Open-order sets and quote-slot sets are predicted exactly from the
-  specification's hashes. Orders and slots leave their tables only through
-  execution reports (and a restore frees the slots its message created), so a
-  test that fills a set knows which entry finds it full. A way freed by a
-  report at ``r`` counts as taken for beats accepted before ``r + 11``.
-* Reports are applied between the beats accepted at ``r + 8`` and ``r + 9``,
-  and a quote report meets the in-flight rule when a quote entry of a beat at
-  ``r + 7`` or ``r + 8`` touched its slot. The model records those touches for
-  every mass quote that passed the framer with a configured account,
-  including messages later rejected for a kill, a throttle or a fence.
+* The edge at which an unkill reaches new messages is not specified. A message
+  that starts within four edges of an unkill is not predicted exactly. Kills
+  are exact, and a message whose first beat is accepted before ``k + 4`` is
+  judged without the kill.
+* The edge of a report's own slot write is not specified, so the write-pool
+  check pauses for 24 edges after each report.
+* The statistics counters are not compared after a kill, and the audit times
+  of injected mass cancels are not predicted.
 * A direct register written while a message is open applies in a free order
   to that message's entries.
 

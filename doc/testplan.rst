@@ -120,6 +120,10 @@ counts every prediction that was not exact.
   check pauses for 24 edges after each report.
 * The statistics counters are not compared after a kill, and the audit times
   of injected mass cancels are not predicted.
+* Audit records are predicted per message, but which of them the gate drops
+  for a full record FIFO is not, so the model reads ``AUDIT_HEAD`` and
+  ``AUDIT_DROPS`` without comparing them, and the audit tests count the
+  records that the ring lacks instead.
 * A direct register written while a message is open applies in a free order
   to that message's entries.
 

@@ -339,7 +339,7 @@ virtual class ptr_model_entry extends ptr_model_state;
         pool_write_t pool_write;
         pool_write.key  = row.keys[i];
         pool_write.bank = int'(slot_key_set(row.keys[i]) & (SlotBankCount - 1));
-        pool.writes_at[w].push_back(pool_write);
+        pool.restore_write(w, pool_write);
         write.takeback = back.id;
         write.key = row.keys[i];
         write.prior = row.priors[i];

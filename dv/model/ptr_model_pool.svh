@@ -69,6 +69,11 @@ class ptr_model_pool;
     foreach (writes[i]) writes_at[t+WriteDelay].push_back(writes[i]);
   endfunction
 
+  // A restore write that lands at edge w
+  function void restore_write(longint w, pool_write_t write);
+    writes_at[w].push_back(write);
+  endfunction
+
   function bit lane_reads_bank(longint t, int lane, int bank);
     if (!reads_at.exists(t)) return 1'b0;
     return reads_at[t][lane] == bank;

@@ -161,10 +161,16 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
 - The large build's macro count (2,926) and macro area (8.10 mm²) are
   computed, not synthesized, and the new tiling raises macro area by about
   half in both builds in exchange for a third of the macros.
-- `make pnr BUILD=small` has not finished. One run on a loaded machine stopped
-  in global placement after 17 minutes of floorplan and 27 of macro
-  placement, so there are no routing, DRC or per-corner slack figures yet.
-  `make pnr BUILD=large` at reduced table sizes has not been run.
+- `make pnr BUILD=small` has not finished in two runs. The first, on a
+  loaded machine, stopped in global placement. The second, on the design
+  before the last two fixes, placed the whole small build on a die of
+  1,143 um square at 47% utilization and reached clock tree synthesis after
+  about 40 minutes, when the session's time ran out. After detailed placement
+  its worst setup slack at the slow corner was −1,761 ps (total −9,194 ns), on
+  the path from the write pool's pending bits to the resolve stage's row
+  record, so the pool overlay on the lane reads needs another pipeline cut.
+  There are no routing, DRC or hold figures yet, and `make pnr BUILD=large` at
+  reduced table sizes has not been run.
 - `make equiv BUILD=small` gave no answer within its 3,600 s budget, so it
   fails. Synthesis removed four account-record macros whose data nothing
   reads, so the reference and the netlist do not pair there.

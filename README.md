@@ -126,6 +126,7 @@ and `doc/microarchitecture.rst`.
 | ingress stall at full load, egress ready | 0 cycles | 0, both builds, also with reports at full rate, fills on a hot slot and every message rejected | `make test TEST=latency_full_load`, `TEST=mq_hot_instrument`, `TEST=reports_full_rate`, `TEST=mq_hot_instrument_fills`, `TEST=notices_keep_pace` |
 | mass cancel after a kill, egress ready | a fixed bound | within k + 30 (session scope) and k + 282 (account scope) small, k + 48 and k + 16,416 large, as the specification's section "Kill" gives | `make test TEST=kill_all_scopes_full_load` |
 | worst setup slack at 320 MHz, slow corner, small | 0 or more | +72.6 ps by the layout estimate, −403.9 ps on the netlist as written | `make synth BUILD=small` |
+| worst setup slack at 320 MHz, slow corner, small, after detailed placement | 0 or more | −1,761 ps (the layout stopped before clock tree synthesis finished) | `make pnr BUILD=small` |
 | worst setup slack at 320 MHz, slow corner, large | 0 or more | not measured on the present design (see Known issues) | `make synth BUILD=large` |
 | registers, large | at most 300,000 | 195,577, measured before the present design | `make synth BUILD=large` |
 | size, small | | 568,279 cells (90,340 registers, 258 macros), 0.571 mm², 0.488 mm² of it macros | `make synth BUILD=small` |

@@ -166,7 +166,7 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   loaded machine, stopped in global placement. The second, on the design
   before the last two fixes, placed the whole small build on a die of
   1,143 um square at 47% utilization and reached clock tree synthesis after
-  about 40 minutes, when the session's time ran out. After detailed placement
+  about 40 minutes, when the run was stopped. After detailed placement
   its worst setup slack at the slow corner was −1,761 ps (total −9,194 ns), on
   the path from the write pool's pending bits to the resolve stage's row
   record, so the pool overlay on the lane reads needs another pipeline cut.

@@ -131,7 +131,7 @@ and `doc/microarchitecture.rst`.
 | registers, large | at most 300,000 | 195,577, measured before the present design | `make synth BUILD=large` |
 | size, small | | 568,279 cells (90,340 registers, 258 macros), 0.571 mm², 0.488 mm² of it macros | `make synth BUILD=small` |
 | size, large | | 2,926 macros, 8.10 mm² of macros, computed from the elaborated design, not synthesized | see `doc/microarchitecture.rst`, "Macro tiling" |
-| line and branch coverage of `rtl/`, small | 90% each | 98.99% lines, 98.30% branches, 124 of 125 cover bins | `make coverage BUILD=small` |
+| line and branch coverage of `rtl/`, small | 90% each | 99.22% lines, 98.50% branches, 125 of 125 cover bins | `make coverage BUILD=small` |
 | line and branch coverage of `rtl/`, large | 90% each | 98.92% lines, 98.45% branches, 123 of 125 cover bins | `make coverage BUILD=large` |
 | mutants | every row killed, at most two waived | 67 killed, 1 waived (M0049) | `make mutants` |
 | bounded proofs | pass | headroom selection at depth 4 (four lanes) and 6 (two lanes), slot table forwarding at depth 6 (one lane) | `make formal` |
@@ -179,9 +179,12 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   cycles where the model counts the write pool above 17, during the restore of
   a long reject-mode drop. Design or model is not yet traced.
 - Under Verilator, which `make coverage` runs, `ptr_ord` (small), `ptr_aud`
-  (both builds) and `random_traffic` (large) fail while they pass under the
-  simulator of `make test`. `random_traffic` then reads `REPORTS_UNKNOWN` one
-  above the model, a real disagreement not yet traced. They are listed in
+  (both builds), `random_traffic` (large), `kill_all_scopes_full_load` and
+  `soak` (small) fail while they pass under the simulator of `make test`.
+  Verilator's random stream gives them other stimuli, and the top-level ones
+  then disagree with the model: `REPORTS_UNKNOWN` one above the model, a
+  notice beat, and ingress ready against the write-pool count, as in the soak
+  seeds above. None is traced yet. They are listed in
   `dv/tests/known_failures_verilator.list` and their coverage is left out.
 - `make coverage` takes far longer than the rest of CI (about 36 minutes small
   and 60 large on a loaded machine), so CI runs past the half-hour aim.

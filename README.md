@@ -132,8 +132,8 @@ and `doc/microarchitecture.rst`.
 | size, small | | 568,279 cells (90,340 registers, 258 macros), 0.571 mm², 0.488 mm² of it macros | `make synth BUILD=small` |
 | size, large | | 2,926 macros, 8.10 mm² of macros, computed from the elaborated design, not synthesized | see `doc/microarchitecture.rst`, "Macro tiling" |
 | line and branch coverage of `rtl/`, small | 90% each | 99.22% lines, 98.50% branches, 125 of 125 cover bins | `make coverage BUILD=small` |
-| line and branch coverage of `rtl/`, large | 90% each | 98.92% lines, 98.45% branches, 123 of 125 cover bins | `make coverage BUILD=large` |
-| mutants | every row killed, at most two waived | 67 killed, 1 waived (M0049) | `make mutants` |
+| line and branch coverage of `rtl/`, large | 90% each | 99.20% lines, 98.63% branches, 125 of 125 cover bins | `make coverage BUILD=large` |
+| mutants | every row killed, at most two waived | 67 killed, 1 waived (M0049), in about 5 minutes | `make mutants` |
 | bounded proofs | pass | headroom selection at depth 4 (four lanes) and 6 (two lanes), slot table forwarding at depth 6 (one lane) | `make formal` |
 | gate level, small | control outputs known after reset from unknown values; one test with both account modes passes | both pass (reset check 73 s, `squashed_beat_long_short` 86 s) | `make gate BUILD=small` |
 
@@ -144,8 +144,7 @@ per message). Before the valid-gated last outputs, the reset check found
 Synthesis reads the whole design at full size with the RAMs as ASAP7 macros.
 Its layout estimate counts wires, the clock tree and port buffers, and the
 netlist figure times the unbuffered netlist with an ideal clock, so wide
-address nets into the macros look slow there. The coverage and mutant figures
-were taken before the last merges and are rerun by CI.
+address nets into the macros look slow there.
 
 Message rates follow from one message start per beat. In the large build a
 cancel carries 41 Gb/s of payload, a single order 82 Gb/s and a mass quote of
@@ -179,15 +178,14 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   cycles where the model counts the write pool above 17, during the restore of
   a long reject-mode drop. Design or model is not yet traced.
 - Under Verilator, which `make coverage` runs, `ptr_ord` (small), `ptr_aud`
-  (both builds), `random_traffic` (large), `kill_all_scopes_full_load` and
-  `soak` (small) fail while they pass under the simulator of `make test`.
-  Verilator's random stream gives them other stimuli, and the top-level ones
-  then disagree with the model: `REPORTS_UNKNOWN` one above the model, a
-  notice beat, and ingress ready against the write-pool count, as in the soak
-  seeds above. None is traced yet. They are listed in
+  (both builds), `kill_all_scopes_full_load` (small) and `soak` (small) fail
+  while they pass under the simulator of `make test`. Verilator's random
+  stream gives the top-level ones other stimuli, and they then disagree with
+  the model on a notice beat and on ingress ready against the write-pool
+  count, as in the soak seeds above. None is traced yet. They are listed in
   `dv/tests/known_failures_verilator.list` and their coverage is left out.
-- `make coverage` takes far longer than the rest of CI (about 36 minutes small
-  and 60 large on a loaded machine), so CI runs past the half-hour aim.
+- `make coverage` takes 12 minutes for the small build and 23 for the large
+  one on 8 cores, so CI takes about an hour, past its half-hour aim.
 - The slot forwarding proof covers the table copies and the write pool of
   `ptr_slot_store` with one lane. The forwarding inside the resolve and write
   stages of the slot path is checked in simulation only. The headroom proof

@@ -6,9 +6,7 @@ import concurrent.futures
 import fnmatch
 import os
 import re
-import shlex
 import signal
-import subprocess
 import sys
 import threading
 import time
@@ -49,27 +47,7 @@ def stop_all(signum, _frame):
 
 def log_run(command, cwd, log, timeout):
     """Exit code of a command, or None after a time-out."""
-    with open(log, "w") as out:
-        out.write("$ " + " ".join(shlex.quote(word) for word in command) + "\n")
-        out.flush()
-        try:
-            process = subprocess.Popen(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
-                                       stdin=subprocess.DEVNULL, start_new_session=True)
-        except OSError as error:
-            out.write(f"cannot start: {error}\n")
-            return 127
-        with RUNNING_LOCK:
-            RUNNING.add(process)
-        try:
-            return process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, 9)
-            process.wait()
-            out.write(f"\nwall-clock time-out after {timeout} s\n")
-            return None
-        finally:
-            with RUNNING_LOCK:
-                RUNNING.discard(process)
+    return run_tests.run_command(command, cwd, log, timeout, running=(RUNNING, RUNNING_LOCK))
 
 
 def build(args, top, files, lists, extra, folder, build_jobs):

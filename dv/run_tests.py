@@ -152,8 +152,9 @@ def command_for(test, args, template):
     return shlex.split(template.format(**fields))
 
 
-def run_command(command, cwd, log, timeout, append=False):
-    """Returns the exit code, or None after a time-out."""
+def run_command(command, cwd, log, timeout, append=False, running=None):
+    """Returns the exit code, or None after a time-out. A caller that stops its
+    processes on a signal passes running, a set of processes and its lock."""
     with open(log, "a" if append else "w") as out:
         out.write("$ " + " ".join(shlex.quote(word) for word in command) + "\n")
         out.flush()
@@ -164,6 +165,9 @@ def run_command(command, cwd, log, timeout, append=False):
         except OSError as error:
             out.write(f"cannot start: {error}\n")
             return 127
+        if running:
+            with running[1]:
+                running[0].add(process)
         try:
             return process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
@@ -171,6 +175,10 @@ def run_command(command, cwd, log, timeout, append=False):
             process.wait()
             out.write(f"\nwall-clock time-out after {timeout} s\n")
             return None
+        finally:
+            if running:
+                with running[1]:
+                    running[0].discard(process)
 
 
 def run_test(test, args, root, out_dir):

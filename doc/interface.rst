@@ -387,7 +387,12 @@ other bytes as received. Any later beats up to the ingress ``tlast`` are
 discarded. The TCP engine discards an aborted message. When the last beat that
 reached egress has already been transferred (a kill abort while ingress was
 paused), the gate sends one extra beat with ``tkeep`` all zero, ``tlast`` and
-the abort flag.
+the abort flag. That beat is the framer's own: when no beat of the open
+message is accepted at the kill abort's edge ``k + 8``, the framer ends the
+message with a beat that has ``tkeep`` all zero, counts as accepted at
+``k + 8`` and is the revealing beat (``t_b = k + 8``). So it is due at
+``k + 8 + L`` unless the message is dropped whole, and the message's notice
+counts from ``t_last = k + 8``.
 
 Reject-message mode never aborts, because a held message is not released until
 its last beat has been judged.
@@ -615,7 +620,12 @@ that starts it:
     ``w``, reads it in the cycle that ends at edge ``w + 2``, or at ``w + 3``
     when a report reads it in the cycle that ends at ``w + 2``. The peek's
     bank is that of the set of ``PEEK_ACCOUNT`` modulo the account count and
-    ``PEEK_INSTRUMENT`` modulo the instrument count. In each cycle after
+    ``PEEK_INSTRUMENT`` modulo the instrument count. A report that reads
+    the report copy writes one slot at edge ``r + 12`` when a slot holds its
+    key (its account and instrument, or the order's instrument for an order
+    report) after the writes of edge ``r + 11``, and that slot is the one it
+    writes. Its write goes behind the entry writes of edge ``r + 12``. No
+    other report writes a slot, and a peek writes none. In each cycle after
     init each bank drains the first entry, in index order from its pointer
     and wrapping, that is live, lies in the bank and is pending in a copy
     that is free for the bank. The entry stops being pending in those
@@ -817,7 +827,11 @@ all-scope kill is set. The watchdog sets the all-scope kill when
 ``WATCHDOG_PERIOD`` clock cycles pass without a write to ``HEARTBEAT``. It
 counts cycles, not time of day, so a time step cannot fire it. A period of 0
 turns it off, and a write that changes the period restarts the count as a
-heartbeat does. An unkill clears the kill of its scope. An all-scope unkill
+heartbeat does. An unkill clears the kill of its scope, and new messages see that through the
+same path as a kill: with ``u`` the edge that clears it (the ``KILL`` write's W
+handshake, or the edge at which the second synchronizer flop falls), a message
+whose first beat is accepted before ``u + 4`` is still judged against the kill,
+and one accepted at or after ``u + 4`` is not. An all-scope unkill
 while the synchronized pin is high has no effect. An all-scope unkill clears a
 watchdog kill, and with no heartbeat since its expiry the watchdog sets it again
 at the same edge.

@@ -31,6 +31,7 @@ localparam longint OrderWriteDelay = 6;
 localparam longint ReportOrderWriteDelay = 5;
 localparam longint FenceBase = 16;
 localparam longint ReportApplyDelay = 9;
+localparam longint ReportWriteDelay = 12;
 localparam longint ReportInFlightFirst = 4;
 localparam longint ReportInFlightLast = 8;
 localparam longint WayReuseDelay = 11;
@@ -254,7 +255,7 @@ typedef struct {
   longint reuse_edge;
 } freed_way_t;
 
-// Slot write for the write pool
+// Slot write for the write pool, the slot named by its set and way where it has one
 typedef struct {
   longint key;
   int bank;

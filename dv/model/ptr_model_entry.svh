@@ -336,10 +336,7 @@ virtual class ptr_model_entry extends ptr_model_state;
       back.unread--;
       foreach (row.keys[i]) begin
         restore_write_t write;
-        pool_write_t pool_write;
-        pool_write.key  = row.keys[i];
-        pool_write.bank = int'(slot_key_set(row.keys[i]) & (SlotBankCount - 1));
-        pool.restore_write(w, pool_write);
+        pool.slot_write(w, pool_write_of(row.keys[i]));
         write.takeback = back.id;
         write.key = row.keys[i];
         write.prior = row.priors[i];
@@ -559,11 +556,11 @@ virtual class ptr_model_entry extends ptr_model_state;
     kind_type = pending.data[7:0];
     account = pending.data[31:16];
     counters[CountReportsIn]++;
-    pool_inexact(pending.r + 24);
     if (!pending.found || !report_finds(pending.key, pending.r)) begin
       counters[CountReportsUnknown]++;
       return;
     end
+    report_pool_write(pending.key, pending.r);
     slot = slot_or_empty(pending.key);
     if (kind_type == ReportFill) begin
       slot.position += pending.sell ? -pending.taken : pending.taken;
@@ -574,6 +571,12 @@ virtual class ptr_model_entry extends ptr_model_state;
     credit(account, pending.amount);
     put_slot(pending.key, slot);
     free_slot_if_idle(pending.key, pending.r);
+  endfunction
+
+  // A report that read the report copy writes its slot at r + 12 when the slot held its key
+  // after the writes of r + 11, whatever the report changes, behind the entry writes of that edge
+  function void report_pool_write(longint key, longint r);
+    pool.slot_write(r + ReportWriteDelay, pool_write_of(key));
   endfunction
 
   // A quote entry of a beat accepted at e touches its slot
@@ -654,7 +657,6 @@ virtual class ptr_model_entry extends ptr_model_state;
     quantity = first[95:80];
     report_reference = second[31:0];
     counters[CountReportsIn]++;
-    pool_inexact(r + 24);
 
     if (kind == 8'd0) begin
       key = slot_key(account, instrument);
@@ -662,6 +664,7 @@ virtual class ptr_model_entry extends ptr_model_state;
         counters[CountReportsUnknown]++;
         return;
       end
+      report_pool_write(key, r);
       slot = slots[key];
 
       if (verbose) begin

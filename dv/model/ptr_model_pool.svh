@@ -2,7 +2,7 @@
 class ptr_model_pool;
 
   localparam int Copies = LaneCount + 1;
-  localparam int PoolSize = (LaneCount > 1) ? 72 : 30;
+  localparam int PoolSize = (LaneCount > 1) ? 80 : 32;
   localparam int BankCount = SlotBankCount;
   localparam int HoldAbove = 9 * LaneCount + 8;
   localparam longint ReadWindow = 5;
@@ -69,8 +69,8 @@ class ptr_model_pool;
     foreach (writes[i]) writes_at[t+WriteDelay].push_back(writes[i]);
   endfunction
 
-  // A restore write that lands at edge w
-  function void restore_write(longint w, pool_write_t write);
+  // A report's or a restore's write that lands at edge w, behind the writes already queued there
+  function void slot_write(longint w, pool_write_t write);
     writes_at[w].push_back(write);
   endfunction
 
@@ -96,7 +96,8 @@ class ptr_model_pool;
       written[i]  = 1'b0;
     end
 
-    // Writes of edge x go to their slot's live entry, or to one opened at this edge
+    // Writes of edge x go to their slot's live entry, or to one opened at this edge. A slot is
+    // its set and way, whichever key holds it.
     if (writes_at.exists(x)) begin
       pool_write_t writes[$];
       writes = writes_at[x];

@@ -514,13 +514,17 @@ virtual class ptr_model_state;
       end
     end
     if (way_choice.exists(key)) way_choice.delete(key);
-    if (collect_writes) begin
-      pool_write_t write;
-      write.key  = key;
-      write.bank = int'(slot_key_set(key) & (SlotBankCount - 1));
-      beat_write_list.push_back(write);
-    end
+    if (collect_writes) beat_write_list.push_back(pool_write_of(key));
     slots[key] = slot;
+  endfunction
+
+  // The pool keeps one entry per slot, which is a set and way whatever key holds it
+  function pool_write_t pool_write_of(longint key);
+    pool_write_t write;
+    write.key  = slot_way.exists(key) ? longint'(way_index(key, slot_way[key])) :
+        ((longint'(1) << 50) | key);
+    write.bank = int'(slot_key_set(key) & (SlotBankCount - 1));
+    return write;
   endfunction
 
   // A slot freed by a report keeps its way until the reuse edge
@@ -622,7 +626,7 @@ virtual class ptr_model_state;
     return longint'(sum);
   endfunction
 
-  // Reports and restores write the pool at edges the specification does not give
+  // The pool count is not known for a while, after a reset or a peek start that may be ignored
   function void pool_inexact(longint last_edge);
     if (last_edge > pool_inexact_until) pool_inexact_until = last_edge;
   endfunction

@@ -1946,6 +1946,51 @@ module ptr_model_unit_tb;
       check(long_back.unread == ((parity == 0) ? 3 : 4), "then two rows of the long one");
     end
 
+    // Write pool: a report writes its own slot at r + 12, behind the entry writes of that edge,
+    // and a report whose key has no slot writes nothing. Neither pauses the pool check.
+    begin
+      longint quote_key;
+      longint report_key;
+      longint r;
+      idle(64);
+      quote_key = longint'({16'd3, 32'd5});
+      report_key = longint'({16'd3, 32'd7});
+      words = {header(4, 0, 1, seq, 3, 32'h8f10), quote(7, 2000, 0, 1, 0)};
+      t = send(words);
+      seq++;
+      idle(40);
+      check(model.slots.exists(report_key), "slot of account 3 on instrument 7");
+      report(report_word(8'd1, 16'd3, 32'd7, 8'd0, 8'd0, 16'd0), {96'h0, 32'h0});
+      r = edge_now - 1;
+      idle((LaneCount > 1) ? 5 : 4);
+      words = {header(4, 0, 1, seq, 3, 32'h8f11), quote(5, 1000, 0, 1, 0)};
+      t = send(words);
+      seq++;
+      check(edge_now - 1 == r + 6, "quote entry at r + 6");
+      idle(7);
+      check(model.pool.count_after[r+11] == 1 && model.pool.count_after[r+12] == 2 &&
+              model.pool.count_after[r+13] == 0, $sformatf(
+            "pool count %0d, %0d and %0d after r + 11 to r + 13, expected 1, 2 and 0",
+            model.pool.count_after[r+11], model.pool.count_after[r+12],
+            model.pool.count_after[r+13]));
+      check(model.pool.entry_key[0] == model.pool_write_of(quote_key).key &&
+              model.pool.entry_key[1] == model.pool_write_of(report_key).key,
+            "the entry write takes pool entry 0 and the report write entry 1");
+      check(model.hold_possible_at.exists(r + 12) && !model.hold_possible_at[r+12],
+            "the pool check runs through the report");
+
+      check(!model.slots.exists(longint'({16'd3, 32'd200})), "no slot on instrument 200");
+      report(report_word(8'd2, 16'd3, 32'd200, 8'd0, 8'd0, 16'd1), {96'h0, 32'h0});
+      r = edge_now - 1;
+      idle(16);
+      check(model.pool.count_after[r+12] == 0, $sformatf(
+            "a report for no slot writes nothing, count %0d after r + 12",
+            model.pool.count_after[r+12]));
+      model.egress_q.delete();
+      model.notice_q.delete();
+      model.exp_audit_q.delete();
+    end
+
     $display("model unit: %0d checks, %0d failures", checks, failures);
     if (failures == 0) $display("TEST PASSED");
     else $fatal(1, "model unit: %0d failures", failures);

@@ -107,18 +107,19 @@ virtual class ptr_model_control extends ptr_model_message_flow;
       apply_update(scheduled_updates[x]);
       scheduled_updates.delete(x);
     end
+    // Kill abort at k + 8 of a message still open after that edge, revealed by the beat taken
+    // there or by a zero-keep beat of the framer's own
+    kill_abort_edge = -1;
+    while (kill_abort_q.size() > 0 && kill_abort_q[0].set_edge + KillAbortDelay <= x) begin
+      void'(kill_abort_q.pop_front());
+      kill_abort_edge = x;
+    end
     while (ingress_buffer.size() > 0 && ingress_buffer[0].edge_taken <= x) begin
       ingress_beat_t beat;
       beat = ingress_buffer.pop_front();
       process_ingress(beat.edge_taken, beat.data, beat.keep, beat.last, beat.tod);
     end
-
-    // Kill abort of a message still open at k + 8
-    while (kill_abort_q.size() > 0 && kill_abort_q[0].set_edge + KillAbortDelay <= x) begin
-      kill_event_t kill_in;
-      kill_in = kill_abort_q.pop_front();
-      if (message_open()) kill_abort(kill_in);
-    end
+    if (kill_abort_edge == x && message_open()) kill_reveal(x, '0, '0, 1'b0);
 
     restore_step(x);
     predict_ready(x);
@@ -683,57 +684,6 @@ virtual class ptr_model_control extends ptr_model_message_flow;
       end
       default: ;
     endcase
-  endfunction
-
-  // Kill abort of the open message at edge k + 8, taken back and fenced like a framing error
-  function void kill_abort(kill_event_t kill_in);
-    longint decided;
-    decided = kill_in.set_edge + KillAbortDelay;
-    note_unpredictable("kill abort, extra beat and notice timing are not specified exactly");
-    current.late = 1'b1;
-    if (current.late_reason == ReasonNone) current.late_reason = ReasonKill;
-    current.t_reveal = decided;
-    if (current.header_reason == ReasonNone && !current.reject_mode &&
-        decided - current.t_first > CommitThreshold) begin
-      commit_current();
-      current.aborted = 1'b1;
-      mark_abort_beat(decided);
-    end
-    restore(current, decided);
-    finish(decided, 1'b1);
-    discard_to_last = 1'b1;
-  endfunction
-
-  // The kill abort is revealed at edge k + 8, so a beat taken at that edge is the revealing beat
-  // and leaves with the abort flag. A beat taken earlier has passed its select stage by the
-  // decision at k + 13 and leaves as it is, and the abort follows as a zero-keep beat.
-  function void mark_abort_beat(longint decided);
-    exp_beat_t beat;
-    longint deadline;
-    int last_index;
-    deadline   = decided + longint'(SessionCount) + LatencyL + 4;
-    last_index = egress_q.size() - 1;
-    if (last_index >= 0 && egress_q[last_index].message == current.id &&
-        egress_q[last_index].due == decided + LatencyL) begin
-      egress_q[last_index].last = 1'b1;
-      egress_q[last_index].user = 1'b1;
-      return;
-    end
-    beat = '{
-        due: decided,
-        deadline: deadline,
-        data: '0,
-        keep: '0,
-        compare: '0,
-        last: 1'b1,
-        user: 1'b1,
-        message: current.id,
-        first: 1'b0,
-        held: 1'b0,
-        t_first: current.t_first,
-        t_last: decided
-    };
-    egress_q.push_back(beat);
   endfunction
 
   // A kill's mass cancels start to wait at k + 6, one per session for the all-scope and session

@@ -94,9 +94,6 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
     // Remaining header checks in table order
     if (reason == ReasonNone && !account_valid(msg.account)) reason = ReasonAccount;
     if (reason == ReasonNone && kill_seen.in_scope(msg.session, msg.account)) reason = ReasonKill;
-    if (unkill_pending(msg.session, msg.account)) begin
-      note_unpredictable("message starts within 4 edges of an unkill");
-    end
     if (reason == ReasonNone && !throttle_take(msg)) reason = ReasonThrottle;
     if (reason == ReasonNone && fenced(msg)) reason = ReasonFence;
     // Open-order checks, on the table as of edge f and the single orders still in flight
@@ -143,16 +140,20 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
 
     // A framing error ends the message at the beat that shows it, the rest is discarded
     if (framing_error) begin
-      finish(e, 1'b0);
+      finish(e);
       discard_to_last = !last;
       return;
     end
     if (msg.discarding) begin
-      if (last) finish(e, 1'b0);
+      if (last) finish(e);
+      return;
+    end
+    if (e == kill_abort_edge && msg.expected_beats > 1) begin
+      kill_reveal(e, data, keep, 1'b1);
       return;
     end
     take_beat(e, 0, data, keep);
-    if (current != null && msg.beats_seen == msg.expected_beats) finish(e, 1'b0);
+    if (current != null && msg.beats_seen == msg.expected_beats) finish(e);
   endfunction
 
   function void continue_message(longint e, bit [DataWidth-1:0] data, bit [KeepWidth-1:0] keep,
@@ -160,7 +161,7 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
     int index;
     current.beats_taken++;
     if (current.discarding) begin
-      if (last) finish(e, 1'b0);
+      if (last) finish(e);
       return;
     end
     index = current.beats_seen;
@@ -168,12 +169,16 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
       counters[CountFramingErrors]++;
       current.beats_seen++;
       late_reject(e, ReasonLength, data, keep);
-      finish(e, 1'b0);
+      finish(e);
       discard_to_last = !last;
       return;
     end
+    if (e == kill_abort_edge && index < current.expected_beats - 1) begin
+      kill_reveal(e, data, keep, 1'b1);
+      return;
+    end
     take_beat(e, index, data, keep);
-    if (current != null && current.beats_seen == current.expected_beats) finish(e, 1'b0);
+    if (current != null && current.beats_seen == current.expected_beats) finish(e);
   endfunction
 
   // Judge the entries of a good beat and keep it for egress
@@ -338,9 +343,20 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
     end
   endfunction
 
+  // Kill abort at k + 8 of a message still open after that edge. The beat taken at k + 8 reveals
+  // it and leaves as received, or with no such beat the framer ends the message with a zero-keep
+  // beat of its own, counted as taken at k + 8. The entries of the revealing beat are not judged.
+  function void kill_reveal(longint e, bit [DataWidth-1:0] data, bit [KeepWidth-1:0] keep,
+                            bit from_ingress);
+    if (from_ingress) current.beats_seen++;
+    late_reject(e, ReasonKill, data, keep, from_ingress);
+    finish(e);
+    discard_to_last = 1'b1;
+  endfunction
+
   // A message-level rejection found after the first beat
   function void late_reject(longint e, bit [7:0] reason, bit [DataWidth-1:0] data,
-                            bit [KeepWidth-1:0] keep);
+                            bit [KeepWidth-1:0] keep, bit from_ingress = 1'b1);
     current.late = 1'b1;
     current.late_reason = reason;
     current.t_reveal = e;
@@ -364,7 +380,7 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
           t_last: e
       };
       egress_q.push_back(beat);
-      current.beats_out++;
+      if (from_ingress) current.beats_out++;
     end
     restore(current, e);
   endfunction
@@ -399,7 +415,7 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
   endfunction
 
   // Verdict at the end of the message
-  function void finish(longint e, bit ended_by_kill);
+  function void finish(longint e);
     ptr_model_message msg;
     bit [7:0] reason;
     bit [7:0] flags;
@@ -414,7 +430,7 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
       quote_end_edges.push_back(e);
       if (quote_end_edges.size() > 16) void'(quote_end_edges.pop_front());
     end
-    if (!ended_by_kill) counters[CountMsgIn]++;
+    counters[CountMsgIn]++;
     rejected_entries = msg.any_entry_rejected();
     flags = 8'h00;
     dropped = 1'b0;
@@ -453,7 +469,7 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
     end
 
     if (reason != ReasonNone || flags != 8'h00) begin
-      emit_notice(msg, reason, flags, ended_by_kill);
+      emit_notice(msg, reason, flags);
     end
     if (verbose) begin
       $display(
@@ -499,7 +515,7 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
   endfunction
 
   // Notice words packed into beats like a message
-  function void emit_notice(ptr_model_message msg, bit [7:0] reason, bit [7:0] flags, bit loose);
+  function void emit_notice(ptr_model_message msg, bit [7:0] reason, bit [7:0] flags);
     bit [WordBits-1:0] words[$];
     bit [WordBits-1:0] word;
     int entries;
@@ -555,7 +571,6 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
           t_first: msg.t_first,
           t_last: msg.t_last
       };
-      if (loose) beat.deadline = msg.t_last + NoticeDelay + 16;
       used = 0;
       for (int lane = 0; lane < LaneCount; lane++) begin
         if (i * LaneCount + lane < words.size()) begin

@@ -117,6 +117,7 @@ virtual class ptr_model_state;
   ptr_model_kill_state kill_seen;
   kill_event_t kill_pending_q[$];
   kill_event_t kill_abort_q[$];
+  longint kill_abort_edge;
   kill_event_t kill_join_q[$];
   kill_event_t framer_abort_q[$];
   session_enable_t session_enable_log[$];
@@ -273,6 +274,7 @@ virtual class ptr_model_state;
     kill_seen.clear();
     kill_pending_q.delete();
     kill_abort_q.delete();
+    kill_abort_edge = -1;
     kill_join_q.delete();
     framer_abort_q.delete();
     session_enable_log.delete();
@@ -592,23 +594,6 @@ virtual class ptr_model_state;
       held++;
     end
     return held;
-  endfunction
-
-  // The specification times kills only, so a message right behind an unkill is left open
-  function bit unkill_pending(bit [7:0] session, bit [15:0] account);
-    foreach (kill_pending_q[i]) begin
-      if (!kill_pending_q[i].kill && event_scope(kill_pending_q[i], session, account)) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
-  function bit event_scope(kill_event_t kill_in, bit [7:0] session, bit [15:0] account);
-    case (kill_in.scope)
-      2'd0: return 1'b1;
-      2'd1: return session == kill_in.session;
-      2'd2: return account == kill_in.account;
-      default: return 1'b0;
-    endcase
   endfunction
 
   // Invariant state

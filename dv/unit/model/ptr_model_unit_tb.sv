@@ -1946,6 +1946,91 @@ module ptr_model_unit_tb;
       check(long_back.unread == ((parity == 0) ? 3 : 4), "then two rows of the long one");
     end
 
+    // Kill abort at k + 8 of a neutralize message that started at k + 1. With no beat taken at
+    // k + 8 the framer ends it with a zero-keep beat due at k + 20. A beat taken at k + 8 reveals
+    // the abort itself and leaves as received, its crossed entries not judged. Either way the
+    // entries of the first seven beats are judged and the notice is due at k + 15.
+    for (int taken_at_abort = 0; taken_at_abort < 2; taken_at_abort++) begin
+      longint kill_edge;
+      longint entries_before;
+      int count;
+      int judged;
+      word_t message_words[$];
+      idle(64);
+      expect_quiet("before the kill abort");
+      model.exp_audit_q.delete();
+      count = 12 * LaneCount - 1;
+      judged = 7 * LaneCount - 1;
+      message_words = {header(4, 0, 16'(count), seq, 3, 32'h8f20)};
+      for (int j = 0; j < count; j++) begin
+        if (taken_at_abort == 1 && j + 1 >= 7 * LaneCount && j + 1 < 8 * LaneCount)
+          message_words.push_back(quote(5, 1010, 1000, 1, 1));
+        else message_words.push_back(quote(5, 1000, 0, 1, 0));
+      end
+      entries_before = model.counters[CountEntryIn];
+      kill_edge = edge_now;
+      csr(12'h020, {16'd0, 8'd1, 8'h03});
+      t = send(message_words, -1, (taken_at_abort == 1) ? -1 : 7, 4);
+      seq++;
+      idle(30);
+      check(t == kill_edge + 1, "kill abort case timing");
+      pack(message_words, beats, keeps);
+      for (int b = 0; b < 7; b++) begin
+        expect_egress(t + 12 + longint'(b), beats[b], keeps[b], 1'b0, 1'b0, "before the abort");
+      end
+      if (taken_at_abort == 1) begin
+        expect_egress(kill_edge + 20, beats[7], keeps[7], 1'b1, 1'b1, "revealing beat at k + 8");
+      end else begin
+        expect_egress(kill_edge + 20, '0, '0, 1'b1, 1'b1, "zero-keep beat at k + 8");
+      end
+      check(model.egress_q.size() == 1 && model.egress_q[0].message < 0 &&
+              model.egress_q[0].t_first == kill_edge + 9, "mass cancel behind the abort at k + 9");
+      model.egress_q.delete();
+      clear_notice_fields();
+      notice_words(message_words[0], bitmap, reasons, judged, 8'h06, 8'h04, expected_words);
+      expect_notice(kill_edge + 15, expected_words, "kill abort notice");
+      check(model.counters[CountEntryIn] - entries_before == judged, $sformatf(
+            "%0d entries judged, expected %0d", model.counters[CountEntryIn] - entries_before,
+            judged));
+      check(model.fence_until.exists(3) && model.fence_until[3] ==
+              kill_edge + 13 + 16 + (count + LaneCount - 1) / LaneCount,
+            "the kill abort fences from d = k + 13");
+      expect_quiet("kill abort");
+      model.exp_audit_q.delete();
+      csr(12'h020, {16'd0, 8'd1, 8'h02});
+      idle(64);
+    end
+
+    // An unkill at u reaches new messages at u + 4: a message at u + 3 is still killed
+    begin
+      longint unkill_edge;
+      idle(8);
+      csr(12'h020, {16'd0, 8'd0, 8'h03});
+      idle(40);
+      model.egress_q.delete();
+      model.notice_q.delete();
+      model.exp_audit_q.delete();
+      unkill_edge = edge_now;
+      csr(12'h020, {16'd0, 8'd0, 8'h02});
+      idle(2);
+      words = {header(5, 0, 0, seq, 3, 32'h0)};
+      t = send(words);
+      seq++;
+      check(t == unkill_edge + 3, "message at u + 3");
+      clear_notice_fields();
+      notice_words(words[0], bitmap, reasons, 0, 8'h06, 8'h02, expected_words);
+      expect_notice(t + 7, expected_words, "killed at u + 3");
+      words = {header(5, 0, 0, seq, 3, 32'h0)};
+      t = send(words);
+      seq++;
+      check(t == unkill_edge + 4, "message at u + 4");
+      idle(16);
+      pack(words, beats, keeps);
+      expect_egress(t + 12, beats[0], keeps[0], 1'b1, 1'b0, "passes at u + 4");
+      expect_quiet("unkill edge");
+      model.exp_audit_q.delete();
+    end
+
     // Write pool: a report writes its own slot at r + 12, behind the entry writes of that edge,
     // and a report whose key has no slot writes nothing. Neither pauses the pool check.
     begin

@@ -130,6 +130,12 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     return current != null && !current.discarding;
   endfunction
 
+  // Time of day at edge e, which the audit records of injected mass cancels carry
+  function void time_of_day(longint e, bit [63:0] tod);
+    tod_at[e] = tod;
+    if (tod_at.exists(e - 64)) tod_at.delete(e - 64);
+  endfunction
+
   // Beats taken at the ingress are framed now and judged later
   function void ingress(longint e, bit [DataWidth-1:0] data, bit [KeepWidth-1:0] keep, bit last,
                         bit [63:0] tod);
@@ -236,7 +242,6 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     kill_join_q.push_back(kill_in);
     framer_abort_q.push_back(kill_in);
     kill_change_edge = kill_in.set_edge;
-    counters_exact   = 1'b0;
   endfunction
 
   function void apply_direct(direct_t write);
@@ -598,7 +603,8 @@ virtual class ptr_model_control extends ptr_model_message_flow;
             mask = '1;
           end
         end else if (addr >= RegMsgIn && addr <= RegStallCycles) begin
-          if (counters_quiet(e)) begin
+          // Whether an injected mass cancel counts in MSG_IN and MSG_PASSED is not specified
+          if (counters_quiet(e) && !(injected_seen && addr <= RegMsgIn + 12'h004)) begin
             data = 32'(counters[(int'(addr)-int'(RegMsgIn))>>2]);
             mask = '1;
           end
@@ -792,8 +798,10 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     record.data[79:64] = {8'(session), TypeMassCancel};
     record.data[143:128] = account;
     record.length = 32;
-    record.time_known = 1'b0;
+    record.time_known = tod_at.exists(x);
+    if (record.time_known) record.data[63:0] = tod_at[x];
     exp_audit_q.push_back(record);
+    injected_seen = 1'b1;
   endfunction
 
 endclass

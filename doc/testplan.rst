@@ -65,13 +65,16 @@ Checks made in every test
   messages whenever the conditions of the specification's Latency section hold,
   and fails the test if a measurement differs from 12 or 6. It also counts
   ingress stall cycles after init and prints all three figures.
-* Once the traffic has drained, ``ENTRY_IN`` and ``ENTRY_REJECTED`` are read
-  and compared with the model's counts. The large build counts several
-  entries per cycle, so a lost increment shows here. After a kill the model
-  has no count and the log says that the counters were not checked.
+* Once the traffic has drained, ``ENTRY_IN``, ``ENTRY_REJECTED``,
+  ``REPORTS_IN`` and ``REPORTS_UNKNOWN`` are read and compared with the
+  model's counts, after kills too. The large build counts several entries per
+  cycle, so a lost increment shows here. Any other counter that a test reads
+  at a quiet point is compared as well, except ``MSG_IN`` and ``MSG_PASSED``
+  once a mass cancel has been injected (see below).
 * When the audit ring is enabled, the host takes the records from tail to head
   and compares each with the model's record of its message, every byte
-  (the time too, except for injected mass cancels). Once the ring is quiet,
+  (the time too, and for an injected mass cancel once the testbench passes
+  the model the time of day of every edge). Once the ring is quiet,
   ``AUDIT_DROPS`` must equal the number of model records that the ring lacks.
 * ``rpt_tready_o`` is compared with the rule of the build at every edge after
   init: high in the small build, and in the large build low exactly in the
@@ -84,16 +87,18 @@ Checks made in every test
   sum must equal the model's. A quiet point has no open message, no report
   waiting, no fence running and no ingress or report beat for 32 edges. A
   block that does not answer peeks fails the check.
-* Ingress ready is compared with two holds of the specification at every
+* Ingress ready is compared with the holds of the specification at every
   edge. The model counts the notices waiting from ``t_last + 6``, and ready
-  must be low after 24 of them. It also steps the quote-slot write pool edge by
-  edge from the lane reads and slot writes of every beat, and ready must be
-  low exactly when the pool count is above ``9 × LaneCount + 8``. The pool
-  check pauses for a while after a report, a peek, a restore or a framing
-  error, whose pool reads and writes have no specified edge, and the
-  high-to-low direction is checked only
-  where no other hold (egress, notices, kill, restore, open-order queues) can
-  apply.
+  must be low after 24 of them. It also steps the quote-slot write pool edge
+  by edge from the lane reads, the entry, report and restore writes and the
+  report copy reads of reports and peeks, and ready must be low exactly when
+  the pool count is above ``9 × LaneCount + 8``. The pool check runs through
+  reports, peeks and restores, and pauses only after a reset and after a
+  peek start that may have been ignored. The other holds (open-order queues,
+  mass cancels, restore, restore list, instrument store) are stepped the same
+  way. Ready must be low in a cycle where some hold is certain and high where
+  none can apply. The egress hold, which the model bounds from above, is
+  never required, and ready may be low wherever the bound allows it.
 * A watchdog fails the test when it runs past its cycle budget.
 
 What the model does not predict
@@ -102,28 +107,42 @@ What the model does not predict
 The model is serial and judges every message exactly. It predicts ingress
 ready cycle by cycle, including every hold of the specification's section
 "Ingress ready", the restore list and its writes, the mass-cancel groups and
-the write pool with report, peek and restore traffic. A few cases remain where
-the specification gives a deadline or a free order rather than an edge. The
-tests either stay clear of them or check them in their own way, and the log
-counts every prediction that was not exact.
+the write pool with report, peek and restore traffic. Kill aborts, the
+framer's zero-keep beat, their notices and the edge at which an unkill
+reaches new messages are exact. A few cases remain where the specification
+gives a bound or a free order rather than an edge, or where the model does
+not follow it yet. The tests either stay clear of them or check them in
+their own way, and the log counts every prediction that was not exact.
 
-* A kill abort and its extra zero-keep beat have a deadline, not an exact
-  edge. The model takes the abort as revealed at edge ``k + 8``, so a beat of
-  the message taken at that edge leaves with the abort flag, and when the
-  message's last beat came earlier it leaves unchanged and the zero-keep beat
-  follows.
-* The edge at which an unkill reaches new messages is not specified. A message
-  that starts within four edges of an unkill is not predicted exactly. Kills
-  are exact, and a message whose first beat is accepted before ``k + 4`` is
-  judged without the kill.
-* The edge of a report's own slot write is not specified, so the write-pool
-  check pauses for 24 edges after each report.
-* The statistics counters are not compared after a kill, and the audit times
-  of injected mass cancels are not predicted.
 * Audit records are predicted per message, but which of them the gate drops
   for a full record FIFO is not, so the model reads ``AUDIT_HEAD`` and
   ``AUDIT_DROPS`` without comparing them, and the audit tests count the
-  records that the ring lacks instead.
+  records that the ring lacks instead. The specification gives the FIFO and
+  the writer's timing, so this could be modeled.
+* The audit time of an injected mass cancel is the time of day at the edge at
+  which it enters. The model knows it only when the testbench passes it the
+  time of day of every edge, which the testbench does not do yet, so that
+  field is not compared.
+* The specification does not say whether injected mass cancels count in
+  ``MSG_IN`` and ``MSG_PASSED``. Once one has been injected the model gives
+  no value for those two until the next reset.
+* A dropped beat is discarded at its due edge, but the beats discarded after
+  a framing error or a kill abort have none. The model bounds the beats held
+  in the egress path from above, so the egress hold and the pause of
+  mass-cancel injection near a full egress path are checked one way only.
+* The instrument-store hold is read at the edge that starts the cycle, and
+  the specification does not say whether before or after the changes of that
+  edge. A cycle where the two differ is not checked.
+* The specification gives no edge for ``STATUS``, ``KILL_STATE`` and
+  ``KILL_QUERY_RESULT`` after a kill, an unkill or an update queue change, so
+  they are not compared for four edges after one. ``PEEK_STATUS.busy`` is
+  compared only from 64 cycles after the start.
+* A peek started while an earlier one may still be busy may be ignored, so
+  the pool check pauses for eight edges after it.
+* For a message cut by a kill abort, the specification's rule for the slot
+  table's lane reads does not say whether the beats discarded after the
+  revealing beat are read. The model reads the revealing beat and none after
+  it.
 * A direct register written while a message is open applies in a free order
   to that message's entries.
 

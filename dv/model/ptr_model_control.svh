@@ -107,6 +107,7 @@ virtual class ptr_model_control extends ptr_model_message_flow;
       apply_update(scheduled_updates[x]);
       scheduled_updates.delete(x);
     end
+
     // Kill abort at k + 8 of a message still open after that edge, revealed by the beat taken
     // there or by a zero-keep beat of the framer's own
     kill_abort_edge = -1;

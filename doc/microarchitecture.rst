@@ -93,9 +93,10 @@ instrument   one read per lane, updates       One copy per lane in four single-p
                                               lanes, and every lane writes it into its own copy
                                               when it leaves that bank free. Reads of a stored
                                               row see the new data.
-account      one read per message             Records in two single-port copies read by cycle
-                                              parity, so the other copy is free for a write, with
-                                              a 16-entry pending store. Headroom in flops.
+account      one read per message             Configured flag and mode in two single-port copies
+                                              read by cycle parity, so the other copy is free for
+                                              a write, with a 16-entry pending store. Headroom in
+                                              flops.
 slot         one read and write per lane,     Banked by set index, one copy of the records
              one report read-modify-write     per lane and one for reports,
                                               each way a pair of single-port RAMs (quote part,
@@ -133,7 +134,7 @@ macro        size (um)    with keep-out picked for
                                         64 bits (slot ways, undo rows,
                                         instrument banks, egress, notices)
 128x64       16.7 × 21.6  530 um2       tables of 128 rows or fewer (order
-                                        ways, account records, throttle)
+                                        ways, throttle)
 2048x39      20.3 × 166.6 4,151 um2     deep, narrow tables (1,024 rows of
                                         65 bits, 4,096 rows of 164 bits)
 256x32       8.4 × 42.0   569 um2       none at present
@@ -153,7 +154,10 @@ finish in the time we had, so its figures are computed: the macro count and
 area from the RAM instances of the elaborated design and the wrapper's rule,
 and the cell area taken over from before. The same computation gives 270
 macros and 0.512 mm2 for the small build, where synthesis then removed four
-account-record macros whose data nothing reads.
+account-record macros whose data nothing reads. These figures are from before
+``ptr_acct`` dropped the limits from its records (see Updates), which takes
+its six 128x64 macros out of the small build and its eight 256x256 macros out
+of the large one.
 
 ======================= ============== ============== ============== ==================
 figure                  small, before  small, after   large, before  large, after
@@ -208,6 +212,14 @@ return the row from before a write of the same cycle, which is why the header
 of the marker's own beat takes the update itself, and why the gross read of
 that cycle gives the old limit for the credit. Account updates on consecutive
 edges, even to one account, therefore each apply at their own marker.
+
+``ptr_acct`` keeps only what the select stage reads of an account, its
+configured flag and its mode, so its records are 2 bits wide and sit in flops
+in both builds (128 bits a copy small, 2,048 large). The limits live only in
+the slot path. The records used to hold the limits as well, 130 bits that went
+into macros, and synthesis removed the macros whose bits nothing read, which
+left the equivalence check with macros of the reference that the netlist did
+not have.
 
 Quote slots and the headroom loop
 ---------------------------------

@@ -1,12 +1,13 @@
 // Account records and the select stage
 //
-// The records are kept in two single-port copies. A free-running parity flop picks the copy that
-// a header beat reads in each cycle, so the other copy always has its port free for a write. An
-// update is written to each copy in order, in the first cycle that copy is free, and is kept in a
-// small pending store until both copies hold it. Until then every header read takes the newest
-// pending record of its account instead of the RAM data. The select stage joins the account with
-// the framer's message reason, the open-order checks and the lane reasons, and registers the
-// verdict at edge 5.
+// We keep only the configured flag and the mode of each account, because the slot path reads the
+// limits from its own copy. The records are kept in two single-port copies. A free-running parity
+// flop picks the copy that a header beat reads in each cycle, so the other copy always has its
+// port free for a write. An update is written to each copy in order, in the first cycle that copy
+// is free, and is kept in a small pending store until both copies hold it. Until then every header
+// read takes the newest pending record of its account instead of the RAM data. The select stage
+// joins the account with the framer's message reason, the open-order checks and the lane reasons,
+// and registers the verdict at edge 5.
 module ptr_acct
   import ptr_pkg::*;
   import ptr_cfg_pkg::*;
@@ -33,7 +34,12 @@ module ptr_acct
     output logic                     acct_init_done_o
 );
 
-  localparam int unsigned RecordWidth = $bits(acct_rec_t);
+  typedef struct packed {
+    logic valid;
+    acct_mode_e mode;
+  } acct_flags_t;
+
+  localparam int unsigned RecordWidth = $bits(acct_flags_t);
   localparam int unsigned AddrWidth = $clog2(AccountCount);
   localparam logic [AddrWidth-1:0] LastAddr = AddrWidth'(AccountCount - 1);
   localparam int unsigned CopyCount = 2;
@@ -52,7 +58,7 @@ module ptr_acct
 
   typedef struct packed {
     logic [AddrWidth-1:0] addr;
-    acct_rec_t record;
+    acct_flags_t record;
   } acct_write_t;
 
   typedef struct packed {
@@ -87,6 +93,10 @@ module ptr_acct
   logic        [AddrWidth-1:0] account_addr_s1;
   logic                        update_valid_s1;
   acct_write_t                 update_write_s1;
+  // Only the flag and the mode of the decoded record are kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  acct_rec_t                   update_record_s1;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign beat_s1 = ing_acct_beat_s1_i;
   assign update_s1 = ing_acct_update_s1_i;
@@ -98,7 +108,9 @@ module ptr_acct
   // Writes to an index past the table are dropped
   assign update_valid_s1 = (update_s1.kind == UpdAccount) && (32'(update_s1.index) < AccountCount);
   assign update_write_s1.addr = update_s1.index[AddrWidth-1:0];
-  assign update_write_s1.record = decode_acct(update_s1);
+  assign update_record_s1 = decode_acct(update_s1);
+  assign update_write_s1.record.valid = update_record_s1.valid;
+  assign update_write_s1.record.mode = update_record_s1.mode;
 
   // Copy parity
   logic parity_q;
@@ -304,18 +316,15 @@ module ptr_acct
   end
 
   // Lookup, cycle 2
-  // The limits will feed the headroom loop, for now only mode and valid are used
-  /* verilator lint_off UNUSEDSIGNAL */
-  acct_rec_t  record_s2;
-  /* verilator lint_on UNUSEDSIGNAL */
-  acct_info_t info_s2;
-  acct_info_t message_info_q;
+  acct_flags_t record_s2;
+  acct_info_t  info_s2;
+  acct_info_t  message_info_q;
 
   always_comb begin
     if (bypass_hit_s2) begin
       record_s2 = pending_q[bypass_index_s2].record;
     end else begin
-      record_s2 = acct_rec_t'(copy_rdata[read_copy_s2]);
+      record_s2 = acct_flags_t'(copy_rdata[read_copy_s2]);
     end
   end
 

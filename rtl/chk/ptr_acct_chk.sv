@@ -8,7 +8,8 @@ module ptr_acct_chk
     parameter int unsigned PendingDepth = 16,
     parameter int unsigned PendingIndexWidth = 4,
     parameter int unsigned PendingPtrWidth = 5,
-    localparam int unsigned EntryWidth = AddrWidth + $bits(acct_rec_t)
+    parameter int unsigned RecordWidth = 2,
+    localparam int unsigned EntryWidth = AddrWidth + RecordWidth
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -37,7 +38,7 @@ module ptr_acct_chk
     input logic                                                   valid_s2,
     input logic                                                   first_s2,
     input logic                                                   bypass_hit_s2,
-    input acct_rec_t                                              record_s2,
+    input logic      [      RecordWidth-1:0]                      record_s2,
 
     input logic                     select_valid_s5,
     input logic     [LaneCount-1:0] entry_valid_s5,
@@ -95,12 +96,12 @@ module ptr_acct_chk
   end
 
   // Bypass data stays in place until the lookup cycle
-  logic      [EntryWidth-1:0] bypass_entry_s1;
-  acct_rec_t                  bypass_record_s1;
-  acct_rec_t                  bypass_record_s2;
+  logic [ EntryWidth-1:0] bypass_entry_s1;
+  logic [RecordWidth-1:0] bypass_record_s1;
+  logic [RecordWidth-1:0] bypass_record_s2;
 
   assign bypass_entry_s1  = bypass_update ? update_write_s1 : pending_q[bypass_index_s1];
-  assign bypass_record_s1 = acct_rec_t'(bypass_entry_s1[$bits(acct_rec_t)-1:0]);
+  assign bypass_record_s1 = bypass_entry_s1[RecordWidth-1:0];
 
   always_ff @(posedge clk_i) begin
     bypass_record_s2 <= bypass_record_s1;
@@ -108,9 +109,7 @@ module ptr_acct_chk
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       header_read_s1 && bypass_hit_s1 |->
-      bypass_entry_s1[EntryWidth-1:$bits(
-      acct_rec_t
-  )] == account_addr_s1)
+      bypass_entry_s1[EntryWidth-1:RecordWidth] == account_addr_s1)
   else $error("bypass entry of another account");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -154,7 +153,8 @@ bind ptr_acct ptr_acct_chk #(
     .CopyCount        (CopyCount),
     .PendingDepth     (PendingDepth),
     .PendingIndexWidth(PendingIndexWidth),
-    .PendingPtrWidth  (PendingPtrWidth)
+    .PendingPtrWidth  (PendingPtrWidth),
+    .RecordWidth      (RecordWidth)
 ) u_acct_chk (
     .clk_i                  (clk_i),
     .rst_ni                 (rst_ni),

@@ -863,6 +863,18 @@ module ptr_ord_tb;
     repeat (Stages + 8) @(posedge clk);
   endtask
 
+  // Reset in the middle of traffic, the table starts empty again
+  task automatic reset_dut();
+    @(negedge clk);
+    rst_n = 1'b0;
+    stream.delete();
+    reports.delete();
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    seen_resets++;
+    wait_init();
+  endtask
+
   task automatic wait_init();
     int unsigned init_cycles;
     init_cycles = 0;
@@ -1020,7 +1032,9 @@ module ptr_ord_tb;
     wait_drained();
 
     // Every order into bank 0, back to back, with fills of the same bank, so its queues fill
-    // while the bank is read
+    // while the bank is read. We start from an empty table, because orders left by the random
+    // mix can fill bank 0's sets, and the cancels of orders that were never taken write nothing.
+    reset_dut();
     sent = 0;
     for (int unsigned index = 0; sent < SetCount / (2 * OrderBankCount); index++) begin
       logic [31:0] client;
@@ -1061,14 +1075,7 @@ module ptr_ord_tb;
         random_report(0, accounts[0], client);
       end
       repeat ($urandom_range(20, 60)) @(posedge clk);
-      @(negedge clk);
-      rst_n = 1'b0;
-      stream.delete();
-      reports.delete();
-      repeat (2) @(negedge clk);
-      rst_n = 1'b1;
-      seen_resets++;
-      wait_init();
+      reset_dut();
       add_order(MsgCancel, accounts[0], collision_client(1, 0), 1'b0, 0);
       add_order(MsgNewOrder, accounts[0], collision_client(1, 0), 1'b0, 0);
       wait_drained();

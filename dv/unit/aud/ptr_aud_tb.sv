@@ -308,13 +308,23 @@ module ptr_aud_tb;
     end
   end
 
-  // Drive one record at the next edge
+  // Drive one record at the next edge. The record is handed to a driver at the falling edge,
+  // because back-to-back pushes would clear and set the valid with two nonblocking writes at one
+  // edge, and Verilator applied the clear last, so only the first record of a run was seen.
+  logic [RecordBits-1:0] next_record = '0;
+  bit next_valid = 0;
+
+  always @(negedge clk) begin
+    rec_valid <= next_valid;
+    rec_data <= next_record;
+    next_valid = 0;
+  end
+
   task automatic push(input logic [RecordBits-1:0] record);
-    rec_valid <= 1'b1;
-    rec_data <= record;
+    next_record = record;
+    next_valid = 1;
     @(posedge clk);
     if (enable) made.push_back(record);
-    rec_valid <= 1'b0;
   endtask
 
   task automatic settle();
@@ -550,11 +560,7 @@ module ptr_aud_tb;
     host_tail = 0;
     tail <= '0;
     stale_response = 1;
-    rec_valid <= 1'b1;
-    rec_data <= random_record(10);
-    @(posedge clk);
-    made.push_back(rec_data);
-    rec_valid <= 1'b0;
+    push(random_record(10));
     stale_response = 0;
     response_delay_max = 4;
     drops_expected = 0;

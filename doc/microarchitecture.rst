@@ -615,11 +615,12 @@ read this state.
 
 New messages are judged against a second copy that runs three edges behind, so
 a kill reaches exactly the messages whose first beat is accepted at or after
-``k + 4``. The scalar part is a plain delay line, and an account kill is a
-small step (account, kill or unkill) that travels down the same line and is
-applied to the second account array at ``k + 4``. The scope check of a first
-beat happens in cycle 1, and its result is piped to the throttle (cycle 3)
-and to the account unit (cycle 4).
+``k + 4``. An unkill at edge ``u`` takes the same path, so it reaches exactly
+the messages from ``u + 4`` on. The scalar part is a plain delay line, and an
+account kill is a small step (account, kill or unkill) that travels down the
+same line and is applied to the second account array at ``k + 4``. The scope
+check of a first beat happens in cycle 1, and its result is piped to the
+throttle (cycle 3) and to the account unit (cycle 4).
 
 The watchdog counts edges since the last ``HEARTBEAT`` write or change of
 ``WATCHDOG_PERIOD``. A heartbeat arrives a cycle after its W handshake, so the
@@ -645,6 +646,14 @@ the specification. The framer holds ``ing_tready_o`` low for one cycle before
 each injected beat, so with one-beat traffic the first mass cancel enters at
 ``k + 8``. It injects only while the egress credit leaves room, because account
 kills can queue far more cancels than the credit margin holds.
+
+When no beat of the open message arrives at ``k + 8``, the framer closes the
+message with a beat of its own, with ``tkeep`` all zero and the error flag,
+which goes down the pipeline as a beat accepted at that edge. The decision unit
+treats it as any beat that reveals a late rejection, so it is dropped with its
+message when the first beat came at most ``L − 6`` edges before, and otherwise
+leaves at ``k + 8 + L`` with ``tlast`` and the abort flag. The notice and the
+fence count from that edge too.
 
 Throttle
 --------

@@ -7,6 +7,9 @@ module ptr_top_chk
     input logic rst_n,
     input logic top_init_done,
     input logic dec_ing_hold,
+    input logic ref_ing_update_ready,
+    input logic acct_ing_update_ready,
+    input logic slot_ing_update_ready,
 
     input logic                 ing_tvalid_i,
     input logic                 ing_tready_o,
@@ -198,6 +201,13 @@ module ptr_top_chk
   rpt_ready_after_init_a :
   assert property (@(posedge clk_i) disable iff (!rst_n) rpt_tready_o |-> top_init_done);
 
+  // Updates apply exactly at their markers, so once init is done no table may refuse one. The
+  // account unit's pending store is the only one that could, and its depth is what keeps it from
+  // ever filling at the register file's commit rate.
+  update_ready_after_init_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      top_init_done |-> ref_ing_update_ready && acct_ing_update_ready && slot_ing_update_ready);
+
 endmodule
 
 bind ptr_top ptr_top_chk u_ptr_top_chk (
@@ -205,6 +215,9 @@ bind ptr_top ptr_top_chk u_ptr_top_chk (
     .rst_n        (rst_n),
     .top_init_done(top_init_done),
     .dec_ing_hold (dec_ing_hold),
+    .ref_ing_update_ready (ref_ing_update_ready),
+    .acct_ing_update_ready(acct_ing_update_ready),
+    .slot_ing_update_ready(slot_ing_update_ready),
     .ing_tvalid_i (ing_tvalid_i),
     .ing_tready_o (ing_tready_o),
     .ing_tdata_i  (ing_tdata_i),

@@ -1,12 +1,15 @@
 #!/bin/sh
-# Proves a netlist of ptr_top equal to the RTL with eqcheck. The reference is
-# written by gatesyn ref with the SRAM macros as black boxes, so the macros
-# are compared at their pins. Only exit 0 of eqcheck passes. The settings
-# come in the environment (tools/eq.mk).
+# Proves a netlist of ptr_top, or of one unit (EQ_TOP), equal to the RTL with
+# eqcheck. The reference is written by gatesyn ref with the SRAM macros and
+# the units of EQ_BOXES as black boxes, so these are compared at their pins.
+# Only exit 0 of eqcheck passes. The settings come in the environment
+# (tools/eq.mk, tools/eq_units.sh).
 
 set -u
 build=$EQ_BUILD
 work=$EQ_WORK
+top=${EQ_TOP:-ptr_top}
+unit_boxes=${EQ_BOXES:-}
 
 fail() {
   echo "equivalence $build: FAILED, $1"
@@ -28,7 +31,7 @@ cp -r "$EQ_STAGES" "$work/in/stages"
 
 sources=$(sed -e 's/#.*//' -e 's#//.*##' "$EQ_LISTS")
 boxes=""
-for macro in $EQ_MACROS; do
+for macro in $EQ_MACROS $unit_boxes; do
   boxes="$boxes --blackbox $macro"
 done
 libs=""
@@ -36,7 +39,7 @@ for lib in $EQ_LIBS; do
   libs="$libs --lib $lib"
 done
 echo "equivalence $build: writing the reference"
-gatesyn ref --top ptr_top $libs $boxes --findings "$work/in/findings.txt" \
+gatesyn ref --top "$top" $libs $boxes --findings "$work/in/findings.txt" \
   -o "$work/in/ref.v" $sources > "$work/ref.log" 2>&1 \
   || { tail -n 20 "$work/ref.log"; fail "gatesyn ref ended with an error (log in $work/ref.log)"; }
 
@@ -44,20 +47,30 @@ gatesyn ref --top ptr_top $libs $boxes --findings "$work/in/findings.txt" \
 # partner in the netlist, and eqcheck gives no answer then. They are taken
 # out of the reference, their read data is driven with x, and they are listed
 # in removed_boxes.txt. The check takes that x as any value.
+box_pattern="fakeram[^[:space:]]*"
+for unit in $unit_boxes; do
+  box_pattern="$box_pattern|$unit"
+done
 box_names() {
-  grep -E '^[[:space:]]*fakeram[^[:space:]]* [^[:space:]]+ +\($' "$1" | awk '{print $2}' | sort
+  grep -E "^[[:space:]]*($box_pattern) [^[:space:]]+ +\\(\$" "$1" | awk '{print $1 " " $2}' | sort
 }
 box_names "$work/in/ref.v" > "$work/ref_boxes.txt"
 box_names "$work/in/net.v" > "$work/net_boxes.txt"
 comm -23 "$work/ref_boxes.txt" "$work/net_boxes.txt" > "$work/removed_boxes.txt"
 comm -13 "$work/ref_boxes.txt" "$work/net_boxes.txt" > "$work/extra_boxes.txt"
-[ -s "$work/extra_boxes.txt" ] && fail "the netlist has macros that the reference lacks, see $work/extra_boxes.txt"
-[ -s "$work/ref_boxes.txt" ] || [ -z "$EQ_MACROS" ] || fail "no macro found in the reference"
+[ -s "$work/extra_boxes.txt" ] && fail "the netlist has boxes that the reference lacks, see $work/extra_boxes.txt"
+if [ "$top" = ptr_top ] && [ -z "$unit_boxes" ] && [ -n "$EQ_MACROS" ]; then
+  [ -s "$work/ref_boxes.txt" ] || fail "no macro found in the reference"
+fi
+# Only a macro's read data can be driven with x. A unit box that synthesis
+# removed fails the step.
+grep -v '^fakeram' "$work/removed_boxes.txt" > "$work/removed_units.txt"
+[ -s "$work/removed_units.txt" ] && fail "synthesis removed units that the reference keeps, see $work/removed_units.txt"
 if [ -s "$work/removed_boxes.txt" ]; then
   echo "equivalence $build: $(wc -l < "$work/removed_boxes.txt") macros that synthesis removed are taken out of the reference:"
   sed 's/^/  /' "$work/removed_boxes.txt"
   awk -v list="$work/removed_boxes.txt" '
-    BEGIN { while ((getline name < list) > 0) removed[name] = 1 }
+    BEGIN { while ((getline line < list) > 0) { split(line, words, " "); removed[words[2]] = 1 } }
     skip && /^[[:space:]]*\.rd_out\(/ {
       data = $0
       sub(/^[[:space:]]*\.rd_out\(/, "", data)
@@ -90,8 +103,8 @@ cat > "$work/job.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
   - ['in/net.v', 'in/ref.v.boxes']
-verilog_design1_top: 'ptr_top'
-verilog_design2_top: 'ptr_top'
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
 liberty_files: [$lib_list]
 mode: replace
 golden_x: $care

@@ -99,11 +99,19 @@ set_thread_count [setting SYN_THREADS]
 set_design_rules -same_polarity
 
 # Design. The SRAM macros have no source here and link to their Liberty cells.
+# SYN_BOXES names units that stay black boxes, for a proof of the logic
+# around them.
 set sources {}
 foreach list_file [setting SYN_LISTS] {
   lappend sources {*}[list_files $list_file]
 }
-read_rtl -top $top {*}$sources
+set box_options {}
+if {[info exists env(SYN_BOXES)]} {
+  foreach box $env(SYN_BOXES) {
+    lappend box_options -blackbox $box
+  }
+}
+read_rtl -top $top {*}$box_options {*}$sources
 read_sdc [setting SYN_SDC]
 
 # The inner stages are kept as hints for the equivalence check
@@ -127,12 +135,17 @@ set macro_area 0.0
 array set macro_kinds {}
 foreach cell [get_cells -filter {is_macro == true} *] {
   set kind [get_property $cell ref_name]
+  set area [get_property $cell area]
+  # A unit kept as a black box has no Liberty cell and no area
+  if {$area eq ""} {
+    continue
+  }
   if {![info exists macro_kinds($kind)]} {
     set macro_kinds($kind) 0
   }
   incr macro_kinds($kind)
   incr macro_count
-  set macro_area [expr {$macro_area + [get_property $cell area]}]
+  set macro_area [expr {$macro_area + $area}]
 }
 set macro_lines {}
 foreach kind [lsort [array names macro_kinds]] {

@@ -38,14 +38,15 @@ MUTANT_RANDOM := dv/mutants/random_source.bin
 
 .DEFAULT_GOAL := help
 .PHONY: help lint lint-small lint-large lint-lib test elab elab-small elab-large elab-lib
-.PHONY: coverage formal mutants mutants-draw synth pnr equiv gate clean
+.PHONY: coverage formal mutants mutants-draw synth pnr equiv equiv-netlist gate clean
 
 help:
 	@echo "make lint | test | elab | formal | mutants | mutants-draw UNITS=\"...\" COUNT=n"
 	@echo "  BUILD=small|large (default small), SEED=n (default 1), TEST=name"
 	@echo "make synth BUILD=small|large"
 	@echo "make coverage"
-	@echo "make pnr BUILD=small | equiv BUILD=small [NETLIST=synth] | gate BUILD=small"
+	@echo "make pnr BUILD=small | equiv BUILD=small | gate BUILD=small"
+	@echo "make equiv-netlist BUILD=small [NETLIST=synth]"
 	@echo "  lint, elab and coverage run both builds unless BUILD is given"
 
 # Lint, Verilator and slang, on each build and on the library alone
@@ -190,8 +191,14 @@ else
   $(error NETLIST must be synth or routed, not "$(NETLIST)")
 endif
 
-# Equivalence of the routed (or NETLIST=synth) netlist with the RTL
+# Equivalence with the RTL, unit by unit: each row of syn/equiv_units.list is
+# synthesized alone and proved within its own budget (EQ_ONLY="unit ..." runs
+# some rows)
 equiv:
+	@$(call eq_units_command,$(BUILD),build/$(BUILD)/equiv_units)
+
+# Equivalence of the whole routed (or NETLIST=synth) netlist with the RTL
+equiv-netlist:
 	@$(call eq_command,$(BUILD),$(CHECKED_NETLIST),build/$(BUILD)/synth/stages,build/$(BUILD)/equiv_$(NETLIST))
 
 # Gate-level simulation of the synthesized (or NETLIST=routed) netlist from

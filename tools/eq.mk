@@ -4,6 +4,7 @@
 EQ_WALL ?= 3600
 EQ_THREADS ?= 4
 EQ_RSS ?= 14
+EQ_JOBS ?= 1
 EQ_UNIT_LIST ?= syn/equiv_units.list
 
 eq_settings = EQ_BUILD=$(1) EQ_LISTS=rtl/ptr_$(1).f EQ_MACROS='$(SYN_MACROS)' \
@@ -21,4 +22,4 @@ eq_units_command = $(call eq_settings,$(1)) EQ_WORK=$(abspath $(2)) EQ_UNIT_LIST
   SYN_CELL_LIBS='$(SYN_CELL_LIBS)' SYN_MACROS='$(SYN_MACROS)' SYN_MACRO_LIBS='$(SYN_MACRO_LIBS)' \
   SYN_LEFS='$(SYN_LEFS)' SYN_WIRE_RC='$(SYN_WIRE_RC)' SYN_DONT_USE='$(SYN_DONT_USE)' \
   SYN_TIE_HIGH='$(SYN_TIE_HIGH)' SYN_TIE_LOW='$(SYN_TIE_LOW)' \
-  SYN_THREADS=$(EQ_THREADS) SYN_EFFORT=$(SYNTH_EFFORT) sh tools/eq_units.sh
+  SYN_THREADS=$(EQ_THREADS) SYN_EFFORT=$(SYNTH_EFFORT) EQ_JOBS=$(EQ_JOBS) sh tools/eq_units.sh

@@ -174,6 +174,75 @@ and would give 6,274 macros and 6.71 mm2 of macro area in the large build
 narrow. The large figures before the change are those of ``make synth
 BUILD=large`` on the design before the last fix to the undo log.
 
+Physical design
+---------------
+
+We synthesize the whole build flat at the slow corner (SS, RVT cells) with
+``make synth``, and the layout starts from that netlist. The RAM macros are
+timed black boxes there, so their access and setup times count, while their
+contents do not. Synthesis gives two slacks. The layout estimate counts
+placed wires, the clock tree and the buffers that layout adds, and is the
+figure to watch. The netlist as written has an ideal clock and no buffers,
+so wide nets such as the macro address and data buses look far slower than
+they will be.
+
+=================================== ======================================
+figure (``make synth BUILD=small``) value
+=================================== ======================================
+cells                               560,327
+registers                           89,213
+macros                              262 (166 of 256x256, 96 of 128x64)
+area                                0.572 mm2
+of it macros                        0.490 mm2
+worst slack, layout estimate        +58.0 ps
+worst slack, netlist as written     −370.3 ps
+=================================== ======================================
+
+The worst path by the estimate runs from the resolve stage's slot context to
+the headroom loop's selected head (``u_slot.u_acct_loop.sel_head_s5``). The
+worst path of the netlist as written runs from the framer's beat register
+into the write data of the slot holding macros, a net that fans out to every
+copy and bank.
+
+Layout
+~~~~~~
+
+``make pnr`` places and routes the synthesized netlist with the OpenROAD
+flow's scripts and ``syn/layout/config.mk``. The core is sized for 45 %
+utilization with an aspect ratio of 1 and a 4 um margin, global placement
+aims at a density of 0.55, and every macro keeps a 2 um halo. The macro
+placer spreads the 262 macros of the small build over the whole die, so the
+lane reads of the slot copies cross much of it. Timing repair after the
+clock tree fixes the worst path and 5 % of the failing endpoints, and the
+repair after global routing is skipped, as long as the write pool's path to
+the resolve stage misses the clock by far. The checks after layout
+(``syn/layout/check_layout.py``) fail unless every net is routed, the router
+leaves no DRC violation, and setup and hold slack are 0 or more at both
+corners (WC and BC).
+
+Equivalence
+~~~~~~~~~~~
+
+``make equiv`` proves the design unit by unit, because the whole small
+netlist gave no answer within an hour. Each row of ``syn/equiv_units.list``
+synthesizes one unit alone, with the same script and libraries as the whole
+build and the unit constraints, and proves that netlist equal to the RTL of
+the unit within the row's budget. A row may keep named units as black boxes,
+and then proves only the logic around them. The ``ptr_top`` row boxes every
+unit and both synchronizers, and so proves the top level's wiring and beat
+pipelines. The ``ptr_slot`` row boxes the slot path's stages, each of which
+has a row of its own, and keeps the report and take-back stages, whose
+parameters come from ``ptr_slot``. The step fails unless every row proves.
+
+The rows together cover every instance of the RTL, but note what they do not
+cover. The netlist that layout uses is the flat one, and the rows prove
+netlists of the same RTL built unit by unit, so an error of the flat
+synthesis alone, for example in logic it merged across a unit's border,
+would not be caught. The macros are compared at their pins only. Macros whose
+read data nothing uses (the account records' unread columns in the small
+build) are taken out of the reference with their data as x. The routed
+netlist is not proved (``make equiv-netlist`` tries the whole netlist).
+
 Updates
 -------
 

@@ -234,6 +234,11 @@ pipelines. The ``ptr_slot`` row boxes the slot path's stages, each of which
 has a row of its own, and keeps the report and take-back stages, whose
 parameters come from ``ptr_slot``. The step fails unless every row proves.
 
+Each proof claims that the netlist, from any state at power-up, acts as the
+RTL does from some state at power-up, with registers free to be merged or
+moved rather than paired by name. The rule against new pulses on clocks and
+resets is a best-effort guard there, not a sign-off.
+
 The rows together cover every instance of the RTL, but note what they do not
 cover. The netlist that layout uses is the flat one, and the rows prove
 netlists of the same RTL built unit by unit, so an error of the flat

@@ -2,11 +2,13 @@
 """Run the unit and top-level tests of one build in parallel."""
 
 import argparse
-import concurrent.futures
+import heapq
 import os
 import shlex
+import signal
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -17,6 +19,10 @@ TOP_FILE_LISTS = ["rtl/ptr_{build}.f", "rtl/ptr_macros.f", "rtl/ptr_chk.f", "dv/
 TOP_MODULE = "ptr_tb"
 CFG_PACKAGE = "rtl/cfg/{build}/ptr_cfg_pkg.sv"
 PASS_LINE = "TEST PASSED"
+SECONDS_LIST = Path("dv/test_seconds.list")
+SECONDS_FILE = "seconds.list"
+# A test or build missing from the seconds list is taken to be this long
+DEFAULT_SECONDS = 30.0
 
 
 class Test:
@@ -30,6 +36,7 @@ class Test:
         self.status = "not run"
         self.detail = ""
         self.seconds = 0.0
+        self.cpu = 0.0
 
     @property
     def label(self):
@@ -38,6 +45,11 @@ class Test:
     @property
     def log_name(self):
         return self.name if self.seed is None else f"{self.name}.seed{self.seed}"
+
+    @property
+    def key(self):
+        """Name in the seconds list and the known-failure lists: name, or name@seed."""
+        return self.name if self.seed is None else f"{self.name}@{self.seed}"
 
     def known_reason(self, known, run_seed):
         """Reason of the known-failures row for this seed (name@seed) or for every seed (name)."""
@@ -136,6 +148,85 @@ def load_known(root, build, problems, listing=None):
     return known
 
 
+class Pool:
+    """Runs tasks on a number of slots, the task with the highest priority first. A task can
+    take several slots (a parallel build), and its done function can add further tasks."""
+
+    def __init__(self, slots):
+        self.slots = max(1, slots)
+        self.free = self.slots
+        self.queue = []
+        self.count = 0
+        self.running = 0
+        self.errors = []
+        self.condition = threading.Condition()
+
+    def add(self, priority, weight, function, done=None):
+        with self.condition:
+            self.count += 1
+            weight = min(max(1, weight), self.slots)
+            heapq.heappush(self.queue, (-priority, self.count, weight, function, done))
+            self.condition.notify_all()
+
+    def _work(self, weight, function, done):
+        try:
+            result = function()
+            if done:
+                done(result)
+        except Exception as error:  # noqa: BLE001, reported by run()
+            with self.condition:
+                self.errors.append(f"{type(error).__name__}: {error}")
+        finally:
+            with self.condition:
+                self.free += weight
+                self.running -= 1
+                self.condition.notify_all()
+
+    def run(self):
+        """Returns once every task has ended, with the text of any exception a task raised."""
+        with self.condition:
+            while self.queue or self.running:
+                if self.queue and self.queue[0][2] <= self.free:
+                    _, _, weight, function, done = heapq.heappop(self.queue)
+                    self.free -= weight
+                    self.running += 1
+                    threading.Thread(target=self._work, args=(weight, function, done),
+                                     daemon=True).start()
+                else:
+                    self.condition.wait()
+        return self.errors
+
+
+def read_seconds(root, simulator, build, out_dir=None):
+    """Processor seconds each test (or build:name) took when last measured, from the committed list and
+    then from the last run in out_dir, which wins."""
+    seconds = {}
+    path = root / SECONDS_LIST
+    if path.exists():
+        for _, words in table_rows(path):
+            if len(words) == 4 and words[0] == simulator and words[1] == build:
+                try:
+                    seconds[words[2]] = float(words[3])
+                except ValueError:
+                    pass
+    last = out_dir / SECONDS_FILE if out_dir else None
+    if last and last.exists():
+        for _, words in table_rows(last):
+            if len(words) == 4 and words[0] == simulator and words[1] == build:
+                try:
+                    seconds[words[2]] = float(words[3])
+                except ValueError:
+                    pass
+    return seconds
+
+
+def write_seconds(path, simulator, build, measured):
+    """The seconds of this run, in the form of the committed list, for the next run."""
+    with open(path, "w") as out:
+        for name in sorted(measured):
+            out.write(f"{simulator} {build} {name} {measured[name]:.0f}\n")
+
+
 def command_for(test, args, template):
     seed = args.seed if test.seed is None else test.seed
     plusargs = f"+TEST={test.name}"
@@ -152,9 +243,24 @@ def command_for(test, args, template):
     return shlex.split(template.format(**fields))
 
 
-def run_command(command, cwd, log, timeout, append=False, running=None):
-    """Returns the exit code, or None after a time-out. A caller that stops its
-    processes on a signal passes running, a set of processes and its lock."""
+# Every running simulation, so that a signal takes them down too
+RUNNING = (set(), threading.Lock())
+
+
+def stop_all(signum, _frame):
+    with RUNNING[1]:
+        for process in RUNNING[0]:
+            try:
+                os.killpg(process.pid, 9)
+            except OSError:
+                pass
+    sys.exit(128 + signum)
+
+
+def run_command(command, cwd, log, timeout, append=False, running=RUNNING, usage=None):
+    """Returns the exit code, or None after a time-out. The process is kept in running, a set
+    of processes and its lock, which stop_all ends on a signal. When usage is a dict, its key
+    cpu receives the processor seconds of the command and of the children it waited for."""
     with open(log, "a" if append else "w") as out:
         out.write("$ " + " ".join(shlex.quote(word) for word in command) + "\n")
         out.flush()
@@ -165,20 +271,32 @@ def run_command(command, cwd, log, timeout, append=False, running=None):
         except OSError as error:
             out.write(f"cannot start: {error}\n")
             return 127
-        if running:
-            with running[1]:
-                running[0].add(process)
+        with running[1]:
+            running[0].add(process)
+        expired = threading.Event()
+
+        def expire():
+            expired.set()
+            try:
+                os.killpg(process.pid, 9)
+            except OSError:
+                pass
+
+        timer = threading.Timer(timeout, expire)
+        timer.start()
         try:
-            return process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, 9)
-            process.wait()
+            _, status, resources = os.wait4(process.pid, 0)
+            process.returncode = os.waitstatus_to_exitcode(status)
+        finally:
+            timer.cancel()
+            with running[1]:
+                running[0].discard(process)
+        if usage is not None:
+            usage["cpu"] = resources.ru_utime + resources.ru_stime
+        if expired.is_set():
             out.write(f"\nwall-clock time-out after {timeout} s\n")
             return None
-        finally:
-            if running:
-                with running[1]:
-                    running[0].discard(process)
+        return process.returncode
 
 
 def run_test(test, args, root, out_dir):
@@ -191,8 +309,11 @@ def run_test(test, args, root, out_dir):
         return test
 
     # A compile check first separates a build error from a failing test
+    usage = {}
     if args.check_build:
-        code = run_command(command_for(test, args, args.check), root, log, args.timeout)
+        code = run_command(command_for(test, args, args.check), root, log, args.timeout,
+                           usage=usage)
+        test.cpu = usage.get("cpu", 0.0)
         if code != 0:
             test.status = "timeout" if code is None else "error"
             test.detail = "build time-out" if code is None else "does not build"
@@ -200,8 +321,9 @@ def run_test(test, args, root, out_dir):
             return test
 
     code = run_command(command_for(test, args, args.sim), root, log, args.timeout,
-                       append=args.check_build)
+                       append=args.check_build, usage=usage)
     test.seconds = time.monotonic() - start
+    test.cpu += usage.get("cpu", 0.0)
     lines = [line.strip() for line in log.read_text(errors="replace").splitlines()]
     if code is None:
         test.status, test.detail = "timeout", f"no end within {args.timeout} s"
@@ -234,6 +356,8 @@ def main():
                              "(default from the SOAK variable)")
     args = parser.parse_args()
     args.check_build = bool(args.check)
+    signal.signal(signal.SIGTERM, stop_all)
+    signal.signal(signal.SIGINT, stop_all)
 
     root = Path(args.root).resolve()
     out_dir = Path(args.out).resolve()
@@ -260,15 +384,27 @@ def main():
     for name in sorted({name for name in names if names.count(name) > 1}):
         problems.append(f"test name {name} is listed twice")
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        jobs = [pool.submit(run_test, test, args, root, out_dir) for test in tests]
-        for job in concurrent.futures.as_completed(jobs):
-            test = job.result()
-            label = "PASS" if test.status == "pass" else test.status.upper()
-            if test.status != "pass" and test.known_reason(known, args.seed) is not None:
-                label = "KNOWN " + label
-            detail = f" ({test.detail})" if test.detail else ""
-            print(f"{label:12} {test.label}{detail} [{test.seconds:.0f} s]", flush=True)
+    # The longest tests start first, by the seconds they took when last measured
+    seconds = read_seconds(root, "sim", args.build, out_dir)
+    print_lock = threading.Lock()
+
+    def report(test):
+        label = "PASS" if test.status == "pass" else test.status.upper()
+        if test.status != "pass" and test.known_reason(known, args.seed) is not None:
+            label = "KNOWN " + label
+        detail = f" ({test.detail})" if test.detail else ""
+        with print_lock:
+            print(f"{label:12} {test.label}{detail} [{test.seconds:.0f} s, {test.cpu:.0f} s CPU]",
+                  flush=True)
+
+    pool = Pool(args.jobs)
+    for test in tests:
+        pool.add(seconds.get(test.key, DEFAULT_SECONDS), 1,
+                 lambda test=test: run_test(test, args, root, out_dir), report)
+    problems += pool.run()
+    if not args.test:
+        write_seconds(out_dir / SECONDS_FILE, "sim", args.build,
+                      {test.key: test.cpu for test in tests if test.status != "not run"})
 
     passed = [test for test in tests if test.status == "pass"]
     failed = [test for test in tests

@@ -2,11 +2,15 @@
 """Run the enabled rows of the mutant table, each on its own copy of rtl/."""
 
 import argparse
-import concurrent.futures
 import shutil
 import subprocess
 import sys
+import threading
+import time
 from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
+import run_tests  # noqa: E402
 
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "enabled"]
 ENABLED = {"yes", "y", "1", "true", "on"}
@@ -131,26 +135,51 @@ def main():
     out = Path(args.out).resolve()
     out.mkdir(parents=True, exist_ok=True)
 
-    # Every test must pass on the design as it is, or its kills mean nothing
-    tests = sorted({row["test"] for row in rows})
+    # Every test must pass on the design as it is, or its kills mean nothing. The mutants of a
+    # test start as soon as its own run on the design has passed, the longest tests first.
+    seconds = run_tests.read_seconds(Path(".").resolve(), "sim", args.build)
+    print_lock = threading.Lock()
     baseline = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        jobs = {test: pool.submit(run_test, args, Path(".").resolve(), test,
-                                  out / "baseline" / test) for test in tests}
-        for test, job in jobs.items():
-            baseline[test] = job.result()
-            print(f"baseline {test}: {baseline[test][0]}", flush=True)
-
     outcomes = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        jobs = {pool.submit(run_mutant, args, row, baseline, row["run"]): row for row in rows}
-        for job in concurrent.futures.as_completed(jobs):
-            row = jobs[job]
-            outcome, detail = job.result()
-            outcomes[row["run"]] = (outcome, detail)
-            text = f" ({detail})" if detail and outcome != "killed" else ""
-            print(f"{row['id']} {row['file']}:{row['line']} {row['test']}: {outcome}{text}",
-                  flush=True)
+    pool = run_tests.Pool(args.jobs)
+
+    def expected(test):
+        return seconds.get(test, run_tests.DEFAULT_SECONDS)
+
+    def mutated(row, outcome, took):
+        with print_lock:
+            outcomes[row["run"]] = outcome
+            text = f" ({outcome[1]})" if outcome[1] and outcome[0] != "killed" else ""
+            print(f"{row['id']} {row['file']}:{row['line']} {row['test']}: {outcome[0]}{text} "
+                  f"[{took:.0f} s]", flush=True)
+
+    def timed(function):
+        begin = time.monotonic()
+        result = function()
+        return result, time.monotonic() - begin
+
+    def passed_baseline(test, outcome):
+        result, took = outcome
+        with print_lock:
+            baseline[test] = result
+            print(f"baseline {test}: {result[0]} [{took:.0f} s]", flush=True)
+        for row in rows:
+            if row["test"] != test:
+                continue
+            pool.add(expected(test), 1,
+                     lambda row=row: timed(lambda: run_mutant(args, row, baseline, row["run"])),
+                     lambda outcome, row=row: mutated(row, *outcome))
+
+    tests = sorted({row["test"] for row in rows})
+    for test in tests:
+        count = sum(1 for row in rows if row["test"] == test)
+        pool.add(expected(test) * (1 + count), 1,
+                 lambda test=test: timed(lambda: run_test(args, Path(".").resolve(), test,
+                                                          out / "baseline" / test)),
+                 lambda outcome, test=test: passed_baseline(test, outcome))
+    errors = pool.run()
+    for row in rows:
+        outcomes.setdefault(row["run"], ("not run", "the runner stopped before it"))
 
     with open(out / "results.tsv", "w") as results:
         results.write("id\tunit\tfile\tline\tkind\ttest\toutcome\tdetail\n")
@@ -166,6 +195,10 @@ def main():
     print(", ".join(f"{counts.get(name, 0)} {name}" for name in order))
     print(f"{len(waived)} waived: {' '.join(waived) if waived else 'none'}")
     print(f"results in {out / 'results.tsv'}")
+    for error in errors:
+        print(f"ERROR: the runner failed: {error}")
+    if errors:
+        return 1
     if len(waived) > WAIVER_LIMIT:
         print(f"ERROR: {len(waived)} rows are waived, and at most {WAIVER_LIMIT} may be")
         return 1

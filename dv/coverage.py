@@ -2,7 +2,6 @@
 """Line, branch and cover-point coverage of one build, with the testbench built by Verilator."""
 
 import argparse
-import concurrent.futures
 import fnmatch
 import os
 import re
@@ -21,6 +20,7 @@ VERILATOR_KNOWN = Path("dv/tests/known_failures_verilator.list")
 COVER_FILES = ["dv/env/ptr_cover.sv"]
 MEASURED = "rtl/"
 PASS_LINE = run_tests.PASS_LINE
+TOP_KEY = "ptr_tb"
 
 # Verilator builds without optimization, because the C++ compile of the whole gate dominates
 VERILATOR_OPTIONS = [
@@ -30,53 +30,49 @@ VERILATOR_OPTIONS = [
 ]
 
 
-# Every running build or test, so that an interrupt takes them down too
-RUNNING = set()
-RUNNING_LOCK = threading.Lock()
-
-
-def stop_all(signum, _frame):
-    with RUNNING_LOCK:
-        for process in RUNNING:
-            try:
-                os.killpg(process.pid, 9)
-            except OSError:
-                pass
-    sys.exit(128 + signum)
-
-
-def log_run(command, cwd, log, timeout):
+def log_run(command, cwd, log, timeout, usage=None):
     """Exit code of a command, or None after a time-out."""
-    return run_tests.run_command(command, cwd, log, timeout, running=(RUNNING, RUNNING_LOCK))
+    return run_tests.run_command(command, cwd, log, timeout, usage=usage)
 
 
 def build(args, top, files, lists, extra, folder, build_jobs):
+    """Whether the simulator was built, the seconds and processor seconds it took, and the
+    peak megabytes of its largest process."""
     folder.mkdir(parents=True, exist_ok=True)
+    start = time.monotonic()
     if args.reuse_builds and (folder / "obj" / "sim").exists():
-        return True
+        return True, 0.0, 0.0, 0.0
     command = [args.verilator] + VERILATOR_OPTIONS + [
         "--top-module", top, "-Mdir", str(folder / "obj"), "-o", "sim",
         "-j", str(build_jobs)]
     command += files + [word for name in lists for word in ("-f", name)] + extra
-    code = log_run(command, Path.cwd(), folder / "build.log", args.build_timeout)
-    return code == 0 and (folder / "obj" / "sim").exists()
+    usage = {}
+    code = log_run(command, Path.cwd(), folder / "build.log", args.build_timeout, usage)
+    return (code == 0 and (folder / "obj" / "sim").exists(), time.monotonic() - start,
+            usage.get("cpu", 0.0), usage.get("memory", 0.0))
 
 
 def run_one(args, test, binary, folder):
-    """Status of one test under Verilator: pass, fail or timeout."""
+    """Status of one test under Verilator (pass, fail or timeout), its seconds and its
+    processor seconds."""
+    start = time.monotonic()
     folder.mkdir(parents=True, exist_ok=True)
     data = folder / "coverage.dat"
     if data.exists():
         data.unlink()
-    command = [str(binary), f"+TEST={test.name}", f"+verilator+seed+{args.seed}",
+    seed = args.seed if test.seed is None else test.seed
+    command = [str(binary), f"+TEST={test.name}", f"+verilator+seed+{seed}",
                f"+verilator+coverage+file+{data}"]
-    code = log_run(command, Path.cwd(), folder / "run.log", args.timeout)
+    usage = {}
+    code = log_run(command, Path.cwd(), folder / "run.log", args.timeout, usage)
     lines = [line.strip() for line in (folder / "run.log").read_text(errors="replace").splitlines()]
+    seconds = time.monotonic() - start
+    cpu = usage.get("cpu", 0.0)
     if code is None:
-        return "timeout"
+        return "timeout", seconds, cpu
     if code != 0 or PASS_LINE not in lines or not data.exists():
-        return "fail"
-    return "pass"
+        return "fail", seconds, cpu
+    return "pass", seconds, cpu
 
 
 def read_exclusions(path, build, problems):
@@ -173,8 +169,8 @@ def main():
                         help="measure the merged data of the last run again, with the exclusions")
     args = parser.parse_args()
 
-    signal.signal(signal.SIGTERM, stop_all)
-    signal.signal(signal.SIGINT, stop_all)
+    signal.signal(signal.SIGTERM, run_tests.stop_all)
+    signal.signal(signal.SIGINT, run_tests.stop_all)
     start = time.monotonic()
     root = Path.cwd()
     out = Path(args.out).resolve()
@@ -194,53 +190,79 @@ def main():
     if not tests:
         problems.append("no test to run")
 
-    # One simulator per top module
+    # One simulator per top module, each test started as soon as its simulator is built.
+    # The top-level testbench builds on half the jobs. Among the tasks that are ready, the one
+    # with the longest chain behind it (its build and its longest test, by the seconds of the
+    # last measured run) starts first.
     tops = {}
     for test in tests:
-        key = "ptr_tb" if test.top_level else test.name
+        key = TOP_KEY if test.top_level else test.name
         if key not in tops:
             extra = COVER_FILES if test.top_level else []
-            tops[key] = (test.top, test.files, test.lists, extra)
-    # The top-level testbench takes longest and starts first, with half the jobs
-    build_jobs = max(1, args.jobs // 2)
-    built = {}
-    order = sorted(tops, key=lambda key: key != "ptr_tb")
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        jobs = {pool.submit(build, args, *tops[key], out / "build" / key,
-                            build_jobs if key == "ptr_tb" else 1): key
-                for key in order}
-        for job in concurrent.futures.as_completed(jobs):
-            key = jobs[job]
-            built[key] = job.result()
-            if not built[key]:
-                problems.append(f"Verilator cannot build {key}, see {out / 'build' / key / 'build.log'}")
-    print(f"built {sum(built.values())} of {len(built)} simulators in "
-          f"{time.monotonic() - start:.0f} s", flush=True)
+            tops[key] = (test.top, test.files, test.lists, extra, [])
+        tops[key][4].append(test)
+    seconds = run_tests.read_seconds(root, "verilator", args.build, out)
+    measured = {}
 
-    # Every test, each with its own coverage file
+    def expected(name):
+        return seconds.get(name, run_tests.DEFAULT_SECONDS)
+
+    built = {}
     results = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        jobs = {}
-        for test in tests:
-            key = "ptr_tb" if test.top_level else test.name
-            if not built.get(key):
-                results[test.name] = "not built"
+    print_lock = threading.Lock()
+    pool = run_tests.Pool(args.jobs)
+
+    def tested(test, outcome):
+        status, took, cpu = outcome
+        with print_lock:
+            results[test.key] = status
+            measured[test.key] = cpu
+            print(f"{status.upper():12} {test.label} [{took:.0f} s, {cpu:.0f} s CPU]", flush=True)
+
+    def finished(key, outcome):
+        ok, took, cpu, memory = outcome
+        with print_lock:
+            built[key] = ok
+            measured[f"build:{key}"] = cpu
+            print(f"{'built' if ok else 'NOT BUILT':12} {key} [{took:.0f} s, {cpu:.0f} s CPU, "
+                  f"{memory:.0f} MB]", flush=True)
+            if not ok:
+                problems.append(f"Verilator cannot build {key}, see "
+                                f"{out / 'build' / key / 'build.log'}")
+        binary = out / "build" / key / "obj" / "sim"
+        for test in tops[key][4]:
+            if not ok:
+                with print_lock:
+                    results[test.key] = "not built"
                 continue
-            binary = out / "build" / key / "obj" / "sim"
-            jobs[pool.submit(run_one, args, test, binary, out / "tests" / test.name)] = test
-        for job in concurrent.futures.as_completed(jobs):
-            results[jobs[job].name] = job.result()
+            pool.add(expected(test.key), 1,
+                     lambda test=test: run_one(args, test, binary, out / "tests" / test.log_name),
+                     lambda outcome, test=test: tested(test, outcome))
+
+    build_jobs = max(1, args.jobs // 2)
+    for key, (top, files, lists, extra, members) in tops.items():
+        jobs = build_jobs if key == TOP_KEY else 1
+        chain = expected(f"build:{key}") / jobs + max(expected(test.key) for test in members)
+        pool.add(chain, jobs,
+                 lambda key=key, top=top, files=files, lists=lists, extra=extra, jobs=jobs:
+                 build(args, top, files, lists, extra, out / "build" / key, jobs),
+                 lambda outcome, key=key: finished(key, outcome))
+    problems += pool.run()
+    print(f"built {sum(built.values())} of {len(tops)} simulators and ran {len(results)} "
+          f"tests in {time.monotonic() - start:.0f} s", flush=True)
+    run_tests.write_seconds(out / run_tests.SECONDS_FILE, "verilator", args.build, measured)
+
     data_files = []
     for test in tests:
-        status = results[test.name]
+        status = results.get(test.key, "not run")
         if status == "pass":
-            data_files.append(str(out / "tests" / test.name / "coverage.dat"))
+            data_files.append(str(out / "tests" / test.log_name / "coverage.dat"))
             continue
-        if test.name in known:
-            print(f"KNOWN {status.upper():9} {test.name}: its coverage is left out")
+        if test.known_reason(known, args.seed) is not None:
+            print(f"KNOWN {status.upper():9} {test.label}: its coverage is left out")
         else:
-            problems.append(f"test {test.name} does not pass under Verilator ({status}), "
-                            f"see {out / 'tests' / test.name / 'run.log'}")
+            problems.append(f"test {test.label} does not pass under Verilator ({status}), "
+                            f"see {out / 'tests' / test.log_name / 'run.log'}")
 
     # Merged coverage
     merged = out / "merged.dat"

@@ -260,7 +260,8 @@ def stop_all(signum, _frame):
 def run_command(command, cwd, log, timeout, append=False, running=RUNNING, usage=None):
     """Returns the exit code, or None after a time-out. The process is kept in running, a set
     of processes and its lock, which stop_all ends on a signal. When usage is a dict, its key
-    cpu receives the processor seconds of the command and of the children it waited for."""
+    cpu receives the processor seconds of the command and of the children it waited for, and
+    its key memory the peak resident megabytes of the largest of them."""
     with open(log, "a" if append else "w") as out:
         out.write("$ " + " ".join(shlex.quote(word) for word in command) + "\n")
         out.flush()
@@ -293,6 +294,7 @@ def run_command(command, cwd, log, timeout, append=False, running=RUNNING, usage
                 running[0].discard(process)
         if usage is not None:
             usage["cpu"] = resources.ru_utime + resources.ru_stime
+            usage["memory"] = resources.ru_maxrss / 1024
         if expired.is_set():
             out.write(f"\nwall-clock time-out after {timeout} s\n")
             return None

@@ -378,9 +378,7 @@ module ptr_slot
   // Way choice
   slot_tag_t    [LaneCount-1:0][WayCount-1:0] row_tag_s2;
   logic         [LaneCount-1:0]               instr_valid_s2;
-  slot_lookup_t [LaneCount-1:0]               lookup_s2;
   slot_lookup_t [LaneCount-1:0]               lookup_s3;
-  slot_record_t [LaneCount-1:0]               row_record_s2;
 
   always_comb begin
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
@@ -395,7 +393,6 @@ module ptr_slot
             }
         };
       end
-      row_record_s2[lane] = read_row_s2[lane][lookup_s2[lane].id.way];
     end
   end
 
@@ -408,7 +405,6 @@ module ptr_slot
       .report_lookup_busy_s2_i    (report_busy_s2),
       .ref_lookup_instr_valid_s2_i(instr_valid_s2),
       .store_lookup_row_s2_i      (row_tag_s2),
-      .lookup_slot_result_s2_o    (lookup_s2),
       .lookup_slot_result_s3_o    (lookup_s3)
   );
 
@@ -439,7 +435,7 @@ module ptr_slot
       .slot_resolve_long_limit_s2_i       (long_limit_s2),
       .slot_resolve_short_limit_s2_i      (short_limit_s2),
       .slot_resolve_order_s2_i            (order_s2),
-      .slot_resolve_row_s2_i              (row_record_s2),
+      .slot_resolve_row_s2_i              (read_row_s2),
       .slot_resolve_quote_s2_i            (entry_quote_s2),
       .slot_resolve_multiplier_s2_i       (multiplier_s2),
       .lookup_resolve_result_s3_i         (lookup_s3),

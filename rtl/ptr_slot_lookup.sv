@@ -22,13 +22,13 @@ module ptr_slot_lookup
     input logic         [LaneCount-1:0]                   ref_lookup_instr_valid_s2_i,
     input slot_tag_t    [LaneCount-1:0][SlotWayCount-1:0] store_lookup_row_s2_i,
 
-    output slot_lookup_t [LaneCount-1:0] lookup_slot_result_s2_o,
     output slot_lookup_t [LaneCount-1:0] lookup_slot_result_s3_o
 );
 
   localparam int unsigned AheadCount = 4;
 
   slot_lookup_t [AheadCount-1:0][LaneCount-1:0] ahead_q;
+  slot_lookup_t [ LaneCount-1:0]                lookup_s2;
 
   always_comb begin
     slot_lookup_t [LaneCount-1:0] lookup;
@@ -102,7 +102,7 @@ module ptr_slot_lookup
       lookup[lane].id.way = claimed ? claimed_way : (in_row ? row_way : free_way);
       lookup[lane].quantity = ingest.quantity;
     end
-    lookup_slot_result_s2_o = lookup;
+    lookup_s2 = lookup;
   end
 
   // Claims of the four beats ahead
@@ -110,7 +110,7 @@ module ptr_slot_lookup
     if (!rst_ni) begin
       ahead_q <= '0;
     end else begin
-      ahead_q[0] <= slot_lookup_valid_s2_i ? lookup_slot_result_s2_o : '0;
+      ahead_q[0] <= slot_lookup_valid_s2_i ? lookup_s2 : '0;
       for (int unsigned ahead = 1; ahead < AheadCount; ahead++) begin
         ahead_q[ahead] <= ahead_q[ahead-1];
       end

@@ -18,6 +18,11 @@
 // in the bank and is pending in a copy that is free for the bank. The free
 // copies with that pending bit write the entry and clear the bit, unless a
 // write goes to the entry in the same cycle, and the pointer moves past it.
+//
+// Each copy's read of a cycle gets, a cycle later, the entries that hold its
+// set in each way for that copy after the read's edge. They are worked out
+// before the edge from the entry registers and the writes of the cycle, so the
+// overlay of the read data starts from registers.
 module ptr_slot_queue
   import ptr_slot_pkg::*;
 #(
@@ -34,18 +39,22 @@ module ptr_slot_queue
 
     input slot_write_t [Ports-1:0] write_i,
 
-    input logic                          drain_enable_i,
-    input logic [Banks-1:0][Copies-1:0]  free_i,
+    input logic                         drain_enable_i,
+    input logic [Banks-1:0][Copies-1:0] free_i,
 
-    output logic        [Depth-1:0]                    live_o,
-    output logic        [Depth-1:0][SlotSetWidth-1:0]  entry_set_o,
-    output logic        [Depth-1:0][SlotWayWidth-1:0]  entry_way_o,
-    output slot_parts_t [Depth-1:0]                    entry_parts_o,
-    output slot_record_t [Depth-1:0]                   entry_record_o,
-    output logic        [CountWidth-1:0]               live_count_o,
+    input  logic [Copies-1:0]                              read_valid_i,
+    input  logic [Copies-1:0][SlotSetWidth-1:0]            read_set_i,
+    output logic [Copies-1:0][SlotWayCount-1:0][Depth-1:0] read_hit_o,
+
+    output logic         [     Depth-1:0][SlotSetWidth-1:0] entry_set_o,
+    output logic         [     Depth-1:0][SlotWayWidth-1:0] entry_way_o,
+    output slot_parts_t  [     Depth-1:0]                   entry_parts_o,
+    output slot_record_t [     Depth-1:0]                   entry_record_o,
+    output logic         [     Depth-1:0][      Copies-1:0] entry_pending_o,
+    output logic         [CountWidth-1:0]                   live_count_o,
 
     output logic         [Banks-1:0]                   drain_valid_o,
-    output logic         [Banks-1:0][Copies-1:0]       drain_copy_o,
+    output logic         [Banks-1:0][      Copies-1:0] drain_copy_o,
     output logic         [Banks-1:0][SlotSetWidth-1:0] drain_set_o,
     output logic         [Banks-1:0][SlotWayWidth-1:0] drain_way_o,
     output slot_parts_t  [Banks-1:0]                   drain_parts_o,
@@ -335,6 +344,55 @@ module ptr_slot_queue
     end
   end
 
+  // Read hits. After the edge an entry holds slot (set, way) for a copy when
+  // it holds that slot now and is pending in the copy, or when a write of the
+  // cycle to that slot lands in it, merging into its live entry or opening
+  // one. The reading copy cannot drain the read's bank in the read cycle, so
+  // the drains of the cycle never enter. An entry that the copy has already
+  // taken holds what the copy's RAM returns, so leaving it out of the hits
+  // changes no read.
+  logic [Copies-1:0][SlotWayCount-1:0][Depth-1:0] hit;
+  logic [Copies-1:0][SlotWayCount-1:0][Depth-1:0] hit_q;
+
+  always_comb begin
+    for (int unsigned copy = 0; copy < Copies; copy++) begin
+      logic [Depth-1:0] set_match;
+      logic [Depth-1:0] copy_pending;
+      for (int unsigned index = 0; index < Depth; index++) begin
+        set_match[index] = id_q[index].set == read_set_i[copy];
+        copy_pending[index] = pending_q[index][copy];
+      end
+      for (int unsigned way = 0; way < SlotWayCount; way++) begin
+        logic [Depth-1:0] slot_match;
+        logic slot_written;
+        slot_written   = 1'b0;
+        hit[copy][way] = '0;
+        for (int unsigned port = 0; port < Ports; port++) begin
+          if (write_i[port].valid && write_i[port].set == read_set_i[copy]
+              && write_i[port].way == SlotWayWidth'(way)) begin
+            slot_written   = 1'b1;
+            hit[copy][way] = hit[copy][way] | open_at[port];
+          end
+        end
+        for (int unsigned index = 0; index < Depth; index++) begin
+          slot_match[index] = set_match[index] && id_q[index].way == SlotWayWidth'(way);
+        end
+        hit[copy][way] = hit[copy][way]
+            | (slot_match & (copy_pending | (slot_written ? live : '0)));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned copy = 0; copy < Copies; copy++) begin
+      if (read_valid_i[copy]) begin
+        hit_q[copy] <= hit[copy];
+      end
+    end
+  end
+
+  assign read_hit_o = hit_q;
+
   // Outputs
   always_comb begin
     live_count_o = CountWidth'($countones(live));
@@ -344,8 +402,8 @@ module ptr_slot_queue
     end
   end
 
-  assign live_o = live;
   assign entry_parts_o = parts_q;
   assign entry_record_o = record_q;
+  assign entry_pending_o = pending_q;
 
 endmodule

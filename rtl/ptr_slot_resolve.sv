@@ -17,7 +17,7 @@ module ptr_slot_resolve
     input logic          [    LimitWidth-1:0]                      slot_resolve_long_limit_s2_i,
     input logic          [    LimitWidth-1:0]                      slot_resolve_short_limit_s2_i,
     input logic          [     LaneCount-1:0]                      slot_resolve_order_s2_i,
-    input slot_record_t  [     LaneCount-1:0]                      slot_resolve_row_s2_i,
+    input slot_record_t  [     LaneCount-1:0][   SlotWayCount-1:0] slot_resolve_row_s2_i,
     input entry_quote_t  [     LaneCount-1:0]                      slot_resolve_quote_s2_i,
     input logic          [     LaneCount-1:0][MultiplierWidth-1:0] slot_resolve_multiplier_s2_i,
     input slot_lookup_t  [     LaneCount-1:0]                      lookup_resolve_result_s3_i,
@@ -41,6 +41,7 @@ module ptr_slot_resolve
   logic          [LimitWidth-1:0]                      long_limit_s3;
   logic          [LimitWidth-1:0]                      short_limit_s3;
   logic          [ LaneCount-1:0]                      order_s3;
+  slot_record_t  [ LaneCount-1:0][   SlotWayCount-1:0] row_ways_s3;
   slot_record_t  [ LaneCount-1:0]                      row_record_s3;
   entry_quote_t  [ LaneCount-1:0]                      entry_quote_s3;
   logic          [ LaneCount-1:0][MultiplierWidth-1:0] multiplier_s3;
@@ -58,10 +59,18 @@ module ptr_slot_resolve
       context_s3     <= slot_resolve_context_s2_i;
       long_limit_s3  <= slot_resolve_long_limit_s2_i;
       short_limit_s3 <= slot_resolve_short_limit_s2_i;
-      row_record_s3  <= slot_resolve_row_s2_i;
+      row_ways_s3    <= slot_resolve_row_s2_i;
       entry_quote_s3 <= slot_resolve_quote_s2_i;
       multiplier_s3  <= slot_resolve_multiplier_s2_i;
       order_s3       <= slot_resolve_order_s2_i;
+    end
+  end
+
+  // The way is picked here from the lookup register rather than at lookup,
+  // to keep the way choice off the path from the table copies.
+  always_comb begin
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      row_record_s3[lane] = row_ways_s3[lane][lookup_resolve_result_s3_i[lane].id.way];
     end
   end
 

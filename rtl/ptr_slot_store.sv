@@ -190,18 +190,19 @@ module ptr_slot_store
     end
   end
 
-  logic         [PoolDepth-1:0]                         pool_live;
-  logic         [PoolDepth-1:0][SlotSetWidth-1:0]       pool_set;
-  logic         [PoolDepth-1:0][SlotWayWidth-1:0]       pool_way;
-  slot_parts_t  [PoolDepth-1:0]                         pool_parts;
-  slot_record_t [PoolDepth-1:0]                         pool_record;
-  logic         [PoolCountWidth-1:0]                    pool_live_count;
-  logic         [SlotBankCount-1:0]                     drain_valid;
-  logic         [SlotBankCount-1:0][Copies-1:0]         drain_copy;
-  logic         [SlotBankCount-1:0][SlotSetWidth-1:0]   drain_set;
-  logic         [SlotBankCount-1:0][SlotWayWidth-1:0]   drain_way;
-  slot_parts_t  [SlotBankCount-1:0]                     drain_parts;
-  slot_record_t [SlotBankCount-1:0]                     drain_record;
+  logic         [     PoolDepth-1:0][SlotSetWidth-1:0]                pool_set;
+  logic         [     PoolDepth-1:0][SlotWayWidth-1:0]                pool_way;
+  slot_parts_t  [     PoolDepth-1:0]                                  pool_parts;
+  slot_record_t [     PoolDepth-1:0]                                  pool_record;
+  logic         [     PoolDepth-1:0][      Copies-1:0]                pool_pending;
+  logic         [PoolCountWidth-1:0]                                  pool_live_count;
+  logic         [ SlotBankCount-1:0]                                  drain_valid;
+  logic         [ SlotBankCount-1:0][      Copies-1:0]                drain_copy;
+  logic         [ SlotBankCount-1:0][SlotSetWidth-1:0]                drain_set;
+  logic         [ SlotBankCount-1:0][SlotWayWidth-1:0]                drain_way;
+  slot_parts_t  [ SlotBankCount-1:0]                                  drain_parts;
+  slot_record_t [ SlotBankCount-1:0]                                  drain_record;
+  logic         [        Copies-1:0][SlotWayCount-1:0][PoolDepth-1:0] overlay_hit;
 
   ptr_slot_queue #(
       .Depth (PoolDepth),
@@ -209,23 +210,26 @@ module ptr_slot_store
       .Copies(Copies),
       .Banks (SlotBankCount)
   ) u_queue (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .write_i       (pool_write),
-      .drain_enable_i(!init_busy_q),
-      .free_i        (free),
-      .live_o        (pool_live),
-      .entry_set_o   (pool_set),
-      .entry_way_o   (pool_way),
-      .entry_parts_o (pool_parts),
-      .entry_record_o(pool_record),
-      .live_count_o  (pool_live_count),
-      .drain_valid_o (drain_valid),
-      .drain_copy_o  (drain_copy),
-      .drain_set_o   (drain_set),
-      .drain_way_o   (drain_way),
-      .drain_parts_o (drain_parts),
-      .drain_record_o(drain_record)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .write_i        (pool_write),
+      .drain_enable_i (!init_busy_q),
+      .free_i         (free),
+      .read_valid_i   (read_valid),
+      .read_set_i     (read_set),
+      .read_hit_o     (overlay_hit),
+      .entry_set_o    (pool_set),
+      .entry_way_o    (pool_way),
+      .entry_parts_o  (pool_parts),
+      .entry_record_o (pool_record),
+      .entry_pending_o(pool_pending),
+      .live_count_o   (pool_live_count),
+      .drain_valid_o  (drain_valid),
+      .drain_copy_o   (drain_copy),
+      .drain_set_o    (drain_set),
+      .drain_way_o    (drain_way),
+      .drain_parts_o  (drain_parts),
+      .drain_record_o (drain_record)
   );
 
   // Banks of every copy. The init engine clears a row of every way and part,
@@ -325,10 +329,11 @@ module ptr_slot_store
   end
 
   // The pool after the read's edge laid over each way. A slot has one live
-  // entry at most, so each way takes the parts of at most one entry.
-  logic [Copies-1:0][SlotWayCount-1:0][PoolDepth-1:0] overlay_hit;
-  logic [Copies-1:0][SlotWayCount-1:0]                overlay_quote;
-  logic [Copies-1:0][SlotWayCount-1:0]                overlay_holding;
+  // entry at most, so each way takes the parts of at most one entry, and the
+  // queue hands over which one from a register. An entry the copy has taken
+  // already is left to the RAM, which returns the same parts.
+  logic [Copies-1:0][SlotWayCount-1:0] overlay_quote;
+  logic [Copies-1:0][SlotWayCount-1:0] overlay_holding;
 
   always_comb begin
     for (int unsigned copy = 0; copy < Copies; copy++) begin
@@ -336,8 +341,6 @@ module ptr_slot_store
         overlay_quote[copy][way] = 1'b0;
         overlay_holding[copy][way] = 1'b0;
         for (int unsigned index = 0; index < PoolDepth; index++) begin
-          overlay_hit[copy][way][index] = pool_live[index]
-              && pool_set[index] == read_set_s2[copy] && pool_way[index] == SlotWayWidth'(way);
           if (overlay_hit[copy][way][index]) begin
             overlay_quote[copy][way] |= pool_parts[index].quote;
             overlay_holding[copy][way] |= pool_parts[index].holding;

@@ -5,6 +5,7 @@ module ptr_slot_store_chk
   import ptr_slot_pkg::*;
 #(
     parameter  int unsigned WriteDelay = 5,
+    parameter  int unsigned PoolDepth  = 16,
     localparam int unsigned Copies     = LaneCount + 1
 ) (
     input logic clk_i,
@@ -21,7 +22,14 @@ module ptr_slot_store_chk
     input slot_write_t [2*LaneCount-1:0]                   restore_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                                            store_hold_o,
-    input logic                                            store_low_o
+    input logic                                            store_low_o,
+
+    input logic [   Copies-1:0]                                  read_ram_s2,
+    input logic [   Copies-1:0][SlotSetWidth-1:0]                read_set_s2,
+    input logic [PoolDepth-1:0][      Copies-1:0]                pool_pending,
+    input logic [PoolDepth-1:0][SlotSetWidth-1:0]                pool_set,
+    input logic [PoolDepth-1:0][SlotWayWidth-1:0]                pool_way,
+    input logic [   Copies-1:0][SlotWayCount-1:0][PoolDepth-1:0] overlay_hit
 );
 
   // Nothing writes the table while init clears it
@@ -89,9 +97,43 @@ module ptr_slot_store_chk
     else $error("restore port %0d writes without room in the cycle before", restore);
   end
 
+  // The hits the pool worked out before the read's edge must be the entries
+  // that hold the read's slots after it and are pending in the reading copy
+  for (genvar copy = 0; copy < Copies; copy++) begin : g_hit
+    for (genvar way = 0; way < SlotWayCount; way++) begin : g_way
+      logic [PoolDepth-1:0] late_hit;
+
+      always_comb begin
+        for (int unsigned index = 0; index < PoolDepth; index++) begin
+          late_hit[index] = pool_pending[index][copy] && pool_set[index] == read_set_s2[copy]
+              && pool_way[index] == SlotWayWidth'(way);
+        end
+      end
+
+      overlay_hit_a :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          read_ram_s2[copy] |-> overlay_hit[copy][way] == late_hit)
+      else
+        $error(
+            "copy %0d way %0d: early pool hits %h, entries of the slot %h",
+            copy,
+            way,
+            $sampled(
+                overlay_hit[copy][way]
+            ),
+            $sampled(
+                late_hit
+            )
+        );
+    end
+  end
+
   hold_low_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) store_low_o == !store_hold_o);
 
 endmodule
 
-bind ptr_slot_store ptr_slot_store_chk #(.WriteDelay(WriteDelay)) u_ptr_slot_store_chk (.*);
+bind ptr_slot_store ptr_slot_store_chk #(
+    .WriteDelay(WriteDelay),
+    .PoolDepth (PoolDepth)
+) u_ptr_slot_store_chk (.*);

@@ -42,7 +42,6 @@ module ptr_slot_queue
     input logic                         drain_enable_i,
     input logic [Banks-1:0][Copies-1:0] free_i,
 
-    input  logic [Copies-1:0]                              read_valid_i,
     input  logic [Copies-1:0][SlotSetWidth-1:0]            read_set_i,
     output logic [Copies-1:0][SlotWayCount-1:0][Depth-1:0] read_hit_o,
 
@@ -344,13 +343,11 @@ module ptr_slot_queue
     end
   end
 
-  // Read hits. After the edge an entry holds slot (set, way) for a copy when
-  // it holds that slot now and is pending in the copy, or when a write of the
-  // cycle to that slot lands in it, merging into its live entry or opening
-  // one. The reading copy cannot drain the read's bank in the read cycle, so
-  // the drains of the cycle never enter. An entry that the copy has already
-  // taken holds what the copy's RAM returns, so leaving it out of the hits
-  // changes no read.
+  // Read hits, a cycle early. An entry holds the read's slot after the edge
+  // when it holds it now and is pending in the reading copy, which cannot
+  // drain that bank in the read cycle, or when a write of the cycle to the
+  // slot lands in it. An entry the copy has drained already matches the
+  // copy's RAM, so it is left out.
   logic [Copies-1:0][SlotWayCount-1:0][Depth-1:0] hit;
   logic [Copies-1:0][SlotWayCount-1:0][Depth-1:0] hit_q;
 
@@ -383,12 +380,9 @@ module ptr_slot_queue
     end
   end
 
+  // The hits load in every cycle, to keep the read valids off their enables
   always_ff @(posedge clk_i) begin
-    for (int unsigned copy = 0; copy < Copies; copy++) begin
-      if (read_valid_i[copy]) begin
-        hit_q[copy] <= hit[copy];
-      end
-    end
+    hit_q <= hit;
   end
 
   assign read_hit_o = hit_q;

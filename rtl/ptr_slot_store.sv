@@ -215,7 +215,6 @@ module ptr_slot_store
       .write_i        (pool_write),
       .drain_enable_i (!init_busy_q),
       .free_i         (free),
-      .read_valid_i   (read_valid),
       .read_set_i     (read_set),
       .read_hit_o     (overlay_hit),
       .entry_set_o    (pool_set),

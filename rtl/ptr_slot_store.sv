@@ -153,22 +153,13 @@ module ptr_slot_store
     end
   end
 
-  logic [Copies-1:0]                   read_ram_s2;
-  logic [Copies-1:0][SlotSetWidth-1:0] read_set_s2;
+  logic [Copies-1:0] read_ram_s2;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_ram_s2 <= '0;
     end else begin
       read_ram_s2 <= read_ram;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned copy = 0; copy < Copies; copy++) begin
-      if (read_valid[copy]) begin
-        read_set_s2[copy] <= read_set[copy];
-      end
     end
   end
 

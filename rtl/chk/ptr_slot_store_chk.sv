@@ -25,7 +25,6 @@ module ptr_slot_store_chk
     input logic                                            store_low_o,
 
     input logic [   Copies-1:0]                                  read_ram_s2,
-    input logic [   Copies-1:0][SlotSetWidth-1:0]                read_set_s2,
     input logic [PoolDepth-1:0][      Copies-1:0]                pool_pending,
     input logic [PoolDepth-1:0][SlotSetWidth-1:0]                pool_set,
     input logic [PoolDepth-1:0][SlotWayWidth-1:0]                pool_way,
@@ -99,13 +98,19 @@ module ptr_slot_store_chk
 
   // The hits the pool worked out before the read's edge must be the entries
   // that hold the read's slots after it and are pending in the reading copy
+  logic [Copies-1:0][SlotSetWidth-1:0] read_set_q;
+
+  always_ff @(posedge clk_i) begin
+    read_set_q <= read_set;
+  end
+
   for (genvar copy = 0; copy < Copies; copy++) begin : g_hit
     for (genvar way = 0; way < SlotWayCount; way++) begin : g_way
       logic [PoolDepth-1:0] late_hit;
 
       always_comb begin
         for (int unsigned index = 0; index < PoolDepth; index++) begin
-          late_hit[index] = pool_pending[index][copy] && pool_set[index] == read_set_s2[copy]
+          late_hit[index] = pool_pending[index][copy] && pool_set[index] == read_set_q[copy]
               && pool_way[index] == SlotWayWidth'(way);
         end
       end

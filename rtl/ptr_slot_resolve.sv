@@ -35,14 +35,13 @@ module ptr_slot_resolve
     output logic              [LaneCount-1:0][NotionalWidth-1:0] resolve_slot_replaced_notional_s4_o
 );
 
-  // Lookup registers
+  // Lookup registers. The row keeps all four ways until the resolve stage.
   logic                                                valid_s3;
   beat_context_t                                       context_s3;
   logic          [LimitWidth-1:0]                      long_limit_s3;
   logic          [LimitWidth-1:0]                      short_limit_s3;
   logic          [ LaneCount-1:0]                      order_s3;
   slot_record_t  [ LaneCount-1:0][   SlotWayCount-1:0] row_ways_s3;
-  slot_record_t  [ LaneCount-1:0]                      row_record_s3;
   entry_quote_t  [ LaneCount-1:0]                      entry_quote_s3;
   logic          [ LaneCount-1:0][MultiplierWidth-1:0] multiplier_s3;
 
@@ -63,14 +62,6 @@ module ptr_slot_resolve
       entry_quote_s3 <= slot_resolve_quote_s2_i;
       multiplier_s3  <= slot_resolve_multiplier_s2_i;
       order_s3       <= slot_resolve_order_s2_i;
-    end
-  end
-
-  // The way is picked here from the lookup register rather than at lookup,
-  // to keep the way choice off the path from the table copies.
-  always_comb begin
-    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-      row_record_s3[lane] = row_ways_s3[lane][lookup_resolve_result_s3_i[lane].id.way];
     end
   end
 
@@ -113,9 +104,9 @@ module ptr_slot_resolve
   always_comb begin
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
       slot_record_t record;
-      record = '0;
-      if (same_key(row_record_s3[lane], lookup_resolve_result_s3_i[lane].key)) begin
-        record = row_record_s3[lane];
+      record = row_ways_s3[lane][lookup_resolve_result_s3_i[lane].id.way];
+      if (!same_key(record, lookup_resolve_result_s3_i[lane].key)) begin
+        record = '0;
       end
       record = lay_over(record, lookup_resolve_result_s3_i[lane].id, write_resolve_prev1_i);
       record = lay_over(record, lookup_resolve_result_s3_i[lane].id, write_resolve_now_i);

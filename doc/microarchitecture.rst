@@ -441,26 +441,26 @@ runs returns zero. So a report read in cycle ``k`` sees every write taken at
 edge ``k`` or before, whichever port it came through, and the report path
 picks its read edge by that rule.
 
-Read timing. The overlay is not worked out in cycle ``k + 1`` from the pool
-as it stands then. Comparing every entry's slot with the read's set and then
-choosing the record of the matching entry, all behind the pending bits, is
-too long for one cycle once the RAM macros are spread over the die. We find
-the hits in cycle ``k`` instead, while the read goes to the RAMs, and
-register them. An entry is a hit for copy ``c`` and way ``w`` when it holds
-(``s``, ``w``) now and is pending in ``c``, or when a write of cycle ``k`` to
-(``s``, ``w``) lands in it, merged into its live entry or opening a new one.
-Copy ``c`` cannot drain the bank of ``s`` in cycle ``k``, so the drains of
-that cycle never enter. An entry that ``c`` has already drained is left out, because its
-parts are then exactly what the RAM of ``c`` returns. In cycle ``k + 1`` each
-way is then an AND-OR of registered hits over the entry records and a select
-against the RAM row.
+Read timing. The overlay is not worked out in cycle ``k + 1`` from the pool as
+it stands then. Comparing every entry's slot with the read's set and then
+choosing the record of the matching entry, all behind the pending bits, is too
+long for one cycle once the RAM macros are spread over the die. We find the
+hits in cycle ``k`` instead, while the read goes to the RAMs, and register
+them. An entry is a hit for copy ``c`` and way ``w`` when it holds (``s``,
+``w``) now and is pending in ``c``, or when a write of cycle ``k`` to (``s``,
+``w``) lands in it, merged into its live entry or opening a new one. Copy
+``c`` cannot drain the bank of ``s`` in cycle ``k``, so the drains of that
+cycle never enter. An entry that ``c`` has already drained is left out,
+because its parts are then exactly what the RAM of ``c`` returns. In cycle
+``k + 1`` each way is then an AND-OR of registered hits over the entry records
+and a select against the RAM row.
 
 The lookup picks a way in cycle 2, but the row of that way is taken only in
 cycle 3. All four ways of each lane's row go to the resolve stage, which
 registers them and picks the way from the lookup's own register, so the way
-choice stays off the path from the copies. The hits cost ``Copies × 4 × PoolDepth`` flops (256 small, 1,600 large) and
-the three extra ways ``3 × LaneCount`` records (1,167 flops small, 4,764
-large).
+choice stays off the path from the copies. The hits cost
+``Copies × 4 × PoolDepth`` flops (256 small, 1,600 large) and the three extra
+ways ``3 × LaneCount`` records (1,167 flops small, 4,764 large).
 
 Reservations and occupancy. A lane that reads at ingest (cycle 1) writes, if
 at all, one slot of the same set at the write stage, ``WriteDelay = 5`` cycles

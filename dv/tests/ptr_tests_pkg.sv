@@ -1609,6 +1609,7 @@ package ptr_tests_pkg;
   `include "ptr_tests_closure.svh"
   `include "ptr_tests_soak.svh"
   `include "ptr_tests_restore_fix.svh"
+  `include "ptr_tests_review.svh"
 
   task automatic run_test(string name, ptr_env env);
     case (name)
@@ -1685,7 +1686,15 @@ package ptr_tests_pkg;
       "commit_queue_full": test_commit_queue_full(env);
       "order_side_byte": test_order_side_byte(env);
       "soak": test_soak(env);
+      "soak_wide": test_soak_wide(env);
       "restore_reject_framing": test_restore_reject_framing(env);
+      "alternating_accounts_credits": test_alternating_accounts_credits(env);
+      "slot_release_requote": test_slot_release_requote(env);
+      "restore_bank_reports": test_restore_bank_reports(env);
+      "slot_bank_hot": test_slot_bank_hot(env);
+      "audit_error_response": test_audit_error_response(env);
+      "kill_abort_edges": test_kill_abort_edges(env);
+      "unkill_edges": test_unkill_edges(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask

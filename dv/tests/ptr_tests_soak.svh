@@ -74,6 +74,15 @@ class ptr_soak;
   int order_reports_per_round;
   int unknown_report_percent;
 
+  // Cases the default run keeps apart, brought together epoch by epoch in the wide run. The
+  // default run draws none of them, so its seeds see the same stimulus as before.
+  bit wide;
+  bit knob_quote_reports;
+  bit knob_open_registers;
+  bit knob_overlapping_kills;
+  bit knob_open_kills;
+  bit knob_queued_accounts;
+
   // Control between the processes of an epoch
   bit hold_traffic;
   bit hold_reports;
@@ -194,6 +203,16 @@ class ptr_soak;
     env.notices.ready_percent = ($urandom_range(2) == 0) ? 100 : 10 + $urandom_range(90);
     env.dma.ready_percent = ($urandom_range(2) == 0) ? 100 : 10 + $urandom_range(90);
     env.exchange.delay_max = $urandom_range(12);
+    if (wide) begin
+      knob_quote_reports = $urandom_range(1);
+      knob_open_registers = $urandom_range(1);
+      knob_overlapping_kills = $urandom_range(1);
+      knob_open_kills = $urandom_range(1);
+      knob_queued_accounts = $urandom_range(1);
+      $display("soak epoch %0d knobs: quote reports to every account %0b, registers during messages %0b, overlapping kills %0b, messages open at kills %0b, account updates behind others %0b",
+               epoch, knob_quote_reports, knob_open_registers, knob_overlapping_kills,
+               knob_open_kills, knob_queued_accounts);
+    end
     $display("soak epoch %0d at edge %0d: %0d messages, gaps %0d/%0d, full load %0d%%, ready %0d/%0d/%0d%%",
              epoch, env.edge_now(), messages, gap_inside, gap_between, full_load_percent,
              env.egress.ready_percent, env.notices.ready_percent, env.dma.ready_percent);
@@ -436,7 +455,8 @@ class ptr_soak;
     if ($urandom_range(99) < header_error_percent) restore_sequence = header_fault(msg);
 
     // Framing faults on accounts that take no quote reports, whose restores they would meet
-    if ($urandom_range(99) < framing_percent && !report_account.exists(msg.account)) begin
+    if ($urandom_range(99) < framing_percent &&
+        (knob_quote_reports || !report_account.exists(msg.account))) begin
       int total = msg.beat_count();
       msg.frame = frame_e'($urandom_range(3, 1));
       if (msg.frame == FrameShort && total < 2) msg.frame = FrameLong;
@@ -494,7 +514,8 @@ class ptr_soak;
       word_t header = msg.header();
       int unsigned account = 32'(header[79:64]);
       int unsigned msg_type = 32'(header[7:0]);
-      if (msg_type == TypeMassQuote && !report_account.exists(account)) continue;
+      if (msg_type == TypeMassQuote && !report_account.exists(account) && !knob_quote_reports)
+        continue;
       if ((msg_type == TypeNewOrder || msg_type == TypeReplace) &&
           replace_keys.exists(64'({header[79:64], header[127:96]}))) begin
         word_t entry = msg.word(1);
@@ -611,7 +632,8 @@ class ptr_soak;
         soak_acct_t row = draw_account();
 
         // An account update waits for an empty queue, so two never apply on consecutive edges
-        while (env.model.update_q.size() != 0) @(posedge env.ctrl.clk);
+        while (env.model.update_q.size() != 0 && !knob_queued_accounts) @(posedge env.ctrl.clk);
+        if (env.model.update_q.size() != 0) count("account update behind others");
         if (report_account.exists(id)) row.mode = ModeNeutralize;
         else row.configured = ($urandom_range(11) != 0);
         acct_cfg[id] = row;
@@ -778,6 +800,9 @@ class ptr_soak;
     int unsigned session = $urandom_range(SessionCount - 1);
     int unsigned account = account_ids[$urandom_range(account_ids.size() - 1)];
     longint previous_change = env.model.kill_change_edge;
+    int unsigned second_scope;
+    int unsigned second_session;
+    int unsigned second_account;
     pause_reports();
     if (source >= 2) begin
       heartbeats = 1'b1;
@@ -787,7 +812,8 @@ class ptr_soak;
       env.host.write(RegWatchdogPeriod, SoakWatchdogPeriod);
       env.cycles(SoakWatchdogPeriod + $urandom_range(SoakWatchdogPeriod));
     end
-    pause_traffic();
+    if (!knob_open_kills) pause_traffic();
+    else count("kill with traffic running");
     case (source)
       0: begin
         env.host.kill(scope, session, account);
@@ -803,6 +829,21 @@ class ptr_soak;
       end
     endcase
     while (env.model.kill_change_edge == previous_change) @(posedge env.ctrl.clk);
+    $display("soak kill from source %0d, scope %0d, session %0d, account %0d at edge %0d, %s",
+             source, scope, session, account, env.model.kill_change_edge,
+             env.model.message_open() ? "a message open" : "no message open");
+
+    // A second kill of another scope while the first one's mass cancels still wait
+    if (knob_overlapping_kills) begin
+      second_scope = $urandom_range(2);
+      second_session = $urandom_range(SessionCount - 1);
+      second_account = account_ids[$urandom_range(account_ids.size() - 1)];
+      env.cycles($urandom_range(12));
+      env.host.kill(second_scope, second_session, second_account);
+      $display("soak second kill, scope %0d, session %0d, account %0d at edge %0d", second_scope,
+               second_session, second_account, env.model.kill_change_edge);
+      count("overlapping kill");
+    end
     while (env.edge_now() < env.model.kill_change_edge + 9) @(posedge env.ctrl.clk);
     hold_traffic = 1'b0;
     env.cycles(8 + SessionCount + 16 + $urandom_range(400));
@@ -817,6 +858,7 @@ class ptr_soak;
         env.host.unkill(ScopeAll);
       end
     endcase
+    if (knob_overlapping_kills) env.host.unkill(second_scope, second_session, second_account);
     env.cycles(12);
     resume();
   endtask
@@ -845,8 +887,12 @@ class ptr_soak;
   // Direct registers written between messages, since an open message may see them in any order
   task register_event();
     bit [31:0] enable = (1 << SessionCount) - 1;
-    pause_traffic();
-    env.cycles(2);
+    if (!knob_open_registers) begin
+      pause_traffic();
+      env.cycles(2);
+    end else begin
+      count("register write with traffic running");
+    end
     case ($urandom_range(4))
       0: begin
         env.host.set_control($urandom_range(1));
@@ -902,7 +948,7 @@ class ptr_soak;
   endtask
 
   task event_process(int epoch);
-    repeat (1 + $urandom_range(1)) begin
+    repeat (wide ? 2 + $urandom_range(2) : 1 + $urandom_range(1)) begin
       int unsigned pick = $urandom_range(9);
       env.cycles(200 + $urandom_range(1500));
       if (traffic_done) return;
@@ -966,5 +1012,11 @@ endclass
 
 task automatic test_soak(ptr_env env);
   ptr_soak soak = new(env);
+  soak.run();
+endtask
+
+task automatic test_soak_wide(ptr_env env);
+  ptr_soak soak = new(env);
+  soak.wide = 1'b1;
   soak.run();
 endtask

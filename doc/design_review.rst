@@ -131,7 +131,7 @@ does not exist yet, or a test that exists and is listed as a known failure in
        reads and writes per cycle.
      - minor
      - Headroom is kept in flops.
-     - *alternating_accounts_credits*
+     - alternating_accounts_credits
    * - 17
      - A report credit added to the loop as a separate 64-bit add makes the
        loop about 3.4 ns.
@@ -220,7 +220,7 @@ does not exist yet, or a test that exists and is listed as a known failure in
        ``r + 6`` (edge ``r + 12``) still meets, because a lane read in the
        cycle ending at ``r + 12`` sees the pool after that edge.
      - slot_release for a freed way tried by beats ``r + 9`` to ``r + 11``,
-       *a test of beats r + 12 to r + 15*
+       slot_release_requote for beats ``r + 12`` to ``r + 15``
    * - W-3
      - The specification defines ``ing_tready_o`` from the pool count, which
        falls when a bank drains into a free report copy. When the report copy
@@ -236,7 +236,7 @@ does not exist yet, or a test that exists and is listed as a known failure in
        report in range and a single-order report that finds its order, and
        ``w + 2`` or ``w + 3`` after a ``PEEK_START`` write, with the bank of
        each.
-     - *restore_bank_concentrated* with reports streaming
+     - *restore_bank_reports*
    * - W-4
      - Small build, a mass quote of account 0 cycling over instruments 0, 4,
        8, 12 and 16 at full load. Every entry falls in bank 0 and the one lane
@@ -250,7 +250,7 @@ does not exist yet, or a test that exists and is listed as a known failure in
      - The hold mark is raised by 8, so up to 12 distinct slots (small) and
        24 (large) in a bank that every lane reads in every cycle never hold.
        A thirteenth still holds the ingress, as the specification states.
-     - *slot_bank_hot*, 12 and 13 slots in one bank
+     - slot_bank_hot, 12 and 13 slots in one bank (24 and 25 large)
    * - RS-1
      - A reject-mode drop has replaced quote V of slot S (bid 10 at 100) with
        V' (bid 20 at 120), and its restore writes S back at edge ``x``. A fill

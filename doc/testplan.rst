@@ -325,23 +325,40 @@ hold_instrument_store            large  eight instrument updates of one bank app
 hold_kill_cancels                       an account kill during one-beat messages and   ready low exactly for the S + 1 cycles
                                         during a message open at the kill              from ``k + 7``, or from ``k + 8`` behind
                                                                                        the aborted message
+alternating_accounts_credits            one-beat quotes (two-beat in the small build)  every verdict with the credits of the
+                                        of two accounts in turn at full load near the  reports before it, zero stall, headroom by
+                                        gross limit, with fills of both accounts'      peeks and at the GROSS edge
+                                        quotes at the full report rate, account by
+                                        account
+slot_release_requote                    the last cancel of a slot in a full set at r,  the freed way taken from r + 12 without the
+                                        with and without a requote of the slot at r +  requote, CAPACITY with it, a second new key
+                                        6, and new keys of the set at r + 12 to r + 15 always CAPACITY
+restore_bank_reports                    restore_bank_concentrated with fills and acks  ingress ready against the write-pool count
+                                        of the bank's quotes at the full report rate   in every cycle of the restore, none skipped
+                                        and peeks of the bank's keys
+slot_bank_hot                           256-entry quotes over 4 x LaneCount + 9, then  every edge of the hold worked out by the
+                                        + 8, slots of one bank that every lane reads   test from the write-pool rule, no hold at +
+                                        in every cycle                                 8
+audit_error_response                    SLVERR on one record's burst at full load,     AUDIT_CONTROL.error, the head at the failed
+                                        records made while halted, the clear, then     record, AUDIT_DROPS worked out by hand, the
+                                        DECERR under backpressure with the clear       restart at the head
+                                        written during traffic
+kill_abort_edges                        messages open at a kill with beats at k + 1    abort flag on the beat at k + 8, the
+                                        and k + 7 or k + 8, in both modes, and from k  framer's zero-keep beat at k + 20, drop at
+                                        + 2                                            L - 6, notice at k + 15
+unkill_edges                            mass cancels of a killed scope starting at u + KILL at u + 3, passed at u + 4
+                                        3 and u + 4 of an unkill, for each scope
+soak_wide                               the soak with five knobs drawn for every       the same checks as soak
+                                        epoch: quote reports to every account,
+                                        register writes during messages, overlapping
+                                        kills, messages open at kills, account updates
+                                        behind others
+
 ================================ ====== ============================================== ===========================================
 
 The instrument store hold cannot be reached in the small build. Its lane is
 idle in the header beat of every message, so it writes each bank's oldest
 update once per message, and updates are applied at most once per message.
-
-Planned tests
--------------
-
-These cases wait for parts of the design that are not built yet. Each is
-written from the specification once its part lands.
-
-============================== ==================================================================
-test                           what it will check
-============================== ==================================================================
-alternating_accounts_credits   one-beat messages of alternating accounts with report credits
-============================== ==================================================================
 
 Running the tests
 -----------------
@@ -376,8 +393,8 @@ within about two minutes of simulation per build. ``make test TEST=soak SEED=n
 SOAK=long`` runs one seed for 150 epochs, and ``SOAK=<epochs>`` sets the length
 (raise ``TEST_TIMEOUT`` with it).
 
-To keep every verdict predictable, the test keeps some cases apart that the
-specification leaves open or the model does not follow yet:
+The default run keeps some cases apart that the specification leaves open or
+that the model did not follow when the run was written:
 
 * Quote reports go only to accounts that stay in neutralize mode and never see
   a framing error, so no quote report meets a restore.
@@ -386,8 +403,16 @@ specification leaves open or the model does not follow yet:
 * Direct registers are written between messages, traffic pauses around every
   unkill, and only one kill is active at a time, after the mass cancels of the
   previous one have left.
-* No message is open from a kill to its abort edge ``k + 8``, because the soak
-  has not yet been checked against the model's abort of a message that starts
-  after ``k`` or of a beat taken at ``k + 8``. Kill aborts are covered by the
-  kill tests.
+* No message is open from a kill to its abort edge ``k + 8``.
 * Account updates wait for an empty update queue.
+
+``soak_wide`` is the same run with five knobs that bring these cases together
+again, each drawn anew for every epoch and printed in the log: quote reports
+to every account (reject-mode accounts and accounts with framing errors too),
+direct register writes while messages are open, a second kill of another scope
+while the first one's mass cancels still wait, traffic that goes on through a
+kill, and account updates committed behind others in the update queue. The
+default ``soak`` draws none of them, so its seeds keep their stimulus. A
+direct register write during a message is order free by the specification, so
+a ``soak_wide`` seed can fail there without a fault on either side, and the
+known-failures list gives the case.

@@ -348,6 +348,10 @@ kill_abort_edges                        messages open at a kill with beats at k 
                                         + 2                                            L - 6, notice at k + 15
 unkill_edges                            mass cancels of a killed scope starting at u + KILL at u + 3, passed at u + 4
                                         3 and u + 4 of an unkill, for each scope
+kill_during_discard                     a mass quote with a bad type byte whose beats  its TYPE notice at t_last + 7, the mass
+                                        are being discarded when a session kill, and   cancels, the discarded beats behind them
+                                        then an all-scope kill at k + 8, inject mass
+                                        cancels among them
 soak_wide                               the soak with five knobs drawn for every       the same checks as soak
                                         epoch: quote reports to every account,
                                         register writes during messages, overlapping

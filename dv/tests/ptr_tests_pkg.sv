@@ -1695,6 +1695,7 @@ package ptr_tests_pkg;
       "audit_error_response": test_audit_error_response(env);
       "kill_abort_edges": test_kill_abort_edges(env);
       "unkill_edges": test_unkill_edges(env);
+      "kill_during_discard": test_kill_during_discard(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask

@@ -836,3 +836,45 @@ task automatic test_unkill_edges(ptr_env env);
   write_delay(env, delay);
   for (int unsigned scope = 0; scope < 3; scope++) unkill_edge_case(env, delay, scope);
 endtask
+
+// Kills while the framer discards the rest of a message rejected at its header
+
+// A mass quote with a bad type byte runs over many edges, and a session kill of another session
+// at k, and with second set an all-scope kill at k + 8, inject mass cancels while its beats are
+// being discarded. Its notice still comes at t_last + 7.
+task automatic discard_kill_case(ptr_env env, longint delay, bit second);
+  ptr_msg msg = short_quote(env, 0, 0, 12 * LaneCount);
+  longint k;
+  msg.msg_type = 0;
+  msg.gap_before = 0;
+  msg.gap_inside = 3;
+  env.engine.send(msg, 1);
+  env.engine.next_sequence[0] = msg.seq_num;
+  void'(expect_msg(msg, OutDropped, ReasonType));
+  env.engine.wait_accepted(msg, 6);
+  env.host.kill(ScopeSession, OtherSession);
+  k = env.model.kill_change_edge;
+  if (second) begin
+    wait_edge(env, k + 8 - delay);
+    env.host.kill(ScopeAll);
+    env.check(env.model.kill_change_edge == k + 8, $sformatf(
+              "second kill at k + %0d, wanted k + 8", env.model.kill_change_edge - k));
+  end
+  finish_checks(env);
+  $display("discarded message at edges %0d to %0d, kill at %0d%s", msg.first_edge, msg.last_edge,
+           k, second ? " and k + 8" : "");
+  env.check(msg.first_edge < k && msg.last_edge > k + 8, "the message was not open across the kills");
+  if (second) env.host.unkill(ScopeAll);
+  env.host.unkill(ScopeSession, OtherSession);
+  env.cycles(8);
+  void'(send_expect(env, short_quote(env, 0, 0), OutPass));
+  finish_checks(env);
+endtask
+
+task automatic test_kill_during_discard(ptr_env env);
+  longint delay;
+  env.bring_up();
+  write_delay(env, delay);
+  discard_kill_case(env, delay, 1'b0);
+  discard_kill_case(env, delay, 1'b1);
+endtask

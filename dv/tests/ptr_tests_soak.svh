@@ -631,7 +631,8 @@ class ptr_soak;
         int unsigned id = account_ids[$urandom_range(account_ids.size() - 1)];
         soak_acct_t row = draw_account();
 
-        // An account update waits for an empty queue, so two never apply on consecutive edges
+        // An account update waits for an empty queue, so two never apply on consecutive edges,
+        // unless the wide run's knob queues it behind others
         while (env.model.update_q.size() != 0 && !knob_queued_accounts) @(posedge env.ctrl.clk);
         if (env.model.update_q.size() != 0) count("account update behind others");
         if (report_account.exists(id)) row.mode = ModeNeutralize;
@@ -790,10 +791,10 @@ class ptr_soak;
 
   // Events, one or two at random points of each epoch
 
-  // A kill of each scope and source. No message is open from the kill to the abort edge k + 8,
-  // since the model does not yet follow the abort of a message open there. The mass cancels of
-  // one kill leave before anything else changes the kill state, and traffic pauses around the
-  // unkill, whose edge the specification leaves open.
+  // A kill of each scope and source. Traffic pauses before the kill, so no message is open up to
+  // the abort edge k + 8, and the mass cancels of one kill leave before anything else changes the
+  // kill state. The wide run's knobs let traffic run through the kill and add a second kill of
+  // another scope while the first one's cancels wait. Traffic pauses around the unkill.
   task kill_event();
     int unsigned source = $urandom_range(3);
     int unsigned scope = $urandom_range(2);
@@ -884,7 +885,8 @@ class ptr_soak;
     hold_traffic = 1'b0;
   endtask
 
-  // Direct registers written between messages, since an open message may see them in any order
+  // Direct registers written between messages, since an open message may see them in any order.
+  // The wide run's knob writes them with traffic running.
   task register_event();
     bit [31:0] enable = (1 << SessionCount) - 1;
     if (!knob_open_registers) begin

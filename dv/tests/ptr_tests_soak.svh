@@ -665,6 +665,19 @@ class ptr_soak;
     end
   endtask
 
+  // Waits until the trading engine is inside a message, for a while at most
+  task wait_mid_message(output bit entered);
+    entered = 1'b0;
+    repeat (3000) begin
+      if (env.engine.queue.size() > 0 && env.engine.by_id.exists(env.engine.queue[0].msg_id) &&
+          env.engine.by_id[env.engine.queue[0].msg_id].beats_accepted > 0) begin
+        entered = 1'b1;
+        return;
+      end
+      @(posedge env.ctrl.clk);
+    end
+  endtask
+
   // Quiet points
   task pause_traffic();
     hold_traffic = 1'b1;
@@ -813,8 +826,16 @@ class ptr_soak;
       env.host.write(RegWatchdogPeriod, SoakWatchdogPeriod);
       env.cycles(SoakWatchdogPeriod + $urandom_range(SoakWatchdogPeriod));
     end
-    if (!knob_open_kills) pause_traffic();
-    else count("kill with traffic running");
+    if (!knob_open_kills) begin
+      pause_traffic();
+    end else begin
+      count("kill with traffic running");
+      if (source < 2) begin
+        bit entered;
+        wait_mid_message(entered);
+        if (entered) count("kill inside a message");
+      end
+    end
     case (source)
       0: begin
         env.host.kill(scope, session, account);

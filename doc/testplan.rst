@@ -347,7 +347,8 @@ kill_abort_edges                        messages open at a kill with beats at k 
                                         and k + 7 or k + 8, in both modes, and from k  framer's zero-keep beat at k + 20, drop at
                                         + 2                                            L - 6, notice at k + 15
 unkill_edges                            mass cancels of a killed scope starting at u + KILL at u + 3, passed at u + 4
-                                        3 and u + 4 of an unkill, for each scope
+                                        3 and u + 4 of an unkill, for each scope and
+                                        for the pin falling inside a cycle
 kill_during_discard                     a mass quote with a bad type byte whose beats  its TYPE notice at t_last + 7, the mass
                                         are being discarded when a session kill, and   cancels, the discarded beats behind them
                                         then an all-scope kill at k + 8, inject mass

@@ -829,12 +829,42 @@ task automatic unkill_edge_case(ptr_env env, longint delay, int unsigned scope);
             ));
 endtask
 
+// The pin falls inside the cycle after edge E + 1, so the second synchronizer flop falls at
+// u = E + 3
+task automatic unkill_pin_case(ptr_env env);
+  longint start;
+  longint u;
+  ptr_msg early = env.engine.mass_cancel(0, 1);
+  ptr_msg late = env.engine.mass_cancel(0, 1);
+  drive_pin(env, env.edge_now() + 1, 1'b1);
+  env.cycles(8);
+  env.drain();
+  env.engine.wait_idle();
+  wait_edge(env, env.edge_now() + 1);
+  start = env.edge_now();
+  early.gap_before = 5;
+  early.gap_inside = 0;
+  late.gap_before = 0;
+  late.gap_inside = 0;
+  env.engine.send(early, 1);
+  env.engine.send(late, 1);
+  drive_pin(env, start + 1, 1'b0);
+  void'(expect_msg(early, OutDropped, ReasonKill));
+  void'(expect_msg(late, OutPass));
+  finish_checks(env);
+  u = env.model.kill_change_edge;
+  env.check(u == start + 3 && early.first_edge == u + 3 && late.first_edge == u + 4, $sformatf(
+            "pin unkill at edge %0d, messages at u + %0d and u + %0d, wanted u + 3 and u + 4", u,
+            early.first_edge - u, late.first_edge - u));
+endtask
+
 task automatic test_unkill_edges(ptr_env env);
   longint delay;
   env.bring_up();
   start_review(env);
   write_delay(env, delay);
   for (int unsigned scope = 0; scope < 3; scope++) unkill_edge_case(env, delay, scope);
+  unkill_pin_case(env);
 endtask
 
 // Kills while the framer discards the rest of a message rejected at its header

@@ -26,3 +26,4 @@ rtl/chk/ptr_kill_chk.sv
 rtl/chk/ptr_thr_chk.sv
 rtl/chk/ptr_aud_chk.sv
 rtl/chk/ptr_slot_forward_chk.sv
+rtl/chk/ptr_slot_path_chk.sv

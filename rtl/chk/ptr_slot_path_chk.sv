@@ -1,0 +1,273 @@
+// Slot records of the resolve and write stages against serial evaluation
+//
+// We keep our own table and apply every write the store takes, in its port
+// order. A lane in the sum stage must hold the record of its slot as the
+// table stands after every write of the cycles before, which covers the beats
+// up to three ahead, and a lane in the write stage must build on the table
+// after the two beats that follow, with the report's pending holding part laid
+// under its own write. A record whose key is not the lane's counts as no slot.
+// Both are judged at the write stage, where the squash is known: a squashed
+// beat writes nothing, and a restore may rewrite its slot while it is in
+// flight. The proof follows one slot chosen by the solver, the simulator
+// every slot.
+module ptr_slot_path_chk
+  import ptr_pkg::*;
+  import ptr_cfg_pkg::*;
+  import ptr_slot_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic store_init_done,
+
+    input logic                                           valid_s4,
+    input lane_write_t [LaneCount-1:0]                    write_info_s4,
+    input logic        [LaneCount-1:0][NotionalWidth-1:0] notional_s4,
+
+    // Only the decision vector of the verdict is judged here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input loop_verdict_t loop_verdict_s6,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic          squash_s6,
+
+    input slot_write_t      [  LaneCount-1:0] lane_write,
+    input slot_write_t                        report_write,
+    input slot_write_t                        report_pending,
+    input slot_write_t      [2*LaneCount-1:0] restore_write,
+    input slot_undo_entry_t [  LaneCount-1:0] undo_entry_s6
+);
+
+  localparam int unsigned SetCount = SlotCount / SlotWayCount;
+  localparam int unsigned RestoreCount = 2 * LaneCount;
+  localparam int unsigned Ports = LaneCount + 1 + RestoreCount;
+
+  // Writes in the store's port order: lanes, report, restores
+  slot_write_t [Ports-1:0] port_write;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      port_write[lane] = lane_write[lane];
+    end
+    port_write[LaneCount] = report_write;
+    for (int unsigned restore = 0; restore < RestoreCount; restore++) begin
+      port_write[LaneCount+1+restore] = restore_write[restore];
+    end
+  end
+
+  // Our copy of the lane state down to the write stage
+  logic                                           valid_s5;
+  logic                                           valid_s6;
+  lane_write_t [LaneCount-1:0]                    info_s5;
+  lane_write_t [LaneCount-1:0]                    info_s6;
+  logic        [LaneCount-1:0][NotionalWidth-1:0] notional_s5;
+  logic        [LaneCount-1:0][NotionalWidth-1:0] notional_s6;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_s5 <= 1'b0;
+      valid_s6 <= 1'b0;
+    end else begin
+      valid_s5 <= valid_s4;
+      valid_s6 <= valid_s5;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    info_s5     <= write_info_s4;
+    notional_s5 <= notional_s4;
+    info_s6     <= info_s5;
+    notional_s6 <= notional_s5;
+  end
+
+  // The record an entry resolves against
+  function automatic slot_record_t keyed(input slot_record_t record, input slot_key_t key);
+    return same_key(record, key) ? record : '0;
+  endfunction
+
+  // Holding part after an accepted order, with the replaced order taken out.
+  // The functions below read only the fields they judge.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic slot_holding_t order_holding(input slot_holding_t holding,
+                                                  input lane_write_t info,
+                                                  input logic [NotionalWidth-1:0] notional);
+    slot_holding_t result;
+    result = holding;
+    result.open_buy = result.open_buy + OpenWidth'(info.quantity.bid);
+    result.open_sell = result.open_sell + OpenWidth'(info.quantity.ask);
+    result.open_notional = result.open_notional + notional;
+    if (info.replace.valid) begin
+      if (info.replace.sell) begin
+        result.open_sell = result.open_sell - OpenWidth'(info.replace.quantity);
+      end else begin
+        result.open_buy = result.open_buy - OpenWidth'(info.replace.quantity);
+      end
+      result.open_notional = result.open_notional - info.replace.notional;
+    end
+    return result;
+  endfunction
+
+  // Quote part of a slot that did not hold the key
+  function automatic slot_quote_t no_quote();
+    slot_quote_t quote;
+    quote = '0;
+    quote.closed = 1'b1;
+    return quote;
+  endfunction
+
+  // What the write stage must give for one lane, from the serial record
+  function automatic logic write_matches(input slot_record_t expected, input lane_write_t info,
+                                         input logic [NotionalWidth-1:0] notional,
+                                         input logic decision, input logic squash,
+                                         input slot_write_t write, input slot_undo_entry_t undo);
+    logic          order_write;
+    logic          good;
+    slot_holding_t holding;
+    order_write = info.order && decision && !squash;
+    holding = order_write ? order_holding(expected.holding, info, notional) : expected.holding;
+    good = write.record.holding == holding
+        && undo.quote == (expected.valid ? expected.quote : no_quote());
+    if (order_write) begin
+      good = good && write.valid && write.parts.holding
+          && write.parts.quote == !expected.valid
+          && write.record.quote == (expected.valid ? expected.quote : no_quote());
+    end else if (write.valid) begin
+      good = good && write.parts.holding == !expected.valid;
+    end
+    return good;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic [LaneCount-1:0] resolve_match;
+  logic [LaneCount-1:0] write_match;
+  logic [LaneCount-1:0] resolve_match_s5;
+  logic [LaneCount-1:0] resolve_match_s6;
+  logic                 serial_good;
+
+  always_ff @(posedge clk_i) begin
+    resolve_match_s5 <= resolve_match;
+    resolve_match_s6 <= resolve_match_s5;
+  end
+
+  assign serial_good = !valid_s6 || squash_s6;
+
+`ifdef FORMAL
+
+  // One slot, fixed by the solver through an unconstrained first value
+  logic         [SlotSetWidth-1:0] watch_set_q;
+  logic         [SlotWayWidth-1:0] watch_way_q;
+  slot_id_t                        watch;
+  slot_record_t                    serial_q;
+
+  assign watch = '{set: watch_set_q, way: watch_way_q};
+
+  always_ff @(posedge clk_i) begin
+    watch_set_q <= watch_set_q;
+    watch_way_q <= watch_way_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    slot_record_t record;
+    record = serial_q;
+    for (int unsigned port = 0; port < Ports; port++) begin
+      record = slot_write_over(record, watch, port_write[port]);
+    end
+    serial_q <= store_init_done ? record : '0;
+  end
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      lane_write_t  info;
+      slot_record_t expected;
+      logic         write_ok;
+      info = info_s6[lane];
+      expected = keyed(slot_write_over(serial_q, watch, report_pending), info.key);
+      write_ok = write_matches(
+        expected,
+        info,
+        notional_s6[lane],
+        loop_verdict_s6.entry_write[lane],
+        squash_s6,
+        lane_write[lane],
+        undo_entry_s6[lane]
+      );
+      resolve_match[lane] = !valid_s4
+          || !(write_info_s4[lane].touch || write_info_s4[lane].order)
+          || write_info_s4[lane].id != watch
+          || write_info_s4[lane].settled == keyed(serial_q, write_info_s4[lane].key);
+      write_match[lane] = !valid_s6 || !(info.touch || info.order) || info.id != watch || write_ok;
+    end
+  end
+
+`else
+
+  slot_record_t serial_q[SetCount][SlotWayCount];
+
+  always_ff @(posedge clk_i) begin
+    if (!store_init_done) begin
+      for (int unsigned set = 0; set < SetCount; set++) begin
+        for (int unsigned way = 0; way < SlotWayCount; way++) begin
+          serial_q[set][way] <= '0;
+        end
+      end
+    end else begin
+      // Every port on a slot lays all the writes of the cycle over it in
+      // order, so they all store the same record
+      for (int unsigned port = 0; port < Ports; port++) begin
+        slot_id_t id;
+        slot_record_t record;
+        id = '{set: port_write[port].set, way: port_write[port].way};
+        record = serial_q[id.set][id.way];
+        for (int unsigned later = 0; later < Ports; later++) begin
+          record = slot_write_over(record, id, port_write[later]);
+        end
+        if (port_write[port].valid) begin
+          serial_q[id.set][id.way] <= record;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      lane_write_t  info;
+      slot_id_t     resolve_id;
+      slot_record_t current;
+      slot_record_t expected;
+      logic         write_ok;
+      info = info_s6[lane];
+      resolve_id = write_info_s4[lane].id;
+      current = serial_q[info.id.set][info.id.way];
+      expected = keyed(slot_write_over(current, info.id, report_pending), info.key);
+      write_ok = write_matches(
+        expected,
+        info,
+        notional_s6[lane],
+        loop_verdict_s6.entry_write[lane],
+        squash_s6,
+        lane_write[lane],
+        undo_entry_s6[lane]
+      );
+      resolve_match[lane] = !valid_s4
+          || !(write_info_s4[lane].touch || write_info_s4[lane].order)
+          || write_info_s4[lane].settled
+             == keyed(serial_q[resolve_id.set][resolve_id.way], write_info_s4[lane].key);
+      write_match[lane] = !valid_s6 || !(info.touch || info.order) || write_ok;
+    end
+  end
+
+`endif
+
+
+  for (genvar lane = 0; lane < LaneCount; lane++) begin : g_lane
+    serial_resolve_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) serial_good || resolve_match_s6[lane]);
+    serial_write_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) serial_good || write_match[lane]);
+  end
+
+endmodule
+
+// The proof harness instantiates the checker itself
+`ifndef FORMAL
+bind ptr_slot ptr_slot_path_chk u_ptr_slot_path_chk (.*);
+`endif

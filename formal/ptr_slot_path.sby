@@ -1,0 +1,35 @@
+# Slot records of the resolve and write stages against serial evaluation,
+# bounded model check from reset through the store, resolve and write stages.
+# Init takes the two cycles after reset and a beat writes five cycles after
+# its read, so depth 10 judges at the write stage the beat that read in the
+# fourth cycle, after three cycles of lane writes.
+[tasks]
+one
+
+[options]
+mode bmc
+depth 10
+multiclock off
+timeout 900
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D FORMAL -D NARROW --top ptr_slot_path_fv ptr_cfg_pkg.sv ptr_pkg.sv ptr_slot_pkg.sv ptr_ram_1p.sv ptr_slot_bank.sv ptr_slot_queue.sv ptr_slot_store.sv ptr_slot_relate.sv ptr_slot_quantity.sv ptr_slot_resolve.sv ptr_slot_write.sv ptr_slot_path_chk.sv ptr_slot_path_fv.sv
+prep -top ptr_slot_path_fv
+
+[files]
+cfg_slot/ptr_cfg_pkg.sv
+../rtl/ptr_pkg.sv
+../rtl/ptr_slot_pkg.sv
+../rtl/lib/ptr_ram_1p.sv
+../rtl/ptr_slot_bank.sv
+../rtl/ptr_slot_queue.sv
+../rtl/ptr_slot_store.sv
+../rtl/ptr_slot_relate.sv
+../rtl/ptr_slot_quantity.sv
+../rtl/ptr_slot_resolve.sv
+../rtl/ptr_slot_write.sv
+../rtl/chk/ptr_slot_path_chk.sv
+ptr_slot_path_fv.sv

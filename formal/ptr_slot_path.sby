@@ -5,10 +5,12 @@
 # fourth cycle, after three cycles of lane writes.
 [tasks]
 one
+two
 
 [options]
 mode bmc
-depth 10
+one: depth 10
+two: depth 8
 multiclock off
 timeout 900
 
@@ -20,7 +22,8 @@ read_slang -D FORMAL -D NARROW --top ptr_slot_path_fv ptr_cfg_pkg.sv ptr_pkg.sv 
 prep -top ptr_slot_path_fv
 
 [files]
-cfg_slot/ptr_cfg_pkg.sv
+one: cfg_slot/ptr_cfg_pkg.sv
+two: cfg_slot_two/ptr_cfg_pkg.sv
 ../rtl/ptr_pkg.sv
 ../rtl/ptr_slot_pkg.sv
 ../rtl/lib/ptr_ram_1p.sv

@@ -1,15 +1,12 @@
 // Slot records of the resolve and write stages against serial evaluation
 //
-// We keep our own table and apply every write the store takes, in its port
-// order. A lane in the sum stage must hold the record of its slot as the
-// table stands after every write of the cycles before, which covers the beats
-// up to three ahead, and a lane in the write stage must build on the table
-// after the two beats that follow, with the report's pending holding part laid
-// under its own write. A record whose key is not the lane's counts as no slot.
-// Both are judged at the write stage, where the squash is known: a squashed
-// beat writes nothing, and a restore may rewrite its slot while it is in
-// flight. The proof follows one slot chosen by the solver, the simulator
-// every slot.
+// We keep our own table of every write the store takes, in its port order. A
+// lane must leave resolve with its slot's record after the writes of the
+// cycles before its sum stage, and its write stage must build on the record
+// after the two cycles that follow, with the report's pending holding part
+// laid over. Both are judged at the write stage, because a squashed beat
+// writes nothing and a restore may rewrite its slot in flight. The proof
+// follows one slot, the simulator every slot.
 module ptr_slot_path_chk
   import ptr_pkg::*;
   import ptr_cfg_pkg::*;
@@ -141,14 +138,14 @@ module ptr_slot_path_chk
   logic [LaneCount-1:0] write_match;
   logic [LaneCount-1:0] resolve_match_s5;
   logic [LaneCount-1:0] resolve_match_s6;
-  logic                 serial_good;
+  logic                 unjudged;
 
   always_ff @(posedge clk_i) begin
     resolve_match_s5 <= resolve_match;
     resolve_match_s6 <= resolve_match_s5;
   end
 
-  assign serial_good = !valid_s6 || squash_s6;
+  assign unjudged = !valid_s6 || squash_s6;
 
 `ifdef FORMAL
 
@@ -260,9 +257,9 @@ module ptr_slot_path_chk
 
   for (genvar lane = 0; lane < LaneCount; lane++) begin : g_lane
     serial_resolve_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) serial_good || resolve_match_s6[lane]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) unjudged || resolve_match_s6[lane]);
     serial_write_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) serial_good || write_match[lane]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) unjudged || write_match[lane]);
   end
 
 endmodule

@@ -761,13 +761,15 @@ more. That is 9 entries above the hold level, so 16 in all.
 Formal proofs
 -------------
 
-Two parts of the exposure path are proved against serial evaluation with
-SymbiYosys: the headroom selection of ``ptr_acct_loop`` and the forwarding of
-the slot table in ``ptr_slot_store``. Both are bounded model checks from reset
-at small sizes, and ``make formal`` fails unless every task passes within the
-time limit of its file (900 s). The same properties are concurrent assertions
-in bound checkers (``ptr_acct_loop_chk`` and ``ptr_slot_forward_chk``), so every
-top-level test runs them in the simulator as well.
+Three parts of the exposure path are proved against serial evaluation with
+SymbiYosys: the headroom selection of ``ptr_acct_loop``, the forwarding of the
+slot table in ``ptr_slot_store``, and the slot records that the resolve and
+write stages build on top of the store. All are bounded model checks from
+reset at small sizes, and ``make formal`` fails unless every task passes
+within the time limit of its file (900 s, and 1,800 s for the slot path). The same properties are concurrent
+assertions in bound checkers (``ptr_acct_loop_chk``, ``ptr_slot_forward_chk``
+and ``ptr_slot_path_chk``), so every top-level test runs them in the simulator
+as well, there on every slot and every beat.
 
 ============== ================================= ============= ===== ======================
 proof          checker and harness               sizes         depth arithmetic and data
@@ -776,8 +778,16 @@ headroom, four ``ptr_acct_loop_chk``,            4 lanes,      4     loop 8 bits
                ``formal/ptr_acct_loop_fv.sv``    4 accounts          notionals 0 or 1
 headroom, two  same                              2 lanes,      6     same
                                                  4 accounts
+headroom, wide same                              2 lanes,      4     loop 10 bits,
+                                                 4 accounts          notionals 0 to 7
 slot table     ``ptr_slot_forward_chk``,         1 lane, 16    6     a few bits of each
                ``formal/ptr_slot_store_fv.sv``   slots in 2          record part vary
+                                                 banks
+slot path, one ``ptr_slot_path_chk``,            1 lane, 16    10    a few bits of each
+               ``formal/ptr_slot_path_fv.sv``    slots in 2          value vary
+                                                 banks
+slot path, two same                              2 lanes, 16   8     same
+                                                 slots in 2
                                                  banks
 ============== ================================= ============= ===== ======================
 
@@ -788,10 +798,16 @@ four-level select give. Depth 4 judges two beats after reset, so the second
 beat starts from the first beat's headroom and from the slot values it left;
 depth 6 judges four, which also covers the chain through the beat two ahead.
 The slot stage's promises (``slot_relations_valid``) and a squash that takes a
-whole beat are assumed. What is left out: carries beyond 8 bits, since we
-narrow ``LoopWidth`` and keep notionals, bases and credits tiny so that nothing
-wraps; beats beyond the depth; and the long and short reasons, which are free
-inputs here and come from ``ptr_slot_quantity``.
+whole beat are assumed. Task wide lets notionals and bases run from 0 to 7 and
+credits from −7 to 7 in a 10-bit loop, so sums of several lanes and
+corrections carry across bits, but with two lanes at depth 4 it judges only
+two beats. The same values did not finish with four lanes at depth 4 (the
+900 s limit ran out, as it did for values 0 to 3 in an 8-bit loop) or with
+two lanes at depth 6 (no answer after ten minutes), on a loaded machine. What
+is left out: carries beyond 8 bits (10 in task wide), since we narrow
+``LoopWidth`` and keep the values small so that nothing wraps; beats beyond the depth; and the long
+and short reasons, which are free inputs here and come from
+``ptr_slot_quantity``.
 
 Slot table forwarding. The checker keeps its own table and applies every write
 of a cycle to it one after another, in the store's port order (lanes, report,
@@ -812,15 +828,70 @@ drained into the copies and left the pool falls beyond the depth. Depth 7,
 which reaches such a read, ran for more than four minutes of solver time
 without an answer, which is over the CI budget, so we keep depth 6.
 
-What the slot proof leaves out. It has one lane, so two lanes writing in one
-cycle are covered only as two ports of the same merge (lane and report, or
-lane and restore); a two-lane run at depth 8 did not finish in 40 minutes of
-wall time on a loaded machine. The
-forwarding inside ``ptr_slot`` itself (the resolve stage laying the writes of
-the beats three and four ahead over the row, and the write stage laying over
-those of the two cycles before and a report's pending holding part) is not
-proved; only the top-level tests exercise it, through the reference model's
-predictions. Peek reads, the occupancy
-hold and a pool filled over more cycles than the depth are outside the proof,
-and the record values are narrowed, which is safe because no value steers the
-pool.
+Slot path records. The harness connects the store, ``ptr_slot_resolve`` and
+``ptr_slot_write`` as ``ptr_slot`` does and drives everything around them from
+free inputs: the beats and their keys, the way the lookup picks, the entry
+data, the loop's decisions, the squash, the report path and the restores. The
+checker keeps its own table of every write the store takes, in port order,
+and judges each lane that found a slot (a quote that touches it or an order
+on it) twice. The record it carries out of resolve must be the table's record
+of its slot after every write of the cycles before its sum stage, which covers
+the beats up to three ahead and the report writes between. The record its
+write stage builds on must be the table's record after the writes of the two
+cycles before, with the report's pending holding part laid over. A record
+with another key counts as no slot, as in the write stage. Because the
+building itself cannot be seen from outside, the second check reads it off
+the stage's outputs: the undo row must carry the quote part of that record
+(or an empty quote when there was no slot), the lane write must name the
+holding part exactly when there was no slot, and its holding part must be the
+record's, or for an accepted order the record's plus the order's open
+quantity and notional, less the replaced order. Lanes of one beat on one slot
+are all judged against the table before the beat, because the loop chains
+them, which the headroom proof covers.
+
+Both checks are made at the write stage, where the squash is known, and a
+squashed beat is not judged. A restore may rewrite the slot of a beat that is
+already past its read, because neither stage lays restores over, and the
+fence makes every such beat a squashed one. The first version of the checker
+judged resolve in the sum stage and failed in ``latency_full_load`` on
+exactly such beats, which wrote nothing.
+
+The proof follows one slot that the solver chooses, the simulator every slot.
+The harness assumes the promises of the units around the path: a lane reads
+two cycles after a cycle with the hold low, a lane's chosen way is in the set
+it read, a single order has one entry, the report path reads and writes at
+most once in two cycles and nothing during init, a report write of the quote
+part alone keeps the slot's key, a report that frees a slot writes both parts
+as zero, a restore writes the quote part of its own slot with that slot's key
+after a cycle with room, and a beat whose slot a restore rewrites between its
+lookup and its write stage is squashed. The lookup's way choice is left free,
+so the proof holds for any way of the set, claimed or not. Reports are also
+allowed to write both parts of any slot with any key, which none does, so
+that slots exist before the first lane write. A beat writes five cycles after
+its read and init takes the two cycles after reset, so depth 10 judges the
+write stage of the beat that read four cycles after reset, after three cycles
+of lane writes. That reaches every overlay of the write stage with lane
+writes, and the resolve stage's overlay of its own cycle. The overlay of the
+cycle before is reached with report writes only, since a lane write there
+needs depth 11. With two lanes, depth 8 judges the write stage of the beat
+that read in the second cycle, which lays both lane writes of the first beat
+over its record, and the resolve stage with report writes only. We checked
+that task one is not vacuous by removing, each in a copy of the RTL, the
+resolve stage's overlay of either cycle, the write stage's overlay of the
+cycle two before and the pending holding part, and each copy failed it. A
+copy that leaves out lane 1 of every overlay still passed task two, although
+a lane 1 write followed by a judged beat on its slot is reachable, so task
+two's power against lane 1 is not shown, and we have not traced why.
+
+Task one took 124 s and task two 145 s of process time on a loaded machine,
+most of it in the last step. Under heavier load the front end of task two
+alone ran past 900 s of wall time, which is why this file has twice the
+limit of the others.
+
+What the slot proofs leave out. Peek reads, the
+occupancy hold and a pool filled over more cycles than the depth are outside
+both proofs, and the values are narrowed, which is safe because no value
+steers the pool or the overlays. The lookup and the report path themselves
+are free inputs, so their own rules (the claims of the beats ahead, the
+in-flight rule and the report's holding arithmetic) are checked only in
+simulation.

@@ -1,8 +1,12 @@
 # Slot records of the resolve and write stages against serial evaluation,
 # bounded model check from reset through the store, resolve and write stages.
 # Init takes the two cycles after reset and a beat writes five cycles after
-# its read, so depth 10 judges at the write stage the beat that read in the
-# fourth cycle, after three cycles of lane writes.
+# its read. Depth 10 with one lane judges at the write stage the beat that
+# read four cycles after reset, after three cycles of lane writes, and depth 8
+# with two lanes the beat that read two cycles after reset, after one. The
+# limit is twice that of the other files because the front end of the
+# two-lane model alone took 15 minutes of wall time on a loaded machine,
+# against about 2.5 minutes of process time for the whole task.
 [tasks]
 one
 two
@@ -12,7 +16,7 @@ mode bmc
 one: depth 10
 two: depth 8
 multiclock off
-timeout 900
+timeout 1800
 
 [engines]
 smtbmc yices

@@ -878,8 +878,9 @@ that read in the second cycle, which lays both lane writes of the first beat
 over its record, and the resolve stage with report writes only. We checked
 that task one is not vacuous by removing, each in a copy of the RTL, the
 resolve stage's overlay of either cycle, the write stage's overlay of the
-cycle two before and the pending holding part, and each copy failed it. A
-copy that leaves out lane 1 of every overlay still passed task two, although
+cycle two before and the pending holding part, or the lane's own writes
+from every overlay, and each copy failed it. A copy that leaves out lane 1
+of every overlay still passed task two, although
 a lane 1 write followed by a judged beat on its slot is reachable, so task
 two's power against lane 1 is not shown, and we have not traced why.
 

@@ -135,6 +135,7 @@ module ptr_tb;
     if (!rst_n) model.reset();
     model.tick(e, is_high(ing.tready));
     model.kill_pin(e, is_high(ctrl.kill));
+    model.time_of_day(e, ctrl.tod_ns);
 
     if (ar_hs) begin
       csr_expect_t expect_read;

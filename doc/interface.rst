@@ -860,7 +860,8 @@ handshake, the second synchronizer flop, or the watchdog expiry).
   cancel into the pipeline, with ``ing_tready_o`` low for its beats. Its header
   has type 5, the session, count 0, sequence 0, account ``0xffff`` (or the
   account for an account kill), flags ``0x8000`` and client id 0. It is never
-  rejected and follows every earlier message on egress.
+  rejected, follows every earlier message on egress, and counts in ``MSG_IN``
+  and ``MSG_PASSED`` as a message sent whole.
 * The mass cancels of a kill wait for injection from edge ``k + 6`` and are
   injected one per cycle whenever no message is open at the ingress. A message
   whose remaining beats are being discarded (after an abort or a framing

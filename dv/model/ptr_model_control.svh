@@ -604,8 +604,7 @@ virtual class ptr_model_control extends ptr_model_message_flow;
             mask = '1;
           end
         end else if (addr >= RegMsgIn && addr <= RegStallCycles) begin
-          // Whether an injected mass cancel counts in MSG_IN and MSG_PASSED is not specified
-          if (counters_quiet(e) && !(injected_seen && addr <= RegMsgIn + 12'h004)) begin
+          if (counters_quiet(e)) begin
             data = 32'(counters[(int'(addr)-int'(RegMsgIn))>>2]);
             mask = '1;
           end
@@ -795,6 +794,8 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     };
     beat.data[WordBits-1:0] = header;
     egress_q.push_back(beat);
+    counters[CountMsgIn]++;
+    counters[CountMsgPassed]++;
     record.data = '0;
     record.data[79:64] = {8'(session), TypeMassCancel};
     record.data[143:128] = account;
@@ -802,7 +803,6 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     record.time_known = tod_at.exists(x);
     if (record.time_known) record.data[63:0] = tod_at[x];
     exp_audit_q.push_back(record);
-    injected_seen = 1'b1;
   endfunction
 
 endclass

@@ -160,7 +160,6 @@ virtual class ptr_model_state;
   bit init_seen;
   longint init_edge;
   bit counters_exact;
-  bit injected_seen;
   longint unsigned tod_at[longint];
   int unpredictable;
   int reset_calls;
@@ -302,7 +301,6 @@ virtual class ptr_model_state;
     last_activity = input_edge;
     init_seen = 1'b0;
     counters_exact = 1'b1;
-    injected_seen = 1'b0;
     tod_at.delete();
   endfunction
 

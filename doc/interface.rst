@@ -592,7 +592,8 @@ that starts it:
   - An entry is read at ingest when its message is a mass quote, new order or
     replace that the framer gave no message reason at its header (type,
     length, session and sequence all pass), the message is not injected, the
-    entry's beat has no framing error and follows none in its message, the
+    entry's beat has no framing error and follows none in its message (the
+    beats a kill abort discards after its revealing beat are not read), the
     entry lies within the header's count, and the entry's instrument is below
     ``InstrumentCount``. The entries of the beat accepted at edge
     ``t`` are read in the cycle that ends at edge ``t + 1``, from lane copy
@@ -646,8 +647,8 @@ that starts it:
   framing error or an abort) were accepted at edges ``e − 6`` to ``e − 1``,
   with ``n + m ≥ 14``, which needs many take-backs whose restores wait for the
   write pool;
-* some bank store of the instrument table holds 7 or more updates (see
-  Updates), which needs updates for one bank while a lane reads changing rows
+* some bank store of the instrument table holds 7 or more updates after the
+  edge that starts the cycle (see Updates), which needs updates for one bank while a lane reads changing rows
   of that bank in nearly every cycle.
 
 A dropped beat is discarded at its due edge. With ``egr_tready_i`` and

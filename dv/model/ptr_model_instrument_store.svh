@@ -74,14 +74,13 @@ class ptr_model_instrument_store;
 
   // The rule reads the store at the edge that starts the cycle, which is either side of it,
   // so a cycle is certain only when both agree
+  // The hold reads the levels after the edge that starts the cycle
   function bit hold_certain(longint e);
-    return level_after.exists(e - 1) && level_after.exists(e) && level_after[e-1] >= HoldAt &&
-        level_after[e] >= HoldAt;
+    return level_after.exists(e) && level_after[e] >= HoldAt;
   endfunction
 
   function bit hold_possible(longint e);
-    return (level_after.exists(e - 1) && level_after[e-1] >= HoldAt) ||
-        (level_after.exists(e) && level_after[e] >= HoldAt);
+    return hold_certain(e);
   endfunction
 
 endclass

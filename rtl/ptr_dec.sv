@@ -93,6 +93,7 @@ module ptr_dec
 
   // Beat classes
   logic                         message_beat;
+  logic                         state_beat;
   acct_mode_e                   mode;
   logic                         reject_mode;
   reason_e                      beat_reason;
@@ -105,6 +106,11 @@ module ptr_dec
   logic                         late_ok;
 
   assign message_beat = beat.valid && (beat.first || open_q);
+
+  // An injected mass cancel can arrive among the discarded beats of a message rejected at its
+  // header, which stays open until its tlast. The mass cancel is judged as a message of its own
+  // and leaves the open message's state alone, so that message still ends with its notice.
+  assign state_beat = message_beat && !beat.inject;
   assign mode = beat.first ? verdict.mode : mode_q;
   assign reject_mode = mode == ModeRejectMessage;
   assign is_order = (beat.msg.header.msg_type == MsgNewOrder)
@@ -257,7 +263,7 @@ module ptr_dec
       due_q[0]  <= due_in;
       for (int stage = 1; stage < DueStages; stage++) begin
         due_q[stage] <= due_q[stage-1];
-        if (beat.valid && beat.first) begin
+        if (state_beat && beat.first) begin
           due_q[stage].current <= 1'b0;
         end else if (cut_now && due_q[stage-1].current) begin
           due_q[stage].push <= 1'b0;
@@ -316,7 +322,7 @@ module ptr_dec
       start_pos_q <= '0;
       held_open_q <= 1'b0;
     end else begin
-      if (message_beat) begin
+      if (state_beat) begin
         open_q <= !ends;
         mode_q <= mode;
         dead_q <= dead_d;
@@ -324,12 +330,12 @@ module ptr_dec
         entry_rejected_q <= entry_rejected_d;
         neutralized_q <= neutralized_d;
       end
-      if (message_beat && beat.first) begin
+      if (state_beat && beat.first) begin
         age_q <= AgeWidth'(1);
       end else if (age_q <= AgeWidth'(LateDropAge)) begin
         age_q <= age_q + AgeWidth'(1);
       end
-      if (message_beat && beat.first) begin
+      if (state_beat && beat.first) begin
         start_pos_q <= tail_pos;
       end
       if (release_now || cut_now) begin
@@ -350,7 +356,7 @@ module ptr_dec
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_beats_q <= '0;
-    end else if (message_beat && reject_mode) begin
+    end else if (state_beat && reject_mode) begin
       held_beats_q <= held_beats_d;
     end
   end
@@ -402,7 +408,7 @@ module ptr_dec
       judged_q <= '0;
       accept_q <= '0;
       reason_set_q <= '0;
-    end else if (message_beat) begin
+    end else if (state_beat) begin
       judged_q <= judged_d;
       accept_q <= accept_d;
       reason_set_q <= reason_set_d;
@@ -448,7 +454,7 @@ module ptr_dec
   ) u_ntc (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .dec_ntc_clear_i (message_beat && beat.first),
+      .dec_ntc_clear_i (state_beat && beat.first),
       .dec_ntc_write_i (judged ? lane_reject : '0),
       .dec_ntc_index_i (beat.entry_index),
       .dec_ntc_reason_i(verdict.entry_reason),
@@ -528,6 +534,6 @@ module ptr_dec
 
   // The tag and beat index serve other units, and the verdict valid mirrors the beat's
   logic unused_fields;
-  assign unused_fields = ^{verdict.valid, beat.inject, beat.index, beat.msg.tag};
+  assign unused_fields = ^{verdict.valid, beat.index, beat.msg.tag};
 
 endmodule

@@ -25,6 +25,7 @@ module ptr_dec_chk
     input logic     [       StatCount-1:0][StatStepWidth-1:0] dec_aud_stat_o,
     input logic                                               dec_aud_valid_o,
     input logic                                               open_q,
+    input logic                                               dead_q,
     input logic                                               ends,
     input logic                                               cut_now,
     input logic                                               release_now,
@@ -51,7 +52,21 @@ module ptr_dec_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) verdict.valid == beat.valid);
 
   first_when_closed_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) beat.valid && beat.first |-> !open_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      beat.valid && beat.first && !beat.inject |-> !open_q);
+
+  // A mass cancel is injected only outside a message or among the discarded beats of a dropped one
+  inject_single_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      beat.valid && beat.inject |-> beat.first && beat.last);
+
+  inject_past_dropped_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      beat.valid && beat.inject && open_q |-> dead_q);
+
+  inject_keeps_open_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      beat.valid && beat.inject && open_q |=> open_q);
 
   // Entry reasons are stored as nibbles, so only the entry codes are allowed
   for (genvar lane = 0; lane < LaneCount; lane++) begin : g_lane
@@ -142,6 +157,7 @@ bind ptr_dec ptr_dec_chk #(
     .dec_aud_stat_o       (dec_aud_stat_o),
     .dec_aud_valid_o      (dec_aud_valid_o),
     .open_q               (open_q),
+    .dead_q               (dead_q),
     .ends                 (ends),
     .cut_now              (cut_now),
     .release_now          (release_now),

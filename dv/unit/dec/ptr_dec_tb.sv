@@ -52,6 +52,8 @@ module ptr_dec_tb;
     CornerBufferCutQueueWrite,
     CornerSideCutAtTail,
     CornerNoticeRamRead,
+    CornerInjectOpen,
+    CornerInjectTail,
     CornerCount
   } corner_e;
 
@@ -207,6 +209,7 @@ module ptr_dec_tb;
   bit m_any_reject;
   bit m_neutralized;
   int m_id;
+  int msg_count;
   logic [7:0] m_reason;
   longint m_first_edge;
   longint m_beat_edges[$];
@@ -356,7 +359,8 @@ module ptr_dec_tb;
       m_first_edge = edge_now;
       m_beat_edges.delete();
       m_held.delete();
-      m_id++;
+      msg_count++;
+      m_id = msg_count;
       for (int entry = 0; entry < MaxEntries; entry++) begin
         m_reasons[entry] = 0;
         m_accepted[entry] = 0;
@@ -498,6 +502,57 @@ module ptr_dec_tb;
   endtask
   // verilator lint_on UNUSEDSIGNAL
 
+  // An injected mass cancel is a message of its own. It may come among the discarded beats of
+  // another message, whose state it leaves as it was.
+  task automatic model_offer(input offer_t offer, input longint edge_now);
+    bit open;
+    bit reject;
+    bit dead;
+    bit any_reject;
+    bit neutralized;
+    int id;
+    logic [7:0] reason;
+    longint first_edge;
+    longint beat_edges[$];
+    egr_exp_t held[$];
+    logic [7:0] reasons[MaxEntries];
+    int judged;
+    bit accepted[MaxEntries];
+    if (!offer.beat.inject) begin
+      model_beat(offer, edge_now);
+      return;
+    end
+    if (m_open) corners[CornerInjectOpen]++;
+    else corners[CornerInjectTail]++;
+    open = m_open;
+    reject = m_reject;
+    dead = m_dead;
+    any_reject = m_any_reject;
+    neutralized = m_neutralized;
+    id = m_id;
+    reason = m_reason;
+    first_edge = m_first_edge;
+    beat_edges = m_beat_edges;
+    held = m_held;
+    reasons = m_reasons;
+    judged = m_judged;
+    accepted = m_accepted;
+    model_beat(offer, edge_now);
+    m_open = open;
+    m_reject = reject;
+    m_dead = dead;
+    m_any_reject = any_reject;
+    m_neutralized = neutralized;
+    m_id = id;
+    m_reason = reason;
+    m_first_edge = first_edge;
+    m_beat_edges = beat_edges;
+    m_held = held;
+    m_reasons = reasons;
+    m_judged = judged;
+    m_accepted = accepted;
+  endtask
+
   // Message generator
   int next_seq;
   int phase;
@@ -513,6 +568,29 @@ module ptr_dec_tb;
     offer.gap = 0;
     return offer;
   endfunction
+
+  // A kill's mass cancel, injected while the framer discards the rest of a message
+  function automatic offer_t inject_offer();
+    msg_header_t header;
+    offer_t offer;
+    header = '0;
+    header.msg_type = MsgMassCancel;
+    header.session = 8'($urandom_range(0, SessionCount - 1));
+    header.account = ($urandom_range(0, 1) == 0) ? 16'hffff :
+        16'($urandom_range(0, AccountCount - 1));
+    header.flags = HeaderFlagInjected;
+    offer = blank_offer(header, ($urandom_range(0, 2) == 0) ? ModeRejectMessage : ModeNeutralize);
+    offer.beat.first = 1'b1;
+    offer.beat.last = 1'b1;
+    offer.beat.inject = 1'b1;
+    offer.beat.data = DataWidth'(header);
+    offer.beat.keep = KeepWidth'({LaneBytes{1'b1}});
+    return offer;
+  endfunction
+
+  task automatic maybe_inject();
+    if ($urandom_range(0, 3) == 0) offers.push_back(inject_offer());
+  endtask
 
   // Kinds of message ending
   typedef enum int unsigned {
@@ -620,6 +698,7 @@ module ptr_dec_tb;
         if (first_reason <= RsnSequence) offer.beat.msg_reason = reason_e'(first_reason);
         if ((first_reason == RsnType || first_reason == RsnLength) && index > 0) begin
           offer.beat.discard = 1'b1;
+          maybe_inject();
         end
         if (ending == EndFrameError && index == 0) begin
           offer.beat.frame_error = 1'b1;
@@ -670,6 +749,7 @@ module ptr_dec_tb;
         offer.beat.data = random_data();
         offer.beat.keep = '1;
         offer.beat.last = index == tail_beats - 1;
+        maybe_inject();
         offers.push_back(offer);
       end
     end else if (ending == EndFrameError && error_beat == 0) begin
@@ -682,6 +762,7 @@ module ptr_dec_tb;
         offer.beat.data = random_data();
         offer.beat.keep = '1;
         offer.beat.last = index == tail_beats - 1;
+        maybe_inject();
         offers.push_back(offer);
       end
     end
@@ -839,7 +920,7 @@ module ptr_dec_tb;
       // Ingress, behind the framer's ready register
       if (accept) begin
         accepted_at[edge_now] = offer_now;
-        model_beat(offer_now, edge_now);
+        model_offer(offer_now, edge_now);
         held_count++;
         offer_valid = 0;
         if (phase == PhaseFullLoad) corners[CornerFullLoad]++;
@@ -1086,6 +1167,7 @@ module ptr_dec_tb;
     hold_in_full_load = 0;
     m_open = 0;
     m_id = 0;
+    msg_count = 0;
     next_seq = 0;
     phase = PhaseFullLoad;
     repeat (5) @(posedge clk);
@@ -1128,6 +1210,17 @@ module ptr_dec_tb;
       @(posedge clk);
       cycles++;
       if (cycles > MaxCycles) $fatal(1, "reject stream stuck");
+    end
+
+    // Rejected one-beat messages against a slow notice port, so the notice backlog reaches
+    // the hold level whatever the seed did before
+    phase = PhaseSlowNotice;
+    for (int message = 0; message < 2 * NoticeHoldLevel; message++) gen_rejected(0, 1);
+    cycles = 0;
+    while (offers.size() != 0 || offer_valid) begin
+      @(posedge clk);
+      cycles++;
+      if (cycles > MaxCycles) $fatal(1, "notice burst stuck");
     end
 
     // Let the backlog leave before ready goes high for the final drain

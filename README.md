@@ -154,55 +154,74 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
 ## Known issues
 
 - The large build's timing is not measured on the present design. Its full
-  synthesis (`make synth BUILD=large`) ran out of memory on a shared machine.
-  The last full figure, before the throttle's refill product was split over
-  two cycles, was −14 ps by the layout estimate. The throttle alone now meets
-  with +18.7 ps (`make synth BUILD=large TOP=ptr_thr`).
+  synthesis (`make synth BUILD=large`) ran out of memory on a shared machine
+  once and could not be started in the last run for want of memory. The last
+  full figure, before the throttle's refill product was split over two
+  cycles, was −14 ps by the layout estimate. The throttle alone meets with
+  +18.7 ps (`make synth BUILD=large TOP=ptr_thr`).
 - The large build's macro count (2,926) and macro area (8.10 mm²) are
-  computed, not synthesized, and the new tiling raises macro area by about
-  half in both builds in exchange for a third of the macros.
-- `make pnr BUILD=small` has not finished in two runs. The first, on a
-  loaded machine, stopped in global placement. The second, on the design
-  before the last two fixes, placed the whole small build on a die of
-  1,143 um square at 47% utilization and reached clock tree synthesis after
-  about 40 minutes, when the run was stopped. After detailed placement
-  its worst setup slack at the slow corner was −1,761 ps (total −9,194 ns), on
-  the path from the write pool's pending bits to the resolve stage's row
-  record, so the pool overlay on the lane reads needs another pipeline cut.
-  There are no routing, DRC or hold figures yet, and `make pnr BUILD=large` at
-  reduced table sizes has not been run.
-- `make equiv BUILD=small` gave no answer within its 3,600 s budget, so it
-  fails. Synthesis removed four account-record macros whose data nothing
-  reads, so the reference and the netlist do not pair there.
-- `soak` seeds 2 and 5 of the small build fail: ingress ready stays high in
-  cycles where the model counts the write pool above 17, during the restore of
-  a long reject-mode drop. Design or model is not yet traced.
-- Under Verilator, which `make coverage` runs, `ptr_ord` (small), `ptr_aud`
-  (both builds), `kill_all_scopes_full_load` (small) and `soak` (small) fail
-  while they pass under the simulator of `make test`. Verilator's random
-  stream gives the top-level ones other stimuli, and they then disagree with
-  the model on a notice beat and on ingress ready against the write-pool
-  count, as in the soak seeds above. None is traced yet. They are listed in
-  `dv/tests/known_failures_verilator.list` and their coverage is left out.
-- `make coverage` takes 12 minutes for the small build and 23 for the large
-  one on 8 cores, so CI takes about an hour, past its half-hour aim.
-- The slot forwarding proof covers the table copies and the write pool of
-  `ptr_slot_store` with one lane. The forwarding inside the resolve and write
-  stages of the slot path is checked in simulation only. The headroom proof
-  uses notionals of 0 or 1.
-- The model still has no exact edge for the zero-keep beat of a kill abort
-  and its notice, for when an unkill reaches new messages, or for a report's
-  slot write (its pool check pauses 24 edges after each report). Counters are
-  not compared after a kill, and audit times of injected mass cancels are not
-  predicted.
-- The soak keeps some cases apart: quote reports go only to neutralize
-  accounts without framing errors, direct registers are written between
-  messages, one kill is active at a time and no message is open from a kill to
-  k + 8, and account updates wait for an empty update queue.
-- Design-review covers still planned: row 16 (alternating-account credits),
-  W-2 (reports at beats r + 12 to r + 15), W-3 (reports streaming into a bank)
-  and W-4 (a hot slot bank), and rows 15 and 17 wait for `make pnr` and the
-  large synthesis above.
+  computed, not synthesized, and were computed before the account unit's
+  records were cut to the bits it reads, which takes 8 macros off by the RAM
+  wrapper's rule.
+- `make pnr BUILD=small` has not finished in three runs. The second, on an
+  older design, placed the whole small build on a die of 1,143 um square at
+  47% utilization and reached clock tree synthesis after about 40 minutes on
+  a quiet machine, with −1,761 ps after detailed placement on the path from
+  the write pool's pending bits to the resolve stage's row register. That
+  path now has its pool hits registered a cycle early (+1,832.8 ps on the
+  netlist figure). The third run, on a machine loaded about twelve times
+  over, was stopped in global placement after 1 h 59 min (floorplan 6 min,
+  macro placement 30 min, global placement 58 min to iteration 160). There
+  are no routing, DRC or hold figures, and `make pnr BUILD=large` at reduced
+  table sizes has not been run.
+- `make equiv BUILD=small` proves the units one by one and fails: 19 of its
+  22 rows proved, `ptr_ref` gave no answer within 3,600 s on a loaded
+  machine, and `ptr_ord` and `ptr_slot_store` were not reached. The unit
+  proofs leave out the flat netlist that layout uses and the routed netlist,
+  and compare macros at their pins. `make equiv-netlist`, the whole netlist
+  at once, gave no answer within 3,600 s.
+- The worst path of the small build's netlist as written now runs from the
+  framer's beat register through the lane read's bank into the write pool's
+  drain and the slot RAMs' address and data pins (−370.1 ps on the netlist,
+  +70.0 ps by the layout estimate, `make synth BUILD=small`).
+- Under Verilator, which `make coverage` runs, `kill_all_scopes_full_load`
+  (small) and `soak` seed 1 (small) disagreed with the model on a notice beat
+  and on ingress ready before the model's kill-abort and report-write fixes.
+  They stay in `dv/tests/known_failures_verilator.list` until a coverage run
+  shows them passing.
+- Verilator runs `restore_fill_window` about twelve times slower than the
+  simulator of `make test` (313 s against 25 s, small), and its testbench is
+  built at -O0 because the test dispatch compiles into one very large
+  function. This test sets the length of `make coverage` and of CI.
+- The slot path proof (`formal/ptr_slot_path.sby`) lays no restore over the
+  resolve and write stages and relies on the fence squashing every beat whose
+  slot a restore rewrites. Its two-lane task did not fail on a copy that left
+  lane 1's writes out of the overlays, and within its depth the resolve
+  overlay of the cycle before is reached only through report writes. The
+  lookup and the report path are checked in simulation only. The headroom
+  proof takes notionals, bases and credits up to 7 with two lanes; four lanes
+  are proved with 0 or 1 only.
+- The model does not predict audit FIFO drops, bounds the egress hold from
+  above only, and masks the kill, status and update-queue registers for four
+  edges after a change.
+- A direct register write during a message has no order against the message
+  in the specification, so a `soak_wide` seed could fail there with neither
+  side at fault. None has been seen.
+- Fills at the full report rate on a bank that a 256-entry message reads
+  hold the ingress most of the time, which the write-pool rule of the
+  specification allows (257 beats took 1,827 cycles in the small build,
+  `make test TEST=restore_bank_reports`).
+- The position is a signed 32-bit value while the long and short limits are
+  unsigned 32-bit, so a limit above 2^31 − 1 would let fills wrap the
+  position. Limits should be kept below 2^31.
+- A mass cancel injected among the discarded beats of a message has a
+  top-level test only for a message rejected at its header
+  (`kill_during_discard`). After a framing error or a kill abort it is
+  tested in the decision unit's bench only. That such a beat leaves the
+  account unit's and the order table's per-message state harmless was
+  reasoned from the code, not tested.
+- Design-review rows 15 and 17 wait for `make pnr` and the large synthesis
+  above. The watchdog's unkill edge has no test of its own.
 - Two mass quotes of one account in two sessions with the same sequence bits
   make a report on either quote move only the position while one is
   undecided, which the specification allows and which overstates exposure.
@@ -211,12 +230,6 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   out sends them again.
 - A replace within two beats of its own order, or of a report on that order,
   is rejected with UNKNOWN_ID (a conservative rule in the specification).
-- The slot path keeps its own copy of the account records that `ptr_acct`
-  keeps, and `ptr_acct` stores 130-bit records of which it reads only the
-  valid and mode bits.
-- No top-level test sends an audit error response, and which beat a kill
-  abort flags when a beat arrives at k + 7 or k + 8 is not pinned down by a
-  test.
 - Mutant M0049 is waived: the audit writer's restart clears the halt flag at
   the first edge after reset, before its record FIFO can hand over a record,
   so no record sees the flag's reset value. This is reasoned, not proved.

@@ -113,7 +113,10 @@ the gross limit less the sum of slot exposures) is read from the block by peeks
 at the quiet points of every top-level test and checked in the model at every
 quiet point. The `soak` test mixes every message type, reports, updates,
 throttles, kills, framing errors and resets with random ready on every output,
-on fixed seeds in CI and for as long as `SOAK` asks outside it. Mutants, line
+on fixed seeds in CI and for as long as `SOAK` asks outside it, and
+`soak_wide` adds what the soak keeps apart: quote reports to reject-mode
+accounts, register writes and kills during a message, overlapping kills and
+account updates while the update queue holds others. Mutants, line
 and branch coverage and the bounded proofs are described in `doc/testplan.rst`
 and `doc/microarchitecture.rst`.
 
@@ -125,22 +128,21 @@ and `doc/microarchitecture.rst`.
 | M, reject-message mode | at most 6, fixed | 6 in every message, both builds | `make test TEST=latency_full_load` |
 | ingress stall at full load, egress ready | 0 cycles | 0, both builds, also with reports at full rate, fills on a hot slot and every message rejected | `make test TEST=latency_full_load`, `TEST=mq_hot_instrument`, `TEST=reports_full_rate`, `TEST=mq_hot_instrument_fills`, `TEST=notices_keep_pace` |
 | mass cancel after a kill, egress ready | a fixed bound | within k + 30 (session scope) and k + 282 (account scope) small, k + 48 and k + 16,416 large, as the specification's section "Kill" gives | `make test TEST=kill_all_scopes_full_load` |
-| worst setup slack at 320 MHz, slow corner, small | 0 or more | +72.6 ps by the layout estimate, −403.9 ps on the netlist as written | `make synth BUILD=small` |
-| worst setup slack at 320 MHz, slow corner, small, after detailed placement | 0 or more | −1,761 ps (the layout stopped before clock tree synthesis finished) | `make pnr BUILD=small` |
+| worst setup slack at 320 MHz, slow corner, small | 0 or more | +36.7 ps by the layout estimate, −356.6 ps on the netlist as written (open-order report write into its settle register) | `make synth BUILD=small` |
+| worst setup slack at 320 MHz, slow corner, small, after detailed placement | 0 or more | −1,761 ps on the design before the slot read cut; no later run got past global placement (see Known issues) | `make pnr BUILD=small` |
 | worst setup slack at 320 MHz, slow corner, large | 0 or more | not measured on the present design (see Known issues) | `make synth BUILD=large` |
 | registers, large | at most 300,000 | 195,577, measured before the present design | `make synth BUILD=large` |
-| size, small | | 568,279 cells (90,340 registers, 258 macros), 0.571 mm², 0.488 mm² of it macros | `make synth BUILD=small` |
+| size, small | | 564,125 cells (90,851 registers, 260 macros), 0.572 mm², 0.489 mm² of it macros | `make synth BUILD=small` |
 | size, large | | 2,926 macros, 8.10 mm² of macros, computed from the elaborated design, not synthesized | see `doc/microarchitecture.rst`, "Macro tiling" |
 | line and branch coverage of `rtl/`, small | 90% each | 99.22% lines, 98.50% branches, 125 of 125 cover bins | `make coverage BUILD=small` |
 | line and branch coverage of `rtl/`, large | 90% each | 99.20% lines, 98.63% branches, 125 of 125 cover bins | `make coverage BUILD=large` |
 | mutants | every row killed, at most two waived | 67 killed, 1 waived (M0049), in about 5 minutes | `make mutants` |
-| bounded proofs | pass | headroom selection at depth 4 (four lanes) and 6 (two lanes), slot table forwarding at depth 6 (one lane) | `make formal` |
-| gate level, small | control outputs known after reset from unknown values; one test with both account modes passes | both pass (reset check 73 s, `squashed_beat_long_short` 86 s) | `make gate BUILD=small` |
+| bounded proofs | pass | headroom selection at depth 4 (four lanes, and two lanes with values up to 7) and 6 (two lanes), slot table forwarding at depth 6 (one lane), slot path records against serial evaluation at depth 10 (one lane) and 8 (two lanes) | `make formal` |
+| equivalence, small | every unit proved | 19 of 22 unit rows proved, `ptr_ref` without an answer in 3,600 s, `ptr_ord` and `ptr_slot_store` not reached (fails) | `make equiv BUILD=small` |
+| gate level, small | control outputs known after reset from unknown values; one test with both account modes passes | both pass on the present design (reset check 43 s, `squashed_beat_long_short` 57 s) | `make gate BUILD=small` |
 
-The small-build synthesis and gate-level figures are of the design before the
-last two fixes (the slot path's own account records and the single take-back
-per message). Before the valid-gated last outputs, the reset check found
-`egr_tlast_o`, `ntc_tlast_o` and `aud_wlast_o` unknown after reset.
+Before the valid-gated last outputs, the reset check found `egr_tlast_o`,
+`ntc_tlast_o` and `aud_wlast_o` unknown after reset.
 Synthesis reads the whole design at full size with the RAMs as ASAP7 macros.
 Its layout estimate counts wires, the clock tree and port buffers, and the
 netlist figure times the unbuffered netlist with an ideal clock, so wide
@@ -180,10 +182,11 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   proofs leave out the flat netlist that layout uses and the routed netlist,
   and compare macros at their pins. `make equiv-netlist`, the whole netlist
   at once, gave no answer within 3,600 s.
-- The worst path of the small build's netlist as written now runs from the
-  framer's beat register through the lane read's bank into the write pool's
-  drain and the slot RAMs' address and data pins (−370.1 ps on the netlist,
-  +70.0 ps by the layout estimate, `make synth BUILD=small`).
+- The small build's netlist as written misses 320 MHz by 356.6 ps, from the
+  open-order report write into its settle register, and the slot path's
+  worst is −228.6 ps, while the layout estimate meets with +36.7 ps
+  (`make synth BUILD=small`). Which figure layout confirms is open until
+  `make pnr` finishes.
 - Under Verilator, which `make coverage` runs, `kill_all_scopes_full_load`
   (small) and `soak` seed 1 (small) disagreed with the model on a notice beat
   and on ingress ready before the model's kill-abort and report-write fixes.

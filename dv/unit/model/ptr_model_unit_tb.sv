@@ -1527,7 +1527,8 @@ module ptr_model_unit_tb;
         table_store.step(n);
         if (first_hold < 0 && table_store.hold_certain(n)) first_hold = int'(n);
       end
-      check(first_hold == 9, $sformatf("store hold certain from cycle %0d, expected 9", first_hold));
+      // The seventh update joins at edge 8, and the hold reads the levels after that edge
+      check(first_hold == 8, $sformatf("store hold certain from cycle %0d, expected 8", first_hold));
       check(table_store.level_after[38] == 0, "store drains once the lane stops reading new rows");
       table_store.clear();
       for (longint n = 0; n < 20; n++) begin

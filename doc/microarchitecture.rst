@@ -901,7 +901,7 @@ headroom, wide same                              2 lanes,      4     loop 10 bit
 slot table     ``ptr_slot_forward_chk``,         1 lane, 16    6     a few bits of each
                ``formal/ptr_slot_store_fv.sv``   slots in 2          record part vary
                                                  banks
-slot path, one ``ptr_slot_path_chk``,            1 lane, 16    10    a few bits of each
+slot path, one ``ptr_slot_path_chk``,            1 lane, 16    9     a few bits of each
                ``formal/ptr_slot_path_fv.sv``    slots in 2          value vary
                                                  banks
 slot path, two same                              2 lanes, 16   8     same
@@ -986,14 +986,17 @@ lookup and its write stage is squashed. The lookup's way choice is left free,
 so the proof holds for any way of the set, claimed or not. Reports are also
 allowed to write both parts of any slot with any key, which none does, so
 that slots exist before the first lane write. A beat writes five cycles after
-its read and init takes the two cycles after reset, so depth 10 judges the
-write stage of the beat that read four cycles after reset, after three cycles
-of lane writes. That reaches every overlay of the write stage with lane
-writes, and the resolve stage's overlay of its own cycle. The overlay of the
-cycle before is reached with report writes only, since a lane write there
-needs depth 11. With two lanes, depth 8 judges the write stage of the beat
+its read and init takes the two cycles after reset, so depth 9 judges the
+write stage of the beat that read three cycles after reset, after two cycles
+of lane writes. The resolve stage now takes all four ways of the row and
+picks the lookup's way itself, and with the whole row in the model depth 10
+no longer ends within the time limit (its last step ran 10 minutes in the
+solver unsolved), where it took under two minutes while the harness handed
+the stage only the chosen way. The overlays reached with lane writes at
+depth 10 are therefore not all reached now, and the resolve stage's overlay
+of the cycle before is reached with report writes only. With two lanes, depth 8 judges the write stage of the beat
 that read in the second cycle, which lays both lane writes of the first beat
-over its record, and the resolve stage with report writes only. We checked
+over its record, and the resolve stage with report writes only. Before that change, at depth 10, we checked
 that task one is not vacuous by removing, each in a copy of the RTL, the
 resolve stage's overlay of either cycle, the write stage's overlay of the
 cycle two before and the pending holding part, or the lane's own writes

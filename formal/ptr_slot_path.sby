@@ -1,8 +1,8 @@
 # Slot records of the resolve and write stages against serial evaluation,
 # bounded model check from reset through the store, resolve and write stages.
 # Init takes the two cycles after reset and a beat writes five cycles after
-# its read. Depth 10 with one lane judges at the write stage the beat that
-# read four cycles after reset, after three cycles of lane writes, and depth 8
+# its read. Depth 9 with one lane judges at the write stage the beat that
+# read three cycles after reset, after two cycles of lane writes, and depth 8
 # with two lanes the beat that read two cycles after reset, after one. The
 # limit is twice that of the other files because the front end of the
 # two-lane model alone took 15 minutes of wall time on a loaded machine,
@@ -13,7 +13,9 @@ two
 
 [options]
 mode bmc
-one: depth 10
+# Depth 10 no longer ends within the limit since the resolve stage takes all
+# four ways of the row: its last step ran 10 minutes in the solver unsolved.
+one: depth 9
 two: depth 8
 multiclock off
 timeout 1800

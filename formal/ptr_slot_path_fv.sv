@@ -101,7 +101,7 @@ module ptr_slot_path_fv
   slot_key_t    [LaneCount-1:0] key_s2;
   slot_lookup_t [LaneCount-1:0] lookup_s2;
   slot_lookup_t [LaneCount-1:0] lookup_s3;
-  slot_record_t [LaneCount-1:0] row_record_s2;
+  slot_record_t [LaneCount-1:0][SlotWayCount-1:0] row_record_s2;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -121,13 +121,15 @@ module ptr_slot_path_fv
 
   always_comb begin
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-      slot_lane_view_t view;
-      view = read_view_s2[lane][way_s2_i[lane]];
-      row_record_s2[lane].valid = view.valid;
-      row_record_s2[lane].account = view.account;
-      row_record_s2[lane].instrument = view.instrument;
-      row_record_s2[lane].quote = view.quote;
-      row_record_s2[lane].holding = view.holding;
+      for (int unsigned way = 0; way < SlotWayCount; way++) begin
+        slot_lane_view_t view;
+        view = read_view_s2[lane][way];
+        row_record_s2[lane][way].valid = view.valid;
+        row_record_s2[lane][way].account = view.account;
+        row_record_s2[lane][way].instrument = view.instrument;
+        row_record_s2[lane][way].quote = view.quote;
+        row_record_s2[lane][way].holding = view.holding;
+      end
       lookup_s2[lane] = '{
           judge: slot_ok_s2_i[lane],
           need: 1'b0,

@@ -187,11 +187,11 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   worst is −228.6 ps, while the layout estimate meets with +36.7 ps
   (`make synth BUILD=small`). Which figure layout confirms is open until
   `make pnr` finishes.
-- Under Verilator, which `make coverage` runs, `kill_all_scopes_full_load`
-  (small) and `soak` seed 1 (small) disagreed with the model on a notice beat
-  and on ingress ready before the model's kill-abort and report-write fixes.
-  They stay in `dv/tests/known_failures_verilator.list` until a coverage run
-  shows them passing.
+- Under Verilator, which `make coverage` runs, `soak_wide` seed 1 (small)
+  reads word 10 of `PEEK_RESULT` as 0x00012bdb where the model expects 0.
+  It passes under the simulator of `make test`, and it is not yet traced to
+  the design or the model. It is listed in
+  `dv/tests/known_failures_verilator.list`, and its coverage is left out.
 - Verilator runs `restore_fill_window` about twelve times slower than the
   simulator of `make test` (313 s against 25 s, small), and its testbench is
   built at -O0 because the test dispatch compiles into one very large

@@ -188,7 +188,7 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   (`make synth BUILD=small`). Which figure layout confirms is open until
   `make pnr` finishes.
 - Under Verilator, which `make coverage` runs, `soak_wide` seed 1 (small)
-  reads word 10 of `PEEK_RESULT` as 0x00012bdb where the model expects 0.
+  reads `PEEK_VERSION` as 0x00012bdb where the model expects version 0.
   It passes under the simulator of `make test`, and it is not yet traced to
   the design or the model. It is listed in
   `dv/tests/known_failures_verilator.list`, and its coverage is left out.

@@ -134,7 +134,7 @@ and `doc/microarchitecture.rst`.
 | registers, large | at most 300,000 | 195,577, measured before the present design | `make synth BUILD=large` |
 | size, small | | 564,125 cells (90,851 registers, 260 macros), 0.572 mm², 0.489 mm² of it macros | `make synth BUILD=small` |
 | size, large | | 2,926 macros, 8.10 mm² of macros, computed from the elaborated design, not synthesized | see `doc/microarchitecture.rst`, "Macro tiling" |
-| line and branch coverage of `rtl/`, small | 90% each | 99.22% lines, 98.50% branches, 125 of 125 cover bins | `make coverage BUILD=small` |
+| line and branch coverage of `rtl/`, small | 90% each | 99.47% lines, 98.68% branches, 125 of 125 cover bins | `make coverage BUILD=small` |
 | line and branch coverage of `rtl/`, large | 90% each | 99.20% lines, 98.63% branches, 125 of 125 cover bins | `make coverage BUILD=large` |
 | mutants | every row killed, at most two waived | 67 killed, 1 waived (M0049), in about 5 minutes | `make mutants` |
 | bounded proofs | pass | headroom selection at depth 4 (four lanes, and two lanes with values up to 7) and 6 (two lanes), slot table forwarding at depth 6 (one lane), slot path records against serial evaluation at depth 9 (one lane) and 8 (two lanes) | `make formal` |

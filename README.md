@@ -192,6 +192,11 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   It passes under the simulator of `make test`, and it is not yet traced to
   the design or the model. It is listed in
   `dv/tests/known_failures_verilator.list`, and its coverage is left out.
+- CI (`bash .ci/run`) is past its half-hour aim. It now runs the coverage
+  of each build in a lane of its own beside the other stages, and on a
+  machine shared with other work the small build's coverage alone took
+  2,363 s. The Verilator builds and the slowest tests under Verilator take
+  the time.
 - Verilator runs `restore_fill_window` about twelve times slower than the
   simulator of `make test` (313 s against 25 s, small), and its testbench is
   built at -O0 because the test dispatch compiles into one very large

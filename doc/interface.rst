@@ -702,6 +702,11 @@ in Ingress ready.
   the order. An order whose quantity reaches zero is removed. An order cancel
   or exchange reject takes out the whole open quantity and removes the order.
 * An ack changes nothing except that it marks the version acknowledged.
+* A position saturates. A fill that would take it above ``2^31 − 1`` or below
+  ``−2^31`` leaves it at that bound, counts once in ``FILLS_SATURATED``
+  and otherwise acts as any fill (live or open quantity, notional, headroom).
+  This holds for quote and single-order fills, and for a fill that moves only
+  the position under the in-flight rule or the conservative fill rule.
 * A quote report whose side byte is neither 0 nor 1 is counted in
   ``REPORTS_UNKNOWN`` and changes nothing. A single-order report ignores its
   side byte, whatever its value.
@@ -933,6 +938,10 @@ Updates
 Table updates are staged in ``STAGE_INDEX`` and ``STAGE_DATA0`` to
 ``STAGE_DATA7`` and queued by a write to ``COMMIT``. The queue holds 8 updates.
 A commit that finds it full, or names kind 0, gets SLVERR and queues nothing.
+So does an account commit whose long or short limit (staged words 2 and 3) is
+``2^31`` or more, because positions are signed 32-bit values and a larger limit
+would let fills wrap them. Every such account commit counts in
+``LIMITS_REFUSED``, also when the queue was full.
 The queue counts as full for a commit accepted at edge ``e`` when it held 8
 updates before that edge, even if one of them is applied at ``e``.
 
@@ -1123,6 +1132,9 @@ offset  name               access reset        fields
 0x228   STALL_CYCLES       RO     0            cycles with ``ing_tvalid_i`` high and
                                                ``ing_tready_o`` low
 0x22c   KILLS_REFUSED      RO     0            ``KILL`` writes refused with SLVERR
+0x230   LIMITS_REFUSED     RO     0            account commits refused for a long or short
+                                               limit of ``2^31`` or more
+0x234   FILLS_SATURATED    RO     0            fills that left a position at a bound
 0x300   PEEK_ACCOUNT       RW     0            [15:0] account
 0x304   PEEK_INSTRUMENT    RW     0            instrument id
 0x308   PEEK_START         WO     0            any write starts a peek

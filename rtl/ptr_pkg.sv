@@ -300,6 +300,8 @@ package ptr_pkg;
   localparam logic [CsrAddrWidth-1:0] RegAuditDrops = 12'h118;
   localparam logic [CsrAddrWidth-1:0] RegStatBase = 12'h200;
   localparam logic [CsrAddrWidth-1:0] RegKillsRefused = 12'h22c;
+  localparam logic [CsrAddrWidth-1:0] RegLimitsRefused = 12'h230;
+  localparam logic [CsrAddrWidth-1:0] RegFillsSaturated = 12'h234;
   localparam logic [CsrAddrWidth-1:0] RegPeekAccount = 12'h300;
   localparam logic [CsrAddrWidth-1:0] RegPeekInstrument = 12'h304;
   localparam logic [CsrAddrWidth-1:0] RegPeekStart = 12'h308;

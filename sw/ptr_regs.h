@@ -139,6 +139,8 @@
 #define PTR_FRAMING_ERRORS             0x224u
 #define PTR_STALL_CYCLES               0x228u
 #define PTR_KILLS_REFUSED              0x22cu
+#define PTR_LIMITS_REFUSED             0x230u
+#define PTR_FILLS_SATURATED            0x234u
 
 /* Peek at one account and slot */
 #define PTR_PEEK_ACCOUNT               0x300u

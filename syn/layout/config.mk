@@ -34,15 +34,6 @@ export MACRO_PLACE_HALO = 2 2
 # out, and the repairs after placement and the clock tree do the work.
 export REMOVE_ABC_BUFFERS = 1
 
-# The path from the write pool's pending bits to the resolve stage misses
-# the clock by about 1.7 ns after placement, which sizing cannot mend. We
-# limit the repair after the clock tree to the worst path and 5% of the
-# failing endpoints, so that the run is not spent on thousands of endpoints
-# behind that path. The repair after global routing is skipped, because the
-# detailed router is known to stop after it on a clock missed by that much.
-export TNS_END_PERCENT = 5
-export SKIP_INCREMENTAL_REPAIR = 1
-
 # Resets are not buffered before placement, so their pins are not timed
 # until the placement step has buffered them
 export PRE_FLOORPLAN_TCL = $(PTR_ROOT)/syn/layout/data_pins_only.tcl

@@ -15,6 +15,14 @@ else
   synth_folder = $(1)_$(TOP)
 endif
 SYNTH_THREADS ?= 8
+
+# Free memory that a whole-build run needs before it starts, in GiB. The
+# large build peaked at 23.3 GB (21.7 GiB). A single unit needs no check.
+ifeq ($(TOP),ptr_top)
+  SYNTH_MEMORY_GIB ?= $(if $(filter large,$(BUILD)),21,4)
+else
+  SYNTH_MEMORY_GIB ?= 0
+endif
 SYNTH_EFFORT ?= medium
 
 # $(call synth_command,build,folder)
@@ -23,4 +31,5 @@ synth_command = SYN_BUILD=$(1) SYN_OUT=$(call synth_folder,$(2)) SYN_TOP=$(TOP) 
   SYN_CELL_LIBS='$(SYN_CELL_LIBS)' SYN_MACROS='$(SYN_MACROS)' SYN_MACRO_LIBS='$(SYN_MACRO_LIBS)' \
   SYN_LEFS='$(SYN_LEFS)' SYN_WIRE_RC='$(SYN_WIRE_RC)' SYN_DONT_USE='$(SYN_DONT_USE)' \
   SYN_TIE_HIGH='$(SYN_TIE_HIGH)' SYN_TIE_LOW='$(SYN_TIE_LOW)' \
-  SYN_THREADS=$(SYNTH_THREADS) SYN_EFFORT=$(SYNTH_EFFORT) sh tools/synth.sh
+  SYN_THREADS=$(SYNTH_THREADS) SYN_EFFORT=$(SYNTH_EFFORT) SYN_MEMORY_GIB=$(SYNTH_MEMORY_GIB) \
+  sh tools/synth.sh

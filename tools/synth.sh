@@ -29,12 +29,42 @@ for macro in $SYN_MACROS; do
   [ $found = yes ] || fail "macro $macro has no Liberty model"
 done
 
+# Memory. The whole large build peaks near 22 GiB, so it needs the machine
+# to itself. We refuse to start without the memory it needs, and stop the
+# run ourselves when the machine is about to run out, so that it ends with a
+# plain message rather than a machine that thrashes.
+available_kib() {
+  sed -n 's/^MemAvailable: *\([0-9]*\) kB/\1/p' /proc/meminfo
+}
+need_gib=${SYN_MEMORY_GIB:-0}
+have_gib=$(( $(available_kib) / 1048576 ))
+if [ "$have_gib" -lt "$need_gib" ]; then
+  fail "it needs about $need_gib GiB of free memory and $have_gib GiB are available; run it with nothing else on the machine"
+fi
+
 # Run
 rm -rf "$out"
 mkdir -p "$out"
 echo "synth $build: running, log in $log"
-gatesyn --run-record "$record" tools/synth.tcl > "$log" 2>&1
+gatesyn --run-record "$record" tools/synth.tcl > "$log" 2>&1 &
+pid=$!
+short=no
+while kill -0 $pid 2> /dev/null; do
+  if [ "$(available_kib)" -lt 262144 ]; then
+    short=yes
+    kill -9 $pid 2> /dev/null
+    break
+  fi
+  sleep 2
+done
+wait $pid
 status=$?
+if [ $short = yes ]; then
+  fail "stopped with less than 256 MiB of memory left; run it with nothing else on the machine"
+fi
+if [ $status -eq 137 ]; then
+  fail "gatesyn was killed (status 137), most likely by the kernel for want of memory; run it with nothing else on the machine"
+fi
 if [ $status -ne 0 ]; then
   grep -E '^(ERROR|Warning)' "$log" | head -n 40
   fail "gatesyn ended with status $status (log in $log, record in $record)"

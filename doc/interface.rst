@@ -1170,6 +1170,31 @@ independent, with one transaction of each outstanding. The write address and
 data are taken in the same cycle. A read accepted in the same cycle as a write
 to the same register returns the value before the write.
 
+The kill, status and update-queue fields change at fixed edges after the
+events that move them. A field that changes at edge ``x`` holds its new value
+from that edge on. A read whose address is accepted at edge ``a`` returns the
+values held after edge ``a − 1``, and its data is on R from the cycle after
+``a``, so the read shows a change made at edge ``x`` when ``a ≥ x + 1``.
+
+=================================== ===========================================================
+field                               changes at
+=================================== ===========================================================
+``KILL_STATE`` [0], [1], [2],       ``k + 1`` for a kill set at edge ``k`` and ``u + 1`` for
+[15:8], ``KILL_QUERY_RESULT``,      an unkill at edge ``u``, as Kill defines them. For the pin,
+``STATUS`` [1], [2]                 ``k`` and ``u`` are the edges at which the second
+                                    synchronizer flop rises and falls.
+``KILL_QUERY_RESULT``               also the W handshake of a ``KILL_QUERY`` write
+``STATUS`` [11:8], [12]             the W handshake of a ``COMMIT`` that is queued, and edge
+                                    ``e`` of an update applied at ``e``
+``UPDATES_APPLIED``                 edge ``e`` of an update applied at ``e``
+=================================== ===========================================================
+
+For example, a ``KILL`` write taken at edge 100 shows in ``KILL_STATE`` to a
+read accepted at edge 102 or later, and a read accepted at 101 returns the
+state before it. A commit queued at the same edge as an update is applied
+leaves the level as it was. An all-scope unkill that the watchdog sets again at
+the same edge (see Kill) changes no field.
+
 Requests that meet
 ------------------
 

@@ -104,7 +104,9 @@ module ptr_kill
 
   // Watchdog. The count is the number of edges since the last heartbeat, and a heartbeat seen
   // in this cycle was taken at the edge that starts it, so it counts as zero and wins over an
-  // expiry at that edge. A new period restarts the count the same way.
+  // expiry at that edge. A new period restarts the count the same way. The count runs on past
+  // an expiry, so an all-scope unkill with no heartbeat since finds it expired and the watchdog
+  // sets its kill again at the unkill's edge.
   logic                    all_host_q;
   logic                    all_watchdog_q;
   logic [CsrDataWidth-1:0] watchdog_period_q;
@@ -132,8 +134,6 @@ module ptr_kill
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       watchdog_count_q <= '0;
-    end else if (watchdog_fire) begin
-      watchdog_count_q <= CsrDataWidth'(1);
     end else if (watchdog_count != '1) begin
       watchdog_count_q <= watchdog_count + 1'b1;
     end

@@ -162,7 +162,6 @@ module ptr_kill_tb;
     if (watchdog_period != 0 && !now_state.all_watchdog && n - watchdog_start >= watchdog_period)
     begin
       now_state.all_watchdog = 1;
-      watchdog_start = n;
       ev.all = 1;
     end
     if (next_command_valid && kill && scope == ScopeAll) begin
@@ -605,6 +604,12 @@ module ptr_kill_tb;
     cycles(25);
     host(ScopeAll, 0);
     if (!now_state.all_watchdog) fail("watchdog did not fire again at the unkill");
+
+    // Also when the unkill comes sooner after the expiry than one period
+    cycles(5);
+    host(ScopeAll, 0);
+    cycles(2);
+    if (!now_state.all_watchdog || !state[2]) fail("watchdog kill cleared by an early unkill");
     cycles(10);
     next_heartbeat = 1;
     run_cycle();

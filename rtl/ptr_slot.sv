@@ -34,7 +34,8 @@ module ptr_slot
     output logic                         slot_init_done_o,
     output logic                         slot_csr_peek_done_o,
     output peek_result_t                 slot_csr_peek_o,
-    output logic                         slot_stat_report_unknown_o
+    output logic                         slot_stat_report_unknown_o,
+    output logic                         slot_csr_fill_saturated_o
 );
 
   localparam int unsigned WayCount = SlotWayCount;
@@ -590,7 +591,8 @@ module ptr_slot
       .report_slot_pending_o      (report_pending),
       .report_slot_write_o        (report_write),
       .report_loop_credit_o       (report_credit),
-      .report_stat_unknown_o      (slot_stat_report_unknown_o)
+      .report_stat_unknown_o      (slot_stat_report_unknown_o),
+      .report_csr_saturated_o     (slot_csr_fill_saturated_o)
   );
 
   // Host peek

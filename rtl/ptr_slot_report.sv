@@ -11,6 +11,8 @@
 // So does a live quote whose mass quote may still be taken back, because the
 // take-back returns that quote's whole charge.
 // The credit leaves a register at r + 13, the sum cycle of the beat at r + 9.
+// A fill that would take the position past a signed 32-bit bound leaves it at
+// the bound, and the saturation is counted from a register at r + 13 too.
 module ptr_slot_report
   import ptr_pkg::*;
   import ptr_cfg_pkg::*;
@@ -37,7 +39,8 @@ module ptr_slot_report
     output slot_write_t  report_slot_pending_o,
     output slot_write_t  report_slot_write_o,
     output loop_credit_t report_loop_credit_o,
-    output logic         report_stat_unknown_o
+    output logic         report_stat_unknown_o,
+    output logic         report_csr_saturated_o
 );
 
   localparam int unsigned ReadDelay = 4;
@@ -286,6 +289,7 @@ module ptr_slot_report
   logic                             found_lay_r11;
   logic          [SlotWayWidth-1:0] way_lay_r11;
   slot_holding_t                    holding_next_r11;
+  logic                             saturated_r11;
 
   assign row_lay_r11 = lay_row(
       row_own_r11, entry_r11.set, slot_report_lane_write_i, slot_report_restore_write_i
@@ -297,10 +301,11 @@ module ptr_slot_report
   );
 
   always_comb begin
-    slot_holding_t holding;
+    slot_holding_t                   holding;
+    logic signed   [PositionWidth:0] position_sum;
     // Valid and version are not needed here
     /* verilator lint_off UNUSEDSIGNAL */
-    slot_report_t  item;
+    slot_report_t                    item;
     /* verilator lint_on UNUSEDSIGNAL */
     item = entry_r11.report;
     found_lay_r11 = 1'b0;
@@ -313,12 +318,21 @@ module ptr_slot_report
       end
     end
 
-    // Fills move the position, order reports the open quantity and notional
+    // Fills move the position, saturating at the bounds, and order reports
+    // the open quantity and notional
     holding = row_lay_r11[way_lay_r11].holding;
     holding_next_r11 = holding;
+    position_sum = item.sell ?
+        (PositionWidth + 1)'(holding.position) - (PositionWidth + 1)'(item.quantity) :
+        (PositionWidth + 1)'(holding.position) + (PositionWidth + 1)'(item.quantity);
+    saturated_r11 = 1'b0;
     if (item.rpt_type == RptFill) begin
-      holding_next_r11.position = item.sell ? holding.position - PositionWidth'(item.quantity) :
-          holding.position + PositionWidth'(item.quantity);
+      holding_next_r11.position = PositionWidth'(position_sum);
+      if (position_sum[PositionWidth] != position_sum[PositionWidth-1]) begin
+        saturated_r11 = 1'b1;
+        holding_next_r11.position = item.sell ? {1'b1, {(PositionWidth - 1) {1'b0}}} :
+            {1'b0, {(PositionWidth - 1) {1'b1}}};
+      end
     end
     if (item.order && item.rpt_type != RptAck) begin
       holding_next_r11.open_notional = holding.open_notional - item.notional;
@@ -356,6 +370,7 @@ module ptr_slot_report
   logic          [SlotWayWidth-1:0] way_r12_early;
   logic                             version_r12;
   logic                             rewrite_r12_early;
+  logic                             saturated_r12;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -376,6 +391,7 @@ module ptr_slot_report
       way_r12_early     <= way_r11;
       version_r12       <= version_r11;
       rewrite_r12_early <= rewrite_r11;
+      saturated_r12     <= saturated_r11;
     end
   end
 
@@ -522,14 +538,16 @@ module ptr_slot_report
     end
   end
 
-  // Credit and the unknown count, r + 13
+  // Credit, the unknown count and the saturation count, r + 13
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      report_loop_credit_o  <= '0;
-      report_stat_unknown_o <= 1'b0;
+      report_loop_credit_o   <= '0;
+      report_stat_unknown_o  <= 1'b0;
+      report_csr_saturated_o <= 1'b0;
     end else begin
       report_loop_credit_o.valid <= valid_r12 && found_r12 && credit_valid_r12;
       report_stat_unknown_o <= valid_r12 && !found_r12;
+      report_csr_saturated_o <= valid_r12 && found_r12 && saturated_r12;
       if (valid_r12) begin
         report_loop_credit_o.account <= report_r12.account;
         report_loop_credit_o.amount  <= loop_value_t'({1'b0, credit_r12});

@@ -13,8 +13,10 @@ module ptr_slot_report_chk
     /* verilator lint_on UNUSEDSIGNAL */
     input logic         report_store_read_r9_o,
     input logic         report_stat_unknown_o,
+    input logic         report_csr_saturated_o,
     input logic         valid_r12,
-    input logic         found_r12
+    input logic         found_r12,
+    input logic         saturated_r12
 );
 
   // The rate the stages rely on: reports, reads and writes never in two cycles in a row
@@ -43,6 +45,15 @@ module ptr_slot_report_chk
   unknown_follows_miss_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       report_stat_unknown_o |-> $past(valid_r12 && !found_r12));
+
+  // A saturation is counted once, for a report that found its slot
+  saturated_follows_found_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      report_csr_saturated_o |-> $past(valid_r12 && found_r12 && saturated_r12));
+
+  saturated_once_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      report_csr_saturated_o |=> !report_csr_saturated_o);
 
 endmodule
 

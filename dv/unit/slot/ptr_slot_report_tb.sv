@@ -25,6 +25,7 @@ module ptr_slot_report_tb;
   slot_write_t write;
   loop_credit_t credit;
   logic unknown;
+  logic saturated;
 
   ptr_slot_report dut (
       .clk_i                      (clk),
@@ -40,7 +41,8 @@ module ptr_slot_report_tb;
       .slot_report_undecided_i    (undecided),
       .report_slot_write_o        (write),
       .report_loop_credit_o       (credit),
-      .report_stat_unknown_o      (unknown)
+      .report_stat_unknown_o      (unknown),
+      .report_csr_saturated_o     (saturated)
   );
 
   typedef struct {
@@ -54,6 +56,7 @@ module ptr_slot_report_tb;
     logic expect_credit;
     logic [NotionalWidth-1:0] credit;
     logic expect_unknown;
+    logic expect_saturated;
   } pending_t;
 
   // Table of the hot sets, as every copy holds it after each edge
@@ -69,6 +72,11 @@ module ptr_slot_report_tb;
   int unsigned unknown_count;
   int unsigned position_only_count;
   int unsigned undecided_count;
+  int unsigned saturated_high_count;
+  int unsigned saturated_low_count;
+  int unsigned saturated_order_count;
+  int unsigned saturated_live_count;
+  int unsigned saturated_position_only_count;
 
   initial begin
     clk = 1'b0;
@@ -149,6 +157,12 @@ module ptr_slot_report_tb;
     record.quote.closed = $urandom % 2;
     if ($urandom % 2) begin
       record.holding.position = PositionWidth'($urandom % 5) - PositionWidth'(2);
+      // Now and then a position within a fill of either bound
+      case ($urandom % 8)
+        0: record.holding.position = 32'sh7fff_ffff - PositionWidth'($urandom % 20);
+        1: record.holding.position = -32'sh8000_0000 + PositionWidth'($urandom % 20);
+        default: ;
+      endcase
       record.holding.open_buy = OpenWidth'($urandom % 3);
       record.holding.open_sell = OpenWidth'($urandom % 3);
       record.holding.open_notional = {$urandom, $urandom};
@@ -197,6 +211,7 @@ module ptr_slot_report_tb;
 
     rpt = item.report;
     result = '0;
+    item.expect_saturated = 1'b0;
     item.expect_credit = 1'b0;
     item.credit = '0;
     hot = find_hot(item.set);
@@ -247,9 +262,26 @@ module ptr_slot_report_tb;
     live_side = rpt.sell ? record.quote.live_ask : record.quote.live_bid;
     credit_value = '0;
 
+    // A fill leaves the position at a bound of a signed 32-bit value when it would pass it
     if (rpt.rpt_type == RptFill) begin
-      next.holding.position = rpt.sell ? record.holding.position - PositionWidth'(rpt.quantity)
-          : record.holding.position + PositionWidth'(rpt.quantity);
+      longint sum;
+      sum = rpt.sell ? longint'(record.holding.position) - longint'(rpt.quantity)
+          : longint'(record.holding.position) + longint'(rpt.quantity);
+      if (sum > 64'sd2147483647) begin
+        sum = 64'sd2147483647;
+        item.expect_saturated = 1'b1;
+        saturated_high_count++;
+      end else if (sum < -64'sd2147483648) begin
+        sum = -64'sd2147483648;
+        item.expect_saturated = 1'b1;
+        saturated_low_count++;
+      end
+      next.holding.position = PositionWidth'(sum);
+      if (item.expect_saturated) begin
+        if (rpt.order) saturated_order_count++;
+        else if (live) saturated_live_count++;
+        else saturated_position_only_count++;
+      end
     end
     if (!rpt.order) begin
       if (live) begin
@@ -381,7 +413,7 @@ module ptr_slot_report_tb;
             '{arrival: cycle, report: report,
             set: slot_set('{account: report.account, instrument: report.instrument}),
             found_read: 1'b0, version_read: 1'b0, way_read: '0, rewritten: 1'b0,
-            expect_credit: 1'b0, credit: '0, expect_unknown: 1'b0});
+            expect_credit: 1'b0, credit: '0, expect_unknown: 1'b0, expect_saturated: 1'b0});
       end
       for (int unsigned port = 0; port < 2 * LaneCount; port++) begin
         restore_write[port] = random_write(4);
@@ -507,9 +539,13 @@ module ptr_slot_report_tb;
           error_count++;
           if (error_count < 10) $display("cycle %0d: unknown %0b", cycle, unknown);
         end
+        if (saturated !== done.expect_saturated) begin
+          error_count++;
+          if (error_count < 10) $display("cycle %0d: saturated %0b", cycle, saturated);
+        end
         credit_count += done.expect_credit;
         unknown_count += done.expect_unknown;
-      end else if (credit.valid || unknown) begin
+      end else if (credit.valid || unknown || saturated) begin
         error_count++;
         if (error_count < 10) $display("cycle %0d: credit or unknown with no report", cycle);
       end
@@ -546,8 +582,13 @@ module ptr_slot_report_tb;
              report_count, live_count, position_only_count, credit_count, release_count);
     $display("  %0d unknown, %0d on an undecided quote, %0d errors", unknown_count,
              undecided_count, error_count);
+    $display("  saturated: %0d high, %0d low, %0d order, %0d live quote, %0d position only",
+             saturated_high_count, saturated_low_count, saturated_order_count,
+             saturated_live_count, saturated_position_only_count);
     if (error_count != 0 || live_count == 0 || release_count == 0 || unknown_count == 0
-        || position_only_count == 0 || undecided_count == 0) begin
+        || position_only_count == 0 || undecided_count == 0 || saturated_high_count == 0
+        || saturated_low_count == 0 || saturated_order_count == 0 || saturated_live_count == 0
+        || saturated_position_only_count == 0) begin
       $fatal(1, "TEST FAILED");
     end
     $display("TEST PASSED");

@@ -1166,9 +1166,16 @@ minus the sum, over the account's slots, of quote notional plus open-order
 notional. A write of ``PEEK_START`` while busy is ignored.
 
 The AXI4-Lite read and write channels are
-independent, with one transaction of each outstanding. The write address and
-data are taken in the same cycle. A read accepted in the same cycle as a write
-to the same register returns the value before the write.
+independent, with one transaction of each outstanding. The readies are
+registers that rise at the first edge after the internal reset ends, so a
+request waiting from before is taken at the edge after that. From then on
+``csr_arready_o`` is high whenever no read response waits, and ``csr_awready_o``
+and ``csr_wready_o`` whenever no write response waits and that half of a write
+is not already held. A master is expected to present the write address and data
+together, and they are then taken at the same edge. When one comes first it is
+held, and the write takes effect at the edge that takes the other, which is
+the edge this document means by a write's W handshake. A read accepted in the
+same cycle as a write to the same register returns the value before the write.
 
 The kill, status and update-queue fields change at fixed edges after the
 events that move them. A field that changes at edge ``x`` holds its new value

@@ -3,6 +3,7 @@ rtl/chk/ptr_ram_nr1w_chk.sv
 rtl/chk/ptr_lib_bind.sv
 rtl/chk/ptr_lane_chk.sv
 rtl/chk/ptr_csr_chk.sv
+rtl/chk/ptr_csr_axi_chk.sv
 rtl/chk/ptr_acct_chk.sv
 rtl/chk/ptr_ing_chk.sv
 rtl/chk/ptr_ref_chk.sv

@@ -1,10 +1,10 @@
 // Register file, staging registers and the update queue
 //
-// An AXI4-Lite slave with one write and one read in flight. A write takes AW and W in
-// one cycle and answers on B from the next, a read answers on R from the cycle after
-// AR with the value the register held before that edge. A COMMIT write pushes the
-// staging registers into an eight-entry queue whose head goes to the framer once it is
-// UpdateDelay edges old and init has finished.
+// An AXI4-Lite slave with one write and one read in flight, whose handshakes ptr_csr_axi
+// keeps in registers. A write answers on B from the cycle after it is taken, and a read
+// answers on R from the cycle after AR with the value the register held before that edge.
+// A COMMIT write pushes the staging registers into an eight-entry queue whose head goes to
+// the framer once it is UpdateDelay edges old and init has finished.
 module ptr_csr
   import ptr_pkg::*;
   import ptr_cfg_pkg::*;
@@ -35,7 +35,6 @@ module ptr_csr
     output logic [               1:0] csr_rresp_o,
 
     input logic top_csr_init_done_i,
-    input logic top_csr_kill_pin_i,
 
     output logic        [  SessionCount-1:0] csr_ing_session_enable_o,
     output logic        [  SessionCount-1:0] csr_ing_seq_resync_o,
@@ -69,6 +68,9 @@ module ptr_csr
     // Statistics counters, kept by the audit unit
     input logic [StatCount-1:0][CsrDataWidth-1:0] aud_csr_stat_i,
 
+    // Fill that left a position at a bound
+    input logic slot_csr_fill_saturated_i,
+
     // Peek at one account and slot
     output logic          csr_slot_peek_valid_o,
     output peek_request_t csr_slot_peek_o,
@@ -99,6 +101,9 @@ module ptr_csr
   localparam int unsigned KillSessionWidth = 8;
   localparam int unsigned KillAccountLsb = 16;
   localparam int unsigned KillAccountWidth = 16;
+  localparam int unsigned KillStatePin = 1;
+  localparam int unsigned StageLongLimit = 2;
+  localparam int unsigned StageShortLimit = 3;
   localparam int unsigned UpdateKindWidth = $bits(update_kind_e);
   localparam int unsigned AuditControlError = 1;
   localparam int unsigned PeekStatusBusy = 0;
@@ -148,6 +153,8 @@ module ptr_csr
     SelAuditDrops,
     SelStat,
     SelKillsRefused,
+    SelLimitsRefused,
+    SelFillsSaturated,
     SelPeekAccount,
     SelPeekInstrument,
     SelPeekStart,
@@ -205,6 +212,8 @@ module ptr_csr
       RegAuditTail: result.select = SelAuditTail;
       RegAuditDrops: result.select = SelAuditDrops;
       RegKillsRefused: result.select = SelKillsRefused;
+      RegLimitsRefused: result.select = SelLimitsRefused;
+      RegFillsSaturated: result.select = SelFillsSaturated;
       RegPeekAccount: result.select = SelPeekAccount;
       RegPeekInstrument: result.select = SelPeekInstrument;
       RegPeekStart: result.select = SelPeekStart;
@@ -234,37 +243,71 @@ module ptr_csr
   endfunction
 
   // Write channel
-  decode_t                            write_decoded;
-  logic                               write_ready;
-  logic                               write_fire;
-  logic                               write_error;
-  logic                               commit_fire;
-  logic                               kill_refused;
-  logic                               kill_refused_fire;
-  logic                               bvalid_q;
-  logic         [                1:0] bresp_q;
-  logic         [QueueLevelWidth-1:0] queue_level;
-  logic                               queue_full;
-  update_kind_e                       commit_kind;
+  decode_t                                              write_decoded;
+  logic                                                 write_fire;
+  logic                                                 write_error;
+  logic         [   CsrAddrWidth-1:0]                   write_address;
+  logic         [   CsrDataWidth-1:0]                   write_data;
+  logic                                                 commit_fire;
+  logic                                                 kill_refused;
+  logic                                                 kill_refused_fire;
+  logic                                                 limits_refused;
+  logic                                                 limits_refused_fire;
+  logic         [QueueLevelWidth-1:0]                   queue_level;
+  logic                                                 queue_full;
+  logic         [ StageWordCount-1:0][CsrDataWidth-1:0] stage_data;
+  update_kind_e                                         commit_kind;
 
-  // The synchronized reset gates the readies, so they are low in every reset cycle and
-  // a request waiting from before reset release is taken at the first edge after it.
-  assign write_ready   = rst_ni && csr_awvalid_i && csr_wvalid_i && !bvalid_q;
-  assign csr_awready_o = write_ready;
-  assign csr_wready_o  = write_ready;
-  assign write_fire    = write_ready;
+  // Read channel
+  decode_t                                              read_decoded;
+  logic         [   CsrAddrWidth-1:0]                   read_address;
+  logic                                                 read_error;
+  logic         [   CsrDataWidth-1:0]                   read_data;
 
-  assign write_decoded = decode(csr_awaddr_i);
-  assign commit_kind   = update_kind_e'(csr_wdata_i[UpdateKindWidth-1:0]);
+  ptr_csr_axi u_axi (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .csr_awvalid_i          (csr_awvalid_i),
+      .csr_awready_o          (csr_awready_o),
+      .csr_awaddr_i           (csr_awaddr_i),
+      .csr_wvalid_i           (csr_wvalid_i),
+      .csr_wready_o           (csr_wready_o),
+      .csr_wdata_i            (csr_wdata_i),
+      .csr_bvalid_o           (csr_bvalid_o),
+      .csr_bready_i           (csr_bready_i),
+      .csr_bresp_o            (csr_bresp_o),
+      .csr_arvalid_i          (csr_arvalid_i),
+      .csr_arready_o          (csr_arready_o),
+      .csr_araddr_i           (csr_araddr_i),
+      .csr_rvalid_o           (csr_rvalid_o),
+      .csr_rready_i           (csr_rready_i),
+      .csr_rdata_o            (csr_rdata_o),
+      .csr_rresp_o            (csr_rresp_o),
+      .axi_csr_write_o        (write_fire),
+      .axi_csr_write_address_o(write_address),
+      .axi_csr_write_data_o   (write_data),
+      .csr_axi_write_error_i  (write_error),
+      .axi_csr_read_address_o (read_address),
+      .csr_axi_read_data_i    (read_data),
+      .csr_axi_read_error_i   (read_error)
+  );
+
+  assign write_decoded = decode(write_address);
+  assign commit_kind = update_kind_e'(write_data[UpdateKindWidth-1:0]);
+
+  // An account commit whose long or short limit has bit 31 set is refused, because the
+  // position is a signed 32-bit value that such a limit would let fills wrap
+  assign limits_refused = (commit_kind == UpdAccount)
+      && (stage_data[StageLongLimit][CsrDataWidth-1] || stage_data[StageShortLimit][CsrDataWidth-1]);
 
   // A KILL write with scope 3, or naming a session or account past the table, is refused
   always_comb begin
-    unique case (csr_wdata_i[KillScopeLsb+:KillScopeWidth])
+    unique case (write_data[KillScopeLsb+:KillScopeWidth])
       KillScopeWidth'(KillScopeAll): kill_refused = 1'b0;
       KillScopeWidth'(KillScopeSession):
-      kill_refused = 32'(csr_wdata_i[KillSessionLsb+:KillSessionWidth]) >= SessionCount;
+      kill_refused = 32'(write_data[KillSessionLsb+:KillSessionWidth]) >= SessionCount;
       KillScopeWidth'(KillScopeAccount):
-      kill_refused = 32'(csr_wdata_i[KillAccountLsb+:KillAccountWidth]) >= AccountCount;
+      kill_refused = 32'(write_data[KillAccountLsb+:KillAccountWidth]) >= AccountCount;
       default: kill_refused = 1'b1;
     endcase
   end
@@ -274,7 +317,7 @@ module ptr_csr
     if (write_decoded.select == SelNone) begin
       write_error = 1'b1;
     end else if (write_decoded.select == SelCommit) begin
-      write_error = queue_full || (commit_kind == UpdNone);
+      write_error = queue_full || (commit_kind == UpdNone) || limits_refused;
     end else if (write_decoded.select == SelKill) begin
       write_error = kill_refused;
     end
@@ -282,21 +325,8 @@ module ptr_csr
 
   assign commit_fire = write_fire && (write_decoded.select == SelCommit) && !write_error;
   assign kill_refused_fire = write_fire && (write_decoded.select == SelKill) && kill_refused;
+  assign limits_refused_fire = write_fire && (write_decoded.select == SelCommit) && limits_refused;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bvalid_q <= 1'b0;
-      bresp_q  <= AxiRespOkay;
-    end else if (write_fire) begin
-      bvalid_q <= 1'b1;
-      bresp_q  <= write_error ? AxiRespSlverr : AxiRespOkay;
-    end else if (csr_bready_i) begin
-      bvalid_q <= 1'b0;
-    end
-  end
-
-  assign csr_bvalid_o = bvalid_q;
-  assign csr_bresp_o  = bresp_q;
 
   // Write strobes
   logic write_control;
@@ -358,7 +388,7 @@ module ptr_csr
     if (!rst_ni) begin
       control_reject_locked_q <= 1'b0;
     end else if (write_control) begin
-      control_reject_locked_q <= csr_wdata_i[0];
+      control_reject_locked_q <= write_data[0];
     end
   end
 
@@ -366,7 +396,7 @@ module ptr_csr
     if (!rst_ni) begin
       session_enable_q <= '0;
     end else if (write_session_enable) begin
-      session_enable_q <= csr_wdata_i[SessionCount-1:0];
+      session_enable_q <= write_data[SessionCount-1:0];
     end
   end
 
@@ -374,7 +404,7 @@ module ptr_csr
     if (!rst_ni) begin
       seq_resync_q <= '0;
     end else begin
-      seq_resync_q <= write_seq_resync ? csr_wdata_i[SessionCount-1:0] : '0;
+      seq_resync_q <= write_seq_resync ? write_data[SessionCount-1:0] : '0;
     end
   end
 
@@ -383,7 +413,7 @@ module ptr_csr
       if (!rst_ni) begin
         tick_q[index].threshold <= '0;
       end else if (write_tick_threshold[index]) begin
-        tick_q[index].threshold <= csr_wdata_i;
+        tick_q[index].threshold <= write_data;
       end
     end
 
@@ -392,8 +422,8 @@ module ptr_csr
         tick_q[index].low_shift  <= '0;
         tick_q[index].high_shift <= '0;
       end else if (write_tick_shift[index]) begin
-        tick_q[index].low_shift  <= csr_wdata_i[ShiftLowLsb+:ShiftWidth];
-        tick_q[index].high_shift <= csr_wdata_i[ShiftHighLsb+:ShiftWidth];
+        tick_q[index].low_shift  <= write_data[ShiftLowLsb+:ShiftWidth];
+        tick_q[index].high_shift <= write_data[ShiftHighLsb+:ShiftWidth];
       end
     end
   end
@@ -424,7 +454,7 @@ module ptr_csr
     if (!rst_ni) begin
       kill_command_q <= '0;
     end else if (write_kill) begin
-      kill_command_q <= csr_wdata_i;
+      kill_command_q <= write_data;
     end
   end
 
@@ -432,7 +462,7 @@ module ptr_csr
     if (!rst_ni) begin
       watchdog_period_q <= '0;
     end else if (write_watchdog_period) begin
-      watchdog_period_q <= csr_wdata_i;
+      watchdog_period_q <= write_data;
     end
   end
 
@@ -440,18 +470,36 @@ module ptr_csr
     if (!rst_ni) begin
       kill_query_q <= '0;
     end else if (write_kill_query) begin
-      kill_query_q <= csr_wdata_i[KillQueryWidth-1:0];
+      kill_query_q <= write_data[KillQueryWidth-1:0];
     end
   end
 
-  // Refused kill writes
+  // Refused writes and saturated fills
   logic [CsrDataWidth-1:0] kills_refused_q;
+  logic [CsrDataWidth-1:0] limits_refused_q;
+  logic [CsrDataWidth-1:0] fills_saturated_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       kills_refused_q <= '0;
     end else if (kill_refused_fire) begin
       kills_refused_q <= kills_refused_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      limits_refused_q <= '0;
+    end else if (limits_refused_fire) begin
+      limits_refused_q <= limits_refused_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fills_saturated_q <= '0;
+    end else if (slot_csr_fill_saturated_i) begin
+      fills_saturated_q <= fills_saturated_q + 1'b1;
     end
   end
 
@@ -472,7 +520,7 @@ module ptr_csr
     if (!rst_ni) begin
       audit_enable_q <= 1'b0;
     end else if (write_audit_control) begin
-      audit_enable_q <= csr_wdata_i[0];
+      audit_enable_q <= write_data[0];
     end
   end
 
@@ -480,7 +528,7 @@ module ptr_csr
     if (!rst_ni) begin
       audit_base_low_q <= '0;
     end else if (write_audit_base_low) begin
-      audit_base_low_q <= csr_wdata_i;
+      audit_base_low_q <= write_data;
     end
   end
 
@@ -488,7 +536,7 @@ module ptr_csr
     if (!rst_ni) begin
       audit_base_high_q <= '0;
     end else if (write_audit_base_high) begin
-      audit_base_high_q <= csr_wdata_i;
+      audit_base_high_q <= write_data;
     end
   end
 
@@ -496,7 +544,7 @@ module ptr_csr
     if (!rst_ni) begin
       audit_size_q <= '0;
     end else if (write_audit_size) begin
-      audit_size_q <= csr_wdata_i;
+      audit_size_q <= write_data;
     end
   end
 
@@ -504,7 +552,7 @@ module ptr_csr
     if (!rst_ni) begin
       audit_tail_q <= '0;
     end else if (write_audit_tail) begin
-      audit_tail_q <= csr_wdata_i;
+      audit_tail_q <= write_data;
     end
   end
 
@@ -531,7 +579,7 @@ module ptr_csr
       .csr_peek_account_write_i   (write_peek_account),
       .csr_peek_instrument_write_i(write_peek_instrument),
       .csr_peek_start_i           (peek_start),
-      .csr_wdata_i                (csr_wdata_i),
+      .csr_wdata_i                (write_data),
       .csr_slot_peek_valid_o      (csr_slot_peek_valid_o),
       .csr_slot_peek_o            (csr_slot_peek_o),
       .slot_csr_peek_done_i       (slot_csr_peek_done_i),
@@ -544,9 +592,8 @@ module ptr_csr
   );
 
   // Staging registers and update queue
-  logic [StageIndexWidth-1:0]                   stage_index;
-  logic [ StageWordCount-1:0][CsrDataWidth-1:0] stage_data;
-  logic [   CsrDataWidth-1:0]                   updates_applied;
+  logic [StageIndexWidth-1:0] stage_index;
+  logic [   CsrDataWidth-1:0] updates_applied;
 
   ptr_csr_update u_update (
       .clk_i                         (clk_i),
@@ -555,7 +602,7 @@ module ptr_csr
       .csr_update_stage_data_write_i (write_stage_data),
       .csr_update_commit_i           (commit_fire),
       .csr_update_commit_kind_i      (commit_kind),
-      .csr_wdata_i                   (csr_wdata_i),
+      .csr_wdata_i                   (write_data),
       .top_csr_init_done_i           (top_csr_init_done_i),
       .ing_csr_update_pop_i          (ing_csr_update_pop_i),
       .csr_ing_update_valid_o        (csr_ing_update_valid_o),
@@ -567,27 +614,16 @@ module ptr_csr
       .update_csr_applied_o          (updates_applied)
   );
 
-  // Read channel
-  decode_t                    read_decoded;
-  logic                       read_ready;
-  logic                       read_fire;
-  logic                       read_error;
-  logic    [CsrDataWidth-1:0] read_data;
-  logic    [CsrDataWidth-1:0] status_value;
-  logic                       rvalid_q;
-  logic    [             1:0] rresp_q;
-  logic    [CsrDataWidth-1:0] rdata_q;
+  // Read data, from the registers as they stand before the read's edge
+  logic [CsrDataWidth-1:0] status_value;
 
-  assign read_ready    = rst_ni && !rvalid_q;
-  assign csr_arready_o = read_ready;
-  assign read_fire     = read_ready && csr_arvalid_i;
-  assign read_decoded  = decode(csr_araddr_i);
+  assign read_decoded = decode(read_address);
 
   always_comb begin
     status_value                                  = '0;
     status_value[StatusInitDone]                  = top_csr_init_done_i;
     status_value[StatusKillActive]                = kill_csr_active_i;
-    status_value[StatusKillPin]                   = top_csr_kill_pin_i;
+    status_value[StatusKillPin]                   = kill_csr_state_i[KillStatePin];
     status_value[StatusLevelLsb+:QueueLevelWidth] = queue_level;
     status_value[StatusFull]                      = queue_full;
   end
@@ -626,6 +662,8 @@ module ptr_csr
       SelAuditTail: read_data = audit_tail_q;
       SelAuditDrops: read_data = aud_csr_drops_i;
       SelKillsRefused: read_data = kills_refused_q;
+      SelLimitsRefused: read_data = limits_refused_q;
+      SelFillsSaturated: read_data = fills_saturated_q;
       SelStat: begin
         // The decoder only selects existing counters, the guard keeps the index in range
         if (32'(read_decoded.offset) < StatCount) begin
@@ -647,27 +685,5 @@ module ptr_csr
       default: read_error = 1'b1;
     endcase
   end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rvalid_q <= 1'b0;
-      rresp_q  <= AxiRespOkay;
-    end else if (read_fire) begin
-      rvalid_q <= 1'b1;
-      rresp_q  <= read_error ? AxiRespSlverr : AxiRespOkay;
-    end else if (csr_rready_i) begin
-      rvalid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (read_fire) begin
-      rdata_q <= read_data;
-    end
-  end
-
-  assign csr_rvalid_o = rvalid_q;
-  assign csr_rresp_o  = rresp_q;
-  assign csr_rdata_o  = rdata_q;
 
 endmodule

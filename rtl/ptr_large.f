@@ -17,6 +17,7 @@ rtl/ptr_acct.sv
 rtl/ptr_dec.sv
 rtl/ptr_csr_update.sv
 rtl/ptr_csr_peek.sv
+rtl/ptr_csr_axi.sv
 rtl/ptr_csr.sv
 rtl/ptr_kill.sv
 rtl/ptr_thr.sv

@@ -187,11 +187,7 @@ module ptr_top
   logic         [  CsrDataWidth-1:0]                    csr_aud_size;
   logic         [  CsrDataWidth-1:0]                    csr_aud_tail;
   logic                                                 top_init_done;
-  logic                                                 csr_awready;
-  logic                                                 csr_wready;
-  logic                                                 csr_bvalid;
-  logic                                                 csr_arready;
-  logic                                                 csr_rvalid;
+  logic                                                 slot_csr_fill_saturated;
   logic                                                 ing_tready;
   logic                                                 egr_tvalid;
   logic                                                 ntc_tvalid;
@@ -205,24 +201,23 @@ module ptr_top
       .clk_i                     (clk_i),
       .rst_ni                    (rst_n),
       .csr_awvalid_i             (csr_awvalid_i),
-      .csr_awready_o             (csr_awready),
+      .csr_awready_o             (csr_awready_o),
       .csr_awaddr_i              (csr_awaddr_i),
       .csr_wvalid_i              (csr_wvalid_i),
-      .csr_wready_o              (csr_wready),
+      .csr_wready_o              (csr_wready_o),
       .csr_wdata_i               (csr_wdata_i),
       .csr_wstrb_i               (csr_wstrb_i),
-      .csr_bvalid_o              (csr_bvalid),
+      .csr_bvalid_o              (csr_bvalid_o),
       .csr_bready_i              (csr_bready_i),
       .csr_bresp_o               (csr_bresp_o),
       .csr_arvalid_i             (csr_arvalid_i),
-      .csr_arready_o             (csr_arready),
+      .csr_arready_o             (csr_arready_o),
       .csr_araddr_i              (csr_araddr_i),
-      .csr_rvalid_o              (csr_rvalid),
+      .csr_rvalid_o              (csr_rvalid_o),
       .csr_rready_i              (csr_rready_i),
       .csr_rdata_o               (csr_rdata_o),
       .csr_rresp_o               (csr_rresp_o),
       .top_csr_init_done_i       (top_init_done),
-      .top_csr_kill_pin_i        (kill_sync),
       .csr_ing_session_enable_o  (csr_ing_session_enable),
       .csr_ing_seq_resync_o      (csr_ing_seq_resync),
       .csr_ing_update_valid_o    (csr_ing_update_valid),
@@ -248,6 +243,7 @@ module ptr_top
       .aud_csr_drops_i           (aud_csr_drops),
       .aud_csr_error_i           (aud_csr_error),
       .aud_csr_stat_i            (aud_csr_stat),
+      .slot_csr_fill_saturated_i (slot_csr_fill_saturated),
       .csr_slot_peek_valid_o     (csr_slot_peek_valid),
       .csr_slot_peek_o           (csr_slot_peek),
       .slot_csr_peek_done_i      (slot_csr_peek_done),
@@ -463,7 +459,8 @@ module ptr_top
       .slot_init_done_o       (slot_init_done),
       .slot_csr_peek_done_o   (slot_csr_peek_done),
       .slot_csr_peek_o        (slot_csr_peek),
-      .slot_stat_report_unknown_o(slot_stat_report_unknown)
+      .slot_stat_report_unknown_o(slot_stat_report_unknown),
+      .slot_csr_fill_saturated_o (slot_csr_fill_saturated)
   );
 
   // Decision, egress and notices
@@ -534,15 +531,11 @@ module ptr_top
 
   // Handshake outputs are gated with the internal reset. A synchronizer that starts low in
   // simulation never gives the units a reset edge, and the outputs must be low from the first edge.
+  // The register file drives its outputs from registers that the internal reset clears.
   assign ing_tready_o  = rst_n && ing_tready;
   assign rpt_tready_o  = rst_n && rpt_tready;
   assign egr_tvalid_o  = rst_n && egr_tvalid;
   assign ntc_tvalid_o  = rst_n && ntc_tvalid;
-  assign csr_awready_o = rst_n && csr_awready;
-  assign csr_wready_o  = rst_n && csr_wready;
-  assign csr_bvalid_o  = rst_n && csr_bvalid;
-  assign csr_arready_o = rst_n && csr_arready;
-  assign csr_rvalid_o  = rst_n && csr_rvalid;
   assign aud_awvalid_o = rst_n && aud_awvalid;
   assign aud_wvalid_o  = rst_n && aud_wvalid;
   assign aud_bready_o  = rst_n && aud_bready;

@@ -28,7 +28,9 @@ module ptr_csr_chk
     input logic                            csr_slot_peek_valid_o,
     input logic                            kill_refused_fire,
     input logic                            csr_kill_command_valid_o,
-    input logic         [CsrDataWidth-1:0] kills_refused_q
+    input logic         [CsrDataWidth-1:0] kills_refused_q,
+    input logic                            limits_refused_fire,
+    input logic         [CsrDataWidth-1:0] limits_refused_q
 );
 
   // Readies in reset
@@ -36,12 +38,13 @@ module ptr_csr_chk
   else $error("ready high in reset");
 
   // Write channel
-  assert property (@(posedge clk_i) disable iff (!rst_ni) csr_awready_o == csr_wready_o)
-  else $error("AW and W taken apart");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (csr_awready_o || csr_wready_o) |-> !csr_bvalid_o)
+  else $error("write ready with a response pending");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      csr_awready_o |-> csr_awvalid_i && csr_wvalid_i && !csr_bvalid_o)
-  else $error("write taken with a response pending");
+      csr_awvalid_i && csr_awready_o && csr_wvalid_i && csr_wready_o |=> csr_bvalid_o)
+  else $error("write not answered");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       csr_bvalid_o && !csr_bready_i |=> csr_bvalid_o && $stable(
@@ -96,6 +99,17 @@ module ptr_csr_chk
   ) + 1)
   else $error("refused kill write not answered or counted as specified");
 
+  // Refused limits answer SLVERR, are counted and queue nothing
+  assert property (@(posedge clk_i) disable iff (!rst_ni) limits_refused_fire |-> !commit_fire)
+  else $error("account commit with a limit of 2^31 or more queued");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      limits_refused_fire |=> csr_bvalid_o && csr_bresp_o == AxiRespSlverr
+      && limits_refused_q == $past(
+      limits_refused_q
+  ) + 1)
+  else $error("refused account commit not answered or counted as specified");
+
   // Peeks, one request per start and none while busy
   assert property (@(posedge clk_i) disable iff (!rst_ni) peek_start |-> !peek_busy_q)
   else $error("peek started while busy");
@@ -138,5 +152,7 @@ bind ptr_csr ptr_csr_chk u_csr_chk (
     .csr_slot_peek_valid_o   (csr_slot_peek_valid_o),
     .kill_refused_fire       (kill_refused_fire),
     .csr_kill_command_valid_o(csr_kill_command_valid_o),
-    .kills_refused_q         (kills_refused_q)
+    .kills_refused_q         (kills_refused_q),
+    .limits_refused_fire     (limits_refused_fire),
+    .limits_refused_q        (limits_refused_q)
 );

@@ -42,7 +42,7 @@ module ptr_csr_tb;
   logic        [               1:0] rresp;
   logic                             init_done = 1'b0;
   logic [StatCount-1:0][31:0] stat_value = '0;
-  logic                             kill_pin = 1'b0;
+  logic                             fill_saturated = 1'b0;
   logic        [  SessionCount-1:0] session_enable;
   logic        [  SessionCount-1:0] seq_resync;
   logic                             update_valid;
@@ -98,7 +98,6 @@ module ptr_csr_tb;
       .csr_rdata_o               (rdata),
       .csr_rresp_o               (rresp),
       .top_csr_init_done_i       (init_done),
-      .top_csr_kill_pin_i        (kill_pin),
       .csr_ing_session_enable_o  (session_enable),
       .csr_ing_seq_resync_o      (seq_resync),
       .csr_ing_update_valid_o    (update_valid),
@@ -124,6 +123,7 @@ module ptr_csr_tb;
       .aud_csr_drops_i           (audit_drops),
       .aud_csr_error_i           (audit_error),
       .aud_csr_stat_i            (stat_value),
+      .slot_csr_fill_saturated_i (fill_saturated),
       .csr_slot_peek_valid_o     (peek_valid),
       .csr_slot_peek_o           (peek_request),
       .slot_csr_peek_done_i      (peek_done),
@@ -163,6 +163,8 @@ module ptr_csr_tb;
   localparam logic [11:0] AddrAuditTail = 12'h114;
   localparam logic [11:0] AddrAuditDrops = 12'h118;
   localparam logic [11:0] AddrKillsRefused = 12'h22c;
+  localparam logic [11:0] AddrLimitsRefused = 12'h230;
+  localparam logic [11:0] AddrFillsSaturated = 12'h234;
   localparam logic [11:0] AddrPeekAccount = 12'h300;
   localparam logic [11:0] AddrPeekInstrument = 12'h304;
   localparam logic [11:0] AddrPeekStart = 12'h308;
@@ -173,7 +175,8 @@ module ptr_csr_tb;
   function automatic access_e access (input logic [11:0] addr);
     if (addr inside {AddrId, AddrBuild, AddrSize0, AddrSize1, AddrStatus, AddrKillState,
                      AddrKillQueryResult, AddrUpdatesApplied, AddrAuditHead,
-                     AddrAuditDrops, AddrPeekStatus, AddrKillsRefused}) begin
+                     AddrAuditDrops, AddrPeekStatus, AddrKillsRefused, AddrLimitsRefused,
+                     AddrFillsSaturated}) begin
       return AccessRead;
     end
     if (addr inside {AddrSeqResync, AddrKill, AddrHeartbeat, AddrCommit, AddrPeekStart}) begin
@@ -219,7 +222,18 @@ module ptr_csr_tb;
   int unsigned peeks_ignored;
   logic [31:0] model_applied;
   logic [31:0] model_kills_refused;
+  logic [31:0] model_limits_refused;
+  logic [31:0] model_fills_saturated;
   int unsigned kills_refused_seen;
+  int unsigned limits_refused_seen;
+  int unsigned fills_saturated_seen;
+  bit model_address_held;
+  bit model_data_held;
+  logic [11:0] model_address;
+  logic [31:0] model_data;
+  bit after_release;
+  int unsigned addresses_held;
+  int unsigned data_held;
 
   typedef struct packed {
     update_t update;
@@ -265,6 +279,10 @@ module ptr_csr_tb;
     expected_peek_valid = 0;
     model_applied = '0;
     model_kills_refused = '0;
+    model_limits_refused = '0;
+    model_fills_saturated = '0;
+    model_address_held = 1'b0;
+    model_data_held = 1'b0;
     model_queue.delete();
     expected_resync = '0;
     expected_kill_valid = 1'b0;
@@ -280,6 +298,12 @@ module ptr_csr_tb;
       2'd2: return int'(data[31:16]) >= AccountCount;
       default: return 1;
     endcase
+  endfunction
+
+  // Account commit whose long or short limit (staged words 2 and 3) is 2^31 or more
+  function automatic bit limits_refused(input logic [31:0] data);
+    return data[1:0] == 2'd2 && (model_reg[12'h084+12'(4*2)] >= 32'h8000_0000 ||
+                                 model_reg[12'h084+12'(4*3)] >= 32'h8000_0000);
   endfunction
 
   function automatic logic [31:0] model_read(input logic [11:0] addr);
@@ -301,7 +325,7 @@ module ptr_csr_tb;
           AddrStatus: begin
             value[0] = init_done;
             value[1] = kill_active;
-            value[2] = kill_pin;
+            value[2] = kill_state[1];
             value[11:8] = 4'(model_queue.size());
             value[12] = model_queue.size() == UpdateQueueDepth;
           end
@@ -312,6 +336,8 @@ module ptr_csr_tb;
           AddrAuditDrops: value = audit_drops;
           AddrPeekStatus: value = {30'd0, model_peek_found, model_peek_busy};
           AddrKillsRefused: value = model_kills_refused;
+          AddrLimitsRefused: value = model_limits_refused;
+          AddrFillsSaturated: value = model_fills_saturated;
           default: begin
             if (addr >= AddrPeekFirst) value = model_peek_words[(addr-AddrPeekFirst)>>2];
             else value = stat_value[4'((addr-12'h200)>>2)];
@@ -326,10 +352,27 @@ module ptr_csr_tb;
   // Scoreboard, sampled at every edge before the unit's registers move
   always @(posedge clk_i) begin
     logic expected_valid;
+    logic address_take;
+    logic data_take;
+    logic write_now;
+    logic [11:0] write_address;
+    logic [31:0] write_data;
     if (!rst_ni) begin
       if (awready || wready || arready || bvalid || rvalid) fail("handshake signal high in reset");
       model_reset();
+      after_release = 1'b1;
     end else begin
+      // The readies are registers, so they rise at the first edge after the reset ends and
+      // are high whenever nothing waits for a response or for the other half of a write
+      if (after_release) begin
+        if (awready || wready || arready) fail("ready high before the first edge after reset");
+      end else begin
+        if (awready !== (!bvalid && !model_address_held)) fail("awready differs");
+        if (wready !== (!bvalid && !model_data_held)) fail("wready differs");
+        if (arready !== !rvalid) fail("arready differs");
+      end
+      after_release = 1'b0;
+
       // Outputs that follow the registers
       if (session_enable !== model_reg[AddrSessionEnable][SessionCount-1:0]) begin
         fail("session enable differs");
@@ -350,7 +393,6 @@ module ptr_csr_tb;
           audit_size !== model_reg[AddrAuditSize] || audit_tail !== model_reg[AddrAuditTail]) begin
         fail("audit outputs differ");
       end
-      if (awready !== wready) fail("awready and wready differ");
 
       // Pulses written at the previous edge
       if (seq_resync !== expected_resync) fail("sequence resync pulse differs");
@@ -413,35 +455,56 @@ module ptr_csr_tb;
         peeks_done++;
       end
 
-      // Audit strobes follow the write handshake in the same cycle
-      expected_size_write = awvalid && wvalid && awready && wready && awaddr == AddrAuditSize;
-      expected_control_write = awvalid && wvalid && awready && wready
-          && awaddr == AddrAuditControl;
+      // A write takes effect once both its address and its data have been taken
+      address_take = awvalid && awready;
+      data_take = wvalid && wready;
+      write_now = (address_take || model_address_held) && (data_take || model_data_held);
+      write_address = model_address_held ? model_address : awaddr;
+      write_data = model_data_held ? model_data : wdata;
+      if (!write_now) begin
+        if (address_take) begin
+          model_address = awaddr;
+          addresses_held++;
+        end
+        if (data_take) begin
+          model_data = wdata;
+          data_held++;
+        end
+        model_address_held = model_address_held || address_take;
+        model_data_held = model_data_held || data_take;
+      end else begin
+        model_address_held = 1'b0;
+        model_data_held = 1'b0;
+      end
+
+      // Audit strobes follow the write in the same cycle
+      expected_size_write = write_now && write_address == AddrAuditSize;
+      expected_control_write = write_now && write_address == AddrAuditControl;
       if (audit_size_write !== expected_size_write) fail("audit size strobe differs");
       if (audit_control_write !== expected_control_write) fail("audit control strobe differs");
 
-      // Write handshake
-      if (awvalid && wvalid && awready && wready) begin
+      // Write
+      if (write_now) begin
         response_t response;
         response.check_data = 1'b0;
         response.data = '0;
         response.resp = AxiRespOkay;
         case (access (
-            awaddr
+            write_address
         ))
           AccessNone: response.resp = AxiRespSlverr;
-          AccessReadWrite: model_reg[awaddr] = wdata & field_mask(awaddr);
+          AccessReadWrite: model_reg[write_address] = write_data & field_mask(write_address);
           AccessWrite: begin
-            case (awaddr)
-              AddrSeqResync: expected_resync = wdata[SessionCount-1:0];
+            case (write_address)
+              AddrSeqResync: expected_resync = write_data[SessionCount-1:0];
               AddrKill: begin
-                if (kill_refused(wdata)) begin
+                if (kill_refused(write_data)) begin
                   response.resp = AxiRespSlverr;
                   model_kills_refused++;
                   kills_refused_seen++;
                 end else begin
                   expected_kill_valid   = 1'b1;
-                  expected_kill_command = wdata;
+                  expected_kill_command = write_data;
                 end
               end
               AddrHeartbeat: expected_heartbeat = 1'b1;
@@ -454,12 +517,17 @@ module ptr_csr_tb;
                 end
               end
               AddrCommit: begin
-                if (wdata[1:0] == 2'd0 || model_queue.size() == UpdateQueueDepth) begin
+                if (limits_refused(write_data)) begin
+                  model_limits_refused++;
+                  limits_refused_seen++;
+                end
+                if (write_data[1:0] == 2'd0 || model_queue.size() == UpdateQueueDepth ||
+                    limits_refused(write_data)) begin
                   response.resp = AxiRespSlverr;
                   commits_refused++;
                 end else begin
                   queued_t entry;
-                  entry.update.kind  = update_kind_e'(wdata[1:0]);
+                  entry.update.kind  = update_kind_e'(write_data[1:0]);
                   entry.update.index = model_reg[AddrStageIndex][15:0];
                   for (int word = 0; word < 8; word++) begin
                     entry.update.data[word] = model_reg[12'h084+12'(4*word)];
@@ -474,6 +542,12 @@ module ptr_csr_tb;
           default: ;
         endcase
         expected_b.push_back(response);
+      end
+
+      // Saturated fills counted at this edge
+      if (fill_saturated) begin
+        model_fills_saturated++;
+        fills_saturated_seen++;
       end
 
       // Busy as it stands after this edge
@@ -573,12 +647,13 @@ module ptr_csr_tb;
   logic drive_inputs = 1'b0;
 
   always @(posedge clk_i) begin
+    if (!drive_inputs) fill_saturated <= 1'b0;
     if (drive_inputs) begin
       for (int index = 0; index < StatCount; index++) begin
         if ($urandom_range(0, 3) == 0) stat_value[index] <= $urandom;
       end
       if ($urandom_range(0, 15) == 0) audit_error <= !audit_error;
-      if ($urandom_range(0, 15) == 0) kill_pin <= !kill_pin;
+      fill_saturated <= $urandom_range(0, 5) == 0;
       if ($urandom_range(0, 15) == 0) kill_active <= !kill_active;
       if ($urandom_range(0, 7) == 0) kill_state <= $urandom;
       if ($urandom_range(0, 7) == 0) kill_query_result <= !kill_query_result;
@@ -643,9 +718,9 @@ module ptr_csr_tb;
     rst_ni <= 1'b1;
     release_edge = now;
     axi_write(AddrCommit, 32'd1);
-    if (last_write_edge != release_edge + 1) begin
+    if (last_write_edge != release_edge + 2) begin
       fail($sformatf(
-           "commit taken %0d edges after reset release, expected 1", last_write_edge - release_edge
+           "commit taken %0d edges after reset release, expected 2", last_write_edge - release_edge
            ));
     end
     if (last_bresp !== AxiRespOkay) fail("commit after reset refused");
@@ -701,8 +776,7 @@ module ptr_csr_tb;
         12'h0fc,
         12'h11c,
         12'h1fc,
-        12'h230,
-        12'h234,
+        12'h238,
         12'h2fc,
         12'h340,
         12'h30a,
@@ -759,7 +833,14 @@ module ptr_csr_tb;
     end
   endtask
 
+  // Account limits below 2^31, so that commits of any kind are queued
+  task automatic limits_in_range();
+    axi_write(12'h084 + 12'(4 * 2), $urandom >> 1);
+    axi_write(12'h084 + 12'(4 * 3), $urandom >> 1);
+  endtask
+
   task automatic queue_full();
+    limits_in_range();
     pop_wanted <= 1'b0;
     repeat (4) @(posedge clk_i);
     while (model_queue.size() != 0) begin
@@ -771,7 +852,7 @@ module ptr_csr_tb;
     if (last_bresp !== AxiRespSlverr) fail("kind 0 commit accepted");
     for (int index = 0; index < UpdateQueueDepth; index++) begin
       axi_write(AddrStageIndex, $urandom);
-      axi_write(12'h084 + 12'(4 * (index % 8)), $urandom);
+      axi_write(12'h084 + 12'(4 * (index % 8)), (index % 8 inside {2, 3}) ? $urandom >> 1 : $urandom);
       axi_write(AddrCommit, 32'($urandom_range(1, 3)));
       if (last_bresp !== AxiRespOkay) fail($sformatf("commit %0d refused", index));
     end
@@ -791,6 +872,7 @@ module ptr_csr_tb;
 
   task automatic update_delay();
     // Commit into an empty queue and watch the exact edge of presentation
+    limits_in_range();
     while (model_queue.size() != 0) begin
       pop_wanted <= 1'b1;
       @(posedge clk_i);
@@ -810,8 +892,108 @@ module ptr_csr_tb;
     end
   endtask
 
+  task automatic drain_queue();
+    while (model_queue.size() != 0) begin
+      pop_wanted <= 1'b1;
+      @(posedge clk_i);
+    end
+    pop_wanted <= 1'b0;
+    repeat (2) @(posedge clk_i);
+  endtask
+
+  // Account commits with a long or short limit of 2^31 or more are refused and counted, also
+  // into a full queue, and the other kinds never look at those words
+  task automatic limits_refusal();
+    logic [31:0] limits[] = '{32'h7fff_ffff, 32'h8000_0000, 32'hffff_ffff};
+    int unsigned refused_before;
+    refused_before = limits_refused_seen;
+    drain_queue();
+    for (int full = 0; full < 2; full++) begin
+      if (full) begin
+        while (model_queue.size() < UpdateQueueDepth) begin
+          axi_write(AddrCommit, 32'd1);
+          if (last_bresp !== AxiRespOkay) fail("commit refused while filling the queue");
+        end
+      end
+      foreach (limits[index]) begin
+        for (int word = 2; word <= 3; word++) begin
+          logic expect_refused;
+          axi_write(12'h084 + 12'(4 * 2), (word == 2) ? limits[index] : 32'd1000);
+          axi_write(12'h084 + 12'(4 * 3), (word == 3) ? limits[index] : 32'd1000);
+          axi_write(AddrCommit, 32'd2);
+          expect_refused = full || limits[index][31];
+          if ((last_bresp === AxiRespSlverr) != expect_refused) begin
+            fail($sformatf("account commit with limit %h in word %0d, full %0d, answered %0d",
+                           limits[index], word, full, last_bresp));
+          end
+          axi_read(AddrLimitsRefused);
+          expect_status(full ? 32'h0000_1800 : 32'(model_queue.size()) << 8, 32'h0000_1f00);
+        end
+      end
+      axi_write(12'h084 + 12'(4 * 2), 32'hffff_ffff);
+      axi_write(12'h084 + 12'(4 * 3), 32'h8000_0000);
+      axi_write(AddrCommit, 32'd1);
+      if ((last_bresp === AxiRespSlverr) != full) fail("instrument commit judged by its limits");
+      axi_write(AddrCommit, 32'd3);
+      if ((last_bresp === AxiRespSlverr) != full) fail("throttle commit judged by its limits");
+    end
+    if (limits_refused_seen - refused_before != 8) fail("refused limit cases not all reached");
+    axi_read(AddrLimitsRefused);
+    drain_queue();
+  endtask
+
+  // Address before data and data before address, each held until the other comes
+  task automatic split_writes();
+    for (int round = 0; round < 40; round++) begin
+      logic [11:0] addr;
+      logic [31:0] data;
+      int gap;
+      bit address_first;
+      bit address_done;
+      bit data_done;
+      addr = ($urandom_range(0, 3) == 0) ? random_any_addr() : AddrControl + 12'(4 * (round % 2));
+      data = $urandom;
+      gap = $urandom_range(1, 4);
+      address_first = round % 2 == 0;
+      address_done = 1'b0;
+      data_done = 1'b0;
+      if (address_first) begin
+        awvalid <= 1'b1;
+        awaddr  <= addr;
+      end else begin
+        wvalid <= 1'b1;
+        wdata  <= data;
+      end
+      for (int cycle = 1; !(address_done && data_done); cycle++) begin
+        @(posedge clk_i);
+        if (awvalid && awready) begin
+          address_done = 1'b1;
+          awvalid <= 1'b0;
+        end
+        if (wvalid && wready) begin
+          data_done = 1'b1;
+          wvalid <= 1'b0;
+        end
+        if (cycle == gap) begin
+          if (address_first) begin
+            wvalid <= 1'b1;
+            wdata  <= data;
+          end else begin
+            awvalid <= 1'b1;
+            awaddr  <= addr;
+          end
+        end
+      end
+      bready <= 1'b1;
+      do @(posedge clk_i); while (!bvalid);
+      bready <= 1'b0;
+      axi_read(addr);
+    end
+  endtask
+
   task automatic init_gate();
     // Commits while init is low are held, then drain in order
+    limits_in_range();
     init_done <= 1'b0;
     for (int index = 0; index < 3; index++) begin
       axi_write(AddrStageIndex, $urandom);
@@ -897,6 +1079,8 @@ module ptr_csr_tb;
     read_during_write();
     queue_full();
     update_delay();
+    limits_refusal();
+    split_writes();
     init_gate();
     peeks();
     random_traffic();
@@ -909,9 +1093,14 @@ module ptr_csr_tb;
     if (presented_on_time == 0) fail("no update presented at the UpdateDelay edge");
     if (commits_refused == 0) fail("no commit refused");
     if (kills_refused_seen < 6) fail("too few kill writes refused");
+    if (limits_refused_seen < 8) fail("too few account commits refused");
+    if (fills_saturated_seen == 0) fail("no saturated fill counted");
+    if (addresses_held == 0 || data_held == 0) fail("no write address or data held alone");
     if (peeks_done < 20 || peeks_ignored == 0) fail("peek corners not reached");
     $display("csr %s: %0d reads, %0d writes, %0d pops, %0d refused commits, %0d peeks", BuildName,
              reads_checked, writes_checked, pops, commits_refused, peeks_done);
+    $display("  %0d refused limits, %0d saturated fills, %0d addresses and %0d data held alone",
+             limits_refused_seen, fills_saturated_seen, addresses_held, data_held);
     if (errors != 0) $error("%0d errors", errors);
     else $display("TEST PASSED");
     $finish;

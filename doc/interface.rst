@@ -1177,8 +1177,7 @@ held, and the write takes effect at the edge that takes the other, which is
 the edge this document means by a write's W handshake. A read accepted in the
 same cycle as a write to the same register returns the value before the write.
 
-The kill, status and update-queue fields change at fixed edges after the
-events that move them. A field that changes at edge ``x`` holds its new value
+The fields below change at fixed edges after the events that move them. A field that changes at edge ``x`` holds its new value
 from that edge on. A read whose address is accepted at edge ``a`` returns the
 values held after edge ``a − 1``, and its data is on R from the cycle after
 ``a``, so the read shows a change made at edge ``x`` when ``a ≥ x + 1``.
@@ -1194,6 +1193,9 @@ field                               changes at
 ``STATUS`` [11:8], [12]             the W handshake of a ``COMMIT`` that is queued, and edge
                                     ``e`` of an update applied at ``e``
 ``UPDATES_APPLIED``                 edge ``e`` of an update applied at ``e``
+``LIMITS_REFUSED``                  the W handshake of a refused account ``COMMIT``
+``FILLS_SATURATED``                 edge ``r + 13`` of a saturating fill whose last beat was
+                                    accepted at ``r``
 =================================== ===========================================================
 
 For example, a ``KILL`` write taken at edge 100 shows in ``KILL_STATE`` to a

@@ -103,6 +103,7 @@
 #define PTR_ACCT_WORD_GROSS_HIGH       1
 #define PTR_ACCT_WORD_LONG_LIMIT       2
 #define PTR_ACCT_WORD_SHORT_LIMIT      3
+#define PTR_ACCT_LIMIT_MAX             0x7fffffffu /* a larger long or short limit is refused */
 #define PTR_ACCT_WORD_FLAGS            4
 #define PTR_ACCT_MODE_REJECT_MESSAGE   0x00000001u
 #define PTR_ACCT_CONFIGURED            0x00010000u

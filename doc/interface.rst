@@ -1177,10 +1177,11 @@ held, and the write takes effect at the edge that takes the other, which is
 the edge this document means by a write's W handshake. A read accepted in the
 same cycle as a write to the same register returns the value before the write.
 
-The fields below change at fixed edges after the events that move them. A field that changes at edge ``x`` holds its new value
-from that edge on. A read whose address is accepted at edge ``a`` returns the
-values held after edge ``a − 1``, and its data is on R from the cycle after
-``a``, so the read shows a change made at edge ``x`` when ``a ≥ x + 1``.
+The fields below change at fixed edges after the events that move them. A
+field that changes at edge ``x`` holds its new value from that edge on. A read
+whose address is accepted at edge ``a`` returns the values held after edge
+``a − 1``, and its data is on R from the cycle after ``a``, so the read shows a
+change made at edge ``x`` when ``a ≥ x + 1``.
 
 =================================== ===========================================================
 field                               changes at

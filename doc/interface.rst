@@ -1166,9 +1166,44 @@ minus the sum, over the account's slots, of quote notional plus open-order
 notional. A write of ``PEEK_START`` while busy is ignored.
 
 The AXI4-Lite read and write channels are
-independent, with one transaction of each outstanding. The write address and
-data are taken in the same cycle. A read accepted in the same cycle as a write
-to the same register returns the value before the write.
+independent, with one transaction of each outstanding. The readies are
+registers that rise at the first edge after the internal reset ends, so a
+request waiting from before is taken at the edge after that. From then on
+``csr_arready_o`` is high whenever no read response waits, and ``csr_awready_o``
+and ``csr_wready_o`` whenever no write response waits and that half of a write
+is not already held. A master is expected to present the write address and data
+together, and they are then taken at the same edge. When one comes first it is
+held, and the write takes effect at the edge that takes the other, which is
+the edge this document means by a write's W handshake. A read accepted in the
+same cycle as a write to the same register returns the value before the write.
+
+The fields below change at fixed edges after the events that move them. A
+field that changes at edge ``x`` holds its new value from that edge on. A read
+whose address is accepted at edge ``a`` returns the values held after edge
+``a − 1``, and its data is on R from the cycle after ``a``, so the read shows a
+change made at edge ``x`` when ``a ≥ x + 1``.
+
+=================================== ===========================================================
+field                               changes at
+=================================== ===========================================================
+``KILL_STATE`` [0], [1], [2],       ``k + 1`` for a kill set at edge ``k`` and ``u + 1`` for
+[15:8], ``KILL_QUERY_RESULT``,      an unkill at edge ``u``, as Kill defines them. For the pin,
+``STATUS`` [1], [2]                 ``k`` and ``u`` are the edges at which the second
+                                    synchronizer flop rises and falls.
+``KILL_QUERY_RESULT``               also the W handshake of a ``KILL_QUERY`` write
+``STATUS`` [11:8], [12]             the W handshake of a ``COMMIT`` that is queued, and edge
+                                    ``e`` of an update applied at ``e``
+``UPDATES_APPLIED``                 edge ``e`` of an update applied at ``e``
+``LIMITS_REFUSED``                  the W handshake of a refused account ``COMMIT``
+``FILLS_SATURATED``                 edge ``r + 13`` of a saturating fill whose last beat was
+                                    accepted at ``r``
+=================================== ===========================================================
+
+For example, a ``KILL`` write taken at edge 100 shows in ``KILL_STATE`` to a
+read accepted at edge 102 or later, and a read accepted at 101 returns the
+state before it. A commit queued at the same edge as an update is applied
+leaves the level as it was. An all-scope unkill that the watchdog sets again at
+the same edge (see Kill) changes no field.
 
 The kill, status and update-queue fields change at fixed edges after the
 events that move them. A field that changes at edge ``x`` holds its new value

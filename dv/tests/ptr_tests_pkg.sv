@@ -1610,6 +1610,7 @@ package ptr_tests_pkg;
   `include "ptr_tests_soak.svh"
   `include "ptr_tests_restore_fix.svh"
   `include "ptr_tests_review.svh"
+  `include "ptr_tests_release.svh"
 
   task automatic run_test(string name, ptr_env env);
     case (name)
@@ -1696,6 +1697,12 @@ package ptr_tests_pkg;
       "kill_abort_edges": test_kill_abort_edges(env);
       "unkill_edges": test_unkill_edges(env);
       "kill_during_discard": test_kill_during_discard(env);
+      "kill_during_framing_discard": test_kill_during_framing_discard(env);
+      "kill_during_abort_discard": test_kill_during_abort_discard(env);
+      "one_beat_drops_behind_long": test_one_beat_drops_behind_long(env);
+      "watchdog_unkill_edges": test_watchdog_unkill_edges(env);
+      "limits_sign_bit": test_limits_sign_bit(env);
+      "position_saturation": test_position_saturation(env);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask

@@ -372,6 +372,29 @@ kill_during_discard                     a mass quote with a bad type byte whose 
                                         are being discarded when a session kill, and   cancels, the discarded beats behind them
                                         then an all-scope kill at k + 8, inject mass
                                         cancels among them
+kill_during_framing_discard             a mass quote with a bad tkeep on its third     mass cancels entered between discarded
+                                        beat and a new order with no tlast on its      beats, the account's orders, a requote and
+                                        position, in both modes, with an account kill  the exposure by peeks as the model has
+                                        and a session kill while the rest is discarded them, message counters, audit records
+kill_during_abort_discard               a mass quote open at k + 8 in both modes,      a mass cancel entered between discarded
+                                        aborted, and a session kill 20 edges later     beats, the account's orders, a requote and
+                                        while its beats are discarded                  the exposure afterwards, message counters,
+                                                                                       audit records
+one_beat_drops_behind_long       large  150 one-beat reject-mode drops of 32 accounts  held cycles measured and predicted by the
+                                        in turn, one a cycle, behind a 256-entry       model, none by the bound worked out beside
+                                        reject-mode drop, with and without a passing   the test, no write pool hold
+                                        quote between them
+watchdog_unkill_edges                   a watchdog kill, then a heartbeat, a new       KILL at u + 3, passed at u + 4, the kill
+                                        period or neither, an all-scope unkill at u,   set again at u with no restart and its mass
+                                        and mass cancels starting at u + 3 and u + 4   cancels, KILL_STATE
+limits_sign_bit                         account commits with long and short limits of  SLVERR and nothing queued, the old limits,
+                                        2^31 - 1, 2^31 and 2^32 - 1, one of them at a  gross limit and mode kept, LIMITS_REFUSED
+                                        full update queue, each followed by quotes at
+                                        the limits
+position_saturation                     fills that take one position past 2^31 - 1 and PEEK_POSITION at each bound,
+                                        another past -2^31: quote fills, order fills   FILLS_SATURATED, LONG and SHORT at the
+                                        and a fill under the in-flight rule, then      bounds with limits of 2^31 - 1
+                                        quotes at the limits
 soak_wide                               the soak with five knobs drawn for every       the same checks as soak
                                         epoch: quote reports to every account,
                                         register writes during messages, overlapping

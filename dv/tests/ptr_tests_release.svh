@@ -1,5 +1,5 @@
-// Kills among discarded beats, one-beat drops behind a long one, the watchdog's unkill edge and
-// limits at the sign bit
+// Discarded beats under kills, one-beat drops behind a long drop, the watchdog's unkill edge and
+// wide limits
 
 localparam longint unsigned DiscardRingBase = 64'h0000_0002_0000_0000;
 localparam int DiscardRingBytes = 65536;

@@ -8,8 +8,9 @@ review of the quote-slot write pool added the cases marked W, and the review
 of the restore plan added the cases marked RS. The table
 keeps each failing case, its severity, what was done about it, and the test or
 run that covers it. A cover entry in italics names a test that is planned but
-does not exist yet, or a test that exists and is listed as a known failure in
-``dv/tests/known_failures.list``. Unit tests are named after their unit
+does not exist yet, a test that exists and is listed as a known failure in
+``dv/tests/known_failures.list``, or a run that has not yet given a result on
+the present design. Unit tests are named after their unit
 (``ptr_acct_loop``), and the headroom proof is ``formal/ptr_acct_loop.sby``.
 
 .. list-table::
@@ -29,7 +30,7 @@ does not exist yet, or a test that exists and is listed as a known failure in
      - A slot's value after a beat depends only on that beat's last lane on
        it. Beat n sums against a zero base and computes a correction for each
        decision vector of beat n-1, folded in carry-save form.
-     - shared_slots_headroom_edge, ptr_acct_loop, headroom proof
+     - shared_slots_headroom_edge, ptr_acct_loop, headroom proof (``make formal``)
    * - 2
      - A fill for the live version lands between a re-quote's slot read and
        its write, so the re-quote's delta uses the notional before the fill
@@ -147,7 +148,7 @@ does not exist yet, or a test that exists and is listed as a known failure in
      - Each lane gets its own corrected headroom, holding only corrections for
        slots replaced by that lane or an earlier one, compared with sums that
        stop at that lane.
-     - shared_slots_headroom_edge, ptr_acct_loop, headroom proof
+     - shared_slots_headroom_edge, ptr_acct_loop, headroom proof (``make formal``)
    * - R2-2
      - Long and short limits are checked before earlier orders on the same
        slot are decided. Two buy orders of 60 in consecutive cycles against a
@@ -236,7 +237,7 @@ does not exist yet, or a test that exists and is listed as a known failure in
        report in range and a single-order report that finds its order, and
        ``w + 2`` or ``w + 3`` after a ``PEEK_START`` write, with the bank of
        each.
-     - *restore_bank_reports*
+     - restore_bank_reports
    * - W-4
      - Small build, a mass quote of account 0 cycling over instruments 0, 4,
        8, 12 and 16 at full load. Every entry falls in bank 0 and the one lane
@@ -263,7 +264,7 @@ does not exist yet, or a test that exists and is listed as a known failure in
        rewrite of the quote, so the report moves only the position. The
        specification now says so: a take-back that still makes a restore
        write at ``r + 10`` or later keeps its quotes undecided.
-     - ptr_slot_report, *fill_during_doom*
+     - ptr_slot_report, fill_during_doom
    * - RS-2
      - Large build, a 256-entry reject-mode drop followed by one-beat drops of
        rotating accounts, one per cycle. The walk serves one take-back per
@@ -274,7 +275,7 @@ does not exist yet, or a test that exists and is listed as a known failure in
      - When the nearest take-back has one row left, the second row of the
        cycle is the newest row of the next take-back, if it lies in the other
        RAM, so one-row take-backs and a long one share the walk.
-     - ptr_slot_undo, *one-beat drops behind a 256-entry drop (large)*
+     - ptr_slot_undo, one_beat_drops_behind_long (large build)
    * - RS-3
      - With the walk held by the pool, or behind the stream of RS-2, more than
        eight take-backs join the list, and one that finds no place is never
@@ -298,7 +299,7 @@ does not exist yet, or a test that exists and is listed as a known failure in
      - minor
      - The framer ends the message with a beat of its own at ``k + 8``, and
        the specification now gives ``d = k + 13``.
-     - *kill_mid_message*
+     - kill_mid_message, kill_abort_edges
    * - RS-6
      - Two sessions of one account count sequences in step. A cancel of a
        session-0 quote that meets a session-1 take-back with the same

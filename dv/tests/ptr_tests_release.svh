@@ -525,6 +525,8 @@ task automatic test_limits_sign_bit(ptr_env env);
   int unsigned account = 20;
   int refused = 0;
   bit [31:0] words[8];
+  bit [11:0] limit_counter[$];
+  quote_case_t cases[$];
   ptr_msg open_msg;
   env.bring_up();
   env.host.cfg_instr(WideInstrumentUp, 1000, 100, 1, FillMax, 64'd1 << 40, 3, 1'b0);
@@ -543,7 +545,8 @@ task automatic test_limits_sign_bit(ptr_env env);
   // The widest limits taken, one below the sign bit
   commit_account(env, account, 64'd1 << 40, 32'h7fff_ffff, 32'h7fff_ffff, ModeNeutralize, 2'b00);
   env.cycles(8);
-  void'(send_cases(env, 0, account, '{quote_case(WideInstrumentUp, 990, 1010, 101, 201, 0)}));
+  cases = '{quote_case(WideInstrumentUp, 990, 1010, 101, 201, 0)};
+  void'(send_cases(env, 0, account, cases));
   finish_checks(env);
 
   // Queue full behind an open message: the wide limit counts, the plain commit does not
@@ -563,9 +566,11 @@ task automatic test_limits_sign_bit(ptr_env env);
   finish_checks(env);
 
   // Account 3 keeps its limits of 2^31 - 1, so a bid of 101 still fits
-  void'(send_cases(env, 0, 3, '{quote_case(WideInstrumentUp, 990, 1010, 101, 101, 0)}));
+  cases = '{quote_case(WideInstrumentUp, 990, 1010, 101, 101, 0)};
+  void'(send_cases(env, 0, 3, cases));
   finish_checks(env);
-  check_model_counters(env, '{RegLimitsRefused});
+  limit_counter.push_back(RegLimitsRefused);
+  check_model_counters(env, limit_counter);
   read_expect(env, RegLimitsRefused, refused, "LIMITS_REFUSED");
 endtask
 
@@ -626,6 +631,7 @@ task automatic test_position_saturation(ptr_env env);
   int unsigned up_version;
   int unsigned down_version;
   int saturated = 0;
+  bit [11:0] fill_counter[$];
   quote_case_t cases[$];
   ptr_msg msg;
   env.watchdog = 1_000_000;
@@ -694,6 +700,7 @@ task automatic test_position_saturation(ptr_env env);
   };
   void'(send_cases(env, 0, account, cases));
   finish_checks(env);
-  check_model_counters(env, '{RegFillsSaturated});
+  fill_counter.push_back(RegFillsSaturated);
+  check_model_counters(env, fill_counter);
   read_expect(env, RegFillsSaturated, saturated, "FILLS_SATURATED");
 endtask

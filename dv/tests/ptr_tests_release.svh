@@ -524,6 +524,7 @@ endtask
 task automatic test_limits_sign_bit(ptr_env env);
   int unsigned account = 20;
   int refused = 0;
+  int refusals;
   bit [31:0] words[8];
   bit [11:0] limit_counter[$];
   quote_case_t cases[$];
@@ -558,7 +559,9 @@ task automatic test_limits_sign_bit(ptr_env env);
   env.engine.wait_accepted(open_msg, 1);
   env.host.instr_words(words, 1000, 100, 1, 1000, 64'd1_000_000_000, 3, 1'b0, 1'b1);
   env.host.stage(40, words, 6);
+  refusals = env.host.commit_refusals;
   repeat (8) env.host.commit_staged(KindInstrument, 1'b0);
+  env.check(env.host.commit_refusals == refusals, "an instrument commit was refused");
   env.check(open_msg.beats_accepted == 1, "the message closed before the queue was full");
   commit_account(env, 3, 64'd1 << 40, 32'h8000_0000, 100, ModeReject, 2'b10);
   commit_account(env, 3, 64'd1 << 40, 100, 100, ModeReject, 2'b10);

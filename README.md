@@ -223,17 +223,8 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   hold the ingress most of the time, which the write-pool rule of the
   specification allows (257 beats took 1,827 cycles in the small build,
   `make test TEST=restore_bank_reports`).
-- The position is a signed 32-bit value while the long and short limits are
-  unsigned 32-bit, so a limit above 2^31 − 1 would let fills wrap the
-  position. Limits should be kept below 2^31.
-- A mass cancel injected among the discarded beats of a message has a
-  top-level test only for a message rejected at its header
-  (`kill_during_discard`). After a framing error or a kill abort it is
-  tested in the decision unit's bench only. That such a beat leaves the
-  account unit's and the order table's per-message state harmless was
-  reasoned from the code, not tested.
 - Design-review rows 15 and 17 wait for `make pnr` and the large synthesis
-  above. The watchdog's unkill edge has no test of its own.
+  above.
 - Two mass quotes of one account in two sessions with the same sequence bits
   make a report on either quote move only the position while one is
   undecided, which the specification allows and which overstates exposure.
@@ -245,11 +236,6 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
 - Mutant M0049 is waived: the audit writer's restart clears the halt flag at
   the first edge after reset, before its record FIFO can hand over a record,
   so no record sees the flag's reset value. This is reasoned, not proved.
-- An all-scope unkill with no heartbeat since the watchdog's expiry clears
-  the kill, and the watchdog sets it again only about a period after the
-  expiry, where the specification's section "Kill" has it set again at the
-  unkill's edge. So a message at u + 4 passes and no mass cancels go out
-  (`watchdog_unkill_edges`, a known failure in both builds).
 - `limits_sign_bit` and `position_saturation` fail in both builds until the
   design and the model refuse account limits of 2^31 or more and saturate
   positions as the specification now requires, and both are listed as known

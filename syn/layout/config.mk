@@ -34,6 +34,17 @@ export MACRO_PLACE_HALO = 2 2
 # out, and the repairs after placement and the clock tree do the work.
 export REMOVE_ABC_BUFFERS = 1
 
+# After placement the small build misses the clock by about 1.2 ns on the
+# resolve stage's overlay and quantity path, with some two thousand failing
+# endpoints, and a repair of every one of them grew the failing set to ten
+# thousand without closing the worst. We limit the repair after the clock
+# tree to the worst path and 5% of the failing endpoints, and skip the repair
+# after global routing, because the detailed router is known to stop after it
+# on a clock missed by that much. Both limits come out once the placed design
+# is within reach of the clock.
+export TNS_END_PERCENT = 5
+export SKIP_INCREMENTAL_REPAIR = 1
+
 # Resets are not buffered before placement, so their pins are not timed
 # until the placement step has buffered them
 export PRE_FLOORPLAN_TCL = $(PTR_ROOT)/syn/layout/data_pins_only.tcl

@@ -75,6 +75,56 @@ module ptr_thr
     end
   endfunction
 
+  // Time step to a message ahead, split at bit SplitLow. Only the low part is subtracted in
+  // cycle 1, and the high parts are compared, since a 65-bit carry does not fit there after the
+  // framer's register. A step of two or more high units is far above the cap.
+  localparam int unsigned SplitLow = ElapsedWidth + 1;
+  localparam int unsigned SplitHigh = TimeWidth - SplitLow;
+
+  typedef struct packed {
+    logic high_same;
+    logic high_next;
+    logic high_behind;
+    logic [SplitLow:0] low;
+  } step_t;
+
+  function automatic step_t time_step(input logic [TimeWidth-1:0] later,
+                                      input logic [TimeWidth-1:0] earlier);
+    step_t step;
+    logic [SplitHigh-1:0] later_high;
+    logic [SplitHigh-1:0] earlier_high;
+    logic [SplitHigh-1:0] sum;
+    logic [SplitHigh-1:0] carry;
+    later_high = later[TimeWidth-1:SplitLow];
+    earlier_high = earlier[TimeWidth-1:SplitLow];
+    step.low = {1'b0, later[SplitLow-1:0]} - {1'b0, earlier[SplitLow-1:0]};
+    step.high_same = later_high == earlier_high;
+
+    // later - earlier - 1 is zero exactly when the carries of later + ~earlier match its sum
+    // bits, which needs no carry chain
+    sum = later_high ^ ~earlier_high;
+    carry = (later_high | ~earlier_high) << 1;
+    step.high_next = (sum == carry) && !(&earlier_high);
+    step.high_behind = later_high < earlier_high;
+    return step;
+  endfunction
+
+  // The low bits are the step itself when the high parts match, and the step less 2^SplitLow
+  // when the later high part is one more, where a positive low part puts the step above the cap
+  function automatic logic [ElapsedWidth-1:0] cap_step(input step_t step);
+    logic [SplitLow-1:0] value;
+    value = step.low[SplitLow-1:0];
+    if (!step.high_same && !step.high_next) begin
+      return step.high_behind ? '0 : ElapsedCap;
+    end else if (step.high_same && (step.low[SplitLow] || value == '0)) begin
+      return '0;
+    end else if ((step.high_next && !step.low[SplitLow]) || value >= SplitLow'(ElapsedCap)) begin
+      return ElapsedCap;
+    end else begin
+      return value[ElapsedWidth-1:0];
+    end
+  endfunction
+
   // Init engine, clears the account rates and levels
   localparam int unsigned AccountAddrWidth = AccountWidth;
   localparam logic [AccountAddrWidth-1:0] LastAccount = AccountAddrWidth'(AccountCount - 1);
@@ -237,14 +287,14 @@ module ptr_thr
   endfunction
 
   // Cycle 1, relations with the messages and updates ahead
-  logic [OwnerCount-1:0] same_ahead1_s1;
-  logic [OwnerCount-1:0] same_ahead2_s1;
-  logic [OwnerCount-1:0] update_now_s1;
-  logic [OwnerCount-1:0] update_ahead1_s1;
-  logic [OwnerCount-1:0] update_ahead2_s1;
-  logic [ DiffWidth-1:0] diff_ahead1_s1;
-  logic [ DiffWidth-1:0] diff_ahead2_s1;
-  logic                  snoop_s1;
+  logic  [OwnerCount-1:0] same_ahead1_s1;
+  logic  [OwnerCount-1:0] same_ahead2_s1;
+  logic  [OwnerCount-1:0] update_now_s1;
+  logic  [OwnerCount-1:0] update_ahead1_s1;
+  logic  [OwnerCount-1:0] update_ahead2_s1;
+  step_t                  step_ahead1_s1;
+  step_t                  step_ahead2_s1;
+  logic                   snoop_s1;
 
   always_comb begin
     for (int unsigned owner = 0; owner < OwnerCount; owner++) begin
@@ -258,8 +308,8 @@ module ptr_thr
     end
   end
 
-  assign diff_ahead1_s1 = {1'b0, msg_s1.time_ns} - {1'b0, msg_s2.time_ns};
-  assign diff_ahead2_s1 = {1'b0, msg_s1.time_ns} - {1'b0, msg_s3.time_ns};
+  assign step_ahead1_s1 = time_step(msg_s1.time_ns, msg_s2.time_ns);
+  assign step_ahead2_s1 = time_step(msg_s1.time_ns, msg_s3.time_ns);
   assign snoop_s1 = result_valid_q
       && (result_account_q == msg_s1.owner_id[OwnerAccount][AccountAddrWidth-1:0]);
 
@@ -273,8 +323,8 @@ module ptr_thr
   logic   [OwnerCount-1:0] update_now_s2;
   logic   [OwnerCount-1:0] update_ahead1_s2;
   logic   [OwnerCount-1:0] update_ahead2_s2;
-  logic   [ DiffWidth-1:0] diff_ahead1_s2;
-  logic   [ DiffWidth-1:0] diff_ahead2_s2;
+  step_t                   step_ahead1_s2;
+  step_t                   step_ahead2_s2;
   logic                    snoop_valid_s2;
   state_t                  snoop_state_s2;
   rate_t                   session_rate_s2;
@@ -298,8 +348,8 @@ module ptr_thr
   end
 
   always_ff @(posedge clk_i) begin
-    diff_ahead1_s2  <= diff_ahead1_s1;
-    diff_ahead2_s2  <= diff_ahead2_s1;
+    step_ahead1_s2  <= step_ahead1_s1;
+    step_ahead2_s2  <= step_ahead2_s1;
     snoop_state_s2  <= result_state_q;
     session_rate_s2 <= session_rate_s1;
   end
@@ -357,7 +407,7 @@ module ptr_thr
       elapsed_ahead = '0;
       last = stored_last;
       if (ahead2_counts) begin
-        elapsed_ahead = cap_elapsed(diff_ahead2_s2);
+        elapsed_ahead = cap_step(step_ahead2_s2);
         if (elapsed_ahead < elapsed) begin
           elapsed = elapsed_ahead;
         end
@@ -366,7 +416,7 @@ module ptr_thr
         end
       end
       if (ahead1_counts) begin
-        elapsed_ahead = cap_elapsed(diff_ahead1_s2);
+        elapsed_ahead = cap_step(step_ahead1_s2);
         if (elapsed_ahead < elapsed) begin
           elapsed = elapsed_ahead;
         end

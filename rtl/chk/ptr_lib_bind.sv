@@ -4,6 +4,11 @@ bind ptr_fifo ptr_fifo_chk #(
     .Depth(Depth)
 ) u_ptr_fifo_chk (.*);
 
+bind ptr_fifo_out ptr_fifo_chk #(
+    .Width(Width),
+    .Depth(Depth)
+) u_ptr_fifo_chk (.*);
+
 bind ptr_ram_nr1w ptr_ram_nr1w_chk #(
     .Depth    (Depth),
     .Width    (Width),

@@ -11,6 +11,7 @@ module ptr_aud
 (
     input logic clk_i,
     input logic rst_ni,
+    input logic rst_pin_ni,
 
     // Records from the decision unit, one per message at its end
     input logic                                       dec_aud_valid_i,
@@ -51,7 +52,6 @@ module ptr_aud
     output logic [AuditDataWidth/8-1:0] aud_wstrb_o,
     output logic                        aud_wlast_o,
     input  logic                        aud_bvalid_i,
-    output logic                        aud_bready_o,
     input  logic [                 1:0] aud_bresp_i
 );
 
@@ -155,9 +155,12 @@ module ptr_aud
   // arithmetic off the path into the queues. A tail that moves only adds room, so a tail one
   // cycle old is safe. The size write reaches us straight from the bus decode, so the room
   // ignores it and no record starts in the cycle after it.
+  //
+  // We keep the free bytes less one, (tail - write - 1) mod size, which is the size less 16 and
+  // less the bytes in use plus 15. A record of n bytes then fits when n + 15 is at most that.
   logic [ OffsetWidth-1:0] write_d;
-  logic [   OffsetWidth:0] room_d;
-  logic [   OffsetWidth:0] room_q;
+  logic [ OffsetWidth-1:0] room_d;
+  logic [ OffsetWidth-1:0] room_q;
   logic                    ring_valid_q;
   logic                    size_write_q;
   logic                    fits;
@@ -174,8 +177,8 @@ module ptr_aud
     end
   end
 
-  assign fits = ring_valid_q && !room_q[OffsetWidth]
-      && ((OffsetWidth + 1)'(record_beats) << BeatShift) <= room_q;
+  assign fits = ring_valid_q
+      && ((OffsetWidth'(record_beats) << BeatShift) | OffsetWidth'(BeatBytes - 1)) <= room_q;
 
   // Beat addresses and burst starts of the head record
   logic [AuditRecordBeats-1:0][   OffsetWidth-1:0] beat_offset;
@@ -279,12 +282,15 @@ module ptr_aud
   logic     [$clog2(AddressDepth+1)-1:0] address_level;
   logic     [   $clog2(DataDepth+1)-1:0] data_level;
 
-  ptr_fifo #(
+  // The port side of both queues is registered, and cleared from the reset pin on, so the valids
+  // are low from the assertion of the reset
+  ptr_fifo_out #(
       .Width($bits(address_t)),
       .Depth(AddressDepth)
   ) u_address_fifo (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_pin_ni),
+      .clear_i     (!rst_ni),
       .push_valid_i(address_push),
       .push_ready_o(address_ready),
       .push_data_i (address_entry),
@@ -294,12 +300,13 @@ module ptr_aud
       .level_o     (address_level)
   );
 
-  ptr_fifo #(
+  ptr_fifo_out #(
       .Width($bits(data_t)),
       .Depth(DataDepth)
   ) u_data_fifo (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_pin_ni),
+      .clear_i     (!rst_ni),
       .push_valid_i(data_push),
       .push_ready_o(data_ready),
       .push_data_i (data_entry),
@@ -319,10 +326,12 @@ module ptr_aud
   assign aud_wvalid_o  = data_valid;
   assign aud_wdata_o   = data_head.data;
   assign aud_wstrb_o   = '1;
-  // The data queue's payload is not reset, so last is held low without data
-  assign aud_wlast_o   = data_valid && data_head.last;
+  // The head register is reset and keeps its last entry when the queue runs empty, so last is
+  // known but may stay high after the burst has gone
+  assign aud_wlast_o   = data_head.last;
 
-  // Responses. A response that matches no burst is left from before a reset and is ignored.
+  // Responses. A response that matches no burst is left from before a reset and is ignored. The
+  // top level drives bready high whenever the internal reset is not asserted.
   response_t                               response_head;
   logic                                    response_valid;
   logic                                    response_pop;
@@ -331,7 +340,6 @@ module ptr_aud
   logic                                    record_error_d;
   logic      [$clog2(ResponseDepth+1)-1:0] response_level;
 
-  assign aud_bready_o   = 1'b1;
   assign response_pop   = aud_bvalid_i && response_valid;
   assign response_bad   = aud_bresp_i != AxiRespOkay;
   assign record_error_d = record_error_q || response_bad;
@@ -390,19 +398,30 @@ module ptr_aud
     end
   end
 
-  // Room for each next write pointer, chosen last so that the choice stays off the subtract
-  function automatic logic [OffsetWidth:0] room_after(input logic [OffsetWidth-1:0] write);
-    return {1'b0, csr_aud_size_i} - (OffsetWidth + 1)'(BeatBytes)
-        - {1'b0, (write - csr_aud_tail_i) & ring_mask};
-  endfunction
+  // Room for each next write pointer, chosen last so that the choice stays off the adders. After
+  // a record the write pointer moves by its length, which the room takes from the sum with the
+  // old pointer rather than from the new pointer, so only one carry chain runs.
+  logic [OffsetWidth-1:0] room_stay;
+  logic [OffsetWidth-1:0] room_restart;
+  logic [OffsetWidth-1:0] room_record;
 
   always_comb begin
+    room_stay = (csr_aud_tail_i + ~write_q) & ring_mask;
+    room_restart = (csr_aud_tail_i + ~head_q) & ring_mask;
+    unique case (record_beats)
+      BeatCountWidth'(4):
+      room_record = (csr_aud_tail_i + ~write_q - OffsetWidth'(4 * BeatBytes)) & ring_mask;
+      BeatCountWidth'(3):
+      room_record = (csr_aud_tail_i + ~write_q - OffsetWidth'(3 * BeatBytes)) & ring_mask;
+      default: room_record = (csr_aud_tail_i + ~write_q - OffsetWidth'(2 * BeatBytes)) & ring_mask;
+    endcase
+
     if (restart) begin
-      room_d = room_after(head_q);
+      room_d = room_restart;
     end else if (emit && record_last) begin
-      room_d = room_after(response_entry.record_end);
+      room_d = room_record;
     end else begin
-      room_d = room_after(write_q);
+      room_d = room_stay;
     end
   end
 

@@ -55,11 +55,15 @@ module ptr_aud_tb;
   logic                                    wlast;
   logic                                    bvalid = 1'b0;
   logic                                    bready;
+
+  // The top level drives bready from the internal reset
+  assign bready = rst_n;
   logic [1:0]                              bresp = '0;
 
   ptr_aud u_dut (
       .clk_i                    (clk),
       .rst_ni                   (rst_n),
+      .rst_pin_ni               (rst_n),
       .dec_aud_valid_i          (rec_valid),
       .dec_aud_record_i         (rec_data),
       .csr_aud_enable_i         (enable),
@@ -92,7 +96,6 @@ module ptr_aud_tb;
       .aud_wstrb_o              (wstrb),
       .aud_wlast_o              (wlast),
       .aud_bvalid_i             (bvalid),
-      .aud_bready_o             (bready),
       .aud_bresp_i              (bresp)
   );
 
@@ -164,7 +167,6 @@ module ptr_aud_tb;
       w_queue.delete();
       b_queue.delete();
     end else begin
-      if (!bready) fail("bready low after reset");
       if (awvalid && awready) begin
         burst_t burst;
         if (awsize !== 3'd4 || awburst !== 2'b01) fail("burst is not INCR of 16-byte beats");

@@ -11,9 +11,11 @@ module ptr_dec
 (
     input logic clk_i,
     input logic rst_ni,
+    input logic rst_pin_ni,
 
     input logic     top_dec_accept_i,
     input logic     top_dec_valid_s1_i,
+    input beat_t    top_dec_beat_s5_i,
     input beat_t    top_dec_beat_s6_i,
     input verdict_t acct_dec_verdict_s6_i,
 
@@ -200,7 +202,10 @@ module ptr_dec
   logic                      head_valid;
   logic       [PosWidth-1:0] head_pos;
   logic       [PosWidth-1:0] tail_pos;
+  logic                      unused_next_valid;
+  egr_entry_t                next_entry;
   logic                      buf_empty;
+  logic                      buf_empty_next;
   logic                      buf_push;
   logic                      buf_pop;
   logic                      bypass_valid;
@@ -222,8 +227,11 @@ module ptr_dec
       .head_data_o (head_entry),
       .head_pos_o  (head_pos),
       .pop_i       (buf_pop),
+      .next_valid_o(unused_next_valid),
+      .next_data_o (next_entry),
       .tail_pos_o  (tail_pos),
-      .empty_o     (buf_empty)
+      .empty_o     (buf_empty),
+      .empty_next_o(buf_empty_next)
   );
 
   // Due boundary, every neutralize beat below due_pos has reached its due edge
@@ -286,22 +294,56 @@ module ptr_dec
   assign buf_pop = head_send && egr_tready_i;
   assign buf_push = push_now && !(bypass_valid && egr_tready_i);
 
-  // The buffer RAM is not reset, so last and user follow the head only while it is sent
+  // The valid is decided in cycle 6 from the verdict and stays logic. A held message is released
+  // at t_last + 6 and a late drop can take a beat due in the same cycle, so a registered valid
+  // would need the verdict a cycle earlier.
+  assign egr_tvalid_o = bypass_valid || head_send;
+
+  // Payload port registers, loaded with what the next cycle offers. When the buffer is empty
+  // after this edge only the bypass can send, and it sends the beat now in cycle 5, whose
+  // release ends its message and carries no rewrite. Else the head of the next cycle is the
+  // head kept or the entry behind the one popped. The RAM entries are not reset, but last and
+  // user only ever take written entries and the zero-reset beat pipeline.
+  egr_entry_t                 out_next_head;
+  egr_entry_t                 out_next;
+  logic                       out_last_q;
+  logic                       out_user_q;
+  logic       [DataWidth-1:0] out_data_q;
+  logic       [KeepWidth-1:0] out_keep_q;
+
+  assign out_next_head = (head_valid && !buf_pop) ? head_entry : next_entry;
+
   always_comb begin
-    if (bypass_valid) begin
-      egr_tvalid_o = 1'b1;
-      egr_tdata_o  = beat_entry.data;
-      egr_tkeep_o  = beat_entry.keep;
-      egr_tlast_o  = beat_entry.last;
-      egr_tuser_o  = beat_entry.user;
+    if (buf_empty_next) begin
+      out_next.held = 1'b1;
+      out_next.user = 1'b0;
+      out_next.last = top_dec_beat_s5_i.last;
+      out_next.keep = top_dec_beat_s5_i.keep;
+      out_next.data = top_dec_beat_s5_i.data;
     end else begin
-      egr_tvalid_o = head_send;
-      egr_tdata_o  = head_entry.data;
-      egr_tkeep_o  = head_entry.keep;
-      egr_tlast_o  = head_send && head_entry.last;
-      egr_tuser_o  = head_send && head_entry.user;
+      out_next = out_next_head;
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_last_q <= 1'b0;
+      out_user_q <= 1'b0;
+    end else begin
+      out_last_q <= out_next.last;
+      out_user_q <= out_next.user;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    out_data_q <= out_next.data;
+    out_keep_q <= out_next.keep;
+  end
+
+  assign egr_tdata_o = out_data_q;
+  assign egr_tkeep_o = out_keep_q;
+  assign egr_tlast_o = out_last_q;
+  assign egr_tuser_o = out_user_q;
 
   // Message state update
   logic entry_rejected_d;
@@ -454,6 +496,7 @@ module ptr_dec
   ) u_ntc (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .rst_pin_ni      (rst_pin_ni),
       .dec_ntc_clear_i (state_beat && beat.first),
       .dec_ntc_write_i (judged ? lane_reject : '0),
       .dec_ntc_index_i (beat.entry_index),
@@ -534,6 +577,15 @@ module ptr_dec
 
   // The tag and beat index serve other units, and the verdict valid mirrors the beat's
   logic unused_fields;
-  assign unused_fields = ^{verdict.valid, beat.index, beat.msg.tag};
+  assign unused_fields = ^{
+    verdict.valid,
+    beat.index,
+    beat.msg.tag,
+    unused_next_valid,
+    next_entry.held,
+    head_entry.held,
+    out_next.held,
+    top_dec_beat_s5_i
+  };
 
 endmodule

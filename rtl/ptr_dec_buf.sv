@@ -26,8 +26,14 @@ module ptr_dec_buf #(
     output logic [PosWidth-1:0] head_pos_o,
     input  logic                pop_i,
 
+    // The entry that will follow the head after this edge, or be the head of an empty front,
+    // leaving out a cut in the same cycle
+    output logic             next_valid_o,
+    output logic [Width-1:0] next_data_o,
+
     output logic [PosWidth-1:0] tail_pos_o,
-    output logic                empty_o
+    output logic                empty_o,
+    output logic                empty_next_o
 );
 
   localparam int unsigned BankDepth = Depth / 2;
@@ -211,10 +217,31 @@ module ptr_dec_buf #(
     end
   end
 
+  // Next entry. Writes into the front go behind every entry it keeps, so the second entry
+  // stays where it is, and a front of one or none takes the landing entry before the direct one.
+  logic [FrontIndexWidth-1:0] second_slot;
+  logic [          Width-1:0] arrival_data;
+
+  assign second_slot = front_first_q + FrontIndexWidth'(1);
+
+  always_comb begin
+    if (land) begin
+      arrival_data = bank_rdata[read_bank_q];
+    end else if (direct) begin
+      arrival_data = push_data_i;
+    end else begin
+      arrival_data = queue_data_q[0];
+    end
+  end
+
+  assign next_valid_o = (32'(front_count_q) >= 2) || land || direct || move;
+  assign next_data_o = (32'(front_count_q) >= 2) ? front_data_q[second_slot] : arrival_data;
+
   assign head_valid_o = front_count_q != '0;
   assign head_data_o = front_data_q[front_first_q];
   assign head_pos_o = head_pos_q;
   assign tail_pos_o = tail_pos_q;
   assign empty_o = tail_pos_q == head_pos_q;
+  assign empty_next_o = tail_pos_d == head_pos_d;
 
 endmodule

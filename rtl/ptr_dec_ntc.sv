@@ -4,7 +4,7 @@
 // the thirteen codes 0x10 to 0x1c. When the message ends its header word, its nibbles and the
 // number of entries judged go into a notice buffer that puts a pushed notice at its head in
 // the next cycle, so a notice can leave at t_last + 7. The formatter cuts the head notice into
-// beats. After the header word comes one byte string, the bitmap bytes and then one reason
+// beats one cycle ahead, into registers that drive the ports. After the header word comes one byte string, the bitmap bytes and then one reason
 // byte per entry judged, so each word is a bitmap word ORed with a window of two reason words
 // shifted by the bitmap length.
 module ptr_dec_ntc
@@ -16,6 +16,7 @@ module ptr_dec_ntc
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic rst_pin_ni,
 
     input logic                                                  dec_ntc_clear_i,
     input logic           [  LaneCount-1:0]                      dec_ntc_write_i,
@@ -85,6 +86,9 @@ module ptr_dec_ntc
   logic        [$clog2(Depth):0] unused_head_pos;
   logic        [$clog2(Depth):0] unused_tail_pos;
   logic                          unused_empty;
+  logic                          unused_empty_next;
+  logic                          next_valid;
+  notice_rec_t                   next_rec;
 
   assign push_rec.judged  = dec_ntc_judged_i;
   assign push_rec.nibbles = nibbles_d;
@@ -104,35 +108,15 @@ module ptr_dec_ntc
       .head_data_o (head_rec),
       .head_pos_o  (unused_head_pos),
       .pop_i       (head_pop),
+      .next_valid_o(next_valid),
+      .next_data_o (next_rec),
       .tail_pos_o  (unused_tail_pos),
-      .empty_o     (unused_empty)
+      .empty_o     (unused_empty),
+      .empty_next_o(unused_empty_next)
   );
 
-  // Bitmap and reason words of the head notice. Entries past the judged ones hold no nibble,
-  // so their bits and bytes are already zero.
-  logic [BitmapWords-1:0][LaneWidth-1:0] bitmap_words;
-  logic [ReasonWords-1:0][LaneBytes*NibbleWidth-1:0] reason_words;
-  logic [OffsetWidth-1:0] bitmap_bytes;
-  logic [OffsetWidth-1:0] string_bytes;
-  logic [WordWidth-1:0] word_count;
-  logic [WordWidth-1:0] last_beat;
-
-  always_comb begin
-    for (int entry = 0; entry < MaxEntries; entry++) begin
-      bitmap_words[entry/LaneWidth][entry%LaneWidth] = head_rec.nibbles[entry] != '0;
-      reason_words[entry/LaneBytes][(entry%LaneBytes)*NibbleWidth+:NibbleWidth] =
-          head_rec.nibbles[entry];
-    end
-  end
-
-  assign bitmap_bytes = (OffsetWidth'(head_rec.judged) + OffsetWidth'(7)) >> 3;
-  assign string_bytes = bitmap_bytes + OffsetWidth'(head_rec.judged);
-  assign word_count = WordWidth'(1)
-      + WordWidth'((string_bytes + OffsetWidth'(LaneBytes - 1)) >> ByteShift);
-  assign last_beat = (word_count - WordWidth'(1)) >> LaneShift;
-
-  // One word of the byte string. Byte s is bitmap byte s below the bitmap length and reason
-  // byte s minus that length above it.
+  // One byte string word. Byte s is bitmap byte s below the bitmap length and reason byte s
+  // minus that length above it.
   function automatic logic [LaneWidth-1:0] string_word(
       input logic [WordWidth-1:0] index, input logic [OffsetWidth-1:0] shift,
       input logic [BitmapWords-1:0][LaneWidth-1:0] bitmap,
@@ -172,42 +156,111 @@ module ptr_dec_ntc
     return word;
   endfunction
 
-  // Beat formatter
-  logic [WordWidth-1:0] beat_q;
+  typedef struct packed {
+    logic last;
+    logic [NoticeWidth/8-1:0] keep;
+    logic [NoticeWidth-1:0] data;
+  } notice_beat_t;
 
-  always_comb begin
+  // Beat number beat of a notice. Entries past the judged ones hold no nibble, so their bits and
+  // bytes are already zero.
+  function automatic notice_beat_t format_beat(input notice_rec_t rec,
+                                               input logic [WordWidth-1:0] beat);
+    notice_beat_t out;
+    logic [BitmapWords-1:0][LaneWidth-1:0] bitmap_words;
+    logic [ReasonWords-1:0][LaneBytes*NibbleWidth-1:0] reason_words;
+    logic [OffsetWidth-1:0] bitmap_bytes;
+    logic [OffsetWidth-1:0] string_bytes;
+    logic [WordWidth-1:0] word_count;
+    for (int entry = 0; entry < MaxEntries; entry++) begin
+      bitmap_words[entry/LaneWidth][entry%LaneWidth] = rec.nibbles[entry] != '0;
+      reason_words[entry/LaneBytes][(entry%LaneBytes)*NibbleWidth+:NibbleWidth] =
+          rec.nibbles[entry];
+    end
+    bitmap_bytes = (OffsetWidth'(rec.judged) + OffsetWidth'(7)) >> 3;
+    string_bytes = bitmap_bytes + OffsetWidth'(rec.judged);
+    word_count = WordWidth'(1)
+        + WordWidth'((string_bytes + OffsetWidth'(LaneBytes - 1)) >> ByteShift);
     for (int lane = 0; lane < LaneCount; lane++) begin
       logic [WordWidth-1:0] word;
-      word = (beat_q << LaneShift) | WordWidth'(lane);
+      word = (beat << LaneShift) | WordWidth'(lane);
       if (word == '0) begin
-        ntc_tdata_o[lane*LaneWidth+:LaneWidth] = head_rec.header;
+        out.data[lane*LaneWidth+:LaneWidth] = rec.header;
       end else if (word < word_count) begin
-        ntc_tdata_o[lane*LaneWidth+:LaneWidth] =
+        out.data[lane*LaneWidth+:LaneWidth] =
             string_word(word - WordWidth'(1), bitmap_bytes, bitmap_words, reason_words);
       end else begin
-        ntc_tdata_o[lane*LaneWidth+:LaneWidth] = '0;
+        out.data[lane*LaneWidth+:LaneWidth] = '0;
       end
-      ntc_tkeep_o[lane*LaneBytes+:LaneBytes] = {LaneBytes{word < word_count}};
+      out.keep[lane*LaneBytes+:LaneBytes] = {LaneBytes{word < word_count}};
+    end
+    out.last = beat == (word_count - WordWidth'(1)) >> LaneShift;
+    return out;
+  endfunction
+
+  // Port registers. Each holds the beat of the head notice that the next cycle offers: the same
+  // beat while it waits, the next beat of the head, or the first beat of the notice behind it.
+  // Both candidates are formatted ahead, so the ready only picks between them.
+  logic         [    WordWidth-1:0] beat_q;
+  logic                             valid_q;
+  logic                             last_q;
+  logic         [  NoticeWidth-1:0] data_q;
+  logic         [NoticeWidth/8-1:0] keep_q;
+  notice_beat_t                     head_next_beat;
+  notice_beat_t                     next_first_beat;
+  logic                             advance;
+
+  assign head_next_beat = format_beat(head_rec, beat_q + WordWidth'(1));
+  assign next_first_beat = format_beat(next_rec, '0);
+  assign advance = valid_q && ntc_tready_i;
+
+  always_ff @(posedge clk_i or negedge rst_pin_ni) begin
+    if (!rst_pin_ni) begin
+      valid_q <= 1'b0;
+      last_q  <= 1'b0;
+    end else if (!rst_ni) begin
+      valid_q <= 1'b0;
+      last_q  <= 1'b0;
+    end else if (!valid_q || advance) begin
+      if (valid_q && !last_q) begin
+        last_q <= head_next_beat.last;
+      end else begin
+        valid_q <= next_valid;
+        last_q  <= next_valid && next_first_beat.last;
+      end
     end
   end
 
-  assign ntc_tvalid_o = head_valid;
-  // The queue's records are not reset, so last is held low without a notice
-  assign ntc_tlast_o = head_valid && beat_q == last_beat;
-  assign head_pop = head_valid && ntc_tready_i && ntc_tlast_o;
+  always_ff @(posedge clk_i) begin
+    if (!valid_q || advance) begin
+      if (valid_q && !last_q) begin
+        data_q <= head_next_beat.data;
+        keep_q <= head_next_beat.keep;
+      end else begin
+        data_q <= next_first_beat.data;
+        keep_q <= next_first_beat.keep;
+      end
+    end
+  end
+
+  assign ntc_tvalid_o = valid_q;
+  assign ntc_tdata_o = data_q;
+  assign ntc_tkeep_o = keep_q;
+  assign ntc_tlast_o = last_q;
+  assign head_pop = advance && last_q;
   assign ntc_dec_done_o = head_pop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_q <= '0;
-    end else if (head_valid && ntc_tready_i) begin
-      beat_q <= ntc_tlast_o ? '0 : beat_q + WordWidth'(1);
+    end else if (advance) begin
+      beat_q <= last_q ? '0 : beat_q + WordWidth'(1);
     end
   end
 
   logic unused_reason_high;
   always_comb begin
-    unused_reason_high = ^{unused_head_pos, unused_tail_pos, unused_empty};
+    unused_reason_high = ^{unused_head_pos, unused_tail_pos, unused_empty, unused_empty_next, head_valid};
     for (int lane = 0; lane < LaneCount; lane++) begin
       unused_reason_high ^= ^dec_ntc_reason_i[lane][7:4];
     end

@@ -11,6 +11,7 @@ module ptr_ing
 (
     input logic clk_i,
     input logic rst_ni,
+    input logic rst_pin_ni,
 
     input  logic                 ing_tvalid_i,
     output logic                 ing_tready_o,
@@ -354,11 +355,20 @@ module ptr_ing
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ready_q <= 1'b0;
       inject_slot_q <= 1'b0;
     end else begin
-      ready_q <= top_ing_init_done_i && !top_ing_hold_i && !inject_slot_d;
       inject_slot_q <= inject_slot_d;
+    end
+  end
+
+  // The ready drives the port, so it is cleared by the reset pin at once and held clear until
+  // the internal reset ends. The units reach their reset only at the first edge when the
+  // synchronizer starts out asserted, and the port must be low before that edge.
+  always_ff @(posedge clk_i or negedge rst_pin_ni) begin
+    if (!rst_pin_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= rst_ni && top_ing_init_done_i && !top_ing_hold_i && !inject_slot_d;
     end
   end
 

@@ -92,6 +92,14 @@ module ptr_top
       .rst_sync_no(rst_n)
   );
 
+  // Audit write responses are taken exactly while the internal reset is not asserted. A
+  // synchronizer of its own gives the port that value from a flop, off the reset tree.
+  ptr_rst_sync u_bready_sync (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .rst_sync_no(aud_bready_o)
+  );
+
   ptr_sync u_kill_sync (
       .clk_i (clk_i),
       .rst_ni(rst_n),
@@ -102,6 +110,7 @@ module ptr_top
   // Unit interconnect
   beat_t                                                ing_beat_s1;
   beat_t                                                top_beat_s4;
+  beat_t                                                top_beat_s5;
   beat_t                                                top_beat_s6;
   update_t                                              ing_update_s1;
   logic                                                 ing_csr_update_pop;
@@ -152,7 +161,6 @@ module ptr_top
   logic                                                 ord_xrp_unknown;
   logic                                                 xrp_stat_reports_in;
   logic                                                 xrp_stat_reports_unknown;
-  logic                                                 rpt_tready;
   logic                                                 slot_stat_report_unknown;
   logic                                                 csr_slot_peek_valid;
   peek_request_t                                        csr_slot_peek;
@@ -168,9 +176,6 @@ module ptr_top
   logic         [  CsrDataWidth-1:0]                    aud_csr_head;
   logic         [  CsrDataWidth-1:0]                    aud_csr_drops;
   logic                                                 aud_csr_error;
-  logic                                                 aud_awvalid;
-  logic                                                 aud_wvalid;
-  logic                                                 aud_bready;
   logic         [  SessionCount-1:0]                    csr_ing_session_enable;
   logic         [  SessionCount-1:0]                    csr_ing_seq_resync;
   logic                                                 csr_ing_update_valid;
@@ -192,9 +197,7 @@ module ptr_top
   logic                                                 csr_bvalid;
   logic                                                 csr_arready;
   logic                                                 csr_rvalid;
-  logic                                                 ing_tready;
   logic                                                 egr_tvalid;
-  logic                                                 ntc_tvalid;
 
   assign top_init_done = ref_init_done && acct_init_done && ord_init_done && slot_init_done
       && thr_init_done;
@@ -258,8 +261,9 @@ module ptr_top
   ptr_ing u_ing (
       .clk_i                    (clk_i),
       .rst_ni                   (rst_n),
+      .rst_pin_ni               (rst_ni),
       .ing_tvalid_i             (ing_tvalid_i),
-      .ing_tready_o             (ing_tready),
+      .ing_tready_o             (ing_tready_o),
       .ing_tdata_i              (ing_tdata_i),
       .ing_tkeep_i              (ing_tkeep_i),
       .ing_tlast_i              (ing_tlast_i),
@@ -369,12 +373,23 @@ module ptr_top
 
   ptr_pipe #(
       .Width ($bits(beat_t)),
-      .Stages(StageSelect + 1 - StageSum)
-  ) u_beat_pipe_s6 (
+      .Stages(StageSelect - StageSum)
+  ) u_beat_pipe_s5 (
       .clk_i (clk_i),
       .rst_ni(rst_n),
       .en_i  (1'b1),
       .data_i(top_beat_s4),
+      .data_o(top_beat_s5)
+  );
+
+  ptr_pipe #(
+      .Width ($bits(beat_t)),
+      .Stages(1)
+  ) u_beat_pipe_s6 (
+      .clk_i (clk_i),
+      .rst_ni(rst_n),
+      .en_i  (1'b1),
+      .data_i(top_beat_s5),
       .data_o(top_beat_s6)
   );
 
@@ -382,8 +397,9 @@ module ptr_top
   ptr_xrp u_xrp (
       .clk_i                     (clk_i),
       .rst_ni                    (rst_n),
+      .rst_pin_ni                (rst_ni),
       .rpt_tvalid_i              (rpt_tvalid_i),
-      .rpt_tready_o              (rpt_tready),
+      .rpt_tready_o              (rpt_tready_o),
       .rpt_tdata_i               (rpt_tdata_i),
       .rpt_tkeep_i               (rpt_tkeep_i),
       .rpt_tlast_i               (rpt_tlast_i),
@@ -470,8 +486,10 @@ module ptr_top
   ptr_dec u_dec (
       .clk_i                (clk_i),
       .rst_ni               (rst_n),
+      .rst_pin_ni           (rst_ni),
       .top_dec_accept_i     (ing_tvalid_i && ing_tready_o),
       .top_dec_valid_s1_i   (ing_beat_s1.valid),
+      .top_dec_beat_s5_i    (top_beat_s5),
       .top_dec_beat_s6_i    (top_beat_s6),
       .acct_dec_verdict_s6_i(slot_verdict_s6),
       .egr_tvalid_o         (egr_tvalid),
@@ -480,7 +498,7 @@ module ptr_top
       .egr_tkeep_o          (egr_tkeep_o),
       .egr_tlast_o          (egr_tlast_o),
       .egr_tuser_o          (egr_tuser_o),
-      .ntc_tvalid_o         (ntc_tvalid),
+      .ntc_tvalid_o         (ntc_tvalid_o),
       .ntc_tready_i         (ntc_tready_i),
       .ntc_tdata_o          (ntc_tdata_o),
       .ntc_tkeep_o          (ntc_tkeep_o),
@@ -496,6 +514,7 @@ module ptr_top
   ptr_aud u_aud (
       .clk_i                    (clk_i),
       .rst_ni                   (rst_n),
+      .rst_pin_ni               (rst_ni),
       .dec_aud_valid_i          (dec_aud_valid),
       .dec_aud_record_i         (dec_aud_record),
       .csr_aud_enable_i         (csr_aud_enable),
@@ -514,7 +533,7 @@ module ptr_top
       .xrp_aud_reports_unknown_i(xrp_stat_reports_unknown),
       .slot_aud_report_unknown_i(slot_stat_report_unknown),
       .aud_csr_stat_o           (aud_csr_stat),
-      .aud_awvalid_o            (aud_awvalid),
+      .aud_awvalid_o            (aud_awvalid_o),
       .aud_awready_i            (aud_awready_i),
       .aud_awaddr_o             (aud_awaddr_o),
       .aud_awlen_o              (aud_awlen_o),
@@ -522,30 +541,25 @@ module ptr_top
       .aud_awburst_o            (aud_awburst_o),
       .aud_awcache_o            (aud_awcache_o),
       .aud_awprot_o             (aud_awprot_o),
-      .aud_wvalid_o             (aud_wvalid),
+      .aud_wvalid_o             (aud_wvalid_o),
       .aud_wready_i             (aud_wready_i),
       .aud_wdata_o              (aud_wdata_o),
       .aud_wstrb_o              (aud_wstrb_o),
       .aud_wlast_o              (aud_wlast_o),
       .aud_bvalid_i             (aud_bvalid_i),
-      .aud_bready_o             (aud_bready),
       .aud_bresp_i              (aud_bresp_i)
   );
 
-  // Handshake outputs are gated with the internal reset. A synchronizer that starts low in
-  // simulation never gives the units a reset edge, and the outputs must be low from the first edge.
-  assign ing_tready_o  = rst_n && ing_tready;
-  assign rpt_tready_o  = rst_n && rpt_tready;
+  // Handshake outputs that are not port registers are gated with the internal reset. A
+  // synchronizer that starts low in simulation never gives the units a reset edge, and the outputs
+  // must be low from the first edge. The other ports come from registers that the reset pin
+  // clears at once and the internal reset holds clear.
   assign egr_tvalid_o  = rst_n && egr_tvalid;
-  assign ntc_tvalid_o  = rst_n && ntc_tvalid;
   assign csr_awready_o = rst_n && csr_awready;
   assign csr_wready_o  = rst_n && csr_wready;
   assign csr_bvalid_o  = rst_n && csr_bvalid;
   assign csr_arready_o = rst_n && csr_arready;
   assign csr_rvalid_o  = rst_n && csr_rvalid;
-  assign aud_awvalid_o = rst_n && aud_awvalid;
-  assign aud_wvalid_o  = rst_n && aud_wvalid;
-  assign aud_bready_o  = rst_n && aud_bready;
 
   // Inputs without a consumer
   logic unused_ports;

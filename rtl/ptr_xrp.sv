@@ -12,6 +12,7 @@ module ptr_xrp
 (
     input logic clk_i,
     input logic rst_ni,
+    input logic rst_pin_ni,
 
     input  logic                     rpt_tvalid_i,
     output logic                     rpt_tready_o,
@@ -51,21 +52,22 @@ module ptr_xrp
     $error("ptr_xrp needs a report to fill whole beats or the low part of one");
   end
 
-  // Ready. A one-beat report leaves the cycle after it for the open-order table's read.
+  // Ready, a port register cleared by the reset pin and held clear by the internal reset. A
+  // one-beat report leaves the cycle after it for the open-order table's read.
   logic accept;
-  logic accepted_q;
+  logic ready_q;
 
-  assign accept = rpt_tvalid_i && rpt_tready_o;
+  assign accept = rpt_tvalid_i && ready_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      accepted_q <= 1'b0;
+  always_ff @(posedge clk_i or negedge rst_pin_ni) begin
+    if (!rst_pin_ni) begin
+      ready_q <= 1'b0;
     end else begin
-      accepted_q <= accept;
+      ready_q <= rst_ni && top_xrp_init_done_i && !(ReportBeats == 1 && accept);
     end
   end
 
-  assign rpt_tready_o = top_xrp_init_done_i && !(ReportBeats == 1 && accepted_q);
+  assign rpt_tready_o = ready_q;
 
   // Framing
   logic [ReportBeatWidth-1:0] beat_q;

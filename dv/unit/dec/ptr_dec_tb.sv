@@ -75,6 +75,7 @@ module ptr_dec_tb;
 
   logic accept;
   logic valid_s1;
+  beat_t beat_s5;
   beat_t beat_s6;
   verdict_t verdict_s6;
   logic egr_tvalid;
@@ -97,8 +98,10 @@ module ptr_dec_tb;
   ptr_dec u_dut (
       .clk_i                (clk),
       .rst_ni               (rst_n),
+      .rst_pin_ni           (rst_n),
       .top_dec_accept_i     (accept),
       .top_dec_valid_s1_i   (valid_s1),
+      .top_dec_beat_s5_i    (beat_s5),
       .top_dec_beat_s6_i    (beat_s6),
       .acct_dec_verdict_s6_i(verdict_s6),
       .egr_tvalid_o         (egr_tvalid),
@@ -1104,12 +1107,14 @@ module ptr_dec_tb;
     if (!rst_n || !running) begin
       accept <= 1'b0;
       valid_s1 <= 1'b0;
+      beat_s5 <= '0;
       beat_s6 <= '0;
       verdict_s6 <= '0;
       egr_tready <= 1'b0;
       ntc_tready <= 1'b0;
     end else begin
       valid_s1 <= accepted_at.exists(edge_now);
+      beat_s5 <= accepted_at.exists(edge_now - 4) ? accepted_at[edge_now-4].beat : '0;
       if (accepted_at.exists(edge_now - 5)) begin
         beat_s6 <= accepted_at[edge_now-5].beat;
         verdict_s6 <= accepted_at[edge_now-5].verdict;

@@ -52,6 +52,7 @@ module ptr_ing_tb;
   ptr_ing u_dut (
       .clk_i                    (clk),
       .rst_ni                   (rst_n),
+      .rst_pin_ni               (rst_n),
       .ing_tvalid_i             (ing_tvalid),
       .ing_tready_o             (ing_tready),
       .ing_tdata_i              (ing_tdata),

@@ -44,6 +44,7 @@ module ptr_xrp_tb;
   ptr_xrp u_dut (
       .clk_i                     (clk),
       .rst_ni                    (rst_n),
+      .rst_pin_ni                (rst_n),
       .rpt_tvalid_i              (rpt_tvalid),
       .rpt_tready_o              (rpt_tready),
       .rpt_tdata_i               (rpt_tdata),
@@ -102,6 +103,7 @@ module ptr_xrp_tb;
 
   // Model of the specification's framing and ready rule
   bit                               accepted_last = 1'b0;
+  bit                               init_done_last = 1'b0;
   int unsigned                      beat_index = 0;
   bit                               discarding = 1'b0;
   logic            [RecordBits-1:0] record;
@@ -223,6 +225,7 @@ module ptr_xrp_tb;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       accepted_last = 1'b0;
+      init_done_last = 1'b0;
       beat_index = 0;
       discarding = 1'b0;
       clear_expectations();
@@ -235,12 +238,14 @@ module ptr_xrp_tb;
       edge_count++;
       slot = edge_count % Horizon;
 
-      expect_ready = init_done && !(ReportBeats == 1 && accepted_last);
+      // The ready is a register, so it follows init done one edge late
+      expect_ready = init_done_last && !(ReportBeats == 1 && accepted_last);
       if (rpt_tready !== expect_ready) begin
         fail($sformatf("ready %b, expected %b", rpt_tready, expect_ready));
       end
       accept = rpt_tvalid && expect_ready;
       accepted_last = accept;
+      init_done_last = init_done;
 
       // Order-table request of a single-order report
       if (ord_valid !== expected[slot].request) begin

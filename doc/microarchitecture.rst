@@ -768,7 +768,8 @@ cycle work
 ===== ====================================================================
 1     RAM reads for the message's account. Rates of the session, with the
       update of the same cycle laid over. Relations with the two messages
-      ahead and with the updates in flight.
+      ahead and with the updates in flight. The time steps to them, as the
+      difference of the low 21 bits and a comparison of the high parts.
 2     Refill time and capped elapsed time. The stored time competes with the
       times of the two messages ahead when they are eligible for the same
       bucket, because they have not written it back yet. Caps
@@ -830,6 +831,55 @@ response queue until its response. A 32-byte record takes two cycles, which is
 the specified rate. An error response halts the planner, and a control write
 restarts it at the head once every response is in. The statistics counters
 sit in the audit writer, one per event, and the register file reads them.
+
+
+Port registers
+--------------
+
+Every output port of the stream and audit interfaces is driven by a register,
+with the one exception of ``egr_tvalid_o``, and synthesis may only add buffers
+between them. Each register is loaded with what the next cycle offers, worked
+out a cycle ahead from the state that feeds the port. The one exception is the
+end of init, where both readies take ``top_init_done`` a cycle late, so
+``rpt_tready_o`` rises at the same edge as ``ing_tready_o``. The register
+file's AXI4-Lite outputs are its own.
+
+================================= ========================================= =====================
+port                              register                                  reset
+================================= ========================================= =====================
+``ing_tready_o``                  ``u_ing.ready_q``                         pin, held by internal
+``rpt_tready_o``                  ``u_xrp.ready_q``                         pin, held by internal
+``egr_tdata_o``, ``egr_tkeep_o``  ``u_dec.out_data_q``, ``out_keep_q``      none
+``egr_tlast_o``, ``egr_tuser_o``  ``u_dec.out_last_q``, ``out_user_q``      internal
+``ntc_tvalid_o``, ``ntc_tlast_o`` ``u_dec.u_ntc.valid_q``, ``last_q``       pin, held by internal
+``ntc_tdata_o``, ``ntc_tkeep_o``  ``u_dec.u_ntc.data_q``, ``keep_q``        none
+``aud_aw*``                       head register of ``u_aud.u_address_fifo`` pin, held by internal
+``aud_w*``                        head register of ``u_aud.u_data_fifo``    pin, held by internal
+``aud_bready_o``                  ``u_bready_sync``                         pin
+================================= ========================================= =====================
+
+The handshake registers are cleared by ``rst_ni`` itself and held clear by the
+internal reset until it ends. A simulation that starts with the reset
+synchronizer already low never gives the units a reset edge, and the ports must
+still be low at the first edge. ``aud_bready_o`` is high exactly when the
+internal reset is not asserted, so a second synchronizer gives it that value
+from a flop of its own. The constant audit fields (``awsize``, ``awburst``,
+``awcache``, ``awprot`` and ``wstrb``) are tied.
+
+The notice formatter works one cycle ahead. It formats the next beat of the
+head notice and the first beat of the notice behind it, which the notice
+buffer offers as its next entry (the second front entry, or the one arriving
+there), and ``ntc_tready_i`` only picks between them and the beat held. The
+egress payload register takes the beat in cycle 5 when the egress buffer will
+be empty after the edge, because only a released one-beat message can leave
+then, and else the head kept or the entry behind the one popped.
+
+``egr_tvalid_o`` stays logic after the decision registers, gated with the
+internal reset. A reject-mode message is released at ``t_last + 6`` on the
+verdict of its last beat, which includes the headroom loop's result of cycle
+5, and a late drop at ``t_b − t_first = 6`` takes the first beat in the cycle
+it is due. A registered valid would need that verdict in cycle 5, with the
+release logic after the headroom loop, or an M of 7.
 
 
 Open orders and reports

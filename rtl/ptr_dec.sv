@@ -203,6 +203,7 @@ module ptr_dec
   logic       [PosWidth-1:0] head_pos;
   logic       [PosWidth-1:0] tail_pos;
   logic                      unused_next_valid;
+  logic                      next_from_push;
   egr_entry_t                next_entry;
   logic                      buf_empty;
   logic                      buf_empty_next;
@@ -217,21 +218,22 @@ module ptr_dec
       .Width($bits(egr_entry_t)),
       .Depth(EgressDepth)
   ) u_egress_buf (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_i      (buf_push),
-      .push_data_i (beat_entry),
-      .cut_i       (cut_now),
-      .cut_pos_i   (start_pos_q),
-      .head_valid_o(head_valid),
-      .head_data_o (head_entry),
-      .head_pos_o  (head_pos),
-      .pop_i       (buf_pop),
-      .next_valid_o(unused_next_valid),
-      .next_data_o (next_entry),
-      .tail_pos_o  (tail_pos),
-      .empty_o     (buf_empty),
-      .empty_next_o(buf_empty_next)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .push_i          (buf_push),
+      .push_data_i     (beat_entry),
+      .cut_i           (cut_now),
+      .cut_pos_i       (start_pos_q),
+      .head_valid_o    (head_valid),
+      .head_data_o     (head_entry),
+      .head_pos_o      (head_pos),
+      .pop_i           (buf_pop),
+      .next_valid_o    (unused_next_valid),
+      .next_from_push_o(next_from_push),
+      .next_data_o     (next_entry),
+      .tail_pos_o      (tail_pos),
+      .empty_o         (buf_empty),
+      .empty_next_o    (buf_empty_next)
   );
 
   // Due boundary, every neutralize beat below due_pos has reached its due edge
@@ -302,27 +304,39 @@ module ptr_dec
   // Payload port registers, loaded with what the next cycle offers. When the buffer is empty
   // after this edge only the bypass can send, and it sends the beat now in cycle 5, whose
   // release ends its message and carries no rewrite. Else the head of the next cycle is the
-  // head kept or the entry behind the one popped. The RAM entries are not reset, but last and
-  // user only ever take written entries and the zero-reset beat pipeline.
-  egr_entry_t                 out_next_head;
+  // head kept, or the entry behind the one popped, which may be this cycle's push. The push
+  // comes last in the choice, as its rewrite waits for the verdict. The RAM entries are not
+  // reset, but last and user only ever take written entries and the zero-reset beat pipeline.
+  egr_entry_t                 bypass_next;
+  egr_entry_t                 out_stored;
   egr_entry_t                 out_next;
+  logic                       head_kept;
+  logic                       out_from_push;
   logic                       out_last_q;
   logic                       out_user_q;
   logic       [DataWidth-1:0] out_data_q;
   logic       [KeepWidth-1:0] out_keep_q;
 
-  assign out_next_head = (head_valid && !buf_pop) ? head_entry : next_entry;
+  always_comb begin
+    bypass_next.held = 1'b1;
+    bypass_next.user = 1'b0;
+    bypass_next.last = top_dec_beat_s5_i.last;
+    bypass_next.keep = top_dec_beat_s5_i.keep;
+    bypass_next.data = top_dec_beat_s5_i.data;
+  end
+
+  assign head_kept = head_valid && !buf_pop;
+  assign out_from_push = !buf_empty_next && !head_kept && next_from_push;
 
   always_comb begin
     if (buf_empty_next) begin
-      out_next.held = 1'b1;
-      out_next.user = 1'b0;
-      out_next.last = top_dec_beat_s5_i.last;
-      out_next.keep = top_dec_beat_s5_i.keep;
-      out_next.data = top_dec_beat_s5_i.data;
+      out_stored = bypass_next;
+    end else if (head_kept) begin
+      out_stored = head_entry;
     end else begin
-      out_next = out_next_head;
+      out_stored = next_entry;
     end
+    out_next = out_from_push ? beat_entry : out_stored;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -29,6 +29,7 @@ module ptr_dec_buf #(
     // The entry that will follow the head after this edge, or be the head of an empty front,
     // leaving out a cut in the same cycle
     output logic             next_valid_o,
+    output logic             next_from_push_o,
     output logic [Width-1:0] next_data_o,
 
     output logic [PosWidth-1:0] tail_pos_o,
@@ -143,7 +144,8 @@ module ptr_dec_buf #(
     head_pos_d = head_pos_q + PosWidth'(pop_i);
     front_first_d = front_first_q + FrontIndexWidth'(pop_i);
     front_kept = front_count_q - FrontCountWidth'(pop_i);
-    land_slot = front_first_d + FrontIndexWidth'(front_kept);
+    // The first free slot does not depend on the pop, so the write decode stays off it
+    land_slot = front_first_q + FrontIndexWidth'(front_count_q);
     direct_slot = land_slot + FrontIndexWidth'(land);
     front_count_d = front_kept + FrontCountWidth'(land) + FrontCountWidth'(direct || move);
 
@@ -219,29 +221,42 @@ module ptr_dec_buf #(
 
   // Next entry. Writes into the front go behind every entry it keeps, so the second entry
   // stays where it is, and a front of one or none takes the landing entry before the direct one.
+  // When the next entry can only be this cycle's push, the user takes push_data_i itself, which
+  // keeps the push data off the selects here.
   logic [FrontIndexWidth-1:0] second_slot;
-  logic [          Width-1:0] arrival_data;
+  logic                       second_kept;
 
   assign second_slot = front_first_q + FrontIndexWidth'(1);
+  assign second_kept = 32'(front_count_q) >= 2;
+
+  assign next_valid_o = second_kept || land || direct || move;
+  assign next_from_push_o = !second_kept && !land && !move;
 
   always_comb begin
-    if (land) begin
-      arrival_data = bank_rdata[read_bank_q];
-    end else if (direct) begin
-      arrival_data = push_data_i;
+    if (second_kept) begin
+      next_data_o = front_data_q[second_slot];
+    end else if (land) begin
+      next_data_o = bank_rdata[read_bank_q];
     end else begin
-      arrival_data = queue_data_q[0];
+      next_data_o = queue_data_q[0];
     end
   end
-
-  assign next_valid_o = (32'(front_count_q) >= 2) || land || direct || move;
-  assign next_data_o = (32'(front_count_q) >= 2) ? front_data_q[second_slot] : arrival_data;
 
   assign head_valid_o = front_count_q != '0;
   assign head_data_o = front_data_q[front_first_q];
   assign head_pos_o = head_pos_q;
   assign tail_pos_o = tail_pos_q;
   assign empty_o = tail_pos_q == head_pos_q;
-  assign empty_next_o = tail_pos_d == head_pos_d;
+
+  // Empty after this edge, from flops and the late push, pop and cut alone
+  logic one_left;
+  logic cut_at_head;
+  logic cut_at_second;
+
+  assign one_left = tail_pos_q - head_pos_q == PosWidth'(1);
+  assign cut_at_head = cut_pos_i == head_pos_q;
+  assign cut_at_second = cut_pos_i == head_pos_q + PosWidth'(1);
+  assign empty_next_o = cut_i ? (pop_i ? cut_at_second : cut_at_head)
+      : (!push_i && (empty_o || (one_left && pop_i)));
 
 endmodule

@@ -88,31 +88,35 @@ module ptr_dec_ntc
   logic                          unused_empty;
   logic                          unused_empty_next;
   logic                          next_valid;
+  logic                          next_from_push;
+  notice_rec_t                   next_stored;
   notice_rec_t                   next_rec;
 
-  assign push_rec.judged  = dec_ntc_judged_i;
+  assign push_rec.judged = dec_ntc_judged_i;
   assign push_rec.nibbles = nibbles_d;
-  assign push_rec.header  = dec_ntc_header_i;
+  assign push_rec.header = dec_ntc_header_i;
+  assign next_rec = next_from_push ? push_rec : next_stored;
 
   ptr_dec_buf #(
       .Width($bits(notice_rec_t)),
       .Depth(Depth)
   ) u_notice_buf (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_i      (dec_ntc_push_i),
-      .push_data_i (push_rec),
-      .cut_i       (1'b0),
-      .cut_pos_i   ('0),
-      .head_valid_o(head_valid),
-      .head_data_o (head_rec),
-      .head_pos_o  (unused_head_pos),
-      .pop_i       (head_pop),
-      .next_valid_o(next_valid),
-      .next_data_o (next_rec),
-      .tail_pos_o  (unused_tail_pos),
-      .empty_o     (unused_empty),
-      .empty_next_o(unused_empty_next)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .push_i          (dec_ntc_push_i),
+      .push_data_i     (push_rec),
+      .cut_i           (1'b0),
+      .cut_pos_i       ('0),
+      .head_valid_o    (head_valid),
+      .head_data_o     (head_rec),
+      .head_pos_o      (unused_head_pos),
+      .pop_i           (head_pop),
+      .next_valid_o    (next_valid),
+      .next_from_push_o(next_from_push),
+      .next_data_o     (next_stored),
+      .tail_pos_o      (unused_tail_pos),
+      .empty_o         (unused_empty),
+      .empty_next_o    (unused_empty_next)
   );
 
   // One byte string word. Byte s is bitmap byte s below the bitmap length and reason byte s

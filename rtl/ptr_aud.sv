@@ -156,8 +156,8 @@ module ptr_aud
   // cycle old is safe. The size write reaches us straight from the bus decode, so the room
   // ignores it and no record starts in the cycle after it.
   //
-  // We keep the free bytes less one, (tail - write - 1) mod size, which is the size less 16 and
-  // less the bytes in use plus 15. A record of n bytes then fits when n + 15 is at most that.
+  // We keep (tail - write - 1) mod size, the free bytes less one. That is 15 more than the size
+  // less 16 and less the bytes in use, so a record of n bytes fits when n + 15 is at most it.
   logic [ OffsetWidth-1:0] write_d;
   logic [ OffsetWidth-1:0] room_d;
   logic [ OffsetWidth-1:0] room_q;

@@ -4,9 +4,9 @@
 // the thirteen codes 0x10 to 0x1c. When the message ends its header word, its nibbles and the
 // number of entries judged go into a notice buffer that puts a pushed notice at its head in
 // the next cycle, so a notice can leave at t_last + 7. The formatter cuts the head notice into
-// beats one cycle ahead, into registers that drive the ports. After the header word comes one byte string, the bitmap bytes and then one reason
-// byte per entry judged, so each word is a bitmap word ORed with a window of two reason words
-// shifted by the bitmap length.
+// beats a cycle ahead, into the port registers. After the header word comes one byte string,
+// the bitmap bytes and then one reason byte per entry judged, so each word is a bitmap word ORed
+// with a window of two reason words shifted by the bitmap length.
 module ptr_dec_ntc
   import ptr_pkg::*;
   import ptr_cfg_pkg::*;
@@ -119,8 +119,8 @@ module ptr_dec_ntc
       .empty_next_o    (unused_empty_next)
   );
 
-  // One byte string word. Byte s is bitmap byte s below the bitmap length and reason byte s
-  // minus that length above it.
+  // One word of the byte string. Byte s is bitmap byte s below the bitmap length and reason
+  // byte s minus that length above it.
   function automatic logic [LaneWidth-1:0] string_word(
       input logic [WordWidth-1:0] index, input logic [OffsetWidth-1:0] shift,
       input logic [BitmapWords-1:0][LaneWidth-1:0] bitmap,
@@ -264,7 +264,9 @@ module ptr_dec_ntc
 
   logic unused_reason_high;
   always_comb begin
-    unused_reason_high = ^{unused_head_pos, unused_tail_pos, unused_empty, unused_empty_next, head_valid};
+    unused_reason_high = ^{
+      unused_head_pos, unused_tail_pos, unused_empty, unused_empty_next, head_valid
+    };
     for (int lane = 0; lane < LaneCount; lane++) begin
       unused_reason_high ^= ^dec_ntc_reason_i[lane][7:4];
     end

@@ -71,29 +71,39 @@ module ptr_slot_quantity
     return RsnNone;
   endfunction
 
-  quantity_reasons_t [LaneCount-1:0] reason_s3;
+  // Resolve registers. The checks run in cycle 4 from these, because the
+  // settled quantities come out of the overlay of this cycle's writes late in
+  // cycle 3 and would leave no time for the adders behind them.
+  logic             [LimitWidth-1:0] long_limit_s4;
+  logic             [LimitWidth-1:0] short_limit_s4;
+  quantity_entry_t  [ LaneCount-1:0] entry_s4;
+  slot_quantity_t   [ LaneCount-1:0] settled_s4;
+  quantity_effect_t [ LaneCount-1:0] far_s4;
+  quantity_effect_t [ LaneCount-1:0] near_s4;
 
+  always_ff @(posedge clk_i) begin
+    if (slot_quantity_valid_s3_i) begin
+      long_limit_s4  <= slot_quantity_long_limit_s3_i;
+      short_limit_s4 <= slot_quantity_short_limit_s3_i;
+      entry_s4       <= slot_quantity_entry_s3_i;
+      settled_s4     <= slot_quantity_settled_s3_i;
+      far_s4         <= slot_quantity_far_s3_i;
+      near_s4        <= slot_quantity_near_s3_i;
+    end
+  end
+
+  // Checks for every outcome
   always_comb begin
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
       for (int unsigned far = 0; far < OutcomeCount; far++) begin
         for (int unsigned near = 0; near < OutcomeCount; near++) begin
           slot_quantity_t state;
-          state = apply_effect(slot_quantity_settled_s3_i[lane], slot_quantity_far_s3_i[lane], far);
-          state = apply_effect(state, slot_quantity_near_s3_i[lane], near);
-          reason_s3[lane][far][near] = check_entry(
-            state,
-            slot_quantity_entry_s3_i[lane],
-            slot_quantity_long_limit_s3_i,
-            slot_quantity_short_limit_s3_i
-          );
+          state = apply_effect(settled_s4[lane], far_s4[lane], far);
+          state = apply_effect(state, near_s4[lane], near);
+          quantity_slot_reason_s4_o[lane][far][near] =
+              check_entry(state, entry_s4[lane], long_limit_s4, short_limit_s4);
         end
       end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (slot_quantity_valid_s3_i) begin
-      quantity_slot_reason_s4_o <= reason_s3;
     end
   end
 

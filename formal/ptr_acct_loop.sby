@@ -23,9 +23,9 @@ timeout 900
 smtbmc bitwuzla
 
 [script]
-four: read_slang -D FORMAL -D NARROW -D NARROW_WIDTH=1 -D PTR_LOOP_WIDTH=8 --top ptr_acct_loop_fv ptr_cfg_pkg.sv ptr_pkg.sv ptr_slot_pkg.sv ptr_acct_loop.sv ptr_acct_loop_chk.sv ptr_acct_loop_fv.sv
-two: read_slang -D FORMAL -D NARROW -D NARROW_WIDTH=1 -D PTR_LOOP_WIDTH=8 --top ptr_acct_loop_fv ptr_cfg_pkg.sv ptr_pkg.sv ptr_slot_pkg.sv ptr_acct_loop.sv ptr_acct_loop_chk.sv ptr_acct_loop_fv.sv
-wide: read_slang -D FORMAL -D NARROW -D NARROW_WIDTH=3 -D PTR_LOOP_WIDTH=10 --top ptr_acct_loop_fv ptr_cfg_pkg.sv ptr_pkg.sv ptr_slot_pkg.sv ptr_acct_loop.sv ptr_acct_loop_chk.sv ptr_acct_loop_fv.sv
+four: read_slang -D FORMAL -D NARROW -D NARROW_WIDTH=1 -D PTR_LOOP_WIDTH=8 --top ptr_acct_loop_fv ptr_cfg_pkg.sv ptr_pkg.sv ptr_slot_pkg.sv ptr_csa.sv ptr_acct_loop.sv ptr_acct_loop_chk.sv ptr_acct_loop_fv.sv
+two: read_slang -D FORMAL -D NARROW -D NARROW_WIDTH=1 -D PTR_LOOP_WIDTH=8 --top ptr_acct_loop_fv ptr_cfg_pkg.sv ptr_pkg.sv ptr_slot_pkg.sv ptr_csa.sv ptr_acct_loop.sv ptr_acct_loop_chk.sv ptr_acct_loop_fv.sv
+wide: read_slang -D FORMAL -D NARROW -D NARROW_WIDTH=3 -D PTR_LOOP_WIDTH=10 --top ptr_acct_loop_fv ptr_cfg_pkg.sv ptr_pkg.sv ptr_slot_pkg.sv ptr_csa.sv ptr_acct_loop.sv ptr_acct_loop_chk.sv ptr_acct_loop_fv.sv
 prep -top ptr_acct_loop_fv
 
 [files]
@@ -34,6 +34,7 @@ two: cfg_two/ptr_cfg_pkg.sv
 wide: cfg_two/ptr_cfg_pkg.sv
 ../rtl/ptr_pkg.sv
 ../rtl/ptr_slot_pkg.sv
+../rtl/lib/ptr_csa.sv
 ../rtl/ptr_acct_loop.sv
 ../rtl/chk/ptr_acct_loop_chk.sv
 ptr_acct_loop_fv.sv

@@ -2,13 +2,13 @@
 //
 // The sum stage adds up, for every decision vector of a beat, the exposure
 // change up to each lane, chaining lanes that share a slot. The select stage
-// walks the lanes against headroom, loads the new headroom from the candidate
-// of the chosen vector and, for a following beat of the same account, one
-// corrected start value per lane. That beat sums its first touch of a slot
-// written by this beat against zero, because our decisions arrive too late,
-// and each lane's start value adds back only what its own and earlier lanes
-// need. A beat that the account unit squashes at select is held, so its
-// account keeps its headroom and its slots keep their values.
+// walks the lanes against registered start values and loads, for the beat
+// behind it, one corrected start value per lane from the candidate of the
+// chosen vector. That beat sums its first touch of a slot written by this
+// beat against zero, because our decisions arrive too late, and each lane's
+// start value adds back only what its own and earlier lanes need. A beat that
+// the account unit squashes at select is held, so its account keeps its
+// headroom and its slots keep their values.
 module ptr_acct_loop
   import ptr_pkg::*;
   import ptr_cfg_pkg::*;
@@ -64,6 +64,8 @@ module ptr_acct_loop
   logic [AccountWidth-1:0] sel_account_s5;
   logic sel_after_prev_s5;
   loop_value_t sel_head_s5;
+  loop_value_t [LaneCount-1:0] sel_start_s5;
+  loop_value_t sel_plain_start_s5;
   loop_value_t [CompareCount-1:0] sel_compare_s5;
   loop_value_t [VectorCount-1:0] sel_total_s5;
   logic [LaneCount-1:0] sel_judge_s5;
@@ -78,7 +80,6 @@ module ptr_acct_loop
   logic out_valid_s6;
   logic [AccountWidth-1:0] out_account_s6;
   loop_value_t out_head_s6;
-  loop_value_t [LaneCount-1:0] out_start_s6;
   vector_t out_write_s6;
   vector_t out_squash_s6;
   logic [LaneCount-1:0][NotionalWidth:0] out_after_s6;
@@ -238,9 +239,9 @@ module ptr_acct_loop
   end
 
   // Corrections for the beat in select
-  logic                                         sum_after_prev_s4;
-  logic        [LaneCount-1:0][  LaneCount-1:0] sum_reuse_s4;
-  loop_value_t [LaneCount-1:0][VectorCount-1:0] sum_correction_s4;
+  logic                                                        sum_after_prev_s4;
+  logic        [LaneCount-1:0][  LaneCount-1:0]                sum_reuse_s4;
+  loop_value_t [LaneCount-1:0][VectorCount-1:0][LaneCount-1:0] sum_correction_s4;
 
   assign sum_after_prev_s4 = sum_beat_s4.valid && sel_valid_s5
       && (sum_beat_s4.account == sel_account_s5);
@@ -260,33 +261,28 @@ module ptr_acct_loop
     end
   end
 
+  // One correction term per lane of the beat in select, left unsummed for the offsets
   always_comb begin
     for (int unsigned upto = 0; upto < LaneCount; upto++) begin
       for (int unsigned vector = 0; vector < VectorCount; vector++) begin
         vector_t outcome;
         outcome = vector_t'(vector);
-        sum_correction_s4[upto][vector] = '0;
         for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-          if (sum_reuse_s4[upto][lane] && outcome[lane]) begin
-            sum_correction_s4[upto][vector] = sum_correction_s4[upto][vector]
-                + loop_value_t'(sel_new_s5[lane]);
-          end
+          sum_correction_s4[upto][vector][lane] = (sum_reuse_s4[upto][lane] && outcome[lane]) ?
+              loop_value_t'(sel_new_s5[lane]) : '0;
         end
       end
     end
   end
 
   // A held beat in select leaves its slots as they were, so a reader adds back the old value
-  loop_value_t [LaneCount-1:0] sum_hold_correction_s4;
+  loop_value_t [LaneCount-1:0][LaneCount-1:0] sum_hold_correction_s4;
 
   always_comb begin
     for (int unsigned upto = 0; upto < LaneCount; upto++) begin
-      sum_hold_correction_s4[upto] = '0;
       for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-        if (sum_reuse_s4[upto][lane]) begin
-          sum_hold_correction_s4[upto] = sum_hold_correction_s4[upto]
-              + loop_value_t'(sel_before_s5[lane]);
-        end
+        sum_hold_correction_s4[upto][lane] = sum_reuse_s4[upto][lane] ?
+            loop_value_t'(sel_before_s5[lane]) : '0;
       end
     end
   end
@@ -403,20 +399,13 @@ module ptr_acct_loop
   assign sel_hold_s5 = |(acct_loop_squash_s5_i & sel_touch_s5);
 
   // Lane walk
-  loop_value_t [LaneCount-1:0]      sel_start_s5;
-  logic        [LaneCount-1:0][7:0] sel_entry_reason_s5;
-  logic        [LaneCount-1:0]      sel_reject_s5;
-  vector_t                          sel_write_s5;
-
-  always_comb begin
-    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-      sel_start_s5[lane] = sel_after_prev_s5 ? out_start_s6[lane] : sel_head_s5;
-    end
-  end
+  logic    [   LaneCount-1:0][7:0] sel_entry_reason_s5;
+  logic    [   LaneCount-1:0]      sel_reject_s5;
+  vector_t                         sel_write_s5;
 
   // Every compare is made at once, so the walk below only picks sign bits and the subtracts
   // stay off its chain from lane to lane
-  logic [CompareCount-1:0] sel_fit_s5;
+  logic    [CompareCount-1:0]      sel_fit_s5;
 
   always_comb begin
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
@@ -467,32 +456,110 @@ module ptr_acct_loop
 
   assign loop_acct_reject_s5_o = sel_reject_s5;
 
-  // Start headroom without corrections, for a held beat and for the charge of the beat
+  // Credits taken by the beat in select
+  loop_value_t sel_credit_amount_s5;
+  loop_value_t sel_report_amount_s5;
   loop_value_t sel_credit_s5;
-  loop_value_t sel_plain_start_s5;
-  loop_value_t sel_held_head_s5;
 
-  assign sel_credit_s5 = (credit_select ? acct_loop_credit_i.amount : '0)
-      + (report_select ? acct_loop_report_credit_i.amount : '0);
-  assign sel_plain_start_s5 = sel_after_prev_s5 ? out_head_s6 : sel_head_s5;
-  assign sel_held_head_s5 = sel_plain_start_s5 + sel_credit_s5;
+  assign sel_credit_amount_s5 = credit_select ? acct_loop_credit_i.amount : '0;
+  assign sel_report_amount_s5 = report_select ? acct_loop_report_credit_i.amount : '0;
+  assign sel_credit_s5 = sel_credit_amount_s5 + sel_report_amount_s5;
+
+  // Offsets ahead of the loop. Everything that does not depend on the start
+  // value is reduced to a carry-save pair here: the credits, minus the outcome
+  // sum of each vector, and the corrections each lane of the beat behind is
+  // owed. The credits are the last rows, because their account compare makes
+  // them the latest. The loop then adds one pair to the start value per
+  // candidate, with a single carry chain.
+  localparam int unsigned HeadRows = 4;
+  localparam int unsigned StartRows = LaneCount + 4;
+  localparam int unsigned HeldRows = LaneCount + 2;
+
+  loop_value_t [VectorCount-1:0]                  sel_head_sum_s5;
+  loop_value_t [VectorCount-1:0]                  sel_head_carry_s5;
+  loop_value_t [  LaneCount-1:0][VectorCount-1:0] sel_start_sum_s5;
+  loop_value_t [  LaneCount-1:0][VectorCount-1:0] sel_start_carry_s5;
+  loop_value_t [  LaneCount-1:0]                  sel_held_sum_s5;
+  loop_value_t [  LaneCount-1:0]                  sel_held_carry_s5;
+
+  for (genvar vector = 0; vector < VectorCount; vector++) begin : g_head_offset
+    loop_value_t [HeadRows-1:0] rows;
+
+    assign rows = {
+      sel_report_amount_s5, sel_credit_amount_s5, LoopWidth'(1), ~sel_total_s5[vector]
+    };
+
+    ptr_csa #(
+        .Width(LoopWidth),
+        .Rows (HeadRows)
+    ) u_csa (
+        .rows_i (rows),
+        .sum_o  (sel_head_sum_s5[vector]),
+        .carry_o(sel_head_carry_s5[vector])
+    );
+  end
+
+  for (genvar lane = 0; lane < LaneCount; lane++) begin : g_start_offset
+    for (genvar vector = 0; vector < VectorCount; vector++) begin : g_vector
+      loop_value_t [StartRows-1:0] rows;
+
+      assign rows = {
+        sel_report_amount_s5,
+        sel_credit_amount_s5,
+        sum_correction_s4[lane][vector],
+        LoopWidth'(1),
+        ~sel_total_s5[vector]
+      };
+
+      ptr_csa #(
+          .Width(LoopWidth),
+          .Rows (StartRows)
+      ) u_csa (
+          .rows_i (rows),
+          .sum_o  (sel_start_sum_s5[lane][vector]),
+          .carry_o(sel_start_carry_s5[lane][vector])
+      );
+    end
+
+    loop_value_t [HeldRows-1:0] held_rows;
+
+    assign held_rows = {sel_report_amount_s5, sel_credit_amount_s5, sum_hold_correction_s4[lane]};
+
+    ptr_csa #(
+        .Width(LoopWidth),
+        .Rows (HeldRows)
+    ) u_held_csa (
+        .rows_i (held_rows),
+        .sum_o  (sel_held_sum_s5[lane]),
+        .carry_o(sel_held_carry_s5[lane])
+    );
+  end
 
   // Candidates, one per decision vector. The hold is folded in ahead of the vector mux, so it
   // stays off the path from the lane walk.
+  loop_value_t                                    sel_held_head_s5;
+  loop_value_t [  LaneCount-1:0]                  sel_held_start_s5;
   loop_value_t [VectorCount-1:0]                  sel_candidate_s5;
   loop_value_t [  LaneCount-1:0][VectorCount-1:0] sel_candidate_start_s5;
 
+  assign sel_held_head_s5 = sel_plain_start_s5 + sel_credit_amount_s5 + sel_report_amount_s5;
+
   always_comb begin
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      sel_held_start_s5[lane] = sel_plain_start_s5 + sel_held_sum_s5[lane]
+          + sel_held_carry_s5[lane];
+    end
     for (int unsigned vector = 0; vector < VectorCount; vector++) begin
-      sel_candidate_s5[vector] = sel_start_s5[LaneCount-1] - sel_total_s5[vector] + sel_credit_s5;
+      sel_candidate_s5[vector] = sel_start_s5[LaneCount-1] + sel_head_sum_s5[vector]
+          + sel_head_carry_s5[vector];
       for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-        sel_candidate_start_s5[lane][vector] = sel_start_s5[LaneCount-1] - sel_total_s5[vector]
-            + sel_credit_s5 + sum_correction_s4[lane][vector];
+        sel_candidate_start_s5[lane][vector] = sel_start_s5[LaneCount-1]
+            + sel_start_sum_s5[lane][vector] + sel_start_carry_s5[lane][vector];
       end
       if (sel_hold_s5) begin
         sel_candidate_s5[vector] = sel_held_head_s5;
         for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-          sel_candidate_start_s5[lane][vector] = sel_held_head_s5 + sum_hold_correction_s4[lane];
+          sel_candidate_start_s5[lane][vector] = sel_held_start_s5[lane];
         end
       end
     end
@@ -511,9 +578,28 @@ module ptr_acct_loop
     end
   end
 
-  loop_value_t sel_next_head_s5;
+  loop_value_t                 sel_next_head_s5;
+  loop_value_t [LaneCount-1:0] sel_next_start_s5;
 
   assign sel_next_head_s5 = sel_candidate_s5[sel_write_s5];
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      sel_next_start_s5[lane] = sel_candidate_start_s5[lane][sel_write_s5];
+    end
+  end
+
+  // Start values of the beat in sum. A beat behind one of its own account
+  // starts from our candidates, any other from the stored headroom, so the
+  // choice is made ahead of the register and stays out of the loop.
+  always_ff @(posedge clk_i) begin
+    if (sum_beat_s4.valid) begin
+      for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+        sel_start_s5[lane] <= sum_after_prev_s4 ? sel_next_start_s5[lane] : sum_head_s4;
+      end
+      sel_plain_start_s5 <= sum_after_prev_s4 ? sel_next_head_s5 : sum_head_s4;
+    end
+  end
 
   logic sel_doom_s5;
   logic message_doom_q;
@@ -549,9 +635,6 @@ module ptr_acct_loop
     if (sel_valid_s5) begin
       out_account_s6 <= sel_account_s5;
       out_head_s6    <= sel_next_head_s5;
-      for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-        out_start_s6[lane] <= sel_candidate_start_s5[lane][sel_write_s5];
-      end
       out_write_s6 <= sel_write_s5;
       out_squash_s6 <= acct_loop_squash_s5_i;
       out_first_s6 <= sel_first_s5;

@@ -336,21 +336,64 @@ each outcome. The select stage walks the lanes in order. A lane is accepted
 when it passed its static checks and its own corrected headroom covers the sum
 that stops at that lane. The corrected headroom of a lane holds only the
 corrections for slots replaced by that lane or an earlier one, so a correction
-earned by a later lane can never make an earlier entry fit. Corrections and
-report credits enter in carry-save form, which keeps one carry-propagate
-subtract in the loop. Every compare of a lane against every sum that can stop
-at it is made at once (fifteen with four lanes), so the walk from lane to lane
-only picks sign bits.
+earned by a later lane can never make an earlier entry fit. Every compare of a
+lane against every sum that can stop at it is made at once (fifteen with four
+lanes), so the walk from lane to lane only picks sign bits.
+
+The loop closes within the select cycle, from the registered start values of
+the lanes back to them, and holds only what depends on its own result:
+
+============= ==================================================================
+step          work
+============= ==================================================================
+start values  One register per lane, and one for a held beat, loaded at the end
+              of the sum stage. A beat behind one of its own account takes the
+              candidates of the beat ahead, any other beat the stored headroom.
+              The choice is made ahead of the registers.
+compares      Each lane's start value less each sum that can stop at it.
+walk          Lane by lane, the compare of the prefix that the earlier lanes
+              wrote.
+candidates    The last lane's start value plus one offset per decision vector,
+              for the new headroom (16 with four lanes) and for each start value
+              of the beat behind (64).
+select        The written vector picks the new headroom and the start values.
+============= ==================================================================
+
+The offsets are summed beside the loop in the same cycle, from the outcome sums
+that the sum stage registers, the credits of the cycle and, for each lane of
+the beat behind, the corrections it is owed under the vector (the new values of
+the slots it reuses). A held beat has offsets of its own, the credits and the
+old values of those slots. Each offset is left as a carry-save pair by a tree
+of 3:2 counters (ptr_csa), with the credits as the last rows because their
+account compare comes latest, so a candidate costs one row of counters and a
+single carry chain. Note that synthesis merges chained adds into one sum built
+as a row of full adders per operand, which would pull the offsets back into
+the loop, while the counters are plain logic that it leaves in place.
+
+The worst path into the start values is now the credit's, not the loop's own.
+It runs from the select stage's valid flag through the account compare of the
+credit port, the counters, the carry chain of a candidate and the select. We
+time the loop by synthesizing ptr_acct_loop alone (large build) with an input
+delay of 250 ps and a 2,500 ps clock, so that the unit budgets at the ports do
+not hide it and synthesis is pushed to its fastest adders. By the layout
+estimate that path then takes 2.2 ns and has 38 ps of slack, where the start
+values had −257 ps before. The loop's own path, from a start value through the
+compares and the walk, takes 1.2 ns up to the select. The sum stage's outcome
+sums (into ``sel_total_s5``) are the next longest paths of the unit, at −11 ps.
 
 The long and short checks depend on the decisions of the two beats before, so
-the resolve stage computes them for every outcome of those beats on the slot,
-and the sum and select stages pick the result with the actual decisions. Each
-of those beats can have accepted its entry, rejected it or been squashed, so
-there are nine results per lane. The three differ for a quote ahead of an
-order. An accepted quote leaves its own quantities live, a rejected one in
-neutralize mode leaves zero quantities, and a squashed one leaves the slot as
-it was. For example, with a live bid of 70 and a long limit of 100, a squashed
-requote followed by a buy of 40 must still count the 70 and fail LONG.
+they are made for every outcome of those beats on the slot, and the sum and
+select stages pick the result with the actual decisions. The resolve stage
+registers the slot's settled quantities, the entry and the entries ahead, and
+ptr_slot_quantity makes the checks from those registers in the sum stage,
+because the settled quantities leave the overlay of the write stage's writes
+late in cycle 3. Each of those beats can have accepted its entry, rejected it
+or been squashed, so there are nine results per lane. The three differ for a
+quote ahead of an order. An accepted quote leaves its own quantities live, a
+rejected one in neutralize mode leaves zero quantities, and a squashed one
+leaves the slot as it was. For example, with a live bid of 70 and a long limit
+of 100, a squashed requote followed by a buy of 40 must still count the 70 and
+fail LONG.
 
 A replace gets the order it takes over from the open-order table at resolve,
 on the lane of its order entry. The old quantity comes off the open quantity of

@@ -4,8 +4,12 @@
 SIM_RUN := poppy sim --timescale 1ns/1ps {lists} --top {top} --seed {seed} {options} {plusargs}
 SIM_CHECK := poppy sim --lint-only --timescale 1ns/1ps {lists} --top {top}
 
-# Top-level tests start ptr_top from a random two-state state
-SIM_TOP_OPTIONS := --two-state=random:{seed} --two-state-module ptr_top
+# Top-level testbench, built once per build into {folder} and run from there
+# for every test and seed. Every variable without an initial value starts at
+# a value drawn from the seed, in ptr_top and in the testbench alike.
+SIM_TOP_BUILD := poppy verilate --binary --timing --assert --x-initial unique --x-assign unique \
+  --timescale 1ns/1ps {lists} --top-module {top} -Mdir {folder} -o sim
+SIM_TOP_RUN := {folder}/sim +verilator+seed+{seed} +verilator+rand+reset+2 {plusargs}
 
 # Synthesis lint with the chip rules. The SRAM models are trusted black
 # boxes, so the macros are not built as flops.

@@ -393,6 +393,11 @@ Running the tests
 scale of 1 ns / 1 ps for the files that set none, as the simulator commands
 in tools/ already give.
 
+A new test is a task ``test_<name>(ptr_env env)`` in one of the test files,
+a line ```PTR_TEST(<name>)`` in the table at the end of the test package and
+a row in the test list. The macro gives the test a runner class of its own,
+so Verilator compiles every test into a separate function.
+
 Soak test
 ---------
 

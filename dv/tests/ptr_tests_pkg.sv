@@ -1611,93 +1611,123 @@ package ptr_tests_pkg;
   `include "ptr_tests_restore_fix.svh"
   `include "ptr_tests_review.svh"
 
+  // Dispatch through a table of runners. Each test is called from a method of its own class,
+  // because Verilator inlines package tasks into their caller and a single dispatch task made
+  // one C++ function of every test, too large to compile with optimization.
+  virtual class ptr_test_runner;
+    pure virtual task run(ptr_env env);
+  endclass
+
+  ptr_test_runner runners[string];
+
+  function automatic bit add_runner(string name, ptr_test_runner runner);
+    runners[name] = runner;
+    return 1'b1;
+  endfunction
+
+  // One line a test: the runner of test_<name> and its row in the table
+`define PTR_TEST(name) \
+  class name``_runner extends ptr_test_runner; \
+    static function ptr_test_runner make(); \
+      name``_runner runner; \
+      runner = new(); \
+      return runner; \
+    endfunction \
+    virtual task run(ptr_env env); \
+      test_``name(env); \
+    endtask \
+  endclass \
+  bit name``_listed = add_runner(`"name`", name``_runner::make());
+
+  `PTR_TEST(neutralize_basic)
+  `PTR_TEST(reject_basic)
+  `PTR_TEST(lane_checks)
+  `PTR_TEST(locked_quotes)
+  `PTR_TEST(update_during_long)
+  `PTR_TEST(updates_back_to_back_quotes)
+  `PTR_TEST(egress_backpressure)
+  `PTR_TEST(framing_errors)
+  `PTR_TEST(session_sequence)
+  `PTR_TEST(reset_mid_traffic)
+  `PTR_TEST(commit_after_reset)
+  `PTR_TEST(reject_queue_behind_long)
+  `PTR_TEST(latency_full_load)
+  `PTR_TEST(mq_hot_instrument)
+  `PTR_TEST(random_traffic)
+  `PTR_TEST(same_instrument_twice)
+  `PTR_TEST(shared_slots_headroom_edge)
+  `PTR_TEST(long_limit_back_to_back_orders)
+  `PTR_TEST(reject_doom_first_last)
+  `PTR_TEST(full_set)
+  `PTR_TEST(order_entry_late)
+  `PTR_TEST(fill_during_doom)
+  `PTR_TEST(credits_during_messages)
+  `PTR_TEST(order_set_full)
+  `PTR_TEST(slot_set_full)
+  `PTR_TEST(kill_mid_message)
+  `PTR_TEST(kill_pin)
+  `PTR_TEST(watchdog_expiry)
+  `PTR_TEST(unkill)
+  `PTR_TEST(kill_during_hold)
+  `PTR_TEST(kill_during_restore)
+  `PTR_TEST(kill_reports_busy)
+  `PTR_TEST(throttle_window_boundary)
+  `PTR_TEST(throttle_session_and_account)
+  `PTR_TEST(throttle_256_entries)
+  `PTR_TEST(throttle_time_step)
+  `PTR_TEST(throttle_full_load)
+  `PTR_TEST(audit_sustained)
+  `PTR_TEST(audit_backpressure)
+  `PTR_TEST(audit_ring_wrap)
+  `PTR_TEST(audit_time_step)
+  `PTR_TEST(audit_reset_outstanding)
+  `PTR_TEST(notices_keep_pace)
+  `PTR_TEST(kill_throttle_smoke)
+  `PTR_TEST(bank_hammer)
+  `PTR_TEST(restore_bank_concentrated)
+  `PTR_TEST(write_queue_full)
+  `PTR_TEST(undo_log_full)
+  `PTR_TEST(fill_at_every_offset)
+  `PTR_TEST(multiplier_change_live_quote)
+  `PTR_TEST(slot_release)
+  `PTR_TEST(mq_hot_instrument_fills)
+  `PTR_TEST(reports_full_rate)
+  `PTR_TEST(squashed_beat_long_short)
+  `PTR_TEST(replace_takes_old_out)
+  `PTR_TEST(replace_breaks_limit)
+  `PTR_TEST(update_during_long_hot)
+  `PTR_TEST(restore_fill_window)
+  `PTR_TEST(restore_created_slot_holdings)
+  `PTR_TEST(kill_mid_message_reports)
+  `PTR_TEST(updates_consecutive_edges)
+  `PTR_TEST(side_byte_values)
+  `PTR_TEST(kill_all_scopes_full_load)
+  `PTR_TEST(hold_write_pool)
+  `PTR_TEST(hold_order_bank)
+  `PTR_TEST(hold_instrument_store)
+  `PTR_TEST(hold_kill_cancels)
+  `PTR_TEST(return_beside_update)
+  `PTR_TEST(fence_two_accounts)
+  `PTR_TEST(order_and_quote_limits)
+  `PTR_TEST(commit_queue_full)
+  `PTR_TEST(order_side_byte)
+  `PTR_TEST(soak)
+  `PTR_TEST(soak_wide)
+  `PTR_TEST(restore_reject_framing)
+  `PTR_TEST(alternating_accounts_credits)
+  `PTR_TEST(slot_release_requote)
+  `PTR_TEST(restore_bank_reports)
+  `PTR_TEST(slot_bank_hot)
+  `PTR_TEST(audit_error_response)
+  `PTR_TEST(kill_abort_edges)
+  `PTR_TEST(unkill_edges)
+  `PTR_TEST(kill_during_discard)
+
+`undef PTR_TEST
+
   task automatic run_test(string name, ptr_env env);
-    case (name)
-      "neutralize_basic": test_neutralize_basic(env);
-      "reject_basic": test_reject_basic(env);
-      "lane_checks": test_lane_checks(env);
-      "locked_quotes": test_locked_quotes(env);
-      "update_during_long": test_update_during_long(env);
-      "updates_back_to_back_quotes": test_updates_back_to_back_quotes(env);
-      "egress_backpressure": test_egress_backpressure(env);
-      "framing_errors": test_framing_errors(env);
-      "session_sequence": test_session_sequence(env);
-      "reset_mid_traffic": test_reset_mid_traffic(env);
-      "commit_after_reset": test_commit_after_reset(env);
-      "reject_queue_behind_long": test_reject_queue_behind_long(env);
-      "latency_full_load": test_latency_full_load(env);
-      "mq_hot_instrument": test_mq_hot_instrument(env);
-      "random_traffic": test_random_traffic(env);
-      "same_instrument_twice": test_same_instrument_twice(env);
-      "shared_slots_headroom_edge": test_shared_slots_headroom_edge(env);
-      "long_limit_back_to_back_orders": test_long_limit_back_to_back_orders(env);
-      "reject_doom_first_last": test_reject_doom_first_last(env);
-      "full_set": test_full_set(env);
-      "order_entry_late": test_order_entry_late(env);
-      "fill_during_doom": test_fill_during_doom(env);
-      "credits_during_messages": test_credits_during_messages(env);
-      "order_set_full": test_order_set_full(env);
-      "slot_set_full": test_slot_set_full(env);
-      "kill_mid_message": test_kill_mid_message(env);
-      "kill_pin": test_kill_pin(env);
-      "watchdog_expiry": test_watchdog_expiry(env);
-      "unkill": test_unkill(env);
-      "kill_during_hold": test_kill_during_hold(env);
-      "kill_during_restore": test_kill_during_restore(env);
-      "kill_reports_busy": test_kill_reports_busy(env);
-      "throttle_window_boundary": test_throttle_window_boundary(env);
-      "throttle_session_and_account": test_throttle_session_and_account(env);
-      "throttle_256_entries": test_throttle_256_entries(env);
-      "throttle_time_step": test_throttle_time_step(env);
-      "throttle_full_load": test_throttle_full_load(env);
-      "audit_sustained": test_audit_sustained(env);
-      "audit_backpressure": test_audit_backpressure(env);
-      "audit_ring_wrap": test_audit_ring_wrap(env);
-      "audit_time_step": test_audit_time_step(env);
-      "audit_reset_outstanding": test_audit_reset_outstanding(env);
-      "notices_keep_pace": test_notices_keep_pace(env);
-      "kill_throttle_smoke": test_kill_throttle_smoke(env);
-      "bank_hammer": test_bank_hammer(env);
-      "restore_bank_concentrated": test_restore_bank_concentrated(env);
-      "write_queue_full": test_write_queue_full(env);
-      "undo_log_full": test_undo_log_full(env);
-      "fill_at_every_offset": test_fill_at_every_offset(env);
-      "multiplier_change_live_quote": test_multiplier_change_live_quote(env);
-      "slot_release": test_slot_release(env);
-      "mq_hot_instrument_fills": test_mq_hot_instrument_fills(env);
-      "reports_full_rate": test_reports_full_rate(env);
-      "squashed_beat_long_short": test_squashed_beat_long_short(env);
-      "replace_takes_old_out": test_replace_takes_old_out(env);
-      "replace_breaks_limit": test_replace_breaks_limit(env);
-      "update_during_long_hot": test_update_during_long_hot(env);
-      "restore_fill_window": test_restore_fill_window(env);
-      "restore_created_slot_holdings": test_restore_created_slot_holdings(env);
-      "kill_mid_message_reports": test_kill_mid_message_reports(env);
-      "updates_consecutive_edges": test_updates_consecutive_edges(env);
-      "side_byte_values": test_side_byte_values(env);
-      "kill_all_scopes_full_load": test_kill_all_scopes_full_load(env);
-      "hold_write_pool": test_hold_write_pool(env);
-      "hold_order_bank": test_hold_order_bank(env);
-      "hold_instrument_store": test_hold_instrument_store(env);
-      "hold_kill_cancels": test_hold_kill_cancels(env);
-      "return_beside_update": test_return_beside_update(env);
-      "fence_two_accounts": test_fence_two_accounts(env);
-      "order_and_quote_limits": test_order_and_quote_limits(env);
-      "commit_queue_full": test_commit_queue_full(env);
-      "order_side_byte": test_order_side_byte(env);
-      "soak": test_soak(env);
-      "soak_wide": test_soak_wide(env);
-      "restore_reject_framing": test_restore_reject_framing(env);
-      "alternating_accounts_credits": test_alternating_accounts_credits(env);
-      "slot_release_requote": test_slot_release_requote(env);
-      "restore_bank_reports": test_restore_bank_reports(env);
-      "slot_bank_hot": test_slot_bank_hot(env);
-      "audit_error_response": test_audit_error_response(env);
-      "kill_abort_edges": test_kill_abort_edges(env);
-      "unkill_edges": test_unkill_edges(env);
-      "kill_during_discard": test_kill_during_discard(env);
-      default: $fatal(1, "unknown test %s", name);
-    endcase
+    if (!runners.exists(name)) $fatal(1, "unknown test %s", name);
+    runners[name].run(env);
   endtask
 
 endpackage

@@ -86,7 +86,8 @@ test:
 	@mkdir -p build/$(BUILD)/tests
 	@$(PYTHON) dv/run_tests.py --build $(BUILD) --seed $(SEED) --jobs $(JOBS) \
 	  --timeout $(TEST_TIMEOUT) $(if $(TEST),--test $(TEST)) \
-	  --sim '$(SIM_RUN)' --top-options '$(SIM_TOP_OPTIONS)' --out build/$(BUILD)/tests
+	  --sim '$(SIM_RUN)' --top-build '$(SIM_TOP_BUILD)' --top-run '$(SIM_TOP_RUN)' \
+	  --out build/$(BUILD)/tests
 
 # Synthesis lint with the chip rules, on each build and on the library alone
 elab:
@@ -116,7 +117,8 @@ mutants:
 	@mkdir -p build/mutants
 	@$(PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE) --build $(BUILD) --seed $(SEED) \
 	  --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) --out build/mutants \
-	  --sim '$(SIM_RUN)' --check '$(SIM_CHECK)' --top-options '$(SIM_TOP_OPTIONS)'
+	  --sim '$(SIM_RUN)' --check '$(SIM_CHECK)' --top-build '$(SIM_TOP_BUILD)' \
+	  --top-run '$(SIM_TOP_RUN)'
 
 mutants-draw:
 	@if [ -z "$(UNITS)" ]; then echo "mutants-draw: name the units, UNITS=\"ptr_ing ptr_lane\""; exit 1; fi
@@ -129,11 +131,13 @@ synth:
 	@$(call synth_command,$(BUILD),build/$(BUILD)/synth)
 
 # Bounded proofs: every task of every file in formal/, FORMAL_JOBS at a
-# time. A task passes only when SymbiYosys reports PASS; a failure, an error,
-# an undecided result or the time limit in its file fails the target.
+# time, or as many as the job server of a calling make gives. A task passes
+# only when SymbiYosys reports PASS; a failure, an error, an undecided result
+# or the time limit in its file fails the target.
 SBY ?= sby
 FORMAL_JOBS ?= 4
 FORMAL_PROOFS := $(basename $(notdir $(wildcard formal/*.sby)))
+FORMAL_PARALLEL = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(FORMAL_JOBS))
 
 formal:
 	@rm -rf build/formal && mkdir -p build/formal
@@ -145,8 +149,8 @@ formal:
 	  if [ -z "$$tasks" ]; then echo "formal: $$name has no tasks"; status=1; fi; \
 	  for task in $$tasks; do echo "$$name $$task"; done; \
 	done > build/formal/tasks.list; \
-	xargs -P $(FORMAL_JOBS) -L 1 sh -c 'cd formal && $(SBY) -f -d ../build/formal/$$0_$$1 \
-	  $$0.sby $$1 > ../build/formal/$$0_$$1.log 2>&1' < build/formal/tasks.list; \
+	$(MAKE) --no-print-directory $(FORMAL_PARALLEL) \
+	  $$(sed 's/^\([^ ]*\) \(.*\)$$/formal-task-\1@\2/' build/formal/tasks.list); \
 	while read -r name task; do \
 	  dir=build/formal/$${name}_$$task; \
 	  depth=$$(sed -n 's/^depth  *//p' $$dir/config.sby 2>/dev/null); \
@@ -161,6 +165,11 @@ formal:
 	echo "formal: $$(( $$(date +%s) - start )) s"; \
 	if [ $$status -ne 0 ]; then echo "formal: FAILED (logs in build/formal)"; exit 1; fi; \
 	echo "formal: every proof passed"
+
+# One task of one proof, formal-task-<file>@<task>; its log is read by formal
+formal-task-%:
+	@cd formal && $(SBY) -f -d ../build/formal/$(subst @,_,$*) $(word 1,$(subst @, ,$*)).sby \
+	  $(word 2,$(subst @, ,$*)) > ../build/formal/$(subst @,_,$*).log 2>&1 || true
 
 # Line, branch and cover-point coverage of each build, every test run by Verilator
 coverage:

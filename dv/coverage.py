@@ -22,11 +22,11 @@ MEASURED = "rtl/"
 PASS_LINE = run_tests.PASS_LINE
 TOP_KEY = "ptr_tb"
 
-# Verilator builds without optimization, because the C++ compile of the whole gate dominates
+# -O1 on the hot code built faster and ran faster than Verilator's default -Os here
 VERILATOR_OPTIONS = [
     "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
     "--timescale", "1ns/1ps", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-    "-MAKEFLAGS", "OPT_FAST=-O0", "-MAKEFLAGS", "OPT_SLOW=-O0", "-MAKEFLAGS", "OPT_GLOBAL=-O0",
+    "-MAKEFLAGS", "OPT_FAST=-O1",
 ]
 
 
@@ -191,9 +191,10 @@ def main():
         problems.append("no test to run")
 
     # One simulator per top module, each test started as soon as its simulator is built.
-    # The top-level testbench builds on half the jobs. Among the tasks that are ready, the one
-    # with the longest chain behind it (its build and its longest test, by the seconds of the
-    # last measured run) starts first.
+    # The top-level testbench builds on up to half the jobs, fewer when a job server has no
+    # more tokens free. Among the tasks that are ready, the one with the longest chain behind
+    # it (its build and its longest test, by the seconds of the last measured run) starts
+    # first.
     tops = {}
     for test in tests:
         key = TOP_KEY if test.top_level else test.name
@@ -244,9 +245,9 @@ def main():
         jobs = build_jobs if key == TOP_KEY else 1
         chain = expected(f"build:{key}") / jobs + max(expected(test.key) for test in members)
         pool.add(chain, jobs,
-                 lambda key=key, top=top, files=files, lists=lists, extra=extra, jobs=jobs:
-                 build(args, top, files, lists, extra, out / "build" / key, jobs),
-                 lambda outcome, key=key: finished(key, outcome))
+                 lambda granted, key=key, top=top, files=files, lists=lists, extra=extra:
+                 build(args, top, files, lists, extra, out / "build" / key, granted),
+                 lambda outcome, key=key: finished(key, outcome), scalable=True)
     problems += pool.run()
     print(f"built {sum(built.values())} of {len(tops)} simulators and ran {len(results)} "
           f"tests in {time.monotonic() - start:.0f} s", flush=True)

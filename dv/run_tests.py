@@ -4,6 +4,8 @@
 import argparse
 import heapq
 import os
+import re
+import select
 import shlex
 import signal
 import subprocess
@@ -148,11 +150,48 @@ def load_known(root, build, problems, listing=None):
     return known
 
 
+class JobServer:
+    """Tokens of the GNU make job server that MAKEFLAGS names (the fifo form of make 4.4). The
+    process that holds the server's implicit slot, a make recipe or CI's stage, runs one job
+    on it and takes a token from the fifo for every further job, so that every runner under
+    one server shares its limit."""
+
+    def __init__(self, path):
+        self.fd = os.open(path, os.O_RDWR | os.O_NONBLOCK)
+
+    @staticmethod
+    def from_environment():
+        match = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
+        if not match:
+            return None
+        try:
+            return JobServer(match.group(1))
+        except OSError:
+            return None
+
+    def take(self, wait):
+        """One token, or None when none came within wait seconds."""
+        ready, _, _ = select.select([self.fd], [], [], wait)
+        if not ready:
+            return None
+        try:
+            token = os.read(self.fd, 1)
+        except BlockingIOError:
+            return None
+        return token or None
+
+    def give(self, token):
+        os.write(self.fd, token)
+
+
 class Pool:
     """Runs tasks on a number of slots, the task with the highest priority first. A task can
-    take several slots (a parallel build), and its done function can add further tasks."""
+    take several slots (a parallel build), and its done function can add further tasks. Under
+    a job server every slot past the implicit one is a token of the server, and a task of
+    several slots gets what is free once it has its first, so that two pools never wait on
+    each other. A scalable task's function is given the number of slots it got."""
 
-    def __init__(self, slots):
+    def __init__(self, slots, server=None):
         self.slots = max(1, slots)
         self.free = self.slots
         self.queue = []
@@ -160,41 +199,77 @@ class Pool:
         self.running = 0
         self.errors = []
         self.condition = threading.Condition()
+        self.server = server if server is not None else JobServer.from_environment()
+        self.implicit_free = True
 
-    def add(self, priority, weight, function, done=None):
+    def add(self, priority, weight, function, done=None, scalable=False):
         with self.condition:
             self.count += 1
             weight = min(max(1, weight), self.slots)
-            heapq.heappush(self.queue, (-priority, self.count, weight, function, done))
+            heapq.heappush(self.queue, (-priority, self.count, weight, function, done, scalable))
             self.condition.notify_all()
 
-    def _work(self, weight, function, done):
+    def _take_implicit(self):
+        with self.condition:
+            if self.implicit_free:
+                self.implicit_free = False
+                return True
+            return False
+
+    def _acquire(self, weight):
+        """The implicit slot (True or False) and the tokens taken for a task of weight slots."""
+        if self.server is None:
+            return False, []
+        implicit = self._take_implicit()
+        tokens = []
+        while not implicit and not tokens:
+            token = self.server.take(0.2)
+            if token is not None:
+                tokens.append(token)
+            else:
+                implicit = self._take_implicit()
+        while len(tokens) + implicit < weight:
+            token = self.server.take(0)
+            if token is None:
+                break
+            tokens.append(token)
+        return implicit, tokens
+
+    def _work(self, weight, function, done, scalable, implicit, tokens):
         try:
-            result = function()
+            granted = len(tokens) + implicit if self.server is not None else weight
+            result = function(granted) if scalable else function()
             if done:
                 done(result)
         except Exception as error:  # noqa: BLE001, reported by run()
             with self.condition:
                 self.errors.append(f"{type(error).__name__}: {error}")
         finally:
+            for token in tokens:
+                self.server.give(token)
             with self.condition:
+                if implicit:
+                    self.implicit_free = True
                 self.free += weight
                 self.running -= 1
                 self.condition.notify_all()
 
     def run(self):
         """Returns once every task has ended, with the text of any exception a task raised."""
-        with self.condition:
-            while self.queue or self.running:
-                if self.queue and self.queue[0][2] <= self.free:
-                    _, _, weight, function, done = heapq.heappop(self.queue)
-                    self.free -= weight
-                    self.running += 1
-                    threading.Thread(target=self._work, args=(weight, function, done),
-                                     daemon=True).start()
-                else:
+        while True:
+            with self.condition:
+                while ((self.queue and self.queue[0][2] > self.free)
+                       or (not self.queue and self.running)):
                     self.condition.wait()
-        return self.errors
+                if not self.queue:
+                    return self.errors
+                _, _, weight, function, done, scalable = heapq.heappop(self.queue)
+                self.free -= weight
+                self.running += 1
+            implicit, tokens = self._acquire(weight)
+            threading.Thread(target=self._work,
+                             args=(weight, function, done, scalable, implicit, tokens),
+                             daemon=True).start()
 
 
 def read_seconds(root, simulator, build, out_dir=None):
@@ -227,7 +302,7 @@ def write_seconds(path, simulator, build, measured):
             out.write(f"{simulator} {build} {name} {measured[name]:.0f}\n")
 
 
-def command_for(test, args, template):
+def command_for(test, args, template, folder=None):
     seed = args.seed if test.seed is None else test.seed
     plusargs = f"+TEST={test.name}"
     if test.top_level and args.soak:
@@ -239,9 +314,31 @@ def command_for(test, args, template):
         "seed": str(seed),
         "options": args.top_options.format(seed=seed) if test.top_level else "",
         "plusargs": plusargs,
+        "folder": shlex.quote(str(folder)) if folder else "",
     }
     return shlex.split(template.format(**fields))
 
+
+def build_top(test, args, root, folder):
+    """Builds the top-level testbench once for every top-level test: whether it was built, its
+    seconds and its processor seconds."""
+    start = time.monotonic()
+    missing = [name for name in test.lists if not (root / name).exists()]
+    folder.mkdir(parents=True, exist_ok=True)
+    log = folder / "build.log"
+    if missing:
+        log.write_text("missing file list: " + " ".join(missing) + "\n")
+        return False, 0.0, 0.0
+    usage = {}
+    code = run_command(command_for(test, args, args.top_build, folder), root, log, args.timeout,
+                       usage=usage)
+    return code == 0, time.monotonic() - start, usage.get("cpu", 0.0)
+
+
+# A command runs on the slots the pool gave it. Without the job server in its environment,
+# the make that Verilator starts keeps to its own -j and does not take further tokens.
+CHILD_ENVIRONMENT = {name: value for name, value in os.environ.items()
+                     if name not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
 
 # Every running simulation, so that a signal takes them down too
 RUNNING = (set(), threading.Lock())
@@ -268,7 +365,7 @@ def run_command(command, cwd, log, timeout, append=False, running=RUNNING, usage
         try:
             process = subprocess.Popen(
                 command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
-                stdin=subprocess.DEVNULL, start_new_session=True)
+                stdin=subprocess.DEVNULL, start_new_session=True, env=CHILD_ENVIRONMENT)
         except OSError as error:
             out.write(f"cannot start: {error}\n")
             return 127
@@ -301,9 +398,16 @@ def run_command(command, cwd, log, timeout, append=False, running=RUNNING, usage
         return process.returncode
 
 
-def run_test(test, args, root, out_dir):
+def run_test(test, args, root, out_dir, folder=None):
+    """Runs one test, a top-level test from the build in folder when one is given."""
     log = out_dir / f"{test.log_name}.log"
     start = time.monotonic()
+    if folder is not None:
+        usage = {}
+        code = run_command(command_for(test, args, args.top_run, folder), root, log,
+                           args.timeout, usage=usage)
+        test.cpu = usage.get("cpu", 0.0)
+        return judge(test, code, log, start, args.timeout)
     missing = [name for name in test.lists if not (root / name).exists()]
     if missing:
         log.write_text("missing file list: " + " ".join(missing) + "\n")
@@ -324,11 +428,16 @@ def run_test(test, args, root, out_dir):
 
     code = run_command(command_for(test, args, args.sim), root, log, args.timeout,
                        append=args.check_build, usage=usage)
-    test.seconds = time.monotonic() - start
     test.cpu += usage.get("cpu", 0.0)
+    return judge(test, code, log, start, args.timeout)
+
+
+def judge(test, code, log, start, timeout):
+    """The test's status from the exit code and the pass line of its log."""
+    test.seconds = time.monotonic() - start
     lines = [line.strip() for line in log.read_text(errors="replace").splitlines()]
     if code is None:
-        test.status, test.detail = "timeout", f"no end within {args.timeout} s"
+        test.status, test.detail = "timeout", f"no end within {timeout} s"
     elif code != 0:
         test.status, test.detail = "fail", f"exit code {code}"
     elif PASS_LINE not in lines:
@@ -350,6 +459,12 @@ def main():
     parser.add_argument("--top-options", default="",
                         help="extra simulator options for top-level tests, with {seed}")
     parser.add_argument("--check", default="", help="compile-only command, same fields")
+    parser.add_argument("--top-build", default="",
+                        help="command that builds the top-level testbench once into {folder}, "
+                             "with {lists} {top}")
+    parser.add_argument("--top-run", default="",
+                        help="command that runs one top-level test from the build in {folder}, "
+                             "with {seed} {plusargs}")
     parser.add_argument("--root", default=".", help="tree the tests run in")
     parser.add_argument("--out", required=True, help="folder for the logs")
     parser.add_argument("--results", default="", help="write name and status per test here")
@@ -399,14 +514,41 @@ def main():
             print(f"{label:12} {test.label}{detail} [{test.seconds:.0f} s, {test.cpu:.0f} s CPU]",
                   flush=True)
 
+    # With a separate build and run, the top-level testbench is built once and every top-level
+    # test and seed runs from that build as soon as it is ready
     pool = Pool(args.jobs)
+    separate = bool(args.top_build and args.top_run)
+    top_tests = [test for test in tests if test.top_level] if separate else []
     for test in tests:
-        pool.add(seconds.get(test.key, DEFAULT_SECONDS), 1,
-                 lambda test=test: run_test(test, args, root, out_dir), report)
+        if test not in top_tests:
+            pool.add(seconds.get(test.key, DEFAULT_SECONDS), 1,
+                     lambda test=test: run_test(test, args, root, out_dir), report)
+
+    def built(outcome):
+        ok, took, cpu = outcome
+        folder = out_dir / "top_build"
+        seconds_measured["build:ptr_tb"] = cpu
+        with print_lock:
+            print(f"{'built' if ok else 'NOT BUILT':12} {TOP_MODULE} "
+                  f"[{took:.0f} s, {cpu:.0f} s CPU]", flush=True)
+        for test in top_tests:
+            if not ok:
+                test.status, test.detail = "error", f"no build, see {folder / 'build.log'}"
+                report(test)
+                continue
+            pool.add(seconds.get(test.key, DEFAULT_SECONDS), 1,
+                     lambda test=test: run_test(test, args, root, out_dir, folder), report)
+
+    seconds_measured = {}
+    if top_tests:
+        chain = max(seconds.get(test.key, DEFAULT_SECONDS) for test in top_tests)
+        pool.add(seconds.get("build:ptr_tb", DEFAULT_SECONDS) + chain, 1,
+                 lambda: build_top(top_tests[0], args, root, out_dir / "top_build"), built)
     problems += pool.run()
     if not args.test:
-        write_seconds(out_dir / SECONDS_FILE, "sim", args.build,
-                      {test.key: test.cpu for test in tests if test.status != "not run"})
+        seconds_measured.update({test.key: test.cpu for test in tests
+                                 if test.status != "not run"})
+        write_seconds(out_dir / SECONDS_FILE, "sim", args.build, seconds_measured)
 
     passed = [test for test in tests if test.status == "pass"]
     failed = [test for test in tests

@@ -44,7 +44,8 @@ def run_test(args, root, test, out_dir):
     command = [
         sys.executable, str(RUNNER.resolve()), "--build", args.build, "--seed", str(args.seed),
         "--test", test, "--jobs", "1", "--timeout", str(args.timeout), "--sim", args.sim,
-        "--check", args.check, "--top-options", args.top_options, "--root", str(root),
+        "--check", args.check, "--top-options", args.top_options, "--top-build", args.top_build,
+        "--top-run", args.top_run, "--root", str(root),
         "--out", str(out_dir), "--results", str(results),
     ]
     with open(out_dir / "runner.log", "w") as log:
@@ -103,6 +104,8 @@ def main():
     parser.add_argument("--sim", required=True)
     parser.add_argument("--check", required=True)
     parser.add_argument("--top-options", default="")
+    parser.add_argument("--top-build", default="")
+    parser.add_argument("--top-run", default="")
     parser.add_argument("--out", required=True)
     parser.add_argument("--only", default="",
                         help="comma-separated row ids to run, enabled or not")

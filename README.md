@@ -52,13 +52,24 @@ make gate BUILD=small
 
 `make test` runs every unit test and every top-level test of one build and ends
 with a line `N passed, N failed`. A test listed in `dv/tests/known_failures.list`
-is run and reported but does not fail the target. CI runs `bash .ci/run`, which
-checks the tools it needs and installs missing Debian packages, then runs lint,
-test and elab for both builds, the bounded proofs, coverage of both builds and
-the mutants. `make synth` with `TOP` synthesizes one unit alone under generic
-unit constraints. `make pnr`, `make equiv` and `make gate` run outside CI.
-Which tool runs each step, and the tool versions, are written down in
-`tools/README.rst`.
+is run and reported but does not fail the target. The top-level testbench is
+built once for each build, and every top-level test and seed runs from that
+build. `make synth` with `TOP` synthesizes one unit alone under generic unit
+constraints. Which tool runs each step, and the tool versions, are written
+down in `tools/README.rst`.
+
+CI runs `bash .ci/run`, which checks the tools it needs and installs missing
+Debian packages, then runs lint, test and elab for both builds, the bounded
+proofs, coverage of the small build and the mutants. The stages run side by
+side and share one GNU make job server with a token for each core that
+`nproc` gives, so that no more than that many jobs run at once on any machine.
+Each stage holds a token of its own, and the test, coverage and mutant runners
+and the proofs take a further token for every further job. Each stage has a
+time limit, set for eight cores and raised on fewer, and none may run past
+110 minutes from the start. The large build's coverage (`make coverage
+BUILD=large`) runs outside CI, because on two cores CI would not end within
+the hour with it. `make pnr`, `make equiv` and `make gate` run outside CI
+too.
 
 ## Features that work
 
@@ -135,7 +146,9 @@ and `doc/microarchitecture.rst`.
 | size, small | | 564,125 cells (90,851 registers, 260 macros), 0.572 mm², 0.489 mm² of it macros | `make synth BUILD=small` |
 | size, large | | 2,926 macros, 8.10 mm² of macros, computed from the elaborated design, not synthesized | see `doc/microarchitecture.rst`, "Macro tiling" |
 | line and branch coverage of `rtl/`, small | 90% each | 99.47% lines, 98.68% branches, 125 of 125 cover bins | `make coverage BUILD=small` |
-| line and branch coverage of `rtl/`, large | 90% each | 99.20% lines, 98.63% branches, 125 of 125 cover bins | `make coverage BUILD=large` |
+| line and branch coverage of `rtl/`, large | 90% each | 99.20% lines, 98.63% branches, 125 of 125 cover bins, outside CI | `make coverage BUILD=large` |
+| Verilator coverage testbench, small, processor time on a loaded machine | | built at -O1 in 862 s, `restore_fill_window` in 64 s (at -O0 with one dispatch function: 384 s and 528 s) | `make coverage BUILD=small` |
+| top-level tests from one build, small, processor time on a loaded machine | | build 8 s, all 86 top-level runs 299 s (the last figures of runs that each compiled the design add up to about 1,700 s) | `make test BUILD=small` |
 | mutants | every row killed, at most two waived | 67 killed, 1 waived (M0049), in about 5 minutes | `make mutants` |
 | bounded proofs | pass | headroom selection at depth 4 (four lanes, and two lanes with values up to 7) and 6 (two lanes), slot table forwarding at depth 6 (one lane), slot path records against serial evaluation at depth 9 (one lane) and 8 (two lanes) | `make formal` |
 | equivalence, small | every unit proved | 19 of 22 unit rows proved, `ptr_ref` without an answer in 3,600 s, `ptr_ord` and `ptr_slot_store` not reached (fails) | `make equiv BUILD=small` |
@@ -192,15 +205,9 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   It passes under the simulator of `make test`, and it is not yet traced to
   the design or the model. It is listed in
   `dv/tests/known_failures_verilator.list`, and its coverage is left out.
-- CI (`bash .ci/run`) is past its half-hour aim. It now runs the coverage
-  of each build in a lane of its own beside the other stages, and on a
-  machine shared with other work the small build's coverage alone took
-  2,363 s. The Verilator builds and the slowest tests under Verilator take
-  the time.
-- Verilator runs `restore_fill_window` about twelve times slower than the
-  simulator of `make test` (313 s against 25 s, small), and its testbench is
-  built at -O0 because the test dispatch compiles into one very large
-  function. This test sets the length of `make coverage` and of CI.
+- CI has not yet been timed on two cores with the shared job server and the
+  testbench built once. Its stage times, and whether it meets its half-hour
+  aim on eight cores and ends within the hour on two, are open.
 - The slot path proof's one-lane task runs at depth 9: since the resolve
   stage takes the whole row, depth 10 did not end within its 1,800 s limit.
   The checks that it is not vacuous were made at depth 10 before that change

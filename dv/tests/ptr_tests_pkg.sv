@@ -1626,7 +1626,7 @@ package ptr_tests_pkg;
   endfunction
 
   // One line a test: the runner of test_<name> and its row in the table
-`define PTR_TEST(name) \
+  `define PTR_TEST(name) \
   class name``_runner extends ptr_test_runner; \
     static function ptr_test_runner make(); \
       name``_runner runner; \
@@ -1723,7 +1723,7 @@ package ptr_tests_pkg;
   `PTR_TEST(unkill_edges)
   `PTR_TEST(kill_during_discard)
 
-`undef PTR_TEST
+  `undef PTR_TEST
 
   task automatic run_test(string name, ptr_env env);
     if (!runners.exists(name)) $fatal(1, "unknown test %s", name);

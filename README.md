@@ -148,7 +148,7 @@ and `doc/microarchitecture.rst`.
 | line and branch coverage of `rtl/`, small | 90% each | 99.47% lines, 98.68% branches, 125 of 125 cover bins | `make coverage BUILD=small` |
 | line and branch coverage of `rtl/`, large | 90% each | 99.20% lines, 98.63% branches, 125 of 125 cover bins, outside CI | `make coverage BUILD=large` |
 | Verilator coverage testbench, small, processor time on a loaded machine | | built at -O1 in 862 s, `restore_fill_window` in 64 s (at -O0 with one dispatch function: 384 s and 528 s) | `make coverage BUILD=small` |
-| top-level tests from one build, processor time on a loaded machine | | small: build 8 s, all 86 runs 299 s; large: build 20 s, all 84 runs 1,058 s (the last figures of runs that each compiled the design add up to about 1,700 s small and 4,000 s large) | `make test` |
+| top-level tests from one build, processor time on a loaded machine | | small: build 8 s, all 85 runs 296 s; large: build 20 s, all 84 runs 1,058 s (the last figures of runs that each compiled the design add up to about 1,700 s small and 3,700 s large) | `make test` |
 | mutants | every row killed, at most two waived | 67 killed, 1 waived (M0049), in about 5 minutes | `make mutants` |
 | bounded proofs | pass | headroom selection at depth 4 (four lanes, and two lanes with values up to 7) and 6 (two lanes), slot table forwarding at depth 6 (one lane), slot path records against serial evaluation at depth 9 (one lane) and 8 (two lanes) | `make formal` |
 | equivalence, small | every unit proved | 19 of 22 unit rows proved, `ptr_ref` without an answer in 3,600 s, `ptr_ord` and `ptr_slot_store` not reached (fails) | `make equiv BUILD=small` |

@@ -71,11 +71,16 @@ Checks made in every test
   cycle, so a lost increment shows here. Any other counter that a test reads
   at a quiet point is compared as well, except ``MSG_IN`` and ``MSG_PASSED``
   once a mass cancel has been injected (see below).
-* When the audit ring is enabled, the host takes the records from tail to head
-  and compares each with the model's record of its message, every byte
-  (the time too, and for an injected mass cancel once the testbench passes
-  the model the time of day of every edge). Once the ring is quiet,
-  ``AUDIT_DROPS`` must equal the number of model records that the ring lacks.
+* The model steps the audit record FIFO and its writer at every edge from the
+  audit port, so it knows which records are dropped (a full FIFO, too little
+  room before the tail, an error response) and where each written record
+  starts. When the audit ring is enabled, the host takes the records from
+  tail to head, and each must be the model's next written record, every byte
+  and the time too. Every burst address and length is compared with the
+  model's. While both readies stay high after a record starts, each of its
+  beats must go in its own cycle. ``AUDIT_HEAD``, ``AUDIT_DROPS`` and
+  ``AUDIT_CONTROL.error`` are compared whenever they are read after the
+  writer has been still for 8 edges, and ``AUDIT_DROPS`` again at the end.
 * ``rpt_tready_o`` is compared with the rule of the build at every edge after
   init: high in the small build, and in the large build low exactly in the
   cycle after an edge that took a report beat.
@@ -97,8 +102,10 @@ Checks made in every test
   peek start that may have been ignored. The other holds (open-order queues,
   mass cancels, restore, restore list, instrument store) are stepped the same
   way. Ready must be low in a cycle where some hold is certain and high where
-  none can apply. The egress hold, which the model bounds from above, is
-  never required, and ready may be low wherever the bound allows it.
+  none can apply. The egress path is counted from the beats taken, the beats
+  transferred and the dropped beats at their due edges. Only the beats that
+  the framer discards have no due edge, so while they could still count,
+  the hold is allowed but not required.
 * A watchdog fails the test when it runs past its cycle budget.
 
 What the model does not predict
@@ -108,43 +115,37 @@ The model is serial and judges every message exactly. It predicts ingress
 ready cycle by cycle, including every hold of the specification's section
 "Ingress ready", the restore list and its writes, the mass-cancel groups and
 the write pool with report, peek and restore traffic. Kill aborts, the
-framer's zero-keep beat, their notices and the edge at which an unkill
-reaches new messages are exact. A few cases remain where the specification
-gives a bound or a free order rather than an edge, or where the model does
-not follow it yet. The tests either stay clear of them or check them in
-their own way, and the log counts every prediction that was not exact.
+framer's zero-keep beat, their notices, the edge at which an unkill reaches
+new messages, the audit FIFO and the register counters are exact. A few
+cases remain where the specification gives a bound or a free order rather
+than an edge. The tests either stay clear of them or check them in their
+own way, and the log counts every prediction that was not exact.
 
-* Audit records are predicted per message, but which of them the gate drops
-  for a full record FIFO is not, so the model reads ``AUDIT_HEAD`` and
-  ``AUDIT_DROPS`` without comparing them, and the audit tests count the
-  records that the ring lacks instead. The specification gives the FIFO and
-  the writer's timing, so this could be modeled.
-* The audit time of an injected mass cancel is the time of day at the edge at
-  which it enters. The model knows it only when the testbench passes it the
-  time of day of every edge, which the testbench does not do yet, so that
-  field is not compared.
-* The specification does not say whether injected mass cancels count in
-  ``MSG_IN`` and ``MSG_PASSED``. Once one has been injected the model gives
-  no value for those two until the next reset.
-* A dropped beat is discarded at its due edge, but the beats discarded after
-  a framing error or a kill abort have none. The model bounds the beats held
-  in the egress path from above, so the egress hold and the pause of
-  mass-cancel injection near a full egress path are checked one way only.
-* The instrument-store hold is read at the edge that starts the cycle, and
-  the specification does not say whether before or after the changes of that
-  edge. A cycle where the two differ is not checked.
+* The beats that the framer discards (after a type or count error, from the
+  beat that shows a framing error or a kill abort up to ``tlast``, and the
+  framer's zero-keep beat of a message dropped whole) have no due edge. We
+  take them out of the egress count anywhere from the edge they are taken
+  to 28 edges later, so the egress hold and the pause of mass-cancel
+  injection are checked one way only while such beats could still count.
+  Every other beat, dropped or sent, is counted to the edge.
+* The specification leaves open how the audit master waits on
+  ``aud_awready_i`` and ``aud_wready_i`` one against the other. Under
+  backpressure, the edge at which a written record leaves the FIFO is taken
+  from its last data beat on the port, and the model's drops follow from
+  that edge. With both readies high the model requires one beat per cycle.
 * The specification gives no edge for ``STATUS``, ``KILL_STATE`` and
   ``KILL_QUERY_RESULT`` after a kill, an unkill or an update queue change, so
   they are not compared for four edges after one. ``PEEK_STATUS.busy`` is
-  compared only from 64 cycles after the start.
+  compared only from 64 cycles after the start. ``KILLS_REFUSED`` and
+  ``LIMITS_REFUSED`` are compared from four edges after the last refusal.
 * A peek started while an earlier one may still be busy may be ignored, so
   the pool check pauses for eight edges after it.
-* For a message cut by a kill abort, the specification's rule for the slot
-  table's lane reads does not say whether the beats discarded after the
-  revealing beat are read. The model reads the revealing beat and none after
-  it.
 * A direct register written while a message is open applies in a free order
-  to that message's entries.
+  to that message's entries. The model applies it at edge ``w + 2`` and logs
+  the case. ``soak`` writes direct registers only between messages.
+  ``soak_wide`` writes them during messages as well and accepts only the
+  model's order, so one of its seeds can fail there with neither side at
+  fault.
 
 Tests
 -----

@@ -1334,9 +1334,29 @@ package ptr_env_pkg;
       follow_registers();
     endtask
 
+    // Records the model dropped, or made with audit off, are passed over. The next one must be
+    // the record seen, and a search keeps the rest aligned when it is not.
+    function bit written_fate(int number);
+      return model.audit.fate.exists(number) &&
+          model.audit.fate[number] inside {ptr_model_pkg::ptr_model_audit::FatePending,
+                                           ptr_model_pkg::ptr_model_audit::FateWritten,
+                                           ptr_model_pkg::ptr_model_audit::FateComplete};
+    endfunction
+
+    function void pass_dropped();
+      while (model.exp_audit_q.size() > 0 && !written_fate(model.exp_audit_q[0].number)) begin
+        if (model.audit.fate.exists(model.exp_audit_q[0].number) &&
+            model.audit.fate[model.exp_audit_q[0].number] ==
+            ptr_model_pkg::ptr_model_audit::FateDropped)
+          passed_over++;
+        void'(model.exp_audit_q.pop_front());
+      end
+    endfunction
+
     function void check_record(bit [511:0] seen, int unsigned length, int unsigned offset);
       bit [511:0] mask;
       int found = -1;
+      pass_dropped();
       for (int i = 0; i < model.exp_audit_q.size(); i++) begin
         bit [511:0] want = model.exp_audit_q[i].data;
         if (want[143:64] == seen[143:64] && want[191:160] == seen[191:160]) begin
@@ -1348,8 +1368,12 @@ package ptr_env_pkg;
         fail($sformatf("record at offset %0d matches no message: %h", offset, seen[255:0]));
         return;
       end
-      passed_over += found;
-      repeat (found) void'(model.exp_audit_q.pop_front());
+      if (found > 0) begin
+        fail($sformatf("record at offset %0d is not the next one the model writes: %0d passed over",
+                       offset, found));
+        passed_over += found;
+        repeat (found) void'(model.exp_audit_q.pop_front());
+      end
       begin
         ptr_model_pkg::exp_audit_t want = model.exp_audit_q.pop_front();
         mask = '0;
@@ -1415,17 +1439,15 @@ package ptr_env_pkg;
         repeat (8) @(posedge dma.vif.clk);
       end
       take();
+      pass_dropped();
+      if (model.exp_audit_q.size() != 0)
+        fail($sformatf("%0d records that the model writes are not in the ring",
+                       model.exp_audit_q.size()));
       host.read(RegAuditDrops, drops);
-      if (drops != 32'(passed_over + model.exp_audit_q.size()))
-        fail($sformatf(
-             "AUDIT_DROPS %0d, but %0d records were passed over and %0d never written",
-             drops,
-             passed_over,
-             model.exp_audit_q.size()
-             ));
-      $display("[audit ring] %0d records matched, %0d dropped by the count of AUDIT_DROPS",
-               matched, drops);
-      passed_over += model.exp_audit_q.size();
+      if (drops != 32'(model.audit.drops))
+        fail($sformatf("AUDIT_DROPS %0d, the model drops %0d", drops, model.audit.drops));
+      $display("[audit ring] %0d records matched, %0d passed over, %0d dropped by the count of AUDIT_DROPS",
+               matched, passed_over, drops);
       model.exp_audit_q.delete();
     endtask
   endclass

@@ -92,9 +92,12 @@ virtual class ptr_model_control extends ptr_model_message_flow;
 
     // Mass cancels: one enters at x when some waited after x - 2 and no message was open after
     // x - 1, and a kill's cancels wait from k + 6
-    // Injection pauses with the egress path near full, which the model bounds from above only
+    // Injection pauses with the egress path near full
     if (cancel_waiting_after.exists(x - 2) && cancel_waiting_after[x-2] && !message_open() &&
-        egress_held_bound(x - 1) < longint'(EgressBeats) - 32) begin
+        egress_held_low(x - 1) < longint'(EgressBeats) - 32) begin
+      if (egress_held_bound(x - 1) >= longint'(EgressBeats) - 32) begin
+        note_unpredictable("mass cancel injection with the framer's discards near a full egress path");
+      end
       inject_mass_cancel(x);
     end
     while (kill_join_q.size() > 0 && kill_join_q[0].set_edge + KillJoinDelay <= x) begin
@@ -143,8 +146,7 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     ingress_beat_t beat;
     last_activity = e;
     last_ingress_edge = e;
-    if (!held_delta.exists(e)) held_delta[e] = 0;
-    held_delta[e]++;
+    held_change(e, 1, 1);
     framer.beat(data, keep, last);
     beat = '{edge_taken: e, data: data, keep: keep, last: last, tod: tod};
     ingress_buffer.push_back(beat);
@@ -180,6 +182,10 @@ virtual class ptr_model_control extends ptr_model_message_flow;
       certain = 1'b1;
       why = {why, " restore list"};
     end
+    if (init_seen && x >= init_edge && egress_held_low(x) >= longint'(EgressBeats) - 32) begin
+      certain = 1'b1;
+      why = {why, " egress path"};
+    end
     if (instrument_store.hold_certain(x)) begin
       certain = 1'b1;
       why = {why, " instrument store"};
@@ -198,8 +204,8 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     if (ready_at.exists(x - 64)) ready_at.delete(x - 64);
   endfunction
 
-  // Holds that the model does not time exactly: reset and init, and the egress path, whose
-  // discards it bounds from above
+  // Holds that the model does not time exactly: reset and init, and the egress path while the
+  // framer's discards may still count
   function bit other_hold_possible(longint c);
     if (!init_seen || c < init_edge) return 1'b1;
     return egress_held_bound(c) >= longint'(EgressBeats) - 32;
@@ -275,7 +281,7 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     if (addr >= RegTickThreshold0 && addr <= RegTickShift3) return 1'b1;
     if (addr >= RegStageIndex && addr <= RegUpdatesApplied) return 1'b1;
     if (addr >= RegAuditControl && addr <= RegAuditDrops) return 1'b1;
-    if (addr >= RegMsgIn && addr <= RegKillsRefused) return 1'b1;
+    if (addr >= RegMsgIn && addr <= RegFillsSaturated) return 1'b1;
     if (addr >= RegPeekAccount && addr <= RegPeekFlags) return 1'b1;
     return 1'b0;
   endfunction
@@ -362,6 +368,25 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     endcase
   endfunction
 
+  // A register as it stood before a write at edge e
+  function bit [31:0] held_before(longint e, bit [11:0] addr);
+    if (reg_write_edge.exists(int'(addr)) && reg_write_edge[int'(addr)] == e) begin
+      return reg_previous[int'(addr)];
+    end
+    return stored(addr);
+  endfunction
+
+  // The audit port at edge e, after the register writes of that edge. A start in the cycle
+  // after e compares with the tail held in the cycle before it.
+  function void audit_port(longint e, bit awvalid, bit awready, bit [63:0] awaddr, bit [7:0] awlen,
+                           bit wvalid, bit wready, bit bvalid, bit bready, bit [1:0] bresp);
+    bit [31:0] control;
+    control = held_before(e, RegAuditControl);
+    audit.edge_step(e, control[0], {reg_audit_base_high, reg_audit_base_low[31:4], 4'h0},
+                    reg_audit_size, held_before(e, RegAuditTail), awvalid, awready, awaddr,
+                    awlen, wvalid, wready, bvalid, bready, bresp);
+  endfunction
+
   function bit [1:0] csr_write(longint e, bit [11:0] addr, bit [31:0] data);
     direct_t write;
     if (!listed(addr)) return RespSlverr;
@@ -403,8 +428,21 @@ virtual class ptr_model_control extends ptr_model_message_flow;
       end
       RegHeartbeat: watchdog_start = e;
       RegPeekStart: start_peek(e);
+      RegAuditControl: begin
+        store(e, addr, data);
+        audit.control_written(e);
+      end
+      RegAuditSize: begin
+        store(e, addr, data);
+        audit.size_written(e);
+      end
       RegCommit: begin
         update_t update;
+        if (data[1:0] == KindAccount && (reg_stage_data[2][31] || reg_stage_data[3][31])) begin
+          counters[CountLimitsRefused]++;
+          limits_refused_edge = e;
+          return RespSlverr;
+        end
         if (data[1:0] == 2'd0 || update_level_edge >= UpdateQueueDepth) return RespSlverr;
         update.commit_edge = e;
         update.kind = data[1:0];
@@ -595,7 +633,20 @@ virtual class ptr_model_control extends ptr_model_message_flow;
           mask = 32'h3;
         end
       end
-      RegAuditHead, RegAuditDrops: mask = '0;
+      RegAuditControl: begin
+        data[0] = held_before(e, addr)[0];
+        mask[0] = 1'b1;
+        if (audit.error_known(e)) begin
+          data[1] = audit.error;
+          mask[1] = 1'b1;
+        end
+      end
+      RegAuditHead, RegAuditDrops: begin
+        if (audit.quiet(e)) begin
+          data = (addr == RegAuditHead) ? audit.head : 32'(audit.drops);
+          mask = '1;
+        end
+      end
       default: begin
         if (addr == RegKillsRefused) begin
           // Only refused writes move it, so it is known a few edges after the last one
@@ -603,7 +654,12 @@ virtual class ptr_model_control extends ptr_model_message_flow;
             data = 32'(counters[CountKillsRefused]);
             mask = '1;
           end
-        end else if (addr >= RegMsgIn && addr <= RegStallCycles) begin
+        end else if (addr == RegLimitsRefused) begin
+          if (e - limits_refused_edge >= 4) begin
+            data = 32'(counters[CountLimitsRefused]);
+            mask = '1;
+          end
+        end else if ((addr >= RegMsgIn && addr <= RegStallCycles) || addr == RegFillsSaturated) begin
           if (counters_quiet(e)) begin
             data = 32'(counters[(int'(addr)-int'(RegMsgIn))>>2]);
             mask = '1;
@@ -616,11 +672,7 @@ virtual class ptr_model_control extends ptr_model_message_flow;
 
         end else begin
           mask = field_mask(addr);
-          if (reg_write_edge.exists(int'(addr)) && reg_write_edge[int'(addr)] == e) begin
-            data = reg_previous[int'(addr)] & mask;
-          end else begin
-            data = stored(addr) & mask;
-          end
+          data = held_before(e, addr) & mask;
         end
       end
     endcase
@@ -802,6 +854,7 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     record.length = 32;
     record.time_known = tod_at.exists(x);
     if (record.time_known) record.data[63:0] = tod_at[x];
+    record.number = audit.make(x + LatencyM, 32);
     exp_audit_q.push_back(record);
   endfunction
 

@@ -15,6 +15,10 @@ localparam int unsigned SlotSetBits = $clog2(SlotCount / SlotWays);
 localparam int unsigned OrderWays = 4;
 localparam int unsigned OrderSetBits = $clog2(OrderCount / OrderWays);
 
+// Position bounds, signed 32 bits
+localparam longint PositionMax = 64'sd2147483647;
+localparam longint PositionMin = -64'sd2147483648;
+
 // Timing in edges
 localparam longint LatencyL = 12;
 localparam longint LatencyM = 6;
@@ -123,6 +127,8 @@ localparam bit [11:0] RegAuditDrops = 12'h118;
 localparam bit [11:0] RegMsgIn = 12'h200;
 localparam bit [11:0] RegStallCycles = 12'h228;
 localparam bit [11:0] RegKillsRefused = 12'h22c;
+localparam bit [11:0] RegLimitsRefused = 12'h230;
+localparam bit [11:0] RegFillsSaturated = 12'h234;
 localparam bit [11:0] RegPeekAccount = 12'h300;
 localparam bit [11:0] RegPeekInstrument = 12'h304;
 localparam bit [11:0] RegPeekStart = 12'h308;
@@ -154,7 +160,9 @@ localparam int CountReportsUnknown = 8;
 localparam int CountFramingErrors = 9;
 localparam int CountStallCycles = 10;
 localparam int CountKillsRefused = 11;
-localparam int CounterCount = 12;
+localparam int CountLimitsRefused = 12;
+localparam int CountFillsSaturated = 13;
+localparam int CounterCount = 14;
 
 // Update kinds
 localparam bit [1:0] KindInstrument = 2'd1;
@@ -195,6 +203,7 @@ typedef struct {
   bit [511:0] data;
   int unsigned length;
   bit time_known;
+  int number;
 } exp_audit_t;
 
 // Instrument row

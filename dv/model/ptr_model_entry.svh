@@ -563,7 +563,7 @@ virtual class ptr_model_entry extends ptr_model_state;
     report_pool_write(pending.key, pending.r);
     slot = slot_or_empty(pending.key);
     if (kind_type == ReportFill) begin
-      slot.position += pending.sell ? -pending.taken : pending.taken;
+      move_position(slot, pending.sell ? -pending.taken : pending.taken);
     end
     if (pending.sell) slot.open_sell -= pending.taken;
     else slot.open_buy -= pending.taken;
@@ -676,13 +676,13 @@ virtual class ptr_model_entry extends ptr_model_state;
       // version, leaves the report only the position
       if (touched_in_flight(key, r) || quote_undecided(slot, account, r)) begin
         if (kind_type == ReportFill) begin
-          slot.position += sell ? -longint'(quantity) : longint'(quantity);
+          move_position(slot, sell ? -longint'(quantity) : longint'(quantity));
           put_slot(key, slot);
         end
         return;
       end
       if (kind_type == ReportFill) begin
-        slot.position += sell ? -longint'(quantity) : longint'(quantity);
+        move_position(slot, sell ? -longint'(quantity) : longint'(quantity));
         if (report_reference == slot.version) begin
           bit [15:0] taken;
           bit [63:0] amount;
@@ -731,7 +731,7 @@ virtual class ptr_model_entry extends ptr_model_state;
       slot  = slot_or_empty(key);
       if (kind_type == ReportFill) begin
         bit [15:0] taken;
-        slot.position += order.sell ? -longint'(quantity) : longint'(quantity);
+        move_position(slot, order.sell ? -longint'(quantity) : longint'(quantity));
         taken  = (quantity > order.quantity) ? order.quantity : quantity;
         amount = side_notional(order.price, taken, order.multiplier);
         if (amount > order.notional) amount = order.notional;

@@ -16,7 +16,8 @@ class ptr_model_message;
   bit [15:0] flags;
   bit [31:0] client;
 
-  // Framing
+  // Framing, and the edge of every beat taken up to the message's last
+  longint beat_edges[$];
   int expected_beats;
   int beats_seen;
   bit discarding;

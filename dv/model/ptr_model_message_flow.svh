@@ -5,7 +5,7 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
                                 bit last, bit [63:0] tod);
     if (discard_to_last) begin
       if (last) discard_to_last = 1'b0;
-      add_discards(e + DiscardBound, 1);
+      framer_discard(e);
       return;
     end
     if (current == null) start_message(e, data, keep, last, tod);
@@ -41,6 +41,7 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
     message_number++;
     msg.id = message_number;
     msg.t_first = e;
+    msg.beat_edges.push_back(e);
     msg.tod = tod;
     msg.beats_taken = 1;
     header = word_of(data, 0);
@@ -160,6 +161,7 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
                                  bit last);
     int index;
     current.beats_taken++;
+    current.beat_edges.push_back(e);
     if (current.discarding) begin
       if (last) finish(e);
       return;
@@ -482,8 +484,39 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
           e, reason, flags);
     end
     emit_audit(msg, reason, flags);
-    if (msg.beats_taken > msg.beats_out) begin
-      add_discards(e + DiscardBound, longint'(msg.beats_taken - msg.beats_out));
+    held_drops(msg, dropped);
+  endfunction
+
+  // Beats of a message that leave no egress. A dropped message's beats are discarded at their due
+  // edge, t + L or, held, t_last + M. The framer's discards have no due edge: the beats of a
+  // message with a type or count error, and a beat that reveals a framing error or a kill abort.
+  function void held_drops(ptr_model_message msg, bit dropped);
+    int reveal;
+    reveal = -1;
+    if (msg.late && (msg.late_reason == ReasonLength || msg.late_reason == ReasonKill)) begin
+      reveal = msg.beat_edges.size() - 1;
+    end
+    if (!msg.late && msg.header_reason == ReasonLength) reveal = 0;
+    if (msg.late && msg.late_reason == ReasonKill && msg.beat_edges[$] != msg.t_last) begin
+      reveal = -1;
+      held_change(msg.t_last, 0, 1);
+      if (dropped) held_change(msg.t_last + DiscardBound, 0, -1);
+    end
+    if (msg.discarding) begin
+      foreach (msg.beat_edges[i]) framer_discard(msg.beat_edges[i]);
+      return;
+    end
+    if (msg.beats_out != 0) begin
+      if (msg.beats_taken > msg.beats_out) begin
+        $error("[model] message %0d: %0d beats taken and %0d sent", msg.id, msg.beats_taken,
+               msg.beats_out);
+      end
+      return;
+    end
+    if (!dropped) return;
+    foreach (msg.beat_edges[i]) begin
+      if (i == reveal) framer_discard(msg.beat_edges[i]);
+      else dropped_beat(msg.reject_mode ? msg.t_last + LatencyM : msg.beat_edges[i] + LatencyL);
     end
   endfunction
 
@@ -614,6 +647,7 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
     record.data[207:192] = reason_set;
     record.length = (entries > 176) ? 64 : (entries > 48) ? 48 : 32;
     record.time_known = 1'b1;
+    record.number = audit.make(msg.t_last + LatencyM, int'(record.length));
     exp_audit_q.push_back(record);
   endfunction
 

@@ -12,6 +12,7 @@ package ptr_model_pkg;
   `include "ptr_model_message.svh"
   `include "ptr_model_kill_state.svh"
   `include "ptr_model_pool.svh"
+  `include "ptr_model_audit.svh"
   `include "ptr_model_framer.svh"
   `include "ptr_model_order_banks.svh"
   `include "ptr_model_instrument_store.svh"

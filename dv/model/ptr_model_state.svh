@@ -5,6 +5,7 @@ virtual class ptr_model_state;
   exp_beat_t egress_q[$];
   exp_beat_t notice_q[$];
   exp_audit_t exp_audit_q[$];
+  ptr_model_audit audit;
 
   // Tables
   instrument_t instruments[int];
@@ -55,10 +56,13 @@ virtual class ptr_model_state;
   bit hold_certain_at[longint];
   bit hold_possible_at[longint];
   string hold_reason_at[longint];
-  longint discards_at[longint];
-  longint held_delta[longint];
-  longint held_running;
-  longint held_running_edge;
+  // Beats held in the egress path, counted with the framer's discards at their earliest (low)
+  // and at their latest (high) edge
+  longint held_low_delta[longint];
+  longint held_high_delta[longint];
+  longint held_low;
+  longint held_high;
+  longint held_edge;
 
   // Quote-slot write pool, and the slot writes of the beat being judged
   ptr_model_pool pool;
@@ -133,6 +137,7 @@ virtual class ptr_model_state;
   bit cancel_waiting_after[longint];
   longint kill_change_edge;
   longint kills_refused_edge;
+  longint limits_refused_edge;
   bit kill_pin_known;
   bit pin_history[2];
   longint watchdog_start;
@@ -181,6 +186,8 @@ virtual class ptr_model_state;
     egress_q.delete();
     notice_q.delete();
     exp_audit_q.delete();
+    if (audit == null) audit = new();
+    audit.clear();
     instruments.delete();
     accounts.delete();
     slots.delete();
@@ -209,10 +216,11 @@ virtual class ptr_model_state;
     hold_certain_at.delete();
     hold_possible_at.delete();
     hold_reason_at.delete();
-    discards_at.delete();
-    held_delta.delete();
-    held_running = 0;
-    held_running_edge = input_edge;
+    held_low_delta.delete();
+    held_high_delta.delete();
+    held_low = 0;
+    held_high = 0;
+    held_edge = input_edge;
     pool_inexact_until = input_edge + 16;
     order_edges.delete();
     flight_orders.delete();
@@ -288,6 +296,7 @@ virtual class ptr_model_state;
     cancel_waiting_after.delete();
     kill_change_edge = -1000;
     kills_refused_edge = -1000;
+    limits_refused_edge = -1000;
     pin_history[0]   = 1'b0;
     pin_history[1]   = 1'b0;
     discard_to_last  = 1'b0;
@@ -624,32 +633,58 @@ virtual class ptr_model_state;
     return 1'b0;
   endfunction
 
-  // Upper bound on the beats held in the egress path after edge c: beats taken, less those
-  // transferred, less those that can no longer reach egress
-  function longint egress_held_bound(longint c);
-    while (held_running_edge < c) begin
-      held_running_edge++;
-      if (held_delta.exists(held_running_edge)) begin
-        held_running += held_delta[held_running_edge];
-        held_delta.delete(held_running_edge);
+  // Beats held in the egress path after edge c: taken, less those transferred, less those
+  // dropped by their due edge. The specification gives no edge for the beats that the framer
+  // discards, so the low count takes them out when taken and the high count DiscardBound later.
+  function void held_advance(longint c);
+    while (held_edge < c) begin
+      held_edge++;
+      if (held_low_delta.exists(held_edge)) begin
+        held_low += held_low_delta[held_edge];
+        held_low_delta.delete(held_edge);
       end
-      if (discards_at.exists(held_running_edge)) begin
-        held_running -= discards_at[held_running_edge];
-        discards_at.delete(held_running_edge);
+      if (held_high_delta.exists(held_edge)) begin
+        held_high += held_high_delta[held_edge];
+        held_high_delta.delete(held_edge);
       end
     end
-    return held_running;
   endfunction
 
-  // A transfer of a beat that the ingress took
-  function void note_egress_transfer(longint e);
-    if (!held_delta.exists(e)) held_delta[e] = 0;
-    held_delta[e]--;
+  function longint egress_held_low(longint c);
+    held_advance(c);
+    return held_low;
   endfunction
 
-  function void add_discards(longint x, longint beats);
-    if (!discards_at.exists(x)) discards_at[x] = 0;
-    discards_at[x] += beats;
+  function longint egress_held_bound(longint c);
+    held_advance(c);
+    return held_high;
+  endfunction
+
+  function void held_change(longint x, longint low, longint high);
+    if (x <= held_edge) begin
+      held_low  += low;
+      held_high += high;
+      return;
+    end
+    if (!held_low_delta.exists(x)) held_low_delta[x] = 0;
+    if (!held_high_delta.exists(x)) held_high_delta[x] = 0;
+    held_low_delta[x]  += low;
+    held_high_delta[x] += high;
+  endfunction
+
+  // A transfer of a beat that the ingress took, or of the framer's zero-keep beat, which the
+  // high count alone holds
+  function void note_egress_transfer(longint e, bit zero_keep = 1'b0);
+    held_change(e, zero_keep ? 0 : -1, -1);
+  endfunction
+
+  function void framer_discard(longint t);
+    held_change(t, -1, 0);
+    held_change(t + DiscardBound, 0, -1);
+  endfunction
+
+  function void dropped_beat(longint due);
+    held_change(due, -1, -1);
   endfunction
 
   // SESSION_ENABLE as written at or before edge x
@@ -660,6 +695,17 @@ virtual class ptr_model_state;
       if (session_enable_log[i].edge_written <= x) value = session_enable_log[i].value;
     end
     return value;
+  endfunction
+
+  // A fill past a bound leaves the position at that bound and is counted once
+  function void move_position(ref slot_t slot, input longint delta);
+    longint moved;
+    moved = slot.position + delta;
+    if (moved > PositionMax || moved < PositionMin) begin
+      moved = (moved > PositionMax) ? PositionMax : PositionMin;
+      counters[CountFillsSaturated]++;
+    end
+    slot.position = moved;
   endfunction
 
   function void note_stall();

@@ -241,7 +241,7 @@ package ptr_scoreboard_pkg;
       end
       if (stream == Egress) begin
         measure(e, head);
-        if (head.message >= 0 && head.keep != 0) model.note_egress_transfer(e);
+        if (head.message >= 0) model.note_egress_transfer(e, head.keep == 0);
       end
       queue_drop(stream, 1);
     endfunction
@@ -388,6 +388,11 @@ package ptr_scoreboard_pkg;
                model.pool.count_max, model.order_banks.level_max, model.instrument_store.level_max);
       $display("[scoreboard] model exposure invariant checked at %0d quiet points", invariant_checks);
       if (model.pool.overflowed) fail("the model's write pool ran out of entries");
+      if (model.audit.errors != 0) begin
+        errors += model.audit.errors;
+        $display("[scoreboard] %0d audit port errors", model.audit.errors);
+      end
+      $display("[scoreboard] audit records dropped by the model %0d", model.audit.drops);
       if (model.unpredictable != 0) begin
         $display("[scoreboard] %0d model predictions were not exact", model.unpredictable);
       end

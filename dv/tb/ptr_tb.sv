@@ -151,6 +151,9 @@ module ptr_tb;
       $error("AXI4-Lite write address and data taken at different edges (edge %0d)", e);
     end
     if (aw_hs && w_hs) write_expect.push_back(model.csr_write(e, csr.awaddr, csr.wdata));
+    model.audit_port(e, is_high(aud.awvalid), is_high(aud.awready), aud.awaddr, aud.awlen,
+                     is_high(aud.wvalid), is_high(aud.wready), is_high(aud.bvalid),
+                     is_high(aud.bready), aud.bresp);
 
     if (ing_hs) model.ingress(e, ing.tdata, ing.tkeep, ing.tlast, ctrl.tod_ns);
     if (rpt_hs) model.report(e, rpt.tdata, rpt.tkeep, rpt.tlast);

@@ -67,6 +67,36 @@ module ptr_model_unit_tb;
   // with every edge they have finished, unless a case needs the lag itself.
   bit follow_now = 1'b1;
 
+  // Audit master that sends what the model plans at once, against memory that is always ready
+  // and answers each burst once the record's data is out
+  bit audit_master_on = 1'b0;
+  bit [1:0] audit_fail_next = 2'b00;
+  int audit_bursts = 0;
+
+  function automatic void audit_edge();
+    bit awvalid;
+    bit [63:0] awaddr;
+    bit [7:0] awlen;
+    bit wvalid;
+    bit bvalid;
+    bit [1:0] bresp;
+    if (!audit_master_on) return;
+    awvalid = model.audit.planned.size() > 0 &&
+        !model.audit.taken_halted.exists(model.audit.planned[0].number);
+    awaddr = awvalid ? model.audit.planned[0].addr : '0;
+    awlen = awvalid ? 8'(model.audit.planned[0].beats - 1) : '0;
+    wvalid = model.audit.sending && edge_now > model.audit.start_edge + model.audit.beats_sent;
+    bvalid = model.audit.outstanding.size() > 0 &&
+        !(model.audit.sending && model.audit.outstanding[0].number == model.audit.fifo[0].number);
+    bresp = 2'b00;
+    if (bvalid) begin
+      bresp = audit_fail_next;
+      audit_fail_next = 2'b00;
+      audit_bursts++;
+    end
+    model.audit_port(edge_now, awvalid, 1'b1, awaddr, awlen, wvalid, 1'b1, bvalid, 1'b1, bresp);
+  endfunction
+
   function automatic void settle();
     if (follow_now) model.catch_up(edge_now - 1);
   endfunction
@@ -74,6 +104,7 @@ module ptr_model_unit_tb;
   function automatic void idle(int edges, bit ready = 1'b1);
     repeat (edges) begin
       model.tick(edge_now, ready);
+      audit_edge();
       edge_now++;
       tod_now += 3;
     end
@@ -86,6 +117,7 @@ module ptr_model_unit_tb;
     model.tick(edge_now, ready);
     seen = model.csr_write(edge_now, addr, data);
     check(seen == resp, $sformatf("write %h resp %0d, expected %0d", addr, seen, resp));
+    audit_edge();
     edge_now++;
     tod_now += 3;
     settle();
@@ -105,6 +137,7 @@ module ptr_model_unit_tb;
       last = (early_last >= 0) ? (b == early_last) : (b == beats.size() - 1);
       model.tick(edge_now, 1'b1);
       model.ingress(edge_now, beats[b], keeps[b], last, 64'(tod_now));
+      audit_edge();
       edge_now++;
       tod_now += 3;
       if (last) break;
@@ -2072,6 +2105,228 @@ module ptr_model_unit_tb;
       check(model.pool.count_after[r+12] == 0, $sformatf(
             "a report for no slot writes nothing, count %0d after r + 12",
             model.pool.count_after[r+12]));
+      model.egress_q.delete();
+      model.notice_q.delete();
+      model.exp_audit_q.delete();
+    end
+
+    // An account commit with a long or short limit of 2^31 or more gets SLVERR, queues nothing
+    // and is counted, also against a full queue
+    begin
+      bit [31:0] data[8];
+      bit [31:0] read_data;
+      bit [31:0] read_mask;
+      bit [1:0] read_resp;
+      longint refused;
+      int level;
+      refused = model.counters[CountLimitsRefused];
+      data = '{default: 0};
+      data[0] = 32'd1_000_000;
+      data[4] = 32'h0001_0000;
+      data[2] = 32'h8000_0000;
+      data[3] = 32'd100;
+      stage(16'd9, data);
+      level = model.update_q.size();
+      csr(12'h0a4, 32'd2, 2'b10);
+      check(model.update_q.size() == level, "a long limit of 2^31 queues nothing");
+      data[2] = 32'd100;
+      data[3] = 32'hffff_ffff;
+      stage(16'd9, data);
+      csr(12'h0a4, 32'd2, 2'b10);
+      check(model.counters[CountLimitsRefused] == refused + 2, "two refused limits counted");
+      void'(model.csr_read(edge_now, 12'h230, read_data, read_mask, read_resp));
+      check(read_resp == 2'b00 && read_mask == 0, "LIMITS_REFUSED unknown right after a refusal");
+      idle(4);
+      void'(model.csr_read(edge_now, 12'h230, read_data, read_mask, read_resp));
+      check(read_resp == 2'b00 && read_mask == '1 && read_data == 32'(refused + 2),
+            $sformatf("LIMITS_REFUSED %0d", read_data));
+
+      // Limits just below 2^31 are taken, and an instrument word 2 with bit 31 is no limit
+      data[3] = 32'h7fff_ffff;
+      stage(16'd9, data);
+      csr(12'h0a4, 32'd2, 2'b00);
+      data = '{default: 0};
+      data[2] = 32'hffff_000a;
+      data[5] = 32'h0001_0000;
+      stage(16'd9, data);
+      csr(12'h0a4, 32'd1, 2'b00);
+      idle(8);
+      check(model.accounts.exists(9) && model.accounts[9].short_limit == 32'h7fff_ffff,
+            "account 9 with a short limit of 2^31 - 1");
+
+      // Against a full queue the refusal still counts: the ingress is held so nothing applies
+      data = '{default: 0};
+      data[5] = 32'h0001_0000;
+      stage(16'd10, data, 1'b0);
+      for (int i = 0; i < UpdateQueueDepth; i++) csr(12'h0a4, 32'd1, 2'b00, 1'b0);
+      data[2] = 32'h8000_0000;
+      stage(16'd10, data, 1'b0);
+      csr(12'h0a4, 32'd2, 2'b10, 1'b0);
+      csr(12'h0a4, 32'd1, 2'b10, 1'b0);
+      check(model.counters[CountLimitsRefused] == refused + 3, "refused limit against a full queue");
+      idle(24);
+      check(model.update_q.size() == 0, "the queued updates applied");
+    end
+
+    // A fill past 2^31 - 1 or -2^31 leaves the position at the bound and counts once, also when
+    // it moves only the position
+    begin
+      longint key;
+      longint saturated;
+      bit [31:0] read_data;
+      bit [31:0] read_mask;
+      bit [1:0] read_resp;
+      key = longint'({16'd3, 32'd5});
+      check(model.slots.exists(key), "slot of account 3 on instrument 5");
+      saturated = model.counters[CountFillsSaturated];
+      model.slots[key].position = PositionMax - 10;
+      fill_report(16'd3, 32'd5, 1'b0, 16'd10, 32'hdead_0000);
+      idle(12);
+      check(model.slots[key].position == PositionMax &&
+              model.counters[CountFillsSaturated] == saturated, "a fill onto the bound saturates nothing");
+      fill_report(16'd3, 32'd5, 1'b0, 16'd1, 32'hdead_0000);
+      idle(12);
+      check(model.slots[key].position == PositionMax &&
+              model.counters[CountFillsSaturated] == saturated + 1, "a fill past 2^31 - 1");
+      fill_report(16'd3, 32'd5, 1'b1, 16'd65535, 32'hdead_0000);
+      idle(12);
+      check(model.slots[key].position == PositionMax - 65535, "an ask fill from the bound");
+      model.slots[key].position = PositionMin + 3;
+      fill_report(16'd3, 32'd5, 1'b1, 16'd4, 32'hdead_0000);
+      idle(12);
+      check(model.slots[key].position == PositionMin &&
+              model.counters[CountFillsSaturated] == saturated + 2, "a fill past -2^31");
+      idle(40);
+      void'(model.csr_read(edge_now, 12'h234, read_data, read_mask, read_resp));
+      check(read_resp == 2'b00 && read_mask == '1 && read_data == 32'(saturated + 2),
+            $sformatf("FILLS_SATURATED %0d", read_data));
+      model.slots[key].position = 0;
+    end
+
+    // Audit: the record FIFO of 8, the room rule against the tail and the error halt
+    begin
+      bit [31:0] read_data;
+      bit [31:0] read_mask;
+      bit [1:0] read_resp;
+      longint drops;
+      int first;
+      idle(64);
+      model.egress_q.delete();
+      model.notice_q.delete();
+
+      // The earlier cases ran without the audit port, so their records are left out
+      model.audit.incoming.delete();
+      csr(12'h100, 32'h0);
+      csr(12'h104, 32'h0001_0000);
+      csr(12'h108, 32'h0);
+      csr(12'h10c, 32'd4096);
+      csr(12'h114, 32'h0);
+      csr(12'h100, 32'h1);
+      audit_master_on = 1'b1;
+      idle(4);
+
+      // One-beat messages on consecutive edges make one record per edge, while the writer
+      // takes two edges per 32-byte record. Record k starts at E + 2k and leaves at E + 2k + 2,
+      // so before edge E + n the FIFO holds n - floor((n - 1) / 2) records until it is full:
+      // records 0 to 13 get in, and from then on every other one finds 8 records.
+      first = model.audit.next_number;
+      for (int i = 0; i < 24; i++) begin
+        words = {header(5, 0, 0, seq, 3, 32'h7a00 + i)};
+        void'(send(words));
+        seq++;
+      end
+      idle(64);
+      for (int i = 0; i < 24; i++) begin
+        bit want_dropped;
+        want_dropped = i >= 14 && (i % 2 == 0);
+        check((model.audit.fate[first+i] == ptr_model_audit::FateDropped) == want_dropped,
+              $sformatf("record %0d of 24 one-beat messages %s", i,
+                        want_dropped ? "dropped for a full FIFO" : "written"));
+      end
+      drops = model.audit.drops;
+      check(drops == 5, $sformatf("%0d records dropped for a full FIFO, expected 5", drops));
+      check(model.audit.head == 32'(32 * 19), $sformatf("head %0d after 19 records",
+                                                        model.audit.head));
+      void'(model.csr_read(edge_now, 12'h118, read_data, read_mask, read_resp));
+      check(read_mask == '1 && read_data == 32'(drops), $sformatf("AUDIT_DROPS %0d", read_data));
+      void'(model.csr_read(edge_now, 12'h110, read_data, read_mask, read_resp));
+      check(read_mask == '1 && read_data == 32'(32 * 19), $sformatf("AUDIT_HEAD %0d", read_data));
+
+      // A ring of 256 bytes with the tail at 0 takes seven 32-byte records, the eighth would
+      // leave less than 16 bytes free. Once the tail moves up, the next record fits again.
+      csr(12'h100, 32'h0);
+      csr(12'h10c, 32'd256);
+      csr(12'h100, 32'h1);
+      idle(4);
+      check(model.audit.head == 0 && model.audit.write_offset == 0, "AUDIT_SIZE resets the head");
+      first = model.audit.next_number;
+      for (int i = 0; i < 9; i++) begin
+        words = {header(5, 0, 0, seq, 3, 32'h7b00 + i)};
+        void'(send(words));
+        seq++;
+        idle(4);
+      end
+      idle(16);
+      for (int i = 0; i < 9; i++) begin
+        check((model.audit.fate[first+i] == ptr_model_audit::FateDropped) == (i >= 7),
+              $sformatf("record %0d of a 256-byte ring %s", i, (i >= 7) ? "dropped" : "written"));
+      end
+      check(model.audit.drops == drops + 2, "two records dropped for want of room");
+      csr(12'h114, 32'd64);
+      idle(1);
+      words = {header(5, 0, 0, seq, 3, 32'h7b10)};
+      void'(send(words));
+      seq++;
+      idle(16);
+      check(model.audit.fate[first+9] == ptr_model_audit::FateComplete &&
+              model.audit.head == 32'd0, $sformatf(
+            "the record after the tail moved is written, head %0d", model.audit.head));
+      drops = model.audit.drops;
+
+      // SLVERR on a response: that record and those in flight are dropped, the head stays, every
+      // record taken while the error is set is dropped, and after the clear the writer starts
+      // again at the head
+      csr(12'h100, 32'h0);
+      csr(12'h10c, 32'd4096);
+      csr(12'h114, 32'h0);
+      csr(12'h100, 32'h1);
+      idle(4);
+      first = model.audit.next_number;
+      for (int i = 0; i < 3; i++) begin
+        words = {header(5, 0, 0, seq, 3, 32'h7c00 + i)};
+        void'(send(words));
+        seq++;
+        idle(16);
+      end
+      audit_fail_next = 2'b10;
+      for (int i = 3; i < 6; i++) begin
+        words = {header(5, 0, 0, seq, 3, 32'h7c00 + i)};
+        void'(send(words));
+        seq++;
+        idle(16);
+      end
+      idle(16);
+      check(model.audit.fate[first+3] == ptr_model_audit::FateDropped &&
+              model.audit.fate[first+4] == ptr_model_audit::FateDropped &&
+              model.audit.fate[first+5] == ptr_model_audit::FateDropped,
+            "the failed record and those after it dropped");
+      check(model.audit.head == 32'd96 && model.audit.drops == drops + 3,
+            $sformatf("head %0d and %0d drops after SLVERR", model.audit.head,
+                      model.audit.drops - drops));
+      void'(model.csr_read(edge_now, 12'h100, read_data, read_mask, read_resp));
+      check(read_mask == 32'h3 && read_data == 32'h3, $sformatf("AUDIT_CONTROL 0x%0h", read_data));
+      csr(12'h100, 32'h1);
+      words = {header(5, 0, 0, seq, 3, 32'h7c06)};
+      void'(send(words));
+      seq++;
+      idle(16);
+      check(model.audit.fate[first+6] == ptr_model_audit::FateComplete &&
+              model.audit.head == 32'd128, $sformatf(
+            "after the clear the writer starts at the head, head %0d", model.audit.head));
+      void'(model.csr_read(edge_now, 12'h100, read_data, read_mask, read_resp));
+      check(read_mask == 32'h3 && read_data == 32'h1, $sformatf("AUDIT_CONTROL 0x%0h", read_data));
+      check(model.audit.errors == 0, "the audit port followed the plan");
+      audit_master_on = 1'b0;
       model.egress_q.delete();
       model.notice_q.delete();
       model.exp_audit_q.delete();

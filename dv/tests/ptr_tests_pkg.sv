@@ -1610,6 +1610,7 @@ package ptr_tests_pkg;
   `include "ptr_tests_soak.svh"
   `include "ptr_tests_restore_fix.svh"
   `include "ptr_tests_review.svh"
+  `include "ptr_tests_model.svh"
 
   task automatic run_test(string name, ptr_env env);
     case (name)
@@ -1687,6 +1688,7 @@ package ptr_tests_pkg;
       "order_side_byte": test_order_side_byte(env);
       "soak": test_soak(env);
       "soak_wide": test_soak_wide(env);
+      "freed_slot_version": test_freed_slot_version(env);
       "restore_reject_framing": test_restore_reject_framing(env);
       "alternating_accounts_credits": test_alternating_accounts_credits(env);
       "slot_release_requote": test_slot_release_requote(env);

@@ -1,0 +1,91 @@
+// Cases found by the reference model in random runs
+
+// Two slots of one account quoted by one long mass quote, then cancelled side by side, A first
+// and B some edges later. Both end empty, so both are freed, and a peek of either finds no slot.
+// Under Verilator, soak_wide seed 1 (small) read A as found with B's version after this sequence.
+task automatic test_freed_slot_version(ptr_env env);
+  int unsigned account = 47;
+  int unsigned slot_a = 32'h0a08;
+  int unsigned slot_b = 32'h0aff;
+  int entry_a = 196;
+  int entry_b = 219;
+  int count = 226;
+  int gaps[3] = '{9, 4, 14};
+  env.bring_up();
+  env.host.cfg_instr(slot_a, 1000, 100, 1, 1000, 64'd1_000_000_000, 3, 1'b0);
+  env.host.cfg_instr(slot_b, 1000, 100, 1, 1000, 64'd1_000_000_000, 3, 1'b0);
+  env.cfg_acct(account, 64'd1 << 40, 32'h7fff_ffff, 32'h7fff_ffff, ModeNeutralize);
+  env.cycles(16);
+  foreach (gaps[g]) begin
+    ptr_msg msg = env.engine.mass_quote(account % SessionCount, account);
+    int unsigned version_a;
+    int unsigned version_b;
+    longint taken[4];
+    for (int j = 0; j < count; j++) begin
+      if (j == entry_a) msg.add_quote(slot_a, 990, 1000, 20, 30);
+      else if (j == entry_b) msg.add_quote(slot_b, 980, 1010, 40, 50);
+      else msg.add_quote(j % 16, 990, 1000, 1, 1);
+    end
+    env.engine.send(msg);
+    settle(env);
+    version_a = version_of(msg, entry_a);
+    version_b = version_of(msg, entry_b);
+
+    // A's two sides four edges apart, then B's two sides, the first of them gaps[g] edges after
+    // A's second, as the soak had them
+    report_now(env, quote_report(env, 3, account, slot_a, 0, 0, 990, version_a), taken[0]);
+    wait_edge(env, taken[0] + 2);
+    report_now(env, quote_report(env, 3, account, slot_a, 1, 0, 1000, version_a), taken[1]);
+    wait_edge(env, taken[1] + gaps[g] - 2);
+    report_now(env, quote_report(env, 3, account, slot_b, 0, 0, 980, version_b), taken[2]);
+    wait_edge(env, taken[2] + 3);
+    report_now(env, quote_report(env, 3, account, slot_b, 1, 0, 1010, version_b), taken[3]);
+    $display("cancels of A at %0d and %0d, of B at %0d and %0d", taken[0], taken[1], taken[2],
+             taken[3]);
+
+    // Every peek field of both keys is compared with the model, which has freed them
+    settle(env);
+    env.check(!env.model.slots.exists(longint'({16'(account), slot_a})) &&
+              !env.model.slots.exists(longint'({16'(account), slot_b})),
+              "the model keeps a slot that the cancels emptied");
+  end
+
+  // The soak's whole run of cancels of the account, at its relative edges, each slot's two sides
+  // in turn, on slots quoted by one message
+  begin
+    int unsigned chain_instruments[21] = '{
+        'h006, 'h008, 'h00b, 'h00d, 'h015, 'h017, 'h01b, 'h022, 'h025, 'h029, 'h03d, 'h0a1,
+        'h4dd, 'h9c8, 'h9e5, 'ha08, 'haff, 'hb3f, 'hdd9, 'hf73, 'hf90};
+    int chain_edges[42] = '{
+        0, 13, 20, 33, 41, 53, 57, 67, 81, 85, 97, 106, 118, 122, 135, 145, 154, 157, 171, 182,
+        185, 190, 193, 201, 217, 222, 238, 244, 257, 259, 262, 266, 275, 280, 289, 298, 308, 318,
+        321, 328, 335, 339};
+    ptr_msg msg = env.engine.mass_quote(account % SessionCount, account);
+    int unsigned versions[21];
+    longint start;
+    longint taken;
+    foreach (chain_instruments[i]) begin
+      if (chain_instruments[i] >= 16) begin
+        env.host.cfg_instr(chain_instruments[i], 1000, 100, 1, 1000, 64'd1_000_000_000, 3, 1'b0);
+      end
+    end
+    env.cycles(16);
+    foreach (chain_instruments[i]) msg.add_quote(chain_instruments[i], 990 - i, 1000 + i, 10 + i, 20 + i);
+    env.engine.send(msg);
+    settle(env);
+    foreach (versions[i]) versions[i] = version_of(msg, i);
+    start = env.edge_now() + 4;
+    foreach (chain_edges[k]) begin
+      int i = k / 2;
+      wait_edge(env, start + chain_edges[k] - 2);
+      report_now(env, quote_report(env, 3, account, chain_instruments[i], k % 2,
+                                   0, (k % 2) ? 1000 + i : 990 - i, versions[i]), taken);
+      if (taken != start + chain_edges[k]) begin
+        $display("cancel %0d of the run taken at %0d, %0d edges off", k, taken,
+                 taken - start - chain_edges[k]);
+      end
+    end
+    settle(env);
+  end
+  finish_checks(env);
+endtask

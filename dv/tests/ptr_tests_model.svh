@@ -50,18 +50,30 @@ task automatic test_freed_slot_version(ptr_env env);
               "the model keeps a slot that the cancels emptied");
   end
 
-  // The soak's whole run of cancels of the account, at its relative edges, each slot's two sides
-  // in turn, on slots quoted by one message
+  // The soak's run of acks, a fill and cancels of the account, at its relative edges, on slots
+  // quoted by one message
   begin
-    int unsigned chain_instruments[21] = '{
-        'h006, 'h008, 'h00b, 'h00d, 'h015, 'h017, 'h01b, 'h022, 'h025, 'h029, 'h03d, 'h0a1,
-        'h4dd, 'h9c8, 'h9e5, 'ha08, 'haff, 'hb3f, 'hdd9, 'hf73, 'hf90};
-    int chain_edges[42] = '{
-        0, 13, 20, 33, 41, 53, 57, 67, 81, 85, 97, 106, 118, 122, 135, 145, 154, 157, 171, 182,
-        185, 190, 193, 201, 217, 222, 238, 244, 257, 259, 262, 266, 275, 280, 289, 298, 308, 318,
-        321, 328, 335, 339};
+    int unsigned chain_instruments[22] = '{
+        'h019, 'h03d, 'h008, 'h015, 'h01b, 'h006, 'ha08, 'h00d, 'h00b, 'h017, 'h022, 'h025, 'h029, 'h0a1, 'h4dd, 'h9c8, 'h9e5, 'haff, 'hb3f, 'hdd9, 'hf73, 'hf90};
+    int chain_edges[50] = '{
+        0, 2, 13, 16, 53, 60, 87, 271, 314, 327, 334, 347, 355, 367, 371, 381,
+        395, 399, 411, 420, 432, 436, 449, 459, 468, 471, 485, 496, 499, 504, 507, 515,
+        531, 536, 552, 558, 571, 573, 576, 580, 589, 594, 603, 612, 622, 632, 635, 642,
+        649, 653};
+    int chain_types[50] = '{
+        1, 1, 1, 1, 1, 2, 1, 1, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3,
+        3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3};
+    int chain_slots[50] = '{
+        0, 1, 2, 3, 4, 5, 6, 7, 5, 5, 2, 2, 8, 8, 7, 7, 3, 3, 9, 9, 4, 4, 10, 10, 11, 11,
+        12, 12, 1, 1, 13, 13, 14, 14, 15, 15, 16, 16, 6, 6, 17, 17, 18, 18, 19, 19, 20, 20, 21, 21};
+    int chain_sides[50] = '{
+        0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 0, 1, 0, 1, 0, 1, 0, 1, 0, 1, 0, 1, 0, 1, 0, 1,
+        0, 1, 0, 1, 0, 1, 0, 1, 0, 1, 0, 1, 0, 1, 0, 1, 0, 1, 0, 1, 0, 1, 0, 1};
+    int chain_stale[50] = '{
+        0, 1, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
+        0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
     ptr_msg msg = env.engine.mass_quote(account % SessionCount, account);
-    int unsigned versions[21];
+    int unsigned versions[22];
     longint start;
     longint taken;
     foreach (chain_instruments[i]) begin
@@ -70,18 +82,22 @@ task automatic test_freed_slot_version(ptr_env env);
       end
     end
     env.cycles(16);
-    foreach (chain_instruments[i]) msg.add_quote(chain_instruments[i], 990 - i, 1000 + i, 10 + i, 20 + i);
+    foreach (chain_instruments[i]) begin
+      msg.add_quote(chain_instruments[i], 990 - i, 1000 + i, 10 + i, 20 + i);
+    end
     env.engine.send(msg);
     settle(env);
     foreach (versions[i]) versions[i] = version_of(msg, i);
     start = env.edge_now() + 4;
     foreach (chain_edges[k]) begin
-      int i = k / 2;
+      int i = chain_slots[k];
       wait_edge(env, start + chain_edges[k] - 2);
-      report_now(env, quote_report(env, 3, account, chain_instruments[i], k % 2,
-                                   0, (k % 2) ? 1000 + i : 990 - i, versions[i]), taken);
+      report_now(env, quote_report(env, chain_types[k], account, chain_instruments[i],
+                                   chain_sides[k], (chain_types[k] == 2) ? 5 : 0,
+                                   chain_sides[k] ? 1000 + i : 990 - i,
+                                   chain_stale[k] ? 0 : versions[i]), taken);
       if (taken != start + chain_edges[k]) begin
-        $display("cancel %0d of the run taken at %0d, %0d edges off", k, taken,
+        $display("report %0d of the run taken at %0d, %0d edges off", k, taken,
                  taken - start - chain_edges[k]);
       end
     end

@@ -33,7 +33,6 @@ class ptr_model_audit;
   // Records in the FIFO, the one being written at the front
   record_t fifo[$];
   int fate[int];
-  int record_start[int];
   int record_end[int];
   int next_number;
 
@@ -64,10 +63,10 @@ class ptr_model_audit;
   int errors;
   string messages[$];
 
-  bit debug;
+  bit verbose;
 
   function new();
-    debug = $test$plusargs("AUDIT_DEBUG");
+    verbose = $test$plusargs("MODEL_VERBOSE");
     clear();
   endfunction
 
@@ -75,7 +74,6 @@ class ptr_model_audit;
     incoming.delete();
     fifo.delete();
     fate.delete();
-    record_start.delete();
     record_end.delete();
     next_number = 0;
     busy = 1'b0;
@@ -189,8 +187,8 @@ class ptr_model_audit;
     int count_before;
     bit master_ready;
     count_before = fifo.size();
-    if (debug && (awvalid || wvalid || bvalid || incoming.size() > 0 && incoming[0].enter_edge <= e))
-      $display("[audit debug] edge %0d aw %0b%0b w %0b%0b b %0b%0b fifo %0d busy %0b sending %0b start %0d sent %0d",
+    if (verbose && (awvalid || wvalid || bvalid || incoming.size() > 0 && incoming[0].enter_edge <= e))
+      $display("[model] audit port at edge %0d: aw %0b%0b w %0b%0b b %0b%0b, fifo %0d, busy %0b sending %0b from %0d, %0d beats sent",
                e, awvalid, awready, wvalid, wready, bvalid, bready, fifo.size(), busy, sending,
                start_edge, beats_sent);
     master_ready = awready && wready && outstanding.size() < MaxOutstanding;
@@ -296,7 +294,6 @@ class ptr_model_audit;
         end
       end else begin
         fate[record.number] = FateWritten;
-        record_start[record.number] = int'(write_offset);
         record_end[record.number] = int'((write_offset + 32'(record.length)) % size);
         plan_bursts(record.number, write_offset, record.length, base, size);
         match_addresses(e);

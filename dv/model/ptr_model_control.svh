@@ -5,6 +5,9 @@ virtual class ptr_model_control extends ptr_model_message_flow;
   // itself, and the judging of beats and reports runs JudgeLag edges behind.
   function void tick(longint e, bit ing_tready);
     input_edge = e;
+    held_edge_of = e;
+    level_held = update_q.size();
+    applied_held = updates_applied;
     if (reset_flag) begin
       last_reset_edge = e;
       stepped_edge = e - JudgeLag;
@@ -47,7 +50,6 @@ virtual class ptr_model_control extends ptr_model_message_flow;
       update = update_q.pop_front();
       scheduled_updates[e] = update;
       updates_applied++;
-      update_change_edge = e;
       if (update.kind == KindInstrument && int'(update.index) < InstrumentCount) begin
         instrument_store.add_update(int'(update.index) % 4, e + 1);
       end
@@ -230,7 +232,7 @@ virtual class ptr_model_control extends ptr_model_message_flow;
       };
       if (pin_level) raise_kill(pin_event);
       else begin
-        kill_now.apply(pin_event);
+        kill_change(pin_event);
         kill_pending_q.push_back(pin_event);
         kill_change_edge = e;
       end
@@ -238,12 +240,34 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     pin_history[1] = pin_level;
   endfunction
 
+  function void kill_change(kill_event_t kill_in);
+    kill_now.apply(kill_in);
+    kill_read_q.push_back(kill_in);
+  endfunction
+
+  // A read taken at edge a sees the kill fields as they stood after edge a - 1, and they change
+  // one edge after the kill or unkill
+  function void kill_read_at(longint a);
+    while (kill_read_q.size() > 0 && kill_read_q[0].set_edge + 1 <= a - 1) begin
+      kill_read.apply(kill_read_q.pop_front());
+    end
+  endfunction
+
+  // Update queue level and count after edge a - 1. The testbench ticks edge a before the read.
+  function int level_read_at(longint a);
+    return (held_edge_of == a) ? level_held : update_q.size();
+  endfunction
+
+  function longint applied_read_at(longint a);
+    return (held_edge_of == a) ? applied_held : updates_applied;
+  endfunction
+
   function void raise_kill(kill_event_t kill_in);
     if (verbose) begin
       $display("[model] kill scope %0d session %0d account %0d set at edge %0d", kill_in.scope,
                kill_in.session, kill_in.account, kill_in.set_edge);
     end
-    kill_now.apply(kill_in);
+    kill_change(kill_in);
     kill_pending_q.push_back(kill_in);
     kill_abort_q.push_back(kill_in);
     kill_join_q.push_back(kill_in);
@@ -417,7 +441,7 @@ virtual class ptr_model_control extends ptr_model_message_flow;
         end
         if (kill_in.kill) raise_kill(kill_in);
         else begin
-          kill_now.apply(kill_in);
+          kill_change(kill_in);
           kill_pending_q.push_back(kill_in);
           kill_change_edge = e;
         end
@@ -449,7 +473,6 @@ virtual class ptr_model_control extends ptr_model_message_flow;
         update.index = reg_stage_index[15:0];
         foreach (update.data[i]) update.data[i] = reg_stage_data[i];
         update_q.push_back(update);
-        update_change_edge = e;
       end
       default: begin
         store(e, addr, data);
@@ -585,45 +608,38 @@ virtual class ptr_model_control extends ptr_model_message_flow;
         mask = '1;
       end
       RegStatus: begin
+        int level;
+        kill_read_at(e);
+        level = level_read_at(e);
         if (init_seen) begin
           data[0] = 1'b1;
           mask[0] = 1'b1;
         end
-        if (e - kill_change_edge >= 4) begin
-          data[1] = kill_now.any();
-          mask[1] = 1'b1;
-          if (kill_pin_known) begin
-            data[2] = kill_now.pin;
-            mask[2] = 1'b1;
-          end
+        data[1] = kill_read.any();
+        mask[1] = 1'b1;
+        if (kill_pin_known) begin
+          data[2] = kill_read.pin;
+          mask[2] = 1'b1;
         end
-        if (e - update_change_edge >= 4) begin
-          data[11:8] = 4'(update_q.size());
-          data[12]   = update_q.size() >= UpdateQueueDepth;
-          mask[12:8] = '1;
-        end
+        data[11:8] = 4'(level);
+        data[12] = level >= UpdateQueueDepth;
+        mask[12:8] = '1;
       end
       RegKillState: begin
-        if (e - kill_change_edge >= 4) begin
-          data = kill_now.state_word();
-          mask = 32'(((64'd1 << SessionCount) - 1) << 8) | 32'h5;
-          if (kill_pin_known) mask[1] = 1'b1;
-          else if (kill_now.pin) mask = '0;
-        end
+        kill_read_at(e);
+        data = kill_read.state_word();
+        mask = 32'(((64'd1 << SessionCount) - 1) << 8) | 32'h5;
+        if (kill_pin_known) mask[1] = 1'b1;
+        else if (kill_read.pin) mask = '0;
       end
       RegKillQueryResult: begin
-        if (e - kill_change_edge >= 4 && (!reg_write_edge.exists(
-                int'(RegKillQuery)
-            ) || e - reg_write_edge[int'(RegKillQuery)] >= 4)) begin
-          data[0] = kill_now.account_killed(int'(reg_kill_query[15:0]));
-          mask[0] = 1'b1;
-        end
+        kill_read_at(e);
+        data[0] = kill_read.account_killed(int'(reg_kill_query[15:0]));
+        mask[0] = 1'b1;
       end
       RegUpdatesApplied: begin
-        if (e - update_change_edge >= 4) begin
-          data = 32'(updates_applied);
-          mask = '1;
-        end
+        data = 32'(applied_read_at(e));
+        mask = '1;
       end
       RegSeqResync, RegKill, RegHeartbeat, RegCommit, RegPeekStart: mask = '1;
       RegPeekStatus: begin

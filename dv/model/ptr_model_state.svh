@@ -113,12 +113,19 @@ virtual class ptr_model_state;
   // Update queue
   update_t update_q[$];
   int update_level_edge;
-  longint update_change_edge;
   longint updates_applied;
 
   // Kill state, current and as seen by new messages
   ptr_model_kill_state kill_now;
   ptr_model_kill_state kill_seen;
+
+  // Kill fields of the registers, which follow each change one edge later, and the update queue
+  // level and count as they stood after the edge before the one being ticked
+  ptr_model_kill_state kill_read;
+  kill_event_t kill_read_q[$];
+  longint held_edge_of;
+  int level_held;
+  longint applied_held;
   kill_event_t kill_pending_q[$];
   kill_event_t kill_abort_q[$];
   longint kill_abort_edge;
@@ -275,12 +282,17 @@ virtual class ptr_model_state;
     direct_q.delete();
     update_q.delete();
     update_level_edge = 0;
-    update_change_edge = -1000;
     updates_applied = 0;
     if (kill_now == null) kill_now = new();
     if (kill_seen == null) kill_seen = new();
     kill_now.clear();
     kill_seen.clear();
+    if (kill_read == null) kill_read = new();
+    kill_read.clear();
+    kill_read_q.delete();
+    held_edge_of = -1000;
+    level_held = 0;
+    applied_held = 0;
     kill_pending_q.delete();
     kill_abort_q.delete();
     kill_abort_edge = -1;

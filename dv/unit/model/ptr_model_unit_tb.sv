@@ -2332,6 +2332,74 @@ module ptr_model_unit_tb;
       model.exp_audit_q.delete();
     end
 
+    // Kill and update-queue fields change one edge after their event, and a read taken at edge a
+    // sees them as they stood after a - 1
+    begin
+      bit [31:0] read_data;
+      bit [31:0] read_mask;
+      bit [1:0] read_resp;
+      bit [31:0] data[8];
+      longint k;
+      longint w;
+      longint applied;
+      int level;
+      csr(12'h030, 32'd9);
+      void'(model.csr_read(edge_now, 12'h034, read_data, read_mask, read_resp));
+      check(read_mask == 32'h1 && read_data == 32'h0, "KILL_QUERY_RESULT of account 9 before a kill");
+      csr(12'h020, {16'd9, 8'd0, 8'h05});
+      k = edge_now - 1;
+      void'(model.csr_read(k + 1, 12'h034, read_data, read_mask, read_resp));
+      check(read_mask == 32'h1 && read_data == 32'h0, "KILL_QUERY_RESULT read at k + 1 before the kill");
+      void'(model.csr_read(k + 1, 12'h010, read_data, read_mask, read_resp));
+      check(read_mask[1] && !read_data[1], "STATUS.kill read at k + 1 before the kill");
+      idle(1);
+      void'(model.csr_read(k + 2, 12'h034, read_data, read_mask, read_resp));
+      check(read_mask == 32'h1 && read_data == 32'h1, "KILL_QUERY_RESULT read at k + 2 shows the kill");
+      void'(model.csr_read(k + 2, 12'h010, read_data, read_mask, read_resp));
+      check(read_mask[1] && read_data[1], "STATUS.kill read at k + 2 shows the kill");
+      csr(12'h030, 32'd10);
+      void'(model.csr_read(edge_now, 12'h034, read_data, read_mask, read_resp));
+      check(read_mask == 32'h1 && read_data == 32'h0, "KILL_QUERY_RESULT follows the query write");
+      csr(12'h030, 32'd9);
+      csr(12'h020, {16'd9, 8'd0, 8'h04});
+      k = edge_now - 1;
+      void'(model.csr_read(k + 1, 12'h034, read_data, read_mask, read_resp));
+      check(read_data == 32'h1, "KILL_QUERY_RESULT read at u + 1 before the unkill");
+      idle(1);
+      void'(model.csr_read(k + 2, 12'h034, read_data, read_mask, read_resp));
+      check(read_data == 32'h0, "KILL_QUERY_RESULT read at u + 2 shows the unkill");
+
+      // A commit shows in the level to a read taken an edge later, and an applied update in
+      // UPDATES_APPLIED likewise
+      idle(40);
+      data = '{default: 0};
+      data[5] = 32'h0001_0000;
+      stage(16'd11, data, 1'b0);
+      level = model.update_q.size();
+      applied = model.updates_applied;
+      model.tick(edge_now, 1'b0);
+      check(model.csr_write(edge_now, 12'h0a4, 32'd1) == 2'b00, "commit taken");
+      w = edge_now;
+      edge_now++;
+      void'(model.csr_read(w + 1, 12'h010, read_data, read_mask, read_resp));
+      check(read_mask[12:8] == '1 && int'(read_data[11:8]) == level + 1,
+            $sformatf("STATUS level %0d read at w + 1", read_data[11:8]));
+      idle(1, 1'b0);
+      model.tick(edge_now, 1'b1);
+      check(model.updates_applied == applied + 1 && edge_now == w + 2, "update applied at w + 2");
+      void'(model.csr_read(edge_now, 12'h0a8, read_data, read_mask, read_resp));
+      check(read_mask == '1 && read_data == 32'(applied), "UPDATES_APPLIED read at the edge it moves");
+      void'(model.csr_read(edge_now, 12'h010, read_data, read_mask, read_resp));
+      check(int'(read_data[11:8]) == level + 1, "STATUS level read at the edge an update applies");
+      edge_now++;
+      void'(model.csr_read(edge_now, 12'h0a8, read_data, read_mask, read_resp));
+      check(read_mask == '1 && read_data == 32'(applied + 1), "UPDATES_APPLIED an edge later");
+      idle(64);
+      model.egress_q.delete();
+      model.notice_q.delete();
+      model.exp_audit_q.delete();
+    end
+
     $display("model unit: %0d checks, %0d failures", checks, failures);
     if (failures == 0) $display("TEST PASSED");
     else $fatal(1, "model unit: %0d failures", failures);

@@ -116,7 +116,9 @@ ready cycle by cycle, including every hold of the specification's section
 "Ingress ready", the restore list and its writes, the mass-cancel groups and
 the write pool with report, peek and restore traffic. Kill aborts, the
 framer's zero-keep beat, their notices, the edge at which an unkill reaches
-new messages, the audit FIFO and the register counters are exact. A few
+new messages and the audit FIFO are exact, and so are the kill, status and
+update-queue fields of every register read, which follow each change one
+edge later. A few
 cases remain where the specification gives a bound or a free order rather
 than an edge. The tests either stay clear of them or check them in their
 own way, and the log counts every prediction that was not exact.
@@ -133,11 +135,10 @@ own way, and the log counts every prediction that was not exact.
   backpressure, the edge at which a written record leaves the FIFO is taken
   from its last data beat on the port, and the model's drops follow from
   that edge. With both readies high the model requires one beat per cycle.
-* The specification gives no edge for ``STATUS``, ``KILL_STATE`` and
-  ``KILL_QUERY_RESULT`` after a kill, an unkill or an update queue change, so
-  they are not compared for four edges after one. ``PEEK_STATUS.busy`` is
-  compared only from 64 cycles after the start. ``KILLS_REFUSED`` and
-  ``LIMITS_REFUSED`` are compared from four edges after the last refusal.
+* The specification gives no edge for ``PEEK_STATUS.busy``, so it is
+  compared only from 64 cycles after the start, and none for the refusal
+  counters, so ``KILLS_REFUSED`` and ``LIMITS_REFUSED`` are compared from
+  four edges after the last refusal.
 * A peek started while an earlier one may still be busy may be ignored, so
   the pool check pauses for eight edges after it.
 * A direct register written while a message is open applies in a free order
@@ -373,6 +374,10 @@ kill_during_discard                     a mass quote with a bad type byte whose 
                                         are being discarded when a session kill, and   cancels, the discarded beats behind them
                                         then an all-scope kill at k + 8, inject mass
                                         cancels among them
+freed_slot_version                      two slots of one account in a 226-entry mass   every peek field of the freed slots, among
+                                        quote, cancelled side by side at three gaps,   them the version
+                                        then the acks, fill and cancels of one soak
+                                        run replayed at their edges
 soak_wide                               the soak with five knobs drawn for every       the same checks as soak
                                         epoch: quote reports to every account,
                                         register writes during messages, overlapping

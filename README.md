@@ -188,9 +188,14 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   (`make synth BUILD=small`). Which figure layout confirms is open until
   `make pnr` finishes.
 - Under Verilator, which `make coverage` runs, `soak_wide` seed 1 (small)
-  reads `PEEK_VERSION` as 0x00012bdb where the model expects version 0.
-  It passes under the simulator of `make test`, and it is not yet traced to
-  the design or the model. It is listed in
+  reads `PEEK_VERSION` of account 47's slot on instrument 0xa08 as
+  0x00012bdb at the end of the run, where the model has no such slot. Cancels
+  had emptied and freed that slot and then the account's slot on instrument
+  0xaff, whose quote carried version 0x00012bdb, so by the specification a
+  peek finds no slot and reads 0, and the design is at fault. The other
+  fields of the peek agree. `freed_slot_version` replays the account's acks,
+  fill and cancels at their edges and passes under both simulators, so the
+  fault needs state from earlier in the run. The seed stays in
   `dv/tests/known_failures_verilator.list`, and its coverage is left out.
 - CI (`bash .ci/run`) is past its half-hour aim. It now runs the coverage
   of each build in a lane of its own beside the other stages, and on a
@@ -213,9 +218,21 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   lookup and the report path are checked in simulation only. The headroom
   proof takes notionals, bases and credits up to 7 with two lanes; four lanes
   are proved with 0 or 1 only.
-- The model does not predict audit FIFO drops, bounds the egress hold from
-  above only, and masks the kill, status and update-queue registers for four
-  edges after a change.
+- The beats that the framer discards (after a type, count or framing error
+  and after a kill abort) have no due edge in the specification, so the
+  model takes them out of the egress path anywhere from the edge they are
+  taken to 28 edges later, and checks the egress hold one way only while
+  they could count. Under audit backpressure the model takes the edge at
+  which a record leaves the audit FIFO from its last data beat.
+- The audit writer departs from the specification's section "Audit" in
+  three ways, so `audit_sustained`, `audit_backpressure` and
+  `audit_error_response` fail against the model and are listed in
+  `dv/tests/known_failures.list`. A record that finds the writer idle sends
+  its first beat two cycles after it enters the FIFO rather than one. A full
+  FIFO drops fewer records than the rule gives (289 against 300 in
+  `audit_backpressure` small, 590 against 592 large), as if the record
+  being written were not counted.
+  A record taken in the cycle after an error response is still written.
 - A direct register write during a message has no order against the message
   in the specification, so a `soak_wide` seed could fail there with neither
   side at fault. None has been seen.

@@ -69,8 +69,8 @@ Checks made in every test
   ``REPORTS_IN`` and ``REPORTS_UNKNOWN`` are read and compared with the
   model's counts, after kills too. The large build counts several entries per
   cycle, so a lost increment shows here. Any other counter that a test reads
-  at a quiet point is compared as well, except ``MSG_IN`` and ``MSG_PASSED``
-  once a mass cancel has been injected (see below).
+  at a quiet point is compared as well, and ``MSG_IN`` and ``MSG_PASSED``
+  count the injected mass cancels.
 * The model steps the audit record FIFO and its writer at every edge from the
   audit port, so it knows which records are dropped (a full FIFO, too little
   room before the tail, an error response) and where each written record
@@ -118,10 +118,10 @@ the write pool with report, peek and restore traffic. Kill aborts, the
 framer's zero-keep beat, their notices, the edge at which an unkill reaches
 new messages and the audit FIFO are exact, and so are the kill, status and
 update-queue fields of every register read, which follow each change one
-edge later. A few
-cases remain where the specification gives a bound or a free order rather
-than an edge. The tests either stay clear of them or check them in their
-own way, and the log counts every prediction that was not exact.
+edge later. A few cases remain where the specification gives a bound or a
+free order rather than an edge. The tests either stay clear of them or check
+them in their own way, and the log counts every prediction that was not
+exact.
 
 * The beats that the framer discards (after a type or count error, from the
   beat that shows a framing error or a kill abort up to ``tlast``, and the

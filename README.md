@@ -225,14 +225,16 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   they could count. Under audit backpressure the model takes the edge at
   which a record leaves the audit FIFO from its last data beat.
 - The audit writer departs from the specification's section "Audit" in
-  three ways, so `audit_sustained`, `audit_backpressure` and
-  `audit_error_response` fail against the model and are listed in
-  `dv/tests/known_failures.list`. A record that finds the writer idle sends
-  its first beat two cycles after it enters the FIFO rather than one. A full
-  FIFO drops fewer records than the rule gives (289 against 300 in
+  three ways. A record that finds the writer idle sends its first beat two
+  cycles after it enters the FIFO rather than one. Under audit backpressure
+  the FIFO keeps records that the rule drops (289 drops against 300 in
   `audit_backpressure` small, 590 against 592 large), as if the record
-  being written were not counted.
-  A record taken in the cycle after an error response is still written.
+  being written, and the next one whose address is already out, were not
+  counted. A record taken in the cycle after an error response is still
+  written. The model follows the specification, so `audit_sustained`,
+  `audit_backpressure`, `audit_error_response` and the `soak` and
+  `soak_wide` seeds with audit backpressure fail on their audit checks
+  alone and are listed in `dv/tests/known_failures.list`.
 - A direct register write during a message has no order against the message
   in the specification, so a `soak_wide` seed could fail there with neither
   side at fault. None has been seen.

@@ -232,9 +232,9 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   being written, and the next one whose address is already out, were not
   counted. A record taken in the cycle after an error response is still
   written. The model follows the specification, so `audit_sustained`,
-  `audit_backpressure`, `audit_error_response` and the `soak` and
-  `soak_wide` seeds with audit backpressure fail on their audit checks
-  alone and are listed in `dv/tests/known_failures.list`.
+  `audit_backpressure`, `audit_error_response`, `random_traffic` (large)
+  and the `soak` and `soak_wide` seeds with audit backpressure fail on their
+  audit checks alone and are listed in `dv/tests/known_failures.list`.
 - A direct register write during a message has no order against the message
   in the specification, so a `soak_wide` seed could fail there with neither
   side at fault. None has been seen.

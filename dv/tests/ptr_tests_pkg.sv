@@ -1611,6 +1611,7 @@ package ptr_tests_pkg;
   `include "ptr_tests_restore_fix.svh"
   `include "ptr_tests_review.svh"
   `include "ptr_tests_release.svh"
+  `include "ptr_tests_model.svh"
 
   // Dispatch through a table of runners. Each test is called from a method of its own class,
   // because Verilator inlines package tasks into their caller and a single dispatch task made
@@ -1729,6 +1730,7 @@ package ptr_tests_pkg;
   `PTR_TEST(watchdog_unkill_edges)
   `PTR_TEST(limits_sign_bit)
   `PTR_TEST(position_saturation)
+  `PTR_TEST(freed_slot_version)
 
   `undef PTR_TEST
 

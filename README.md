@@ -262,7 +262,3 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
 - Mutant M0049 is waived: the audit writer's restart clears the halt flag at
   the first edge after reset, before its record FIFO can hand over a record,
   so no record sees the flag's reset value. This is reasoned, not proved.
-- `limits_sign_bit` and `position_saturation` fail in both builds until the
-  design and the model refuse account limits of 2^31 or more and saturate
-  positions as the specification now requires, and both are listed as known
-  failures.

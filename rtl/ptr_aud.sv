@@ -1,10 +1,11 @@
 // Audit record writer and statistics counters
 //
-// Records from the decision unit wait in a small FIFO, and the planner cuts the head record into
-// INCR bursts of 16-byte beats that fit the host ring, split at the ring end and at 4 KiB
-// boundaries. Address, data and the bursts awaiting responses each have their own queue, and the
-// head moves past a record once all its responses are OKAY. An error response halts the writer
-// until the host clears the error and every outstanding response is in.
+// Records from the decision unit wait in a FIFO of 8, which counts the record being written until
+// its last beat is taken. The writer starts one record at a time, checks it against the room in
+// the host ring and loads its beats straight into the data port register, cut into INCR bursts at
+// the ring end and at 4 KiB boundaries. The head moves past a record once all its responses are
+// OKAY, and an error response halts the writer until the host clears the error and every
+// response is in.
 module ptr_aud
   import ptr_pkg::*;
   import ptr_cfg_pkg::*;
@@ -60,15 +61,16 @@ module ptr_aud
   localparam int unsigned RecordWidth = AuditRecordBeats * AuditDataWidth;
   localparam int unsigned BeatSelWidth = $clog2(AuditRecordBeats);
   localparam int unsigned BeatCountWidth = $clog2(AuditRecordBeats + 1);
+  localparam int unsigned RecordLevelWidth = $clog2(AuditRecordDepth + 1);
   localparam int unsigned OffsetWidth = CsrDataWidth;
   localparam int unsigned PageBits = 12;
   localparam int unsigned MinRingBytes = 256;
   localparam int unsigned CountLsb = 80;
   localparam int unsigned SecondBitmapCount = 48;
   localparam int unsigned ThirdBitmapCount = 176;
-  localparam int unsigned AddressDepth = 2;
-  localparam int unsigned DataDepth = 4;
   localparam int unsigned ResponseDepth = 16;
+  localparam int unsigned ResponseLevelWidth = $clog2(ResponseDepth + 2);
+  localparam int unsigned AddressDepth = ResponseDepth;
   localparam int unsigned DropStepWidth = 2;
   localparam logic [2:0] BeatSize = 3'($clog2(BeatBytes));
   localparam logic [1:0] BurstIncr = 2'b01;
@@ -80,15 +82,28 @@ module ptr_aud
   } address_t;
 
   typedef struct packed {
+    logic record_last;
     logic last;
     logic [AuditDataWidth-1:0] data;
   } data_t;
 
-  // Each burst remembers whether it ends its record, and where the record ends
+  // Each burst remembers whether it ends its record, where the record ends, and whether an error
+  // has already dropped the record
   typedef struct packed {
     logic record_last;
+    logic dropped;
     logic [OffsetWidth-1:0] record_end;
   } response_t;
+
+  // One beat as planned: its burst, if it starts one, and where it ends
+  typedef struct packed {
+    logic burst_start;
+    logic burst_last;
+    logic record_last;
+    logic ends_record;
+    logic [7:0] len;
+    logic [AuditAddrWidth-1:0] addr;
+  } beat_plan_t;
 
   // Ring shape
   logic                      ring_valid;
@@ -100,17 +115,92 @@ module ptr_aud
   assign ring_mask = csr_aud_size_i - 1'b1;
   assign ring_base = {csr_aud_base_i[AuditAddrWidth-1:BeatShift], BeatShift'(0)};
 
-  // Record FIFO
-  logic                                  record_push;
-  logic                                  record_push_ready;
-  logic                                  record_valid;
-  logic                                  record_pop;
-  logic [               RecordWidth-1:0] record;
-  logic                                  drop_full;
-  logic [$clog2(AuditRecordDepth+1)-1:0] record_level;
+  // Record length, 32 bytes and 16 more for each further 128 bitmap entries
+  function automatic logic [BeatCountWidth-1:0] record_beats(input logic [RecordWidth-1:0] record);
+    logic [CountWidth-1:0] count;
+    count = record[CountLsb+:CountWidth];
+    if (count > CountWidth'(ThirdBitmapCount)) begin
+      return BeatCountWidth'(4);
+    end else if (count > CountWidth'(SecondBitmapCount)) begin
+      return BeatCountWidth'(3);
+    end
+    return BeatCountWidth'(2);
+  endfunction
+
+  // Burst plan of one beat of a record that starts at an offset. A burst starts at the first
+  // beat, at the ring start and at every 4 KiB page.
+  function automatic beat_plan_t plan_beat(
+      input logic [OffsetWidth-1:0] offset, input logic [BeatCountWidth-1:0] beats,
+      input logic [BeatSelWidth-1:0] beat, input logic [OffsetWidth-1:0] mask,
+      input logic [AuditAddrWidth-1:0] base);
+    logic [AuditRecordBeats-1:0][OffsetWidth-1:0] beat_offset;
+    logic [AuditRecordBeats-1:0] starts;
+    logic [AuditRecordBeats-1:0] used;
+    logic [PageBits-1:0] page_offset;
+    beat_plan_t plan;
+    for (int index = 0; index < AuditRecordBeats; index++) begin
+      beat_offset[index] = (offset + OffsetWidth'(index * BeatBytes)) & mask;
+      used[index] = BeatCountWidth'(index) < beats;
+      page_offset = base[PageBits-1:0] + beat_offset[index][PageBits-1:0];
+      starts[index] = (index == 0) || (beat_offset[index] == '0) || (page_offset == '0);
+    end
+    plan.burst_start = starts[beat];
+    plan.record_last = BeatCountWidth'(beat) == beats - BeatCountWidth'(1);
+    plan.burst_last = plan.record_last;
+    plan.len = '0;
+    plan.ends_record = 1'b1;
+    for (int index = 1; index < AuditRecordBeats; index++) begin
+      if (BeatSelWidth'(index) > beat && used[index]) begin
+        if (starts[index]) begin
+          plan.ends_record = 1'b0;
+        end else if (plan.ends_record) begin
+          plan.len = plan.len + 8'd1;
+        end
+      end
+      if (BeatSelWidth'(index - 1) == beat && starts[index]) begin
+        plan.burst_last = 1'b1;
+      end
+    end
+    plan.addr = base + AuditAddrWidth'(beat_offset[beat]);
+    return plan;
+  endfunction
+
+  // Record FIFO. The waiting records sit in the queue and the record being written in the
+  // current registers, so the FIFO holds both and a record that finds it full is dropped.
+  logic                        record_push;
+  logic                        record_accept;
+  logic                        drop_full;
+  logic                        waiting_push;
+  logic                        waiting_pop;
+  logic                        waiting_valid;
+  logic [     RecordWidth-1:0] waiting_record;
+  logic [RecordLevelWidth-1:0] waiting_level;
+  logic [RecordLevelWidth-1:0] record_level;
+  logic                        active_q;
 
   assign record_push = dec_aud_valid_i && csr_aud_enable_i;
-  assign drop_full   = record_push && !record_push_ready;
+  assign record_level = waiting_level + RecordLevelWidth'(active_q);
+  assign drop_full = record_push && record_level == RecordLevelWidth'(AuditRecordDepth);
+  assign record_accept = record_push && !drop_full;
+
+  // Start of the next record. The writer is free in the cycle its record leaves, and a record
+  // that arrives at a free writer with nothing waiting starts from the input.
+  logic                    sending_q;
+  logic                    leave;
+  logic                    free;
+  logic                    start;
+  logic                    start_send;
+  logic                    start_drop;
+  logic  [RecordWidth-1:0] candidate;
+  data_t                   data_q;
+  logic                    data_valid_q;
+
+  assign leave = active_q && (!sending_q || (data_valid_q && aud_wready_i && data_q.record_last));
+  assign free = !active_q || leave;
+  assign start = free && (waiting_valid || record_accept) && !csr_aud_size_write_i;
+  assign candidate = waiting_valid ? waiting_record : dec_aud_record_i;
+  assign waiting_pop = start && waiting_valid;
+  assign waiting_push = record_accept && (waiting_valid || !start);
 
   ptr_fifo #(
       .Width(RecordWidth),
@@ -118,172 +208,160 @@ module ptr_aud
   ) u_record_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(record_push),
-      .push_ready_o(record_push_ready),
+      .push_valid_i(waiting_push),
+      .push_ready_o(),
       .push_data_i (dec_aud_record_i),
-      .pop_valid_o (record_valid),
-      .pop_ready_i (record_pop),
-      .pop_data_o  (record),
-      .level_o     (record_level)
+      .pop_valid_o (waiting_valid),
+      .pop_ready_i (waiting_pop),
+      .pop_data_o  (waiting_record),
+      .level_o     (waiting_level)
   );
 
-  // Record length, 32 bytes and 16 more for each further 128 bitmap entries
-  logic [    CountWidth-1:0] record_count;
-  logic [BeatCountWidth-1:0] record_beats;
+  // Room between the write offset and the tail of this cycle. We keep (tail - write - 1) mod
+  // size, the free bytes less one, so a record of n bytes fits when n + 15 is at most it.
+  logic [   OffsetWidth-1:0] write_q;
+  logic [   OffsetWidth-1:0] room;
+  logic [BeatCountWidth-1:0] candidate_beats;
+  logic                      fits;
 
-  assign record_count = record[CountLsb+:CountWidth];
+  assign room = (csr_aud_tail_i + ~write_q) & ring_mask;
+  assign candidate_beats = record_beats(candidate);
+  assign fits = ring_valid
+      && ((OffsetWidth'(candidate_beats) << BeatShift) | OffsetWidth'(BeatBytes - 1)) <= room;
 
-  always_comb begin
-    if (record_count > CountWidth'(ThirdBitmapCount)) begin
-      record_beats = BeatCountWidth'(4);
-    end else if (record_count > CountWidth'(SecondBitmapCount)) begin
-      record_beats = BeatCountWidth'(3);
-    end else begin
-      record_beats = BeatCountWidth'(2);
-    end
-  end
+  // Responses and the halt. The writer is halted from an error response until the error is
+  // cleared and every burst taken by the slave has its response, and the start in the cycle
+  // after that edge already sees the new state.
+  logic                               response_pop;
+  logic                               response_bad;
+  logic                               error_q;
+  logic                               error_d;
+  logic                               halted_q;
+  logic                               halted_d;
+  logic                               restart;
+  logic [$clog2(ResponseDepth+1)-1:0] outstanding_q;
+  logic [$clog2(ResponseDepth+1)-1:0] outstanding_d;
+  logic                               address_taken;
 
-  // Planner state
-  logic [BeatSelWidth-1:0] beat_q;
-  logic [ OffsetWidth-1:0] write_q;
-  logic [ OffsetWidth-1:0] head_q;
-  logic                    halted_q;
-  logic                    error_q;
+  assign address_taken = aud_awvalid_o && aud_awready_i;
+  assign response_pop = aud_bvalid_i && outstanding_q != '0;
+  assign response_bad = response_pop && aud_bresp_i[1];
+  assign error_d = response_bad || (error_q && !csr_aud_control_write_i);
+  assign outstanding_d = outstanding_q + $bits(
+      outstanding_q
+  )'(address_taken) - $bits(
+      outstanding_q
+  )'(response_pop);
+  assign restart = halted_q && !error_d && outstanding_d == '0;
+  assign halted_d = response_bad || (halted_q && !restart);
 
-  // Fit, counted from the write pointer so that records in flight take their room. The room is
-  // registered from the next write pointer and the tail of this cycle, which keeps the 32-bit
-  // arithmetic off the path into the queues. A tail that moves only adds room, so a tail one
-  // cycle old is safe. The size write reaches us straight from the bus decode, so the room
-  // ignores it and no record starts in the cycle after it.
-  //
-  // We keep (tail - write - 1) mod size, the free bytes less one. That is 15 more than the size
-  // less 16 and less the bytes in use, so a record of n bytes fits when n + 15 is at most it.
-  logic [ OffsetWidth-1:0] write_d;
-  logic [ OffsetWidth-1:0] room_d;
-  logic [ OffsetWidth-1:0] room_q;
-  logic                    ring_valid_q;
-  logic                    size_write_q;
-  logic                    fits;
+  assign start_drop = start && (halted_d || !fits);
+  assign start_send = start && !halted_d && fits;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      room_q <= '0;
-      ring_valid_q <= 1'b0;
-      size_write_q <= 1'b0;
+      outstanding_q <= '0;
+      error_q <= 1'b0;
+      halted_q <= 1'b0;
     end else begin
-      room_q <= room_d;
-      ring_valid_q <= ring_valid;
-      size_write_q <= csr_aud_size_write_i;
+      outstanding_q <= outstanding_d;
+      error_q <= error_d;
+      halted_q <= halted_d;
     end
   end
 
-  assign fits = ring_valid_q
-      && ((OffsetWidth'(record_beats) << BeatShift) | OffsetWidth'(BeatBytes - 1)) <= room_q;
+  // Record being written
+  logic [   RecordWidth-1:0] current_q;
+  logic [BeatCountWidth-1:0] current_beats_q;
+  logic [   OffsetWidth-1:0] current_offset_q;
+  logic [   OffsetWidth-1:0] current_end_q;
+  logic [BeatCountWidth-1:0] beat_q;
+  logic                      current_dropped_q;
+  logic [   OffsetWidth-1:0] candidate_end;
 
-  // Beat addresses and burst starts of the head record
-  logic [AuditRecordBeats-1:0][   OffsetWidth-1:0] beat_offset;
-  logic [AuditRecordBeats-1:0][AuditAddrWidth-1:0] beat_addr;
-  logic [AuditRecordBeats-1:0]                     burst_start;
-  logic [AuditRecordBeats-1:0]                     beat_used;
+  assign candidate_end = (write_q + (OffsetWidth'(candidate_beats) << BeatShift)) & ring_mask;
 
-  always_comb begin
-    for (int beat = 0; beat < AuditRecordBeats; beat++) begin
-      beat_offset[beat] = (write_q + OffsetWidth'(beat * BeatBytes)) & ring_mask;
-      beat_addr[beat] = ring_base + AuditAddrWidth'(beat_offset[beat]);
-      beat_used[beat] = BeatCountWidth'(beat) < record_beats;
-      burst_start[beat] = (beat == 0) || (beat_offset[beat] == '0)
-          || (beat_addr[beat][PageBits-1:0] == '0);
+  always_ff @(posedge clk_i) begin
+    if (start) begin
+      current_q <= candidate;
+      current_beats_q <= candidate_beats;
+      current_offset_q <= write_q;
+      current_end_q <= candidate_end;
     end
   end
 
-  // The current beat, its burst length and whether it ends its burst
-  logic [7:0] burst_len;
-  logic       beat_last;
-  logic       record_last;
-
-  logic       burst_ends_record;
-
-  always_comb begin
-    burst_len = '0;
-    burst_ends_record = 1'b1;
-    for (int beat = 0; beat < AuditRecordBeats; beat++) begin
-      if (BeatSelWidth'(beat) > beat_q && beat_used[beat]) begin
-        if (burst_start[beat]) begin
-          burst_ends_record = 1'b0;
-        end else if (burst_ends_record) begin
-          burst_len = burst_len + 8'd1;
-        end
-      end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q  <= 1'b0;
+      sending_q <= 1'b0;
+    end else if (start || leave) begin
+      active_q  <= start;
+      sending_q <= start_send;
     end
   end
 
-  // The beat ends its burst when the next one starts a burst or there is none
-  logic next_start;
+  // Beats. The first beat of a starting record comes from the candidate, later ones from the
+  // current registers, and each one waits for a free data port and, when it starts a burst,
+  // for room in the address and response queues.
+  beat_plan_t                          first_plan;
+  beat_plan_t                          current_plan;
+  beat_plan_t                          plan;
+  logic                                beat_pending;
+  logic                                beat_send;
+  logic                                slot_free;
+  logic                                burst_room;
+  logic                                address_ready;
+  logic       [    AuditDataWidth-1:0] beat_data;
+  logic       [ResponseLevelWidth-1:0] response_level;
 
-  always_comb begin
-    next_start = 1'b0;
-    for (int beat = 1; beat < AuditRecordBeats; beat++) begin
-      if (BeatSelWidth'(beat - 1) == beat_q) begin
-        next_start = burst_start[beat];
-      end
-    end
-  end
-
-  assign record_last = BeatCountWidth'(beat_q) == record_beats - BeatCountWidth'(1);
-  assign beat_last   = record_last || next_start;
-
-  // Queues
-  logic      address_ready;
-  logic      data_ready;
-  logic      response_ready;
-  logic      address_push;
-  logic      data_push;
-  logic      response_push;
-  address_t  address_entry;
-  data_t     data_entry;
-  response_t response_entry;
-
-  // A record is dropped at its first beat, while halted or when it does not fit
-  logic      start;
-  logic      drop_ring;
-  logic      emit;
-
-  assign start = record_valid && beat_q == '0 && !size_write_q;
-  assign drop_ring = start && (halted_q || !fits);
-  assign emit = record_valid && !(beat_q == '0 && size_write_q) && !drop_ring && data_ready
-      && (!burst_start[beat_q] || (address_ready && response_ready));
-
-  assign record_pop = drop_ring || (emit && record_last);
-  assign data_push = emit;
-  assign address_push = emit && burst_start[beat_q];
-  assign response_push = address_push;
-
-  assign data_entry.data = record[beat_q*AuditDataWidth+:AuditDataWidth];
-  assign data_entry.last = beat_last;
-  assign address_entry.addr = beat_addr[beat_q];
-  assign address_entry.len = burst_len;
-  assign response_entry.record_last = burst_ends_record;
-  assign response_entry.record_end = (write_q
-      + OffsetWidth'(record_beats) * OffsetWidth'(BeatBytes)) & ring_mask;
+  assign first_plan = plan_beat(write_q, candidate_beats, '0, ring_mask, ring_base);
+  assign current_plan = plan_beat(
+      current_offset_q, current_beats_q, BeatSelWidth'(beat_q), ring_mask, ring_base
+  );
+  assign plan = start ? first_plan : current_plan;
+  assign beat_data = start ? candidate[0+:AuditDataWidth]
+      : current_q[BeatSelWidth'(beat_q)*AuditDataWidth+:AuditDataWidth];
+  assign beat_pending = start ? start_send : sending_q && beat_q < current_beats_q;
+  assign slot_free = !data_valid_q || aud_wready_i;
+  assign burst_room = address_ready
+      && (response_level < ResponseLevelWidth'(ResponseDepth) || response_pop);
+  assign beat_send = beat_pending && slot_free && (!plan.burst_start || burst_room);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_q <= '0;
-    end else if (emit) begin
-      beat_q <= record_last ? '0 : beat_q + BeatSelWidth'(1);
+    end else if (start || beat_send) begin
+      beat_q <= start ? BeatCountWidth'(beat_send) : beat_q + BeatCountWidth'(1);
     end
   end
 
-  // The address queue holds bursts whose first beat has been planned
-  address_t                              address_head;
-  logic                                  address_valid;
-  data_t                                 data_head;
-  logic                                  data_valid;
-  logic     [$clog2(AddressDepth+1)-1:0] address_level;
-  logic     [   $clog2(DataDepth+1)-1:0] data_level;
+  // Data port register, cleared from the reset pin on so that the valid is low from the
+  // assertion of the reset
+  always_ff @(posedge clk_i or negedge rst_pin_ni) begin
+    if (!rst_pin_ni) begin
+      data_valid_q <= 1'b0;
+      data_q <= '0;
+    end else if (!rst_ni) begin
+      data_valid_q <= 1'b0;
+    end else if (slot_free) begin
+      data_valid_q <= beat_send;
+      data_q.record_last <= plan.record_last;
+      data_q.last <= plan.burst_last;
+      data_q.data <= beat_data;
+    end
+  end
 
-  // The port side of both queues is registered, and cleared from the reset pin on, so the valids
-  // are low from the assertion of the reset
+  // Address queue. It holds no more bursts than wait for responses, so it never holds a beat.
+  address_t                              address_head;
+  address_t                              address_entry;
+  logic                                  address_valid;
+  logic                                  address_push;
+  logic     [$clog2(AddressDepth+1)-1:0] address_level;
+
+  assign address_push = beat_send && plan.burst_start;
+  assign address_entry.addr = plan.addr;
+  assign address_entry.len = plan.len;
+
   ptr_fifo_out #(
       .Width($bits(address_t)),
       .Depth(AddressDepth)
@@ -300,22 +378,6 @@ module ptr_aud
       .level_o     (address_level)
   );
 
-  ptr_fifo_out #(
-      .Width($bits(data_t)),
-      .Depth(DataDepth)
-  ) u_data_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_pin_ni),
-      .clear_i     (!rst_ni),
-      .push_valid_i(data_push),
-      .push_ready_o(data_ready),
-      .push_data_i (data_entry),
-      .pop_valid_o (data_valid),
-      .pop_ready_i (aud_wready_i),
-      .pop_data_o  (data_head),
-      .level_o     (data_level)
-  );
-
   assign aud_awvalid_o = address_valid;
   assign aud_awaddr_o  = address_head.addr;
   assign aud_awlen_o   = address_head.len;
@@ -323,35 +385,31 @@ module ptr_aud
   assign aud_awburst_o = BurstIncr;
   assign aud_awcache_o = CacheBufferable;
   assign aud_awprot_o  = '0;
-  assign aud_wvalid_o  = data_valid;
-  assign aud_wdata_o   = data_head.data;
+  assign aud_wvalid_o  = data_valid_q;
+  assign aud_wdata_o   = data_q.data;
   assign aud_wstrb_o   = '1;
-  // The head register is reset and keeps its last entry when the queue runs empty, so last is
-  // known but may stay high after the burst has gone
-  assign aud_wlast_o   = data_head.last;
+  assign aud_wlast_o   = data_q.last;
 
-  // Responses. A response that matches no burst is left from before a reset and is ignored. The
-  // top level drives bready high whenever the internal reset is not asserted.
+  // Response queue, one entry per burst from its address on. It takes a push in the cycle of a
+  // response with 16 bursts queued, so it is one entry deeper than the limit.
   response_t                               response_head;
+  response_t                               response_entry;
   logic                                    response_valid;
-  logic                                    response_pop;
-  logic                                    response_bad;
-  logic                                    record_error_q;
-  logic                                    record_error_d;
-  logic      [$clog2(ResponseDepth+1)-1:0] response_level;
+  logic                                    response_dropped;
+  logic      [$clog2(ResponseDepth+1)-1:0] skip_q;
 
-  assign response_pop   = aud_bvalid_i && response_valid;
-  assign response_bad   = aud_bresp_i != AxiRespOkay;
-  assign record_error_d = record_error_q || response_bad;
+  assign response_entry.record_last = plan.ends_record;
+  assign response_entry.dropped = !start && current_dropped_q;
+  assign response_entry.record_end = start ? candidate_end : current_end_q;
 
   ptr_fifo #(
       .Width($bits(response_t)),
-      .Depth(ResponseDepth)
+      .Depth(ResponseDepth + 1)
   ) u_response_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(response_push),
-      .push_ready_o(response_ready),
+      .push_valid_i(address_push),
+      .push_ready_o(),
       .push_data_i (response_entry),
       .pop_valid_o (response_valid),
       .pop_ready_i (response_pop),
@@ -359,106 +417,61 @@ module ptr_aud
       .level_o     (response_level)
   );
 
+  // An error drops every record written and not yet complete: the bursts queued at that edge are
+  // skipped, and the rest of the record being sent carries the mark
+  assign response_dropped = response_bad || skip_q != '0 || response_head.dropped;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      record_error_q <= 1'b0;
-    end else if (response_pop) begin
-      record_error_q <= record_error_d && !response_head.record_last;
+      skip_q <= '0;
+    end else if (response_bad) begin
+      skip_q <= $bits(skip_q)'(response_level - 1'b1 + ResponseLevelWidth'(address_push));
+    end else if (response_pop && skip_q != '0) begin
+      skip_q <= skip_q - 1'b1;
     end
   end
 
-  // Head, halt and restart. After an error we wait for every response before the write
-  // pointer goes back to the head, so no burst of the old pass is still on its way.
-  logic idle;
-  logic restart;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      current_dropped_q <= 1'b0;
+    end else if (start || response_bad) begin
+      current_dropped_q <= !start;
+    end
+  end
 
-  assign idle = !record_valid || beat_q == '0;
-  assign restart = halted_q && !error_q && idle && !address_valid && !data_valid
-      && (response_level == '0);
+  // Head and write offset. An error puts the write offset back at the head, where the writer
+  // starts again once it is released.
+  logic [OffsetWidth-1:0] head_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q <= '0;
     end else if (csr_aud_size_write_i) begin
       head_q <= '0;
-    end else if (response_pop && response_head.record_last && !record_error_d && !halted_q) begin
+    end else if (response_pop && response_head.record_last && !response_dropped) begin
       head_q <= response_head.record_end;
-    end
-  end
-
-  always_comb begin
-    if (csr_aud_size_write_i) begin
-      write_d = '0;
-    end else if (restart) begin
-      write_d = head_q;
-    end else if (emit && record_last) begin
-      write_d = response_entry.record_end;
-    end else begin
-      write_d = write_q;
-    end
-  end
-
-  // Room for each next write pointer, chosen last so that the choice stays off the adders. After
-  // a record the write pointer moves by its length, which the room takes from the sum with the
-  // old pointer rather than from the new pointer, so only one carry chain runs.
-  logic [OffsetWidth-1:0] room_stay;
-  logic [OffsetWidth-1:0] room_restart;
-  logic [OffsetWidth-1:0] room_record;
-
-  always_comb begin
-    room_stay = (csr_aud_tail_i + ~write_q) & ring_mask;
-    room_restart = (csr_aud_tail_i + ~head_q) & ring_mask;
-    unique case (record_beats)
-      BeatCountWidth'(4):
-      room_record = (csr_aud_tail_i + ~write_q - OffsetWidth'(4 * BeatBytes)) & ring_mask;
-      BeatCountWidth'(3):
-      room_record = (csr_aud_tail_i + ~write_q - OffsetWidth'(3 * BeatBytes)) & ring_mask;
-      default: room_record = (csr_aud_tail_i + ~write_q - OffsetWidth'(2 * BeatBytes)) & ring_mask;
-    endcase
-
-    if (restart) begin
-      room_d = room_restart;
-    end else if (emit && record_last) begin
-      room_d = room_record;
-    end else begin
-      room_d = room_stay;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_q <= '0;
-    end else begin
-      write_q <= write_d;
+    end else if (csr_aud_size_write_i) begin
+      write_q <= '0;
+    end else if (response_bad) begin
+      write_q <= head_q;
+    end else if (start_send) begin
+      write_q <= candidate_end;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      error_q  <= 1'b0;
-      halted_q <= 1'b0;
-    end else begin
-      if (response_pop && response_bad) begin
-        error_q <= 1'b1;
-      end else if (csr_aud_control_write_i) begin
-        error_q <= 1'b0;
-      end
-      if (response_pop && response_bad) begin
-        halted_q <= 1'b1;
-      end else if (restart) begin
-        halted_q <= 1'b0;
-      end
-    end
-  end
-
-  // Drops. A record whose responses end while halted or with an error is lost as well, so
-  // every record made is either behind the head or counted, and all three can meet in a cycle.
-  logic [CsrDataWidth-1:0] drops_q;
+  // Drops at the FIFO, at the start and at the last response of a record an error dropped
+  logic [ CsrDataWidth-1:0] drops_q;
   logic [DropStepWidth-1:0] drop_step;
-  logic drop_response;
+  logic                     drop_response;
 
-  assign drop_response = response_pop && response_head.record_last && (record_error_d || halted_q);
-  assign drop_step = DropStepWidth'(drop_full) + DropStepWidth'(drop_ring)
+  assign drop_response = response_pop && response_head.record_last && response_dropped;
+  assign drop_step = DropStepWidth'(drop_full) + DropStepWidth'(start_drop)
       + DropStepWidth'(drop_response);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -504,6 +517,6 @@ module ptr_aud
 
   // The base is 16-byte aligned, and the levels serve the checker
   logic unused_aud;
-  assign unused_aud = ^{csr_aud_base_i[BeatShift-1:0], record_level, address_level, data_level};
+  assign unused_aud = ^{csr_aud_base_i[BeatShift-1:0], address_level, response_valid};
 
 endmodule

@@ -2,7 +2,8 @@
 module ptr_aud_chk
   import ptr_pkg::*;
 #(
-    parameter int unsigned ResponseDepth = 16
+    parameter int unsigned ResponseDepth = 16,
+    parameter int unsigned RecordDepth   = 8
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -20,11 +21,18 @@ module ptr_aud_chk
     input logic [           CsrDataWidth-1:0] csr_aud_size_i,
     input logic                               csr_aud_size_write_i,
     input logic                               ring_valid,
-    input logic                               emit,
-    input logic                               drop_ring,
+    input logic                               start,
+    input logic                               start_send,
+    input logic                               start_drop,
+    input logic                               leave,
+    input logic                               active_q,
     input logic                               halted_q,
     input logic                               restart,
-    input logic [$clog2(ResponseDepth+1)-1:0] response_level
+    input logic                               response_pop,
+    input logic                               response_valid,
+    input logic [  $clog2(RecordDepth+1)-1:0] record_level,
+    input logic [$clog2(ResponseDepth+1)-1:0] outstanding_q,
+    input logic [$clog2(ResponseDepth+2)-1:0] response_level
 );
 
   localparam int unsigned PageBytes = 4096;
@@ -77,11 +85,14 @@ module ptr_aud_chk
     end
   end
 
-  // Each burst's address is queued with its first beat, so neither channel gets far ahead
+  // Each burst's address is queued with its first beat, and at most 16 bursts are queued or
+  // wait for responses, so neither channel gets more than that ahead
   channels_close_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      beats_sent <= beats_promised + 8 && beats_promised <= beats_sent + 8
-      && bursts_closed <= bursts_opened + 8 && bursts_opened <= bursts_closed + 8);
+      beats_sent <= beats_promised + 4 * ResponseDepth
+      && beats_promised <= beats_sent + 4 * ResponseDepth
+      && bursts_closed <= bursts_opened + ResponseDepth
+      && bursts_opened <= bursts_closed + ResponseDepth);
 
   // The head stays inside a valid ring
   head_in_ring_a :
@@ -97,18 +108,38 @@ module ptr_aud_chk
       aud_csr_drops_o
   ) <= 3);
 
-  emit_or_drop_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(emit && drop_ring));
+  send_or_drop_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start == (start_send || start_drop) && !(start_send && start_drop));
+
+  // One record at a time, never started in the cycle after a size write
+  start_free_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start |-> (!active_q || leave) && !csr_aud_size_write_i);
+
+  // The FIFO, the record being written included, holds at most its depth
+  record_level_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) record_level <= RecordDepth);
+
+  // At most 16 bursts wait for responses, and every one of them is queued
+  outstanding_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      outstanding_q <= ResponseDepth && response_level <= ResponseDepth
+      && 32'(outstanding_q) <= 32'(response_level));
+
+  response_pop_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) response_pop |-> response_valid);
 
   // A restart waits for every response
   restart_idle_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      restart |-> halted_q && response_level == '0);
+      restart |-> halted_q && outstanding_q <= 1);
 
 endmodule
 
 bind ptr_aud ptr_aud_chk #(
-    .ResponseDepth(ResponseDepth)
+    .ResponseDepth(ResponseDepth),
+    .RecordDepth  (AuditRecordDepth)
 ) u_ptr_aud_chk (
     .clk_i               (clk_i),
     .rst_ni              (rst_ni),
@@ -125,9 +156,16 @@ bind ptr_aud ptr_aud_chk #(
     .csr_aud_size_i      (csr_aud_size_i),
     .csr_aud_size_write_i(csr_aud_size_write_i),
     .ring_valid          (ring_valid),
-    .emit                (emit),
-    .drop_ring           (drop_ring),
+    .start               (start),
+    .start_send          (start_send),
+    .start_drop          (start_drop),
+    .leave               (leave),
+    .active_q            (active_q),
     .halted_q            (halted_q),
     .restart             (restart),
+    .response_pop        (response_pop),
+    .response_valid      (response_valid),
+    .record_level        (record_level),
+    .outstanding_q       (outstanding_q),
     .response_level      (response_level)
 );

@@ -116,9 +116,7 @@ module ptr_aud
   assign ring_base = {csr_aud_base_i[AuditAddrWidth-1:BeatShift], BeatShift'(0)};
 
   // Record length, 32 bytes and 16 more for each further 128 bitmap entries
-  function automatic logic [BeatCountWidth-1:0] record_beats(input logic [RecordWidth-1:0] record);
-    logic [CountWidth-1:0] count;
-    count = record[CountLsb+:CountWidth];
+  function automatic logic [BeatCountWidth-1:0] record_beats(input logic [CountWidth-1:0] count);
     if (count > CountWidth'(ThirdBitmapCount)) begin
       return BeatCountWidth'(4);
     end else if (count > CountWidth'(SecondBitmapCount)) begin
@@ -137,6 +135,8 @@ module ptr_aud
     logic [AuditRecordBeats-1:0] starts;
     logic [AuditRecordBeats-1:0] used;
     logic [PageBits-1:0] page_offset;
+    logic [7:0] burst_len;
+    logic burst_ends_record;
     beat_plan_t plan;
     for (int index = 0; index < AuditRecordBeats; index++) begin
       beat_offset[index] = (offset + OffsetWidth'(index * BeatBytes)) & mask;
@@ -147,20 +147,22 @@ module ptr_aud
     plan.burst_start = starts[beat];
     plan.record_last = BeatCountWidth'(beat) == beats - BeatCountWidth'(1);
     plan.burst_last = plan.record_last;
-    plan.len = '0;
-    plan.ends_record = 1'b1;
+    burst_len = '0;
+    burst_ends_record = 1'b1;
     for (int index = 1; index < AuditRecordBeats; index++) begin
       if (BeatSelWidth'(index) > beat && used[index]) begin
         if (starts[index]) begin
-          plan.ends_record = 1'b0;
-        end else if (plan.ends_record) begin
-          plan.len = plan.len + 8'd1;
+          burst_ends_record = 1'b0;
+        end else if (burst_ends_record) begin
+          burst_len = burst_len + 8'd1;
         end
       end
       if (BeatSelWidth'(index - 1) == beat && starts[index]) begin
         plan.burst_last = 1'b1;
       end
     end
+    plan.len = burst_len;
+    plan.ends_record = burst_ends_record;
     plan.addr = base + AuditAddrWidth'(beat_offset[beat]);
     return plan;
   endfunction
@@ -173,6 +175,7 @@ module ptr_aud
   logic                        waiting_push;
   logic                        waiting_pop;
   logic                        waiting_valid;
+  logic                        waiting_ready;
   logic [     RecordWidth-1:0] waiting_record;
   logic [RecordLevelWidth-1:0] waiting_level;
   logic [RecordLevelWidth-1:0] record_level;
@@ -209,7 +212,7 @@ module ptr_aud
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .push_valid_i(waiting_push),
-      .push_ready_o(),
+      .push_ready_o(waiting_ready),
       .push_data_i (dec_aud_record_i),
       .pop_valid_o (waiting_valid),
       .pop_ready_i (waiting_pop),
@@ -225,7 +228,7 @@ module ptr_aud
   logic                      fits;
 
   assign room = (csr_aud_tail_i + ~write_q) & ring_mask;
-  assign candidate_beats = record_beats(candidate);
+  assign candidate_beats = record_beats(candidate[CountLsb+:CountWidth]);
   assign fits = ring_valid
       && ((OffsetWidth'(candidate_beats) << BeatShift) | OffsetWidth'(BeatBytes - 1)) <= room;
 
@@ -395,6 +398,7 @@ module ptr_aud
   response_t                               response_head;
   response_t                               response_entry;
   logic                                    response_valid;
+  logic                                    response_ready;
   logic                                    response_dropped;
   logic      [$clog2(ResponseDepth+1)-1:0] skip_q;
 
@@ -409,7 +413,7 @@ module ptr_aud
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .push_valid_i(address_push),
-      .push_ready_o(),
+      .push_ready_o(response_ready),
       .push_data_i (response_entry),
       .pop_valid_o (response_valid),
       .pop_ready_i (response_pop),
@@ -515,8 +519,9 @@ module ptr_aud
 
   assign aud_csr_stat_o = stat_q;
 
-  // The base is 16-byte aligned, and the levels serve the checker
+  // The base is 16-byte aligned, only the upper response bit tells an error, and the level serves
+  // the checker
   logic unused_aud;
-  assign unused_aud = ^{csr_aud_base_i[BeatShift-1:0], address_level, response_valid};
+  assign unused_aud = ^{csr_aud_base_i[BeatShift-1:0], aud_bresp_i[0], address_level};
 
 endmodule

@@ -30,6 +30,10 @@ module ptr_aud_chk
     input logic                               restart,
     input logic                               response_pop,
     input logic                               response_valid,
+    input logic                               response_ready,
+    input logic                               address_push,
+    input logic                               waiting_push,
+    input logic                               waiting_ready,
     input logic [  $clog2(RecordDepth+1)-1:0] record_level,
     input logic [$clog2(ResponseDepth+1)-1:0] outstanding_q,
     input logic [$clog2(ResponseDepth+2)-1:0] response_level
@@ -119,13 +123,18 @@ module ptr_aud_chk
 
   // The FIFO, the record being written included, holds at most its depth
   record_level_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) record_level <= RecordDepth);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(record_level) <= RecordDepth);
 
   // At most 16 bursts wait for responses, and every one of them is queued
   outstanding_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      outstanding_q <= ResponseDepth && response_level <= ResponseDepth
+      32'(outstanding_q) <= ResponseDepth && 32'(response_level) <= ResponseDepth
       && 32'(outstanding_q) <= 32'(response_level));
+
+  // The queues never refuse a push
+  queues_ready_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!waiting_push || waiting_ready) && (!address_push || response_ready));
 
   response_pop_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) response_pop |-> response_valid);
@@ -165,6 +174,10 @@ bind ptr_aud ptr_aud_chk #(
     .restart             (restart),
     .response_pop        (response_pop),
     .response_valid      (response_valid),
+    .response_ready      (response_ready),
+    .address_push        (address_push),
+    .waiting_push        (waiting_push),
+    .waiting_ready       (waiting_ready),
     .record_level        (record_level),
     .outstanding_q       (outstanding_q),
     .response_level      (response_level)

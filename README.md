@@ -231,17 +231,13 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   taken to 28 edges later, and checks the egress hold one way only while
   they could count. Under audit backpressure the model takes the edge at
   which a record leaves the audit FIFO from its last data beat.
-- The audit writer departs from the specification's section "Audit" in
-  three ways. A record that finds the writer idle sends its first beat two
-  cycles after it enters the FIFO rather than one. Under audit backpressure
-  the FIFO keeps records that the rule drops (289 drops against 300 in
-  `audit_backpressure` small, 590 against 592 large), as if the record
-  being written, and the next one whose address is already out, were not
-  counted. A record taken in the cycle after an error response is still
-  written. The model follows the specification, so `audit_sustained`,
-  `audit_backpressure`, `audit_error_response`, `random_traffic` (large)
-  and the `soak` and `soak_wide` seeds with audit backpressure fail on their
-  audit checks alone and are listed in `dv/tests/known_failures.list`.
+- The `soak` seeds 3 and 5 (small) and 5 (large) and the `soak_wide` seed 3
+  (small) stop at the first edge of the reset, where the register port's
+  awready, wready or bvalid still holds its initial value. The `soak_wide`
+  seed 1 (large) finds the ingress ready low with no hold in the cycle from
+  edge 9669 (write pool count 44), which the model does not predict. None of
+  them stops at an audit check, and all are listed in
+  `dv/tests/known_failures.list`.
 - A direct register write during a message has no order against the message
   in the specification, so a `soak_wide` seed could fail there with neither
   side at fault. None has been seen.
@@ -260,8 +256,13 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
 - A replace within two beats of its own order, or of a report on that order,
   is rejected with UNKNOWN_ID (a conservative rule in the specification).
 - Mutant M0049 is waived: the audit writer's restart clears the halt flag at
-  the first edge after reset, before its record FIFO can hand over a record,
-  so no record sees the flag's reset value. This is reasoned, not proved.
+  the first edge after reset, and a record that starts at that edge already
+  sees the cleared flag, so no record sees the flag's reset value. This is
+  reasoned, not proved.
+- Mutant M0048 is stale. The audit writer no longer keeps a flag for a record
+  whose earlier burst failed, because an error response now marks every
+  burst then queued and the rest of the record being sent, so its row names
+  a line that is gone and needs a replacement.
 - `limits_sign_bit` and `position_saturation` fail in both builds until the
   design and the model refuse account limits of 2^31 or more and saturate
   positions as the specification now requires, and both are listed as known

@@ -12,6 +12,7 @@ module ptr_csr
 (
     input logic clk_i,
     input logic rst_ni,
+    input logic rst_pin_ni,
 
     input  logic                      csr_awvalid_i,
     output logic                      csr_awready_o,
@@ -267,6 +268,7 @@ module ptr_csr
   ptr_csr_axi u_axi (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
+      .rst_pin_ni             (rst_pin_ni),
       .csr_awvalid_i          (csr_awvalid_i),
       .csr_awready_o          (csr_awready_o),
       .csr_awaddr_i           (csr_awaddr_i),

@@ -1,8 +1,8 @@
 // AXI4-Lite handshakes of the register file
 //
-// Every channel output is a register cleared by the reset, the readies included, so each
-// ready is computed a cycle ahead from the response it leaves pending. A write whose address
-// and data come together is taken at one edge. One that comes alone is held, and the write
+// Every channel output is a register cleared at once by the reset pin and held clear by the
+// internal reset, the readies included, so each ready is computed a cycle ahead from the
+// response it leaves pending. A write whose address and data come together is taken at one edge. One that comes alone is held, and the write
 // goes to the register file at the edge that takes the other. A read is taken when no read
 // response waits, and its data and response are registered at that edge.
 module ptr_csr_axi
@@ -10,6 +10,7 @@ module ptr_csr_axi
 (
     input logic clk_i,
     input logic rst_ni,
+    input logic rst_pin_ni,
 
     input  logic                    csr_awvalid_i,
     output logic                    csr_awready_o,
@@ -60,8 +61,13 @@ module ptr_csr_axi
   assign write_fire   = address_have && data_have;
   assign bvalid_d     = write_fire || (bvalid_q && !csr_bready_i);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_pin_ni) begin
+    if (!rst_pin_ni) begin
+      address_held_q <= 1'b0;
+      data_held_q    <= 1'b0;
+      awready_q      <= 1'b0;
+      wready_q       <= 1'b0;
+    end else if (!rst_ni) begin
       address_held_q <= 1'b0;
       data_held_q    <= 1'b0;
       awready_q      <= 1'b0;
@@ -91,8 +97,11 @@ module ptr_csr_axi
   assign axi_csr_write_data_o    = data_held_q ? data_q : csr_wdata_i;
 
   // Write response
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_pin_ni) begin
+    if (!rst_pin_ni) begin
+      bvalid_q <= 1'b0;
+      bresp_q  <= AxiRespOkay;
+    end else if (!rst_ni) begin
       bvalid_q <= 1'b0;
       bresp_q  <= AxiRespOkay;
     end else begin
@@ -119,8 +128,13 @@ module ptr_csr_axi
   assign read_fire = csr_arvalid_i && arready_q;
   assign rvalid_d  = read_fire || (rvalid_q && !csr_rready_i);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_pin_ni) begin
+    if (!rst_pin_ni) begin
+      arready_q <= 1'b0;
+      rvalid_q  <= 1'b0;
+      rresp_q   <= AxiRespOkay;
+      rdata_q   <= '0;
+    end else if (!rst_ni) begin
       arready_q <= 1'b0;
       rvalid_q  <= 1'b0;
       rresp_q   <= AxiRespOkay;

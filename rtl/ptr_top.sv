@@ -108,101 +108,102 @@ module ptr_top
   );
 
   // Unit interconnect
-  beat_t                                                ing_beat_s1;
-  beat_t                                                top_beat_s4;
-  beat_t                                                top_beat_s5;
-  beat_t                                                top_beat_s6;
-  update_t                                              ing_update_s1;
-  logic                                                 ing_csr_update_pop;
-  logic                                                 ing_kill_inject_ready;
-  logic                                                 ing_kill_open;
-  logic                                                 ing_stat_frame_error;
-  logic                                                 ing_stat_stall;
-  logic                                                 ref_ing_update_ready;
-  logic                                                 ref_init_done;
-  logic                                                 ref_ing_hold;
-  instr_rec_t   [     LaneCount-1:0]                    ref_lane_instr_s2;
-  lane_result_t [     LaneCount-1:0]                    lane_acct_result_s4;
-  verdict_t                                             acct_dec_verdict_s6;
-  logic         [     LaneCount-1:0]                    acct_slot_squash_s5;
-  logic         [     LaneCount-1:0]                    slot_acct_reject_s5;
-  verdict_t                                             slot_verdict_s6;
-  logic                                                 slot_ing_update_ready;
-  logic                                                 slot_ing_hold;
-  logic                                                 slot_init_done;
-  logic                                                 acct_ing_update_ready;
-  logic                                                 acct_init_done;
-  logic                                                 dec_ing_hold;
-  logic                                                 dec_ing_egress_full;
-  reason_e                                              ord_acct_reason_s5;
-  logic         [     LaneCount-1:0]                    ord_acct_capacity_s5;
-  logic                                                 ord_ing_hold;
-  logic                                                 ord_init_done;
-  logic                                                 kill_acct_hit_s4;
-  logic                                                 kill_thr_hit_s3;
-  logic                                                 kill_ing_inject_valid;
-  logic         [               7:0]                    kill_ing_inject_session;
-  logic         [              15:0]                    kill_ing_inject_account;
-  logic                                                 kill_ing_abort;
-  logic                                                 kill_csr_active;
-  logic         [  CsrDataWidth-1:0]                    kill_csr_state;
-  logic                                                 kill_csr_query_result;
-  logic                                                 thr_acct_reject_s4;
-  logic                                                 thr_init_done;
-  logic                                                 acct_thr_configured_s3;
-  ord_replace_t [     LaneCount-1:0]                    ord_slot_replace_s3;
-  slot_report_t                                         xrp_slot_report;
-  logic                                                 xrp_ord_valid;
-  report_type_e                                         xrp_ord_type;
-  logic         [  AccountWidth-1:0]                    xrp_ord_account;
-  logic         [              31:0]                    xrp_ord_client;
-  logic         [      QtyWidth-1:0]                    xrp_ord_quantity;
-  slot_report_t                                         ord_xrp_report;
-  logic                                                 ord_xrp_unknown;
-  logic                                                 xrp_stat_reports_in;
-  logic                                                 xrp_stat_reports_unknown;
-  logic                                                 slot_stat_report_unknown;
-  logic                                                 csr_slot_peek_valid;
-  peek_request_t                                        csr_slot_peek;
-  logic                                                 slot_csr_peek_done;
-  peek_result_t                                         slot_csr_peek;
-  logic                                                 top_ing_hold;
-  logic         [     StatCount-1:0][StatStepWidth-1:0] dec_aud_stat;
-  logic                                                 dec_aud_valid;
-  logic         [AuditRecordBeats*AuditDataWidth-1:0]   dec_aud_record;
-  logic         [     StatCount-1:0][ CsrDataWidth-1:0] aud_csr_stat;
-  logic                                                 csr_aud_size_write;
-  logic                                                 csr_aud_control_write;
-  logic         [  CsrDataWidth-1:0]                    aud_csr_head;
-  logic         [  CsrDataWidth-1:0]                    aud_csr_drops;
-  logic                                                 aud_csr_error;
-  logic         [  SessionCount-1:0]                    csr_ing_session_enable;
-  logic         [  SessionCount-1:0]                    csr_ing_seq_resync;
-  logic                                                 csr_ing_update_valid;
-  update_t                                              csr_ing_update;
-  logic                                                 csr_lane_reject_locked;
-  tick_class_t  [TickClassCount-1:0]                    csr_lane_tick;
-  logic                                                 csr_kill_command_valid;
-  logic         [  CsrDataWidth-1:0]                    csr_kill_command;
-  logic                                                 csr_kill_heartbeat;
-  logic         [  CsrDataWidth-1:0]                    csr_kill_watchdog_period;
-  logic         [              15:0]                    csr_kill_query_account;
-  logic                                                 csr_aud_enable;
-  logic         [AuditAddrWidth-1:0]                    csr_aud_base;
-  logic         [  CsrDataWidth-1:0]                    csr_aud_size;
-  logic         [  CsrDataWidth-1:0]                    csr_aud_tail;
-  logic                                                 top_init_done;
-  logic                                                 slot_csr_fill_saturated;
-  logic                                                 egr_tvalid;
+  beat_t                                                                  ing_beat_s1;
+  beat_t                                                                  top_beat_s4;
+  beat_t                                                                  top_beat_s5;
+  beat_t                                                                  top_beat_s6;
+  update_t                                                                ing_update_s1;
+  logic                                                                   ing_csr_update_pop;
+  logic                                                                   ing_kill_inject_ready;
+  logic                                                                   ing_kill_open;
+  logic                                                                   ing_stat_frame_error;
+  logic                                                                   ing_stat_stall;
+  logic                                                                   ref_ing_update_ready;
+  logic                                                                   ref_init_done;
+  logic                                                                   ref_ing_hold;
+  instr_rec_t    [                      LaneCount-1:0]                    ref_lane_instr_s2;
+  lane_result_t  [                      LaneCount-1:0]                    lane_acct_result_s4;
+  verdict_t                                                               acct_dec_verdict_s6;
+  logic          [                      LaneCount-1:0]                    acct_slot_squash_s5;
+  logic          [                      LaneCount-1:0]                    slot_acct_reject_s5;
+  verdict_t                                                               slot_verdict_s6;
+  logic                                                                   slot_ing_update_ready;
+  logic                                                                   slot_ing_hold;
+  logic                                                                   slot_init_done;
+  logic                                                                   acct_ing_update_ready;
+  logic                                                                   acct_init_done;
+  logic                                                                   dec_ing_hold;
+  logic                                                                   dec_ing_egress_full;
+  reason_e                                                                ord_acct_reason_s5;
+  logic          [                      LaneCount-1:0]                    ord_acct_capacity_s5;
+  logic                                                                   ord_ing_hold;
+  logic                                                                   ord_init_done;
+  logic                                                                   kill_acct_hit_s4;
+  logic                                                                   kill_thr_hit_s3;
+  logic                                                                   kill_ing_inject_valid;
+  logic          [                                7:0]                    kill_ing_inject_session;
+  logic          [                               15:0]                    kill_ing_inject_account;
+  logic                                                                   kill_ing_abort;
+  logic                                                                   kill_csr_active;
+  logic          [                   CsrDataWidth-1:0]                    kill_csr_state;
+  logic                                                                   kill_csr_query_result;
+  logic                                                                   thr_acct_reject_s4;
+  logic                                                                   thr_init_done;
+  logic                                                                   acct_thr_configured_s3;
+  ord_replace_t  [                      LaneCount-1:0]                    ord_slot_replace_s3;
+  slot_report_t                                                           xrp_slot_report;
+  logic                                                                   xrp_ord_valid;
+  report_type_e                                                           xrp_ord_type;
+  logic          [                   AccountWidth-1:0]                    xrp_ord_account;
+  logic          [                               31:0]                    xrp_ord_client;
+  logic          [                       QtyWidth-1:0]                    xrp_ord_quantity;
+  slot_report_t                                                           ord_xrp_report;
+  logic                                                                   ord_xrp_unknown;
+  logic                                                                   xrp_stat_reports_in;
+  logic                                                                   xrp_stat_reports_unknown;
+  logic                                                                   slot_stat_report_unknown;
+  logic                                                                   csr_slot_peek_valid;
+  peek_request_t                                                          csr_slot_peek;
+  logic                                                                   slot_csr_peek_done;
+  peek_result_t                                                           slot_csr_peek;
+  logic                                                                   top_ing_hold;
+  logic          [                      StatCount-1:0][StatStepWidth-1:0] dec_aud_stat;
+  logic                                                                   dec_aud_valid;
+  logic          [AuditRecordBeats*AuditDataWidth-1:0]                    dec_aud_record;
+  logic          [                      StatCount-1:0][ CsrDataWidth-1:0] aud_csr_stat;
+  logic                                                                   csr_aud_size_write;
+  logic                                                                   csr_aud_control_write;
+  logic          [                   CsrDataWidth-1:0]                    aud_csr_head;
+  logic          [                   CsrDataWidth-1:0]                    aud_csr_drops;
+  logic                                                                   aud_csr_error;
+  logic          [                   SessionCount-1:0]                    csr_ing_session_enable;
+  logic          [                   SessionCount-1:0]                    csr_ing_seq_resync;
+  logic                                                                   csr_ing_update_valid;
+  update_t                                                                csr_ing_update;
+  logic                                                                   csr_lane_reject_locked;
+  tick_class_t   [                 TickClassCount-1:0]                    csr_lane_tick;
+  logic                                                                   csr_kill_command_valid;
+  logic          [                   CsrDataWidth-1:0]                    csr_kill_command;
+  logic                                                                   csr_kill_heartbeat;
+  logic          [                   CsrDataWidth-1:0]                    csr_kill_watchdog_period;
+  logic          [                               15:0]                    csr_kill_query_account;
+  logic                                                                   csr_aud_enable;
+  logic          [                 AuditAddrWidth-1:0]                    csr_aud_base;
+  logic          [                   CsrDataWidth-1:0]                    csr_aud_size;
+  logic          [                   CsrDataWidth-1:0]                    csr_aud_tail;
+  logic                                                                   top_init_done;
+  logic                                                                   slot_csr_fill_saturated;
+  logic                                                                   egr_tvalid;
 
   assign top_init_done = ref_init_done && acct_init_done && ord_init_done && slot_init_done
       && thr_init_done;
-  assign top_ing_hold  = dec_ing_hold || ord_ing_hold || slot_ing_hold || ref_ing_hold;
+  assign top_ing_hold = dec_ing_hold || ord_ing_hold || slot_ing_hold || ref_ing_hold;
 
   // Register file
   ptr_csr u_csr (
       .clk_i                     (clk_i),
       .rst_ni                    (rst_n),
+      .rst_pin_ni                (rst_ni),
       .csr_awvalid_i             (csr_awvalid_i),
       .csr_awready_o             (csr_awready_o),
       .csr_awaddr_i              (csr_awaddr_i),
@@ -435,46 +436,46 @@ module ptr_top
 
   // Accounts and select
   ptr_acct u_acct (
-      .clk_i                  (clk_i),
-      .rst_ni                 (rst_n),
-      .ing_acct_beat_s1_i     (ing_beat_s1),
-      .ing_acct_update_s1_i   (ing_update_s1),
-      .top_acct_beat_s4_i     (top_beat_s4),
-      .lane_acct_result_s4_i  (lane_acct_result_s4),
-      .ord_acct_reason_s5_i   (ord_acct_reason_s5),
-      .ord_acct_capacity_s5_i (ord_acct_capacity_s5),
-      .ord_acct_replace_s3_i  (ord_slot_replace_s3),
-      .loop_acct_reject_s5_i  (slot_acct_reject_s5),
-      .kill_acct_hit_s4_i     (kill_acct_hit_s4),
-      .thr_acct_reject_s4_i   (thr_acct_reject_s4),
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_n),
+      .ing_acct_beat_s1_i      (ing_beat_s1),
+      .ing_acct_update_s1_i    (ing_update_s1),
+      .top_acct_beat_s4_i      (top_beat_s4),
+      .lane_acct_result_s4_i   (lane_acct_result_s4),
+      .ord_acct_reason_s5_i    (ord_acct_reason_s5),
+      .ord_acct_capacity_s5_i  (ord_acct_capacity_s5),
+      .ord_acct_replace_s3_i   (ord_slot_replace_s3),
+      .loop_acct_reject_s5_i   (slot_acct_reject_s5),
+      .kill_acct_hit_s4_i      (kill_acct_hit_s4),
+      .thr_acct_reject_s4_i    (thr_acct_reject_s4),
       .acct_thr_configured_s3_o(acct_thr_configured_s3),
-      .acct_loop_squash_s5_o  (acct_slot_squash_s5),
-      .acct_dec_verdict_s6_o  (acct_dec_verdict_s6),
-      .acct_ing_update_ready_o(acct_ing_update_ready),
-      .acct_init_done_o       (acct_init_done)
+      .acct_loop_squash_s5_o   (acct_slot_squash_s5),
+      .acct_dec_verdict_s6_o   (acct_dec_verdict_s6),
+      .acct_ing_update_ready_o (acct_ing_update_ready),
+      .acct_init_done_o        (acct_init_done)
   );
 
   // Quote slots and the headroom loop
   ptr_slot u_slot (
-      .clk_i                  (clk_i),
-      .rst_ni                 (rst_n),
-      .ing_slot_beat_s1_i     (ing_beat_s1),
-      .ing_slot_update_s1_i   (ing_update_s1),
-      .ref_slot_instr_s2_i    (ref_lane_instr_s2),
-      .lane_slot_result_s4_i  (lane_acct_result_s4),
-      .acct_slot_squash_s5_i  (acct_slot_squash_s5),
-      .acct_slot_verdict_s6_i (acct_dec_verdict_s6),
-      .ord_slot_replace_s3_i  (ord_slot_replace_s3),
-      .xrp_slot_report_i      (xrp_slot_report),
-      .csr_slot_peek_valid_i  (csr_slot_peek_valid),
-      .csr_slot_peek_i        (csr_slot_peek),
-      .slot_acct_reject_s5_o  (slot_acct_reject_s5),
-      .slot_verdict_s6_o      (slot_verdict_s6),
-      .slot_ing_update_ready_o(slot_ing_update_ready),
-      .slot_ing_hold_o        (slot_ing_hold),
-      .slot_init_done_o       (slot_init_done),
-      .slot_csr_peek_done_o   (slot_csr_peek_done),
-      .slot_csr_peek_o        (slot_csr_peek),
+      .clk_i                     (clk_i),
+      .rst_ni                    (rst_n),
+      .ing_slot_beat_s1_i        (ing_beat_s1),
+      .ing_slot_update_s1_i      (ing_update_s1),
+      .ref_slot_instr_s2_i       (ref_lane_instr_s2),
+      .lane_slot_result_s4_i     (lane_acct_result_s4),
+      .acct_slot_squash_s5_i     (acct_slot_squash_s5),
+      .acct_slot_verdict_s6_i    (acct_dec_verdict_s6),
+      .ord_slot_replace_s3_i     (ord_slot_replace_s3),
+      .xrp_slot_report_i         (xrp_slot_report),
+      .csr_slot_peek_valid_i     (csr_slot_peek_valid),
+      .csr_slot_peek_i           (csr_slot_peek),
+      .slot_acct_reject_s5_o     (slot_acct_reject_s5),
+      .slot_verdict_s6_o         (slot_verdict_s6),
+      .slot_ing_update_ready_o   (slot_ing_update_ready),
+      .slot_ing_hold_o           (slot_ing_hold),
+      .slot_init_done_o          (slot_init_done),
+      .slot_csr_peek_done_o      (slot_csr_peek_done),
+      .slot_csr_peek_o           (slot_csr_peek),
       .slot_stat_report_unknown_o(slot_stat_report_unknown),
       .slot_csr_fill_saturated_o (slot_csr_fill_saturated)
   );
@@ -556,10 +557,6 @@ module ptr_top
   // Inputs without a consumer
   logic unused_ports;
 
-  assign unused_ports = ^{
-    csr_awprot_i,
-    csr_arprot_i,
-    ing_kill_open
-  };
+  assign unused_ports = ^{csr_awprot_i, csr_arprot_i, ing_kill_open};
 
 endmodule

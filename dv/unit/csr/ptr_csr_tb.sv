@@ -80,6 +80,7 @@ module ptr_csr_tb;
   ptr_csr u_dut (
       .clk_i                     (clk_i),
       .rst_ni                    (rst_ni),
+      .rst_pin_ni                (rst_ni),
       .csr_awvalid_i             (awvalid),
       .csr_awready_o             (awready),
       .csr_awaddr_i              (awaddr),

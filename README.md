@@ -55,8 +55,11 @@ with a line `N passed, N failed`. A test listed in `dv/tests/known_failures.list
 is run and reported but does not fail the target. The top-level testbench is
 built once for each build, and every top-level test and seed runs from that
 build. `make synth` with `TOP` synthesizes one unit alone under generic unit
-constraints. Which tool runs each step, and the tool versions, are written
-down in `tools/README.rst`.
+constraints. `make synth BUILD=large` must run with nothing else on the
+machine (no simulations, CI or layout beside it), because it peaks near
+22 GiB. It refuses to start with less than 21 GiB free and stops with a
+plain message when memory runs out. Which tool runs each step, and the
+tool versions, are written down in `tools/README.rst`.
 
 CI runs `bash .ci/run`, which checks the tools it needs and installs missing
 Debian packages, then runs lint, test and elab for both builds, the bounded
@@ -139,12 +142,12 @@ and `doc/microarchitecture.rst`.
 | M, reject-message mode | at most 6, fixed | 6 in every message, both builds | `make test TEST=latency_full_load` |
 | ingress stall at full load, egress ready | 0 cycles | 0, both builds, also with reports at full rate, fills on a hot slot and every message rejected | `make test TEST=latency_full_load`, `TEST=mq_hot_instrument`, `TEST=reports_full_rate`, `TEST=mq_hot_instrument_fills`, `TEST=notices_keep_pace` |
 | mass cancel after a kill, egress ready | a fixed bound | within k + 30 (session scope) and k + 282 (account scope) small, k + 48 and k + 16,416 large, as the specification's section "Kill" gives | `make test TEST=kill_all_scopes_full_load` |
-| worst setup slack at 320 MHz, slow corner, small | 0 or more | +36.7 ps by the layout estimate, −356.6 ps on the netlist as written (open-order report write into its settle register) | `make synth BUILD=small` |
-| worst setup slack at 320 MHz, slow corner, small, after detailed placement | 0 or more | −1,761 ps on the design before the slot read cut; no later run got past global placement (see Known issues) | `make pnr BUILD=small` |
-| worst setup slack at 320 MHz, slow corner, large | 0 or more | not measured on the present design (see Known issues) | `make synth BUILD=large` |
-| registers, large | at most 300,000 | 195,577, measured before the present design | `make synth BUILD=large` |
-| size, small | | 564,125 cells (90,851 registers, 260 macros), 0.572 mm², 0.489 mm² of it macros | `make synth BUILD=small` |
-| size, large | | 2,926 macros, 8.10 mm² of macros, computed from the elaborated design, not synthesized | see `doc/microarchitecture.rst`, "Macro tiling" |
+| worst setup slack at 320 MHz, slow corner, small | 0 or more | −8.8 ps by the layout estimate, −218.0 ps on the netlist as written, on the design before the port registers and the loop restructure (see Known issues) | `make synth BUILD=small` |
+| layout, small, 320 MHz | every net routed, no DRC violation, setup and hold slack 0 or more at both corners | every net routed, 0 DRC violations; setup −733.6 ps slow, +531.0 ps fast; hold −43.2 ps slow, −67.9 ps fast; die 1.308 mm² at 47.1% utilization, 874,855 cells, 151 min on a shared machine; on the design before the port registers (fails, see Known issues) | `make pnr BUILD=small` |
+| worst setup slack at 320 MHz, slow corner, large | 0 or more | −107.5 ps by the layout estimate (−637.2 ps before the loop restructure), −788.5 ps on the netlist as written (misses, see Known issues) | `make synth BUILD=large`, run alone: 19 min, peak near 22 GiB |
+| registers, large | at most 300,000 | 217,419 | `make synth BUILD=large` |
+| size, small | | 566,550 cells (90,854 registers, 260 macros), 0.572 mm², 0.489 mm² of it macros, on the design before the port registers | `make synth BUILD=small` |
+| size, large | | 2,672,257 cells (217,419 registers, 2,942 macros), 8.47 mm², 8.11 mm² of it macros | `make synth BUILD=large` |
 | line and branch coverage of `rtl/`, small | 90% each | 99.47% lines, 98.68% branches, 125 of 125 cover bins | `make coverage BUILD=small` |
 | line and branch coverage of `rtl/`, large | 90% each | 99.20% lines, 98.63% branches, 125 of 125 cover bins, outside CI | `make coverage BUILD=large` |
 | Verilator coverage testbench, small, processor time on a loaded machine | | built at -O1 in 862 s, `restore_fill_window` in 64 s (at -O0 with one dispatch function: 384 s and 528 s) | `make coverage BUILD=small` |
@@ -168,38 +171,56 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
 
 ## Known issues
 
-- The large build's timing is not measured on the present design. Its full
-  synthesis (`make synth BUILD=large`) ran out of memory on a shared machine
-  once and could not be started in the last run for want of memory. The last
-  full figure, before the throttle's refill product was split over two
-  cycles, was −14 ps by the layout estimate. The throttle alone meets with
-  +18.7 ps (`make synth BUILD=large TOP=ptr_thr`).
-- The large build's macro count (2,926) and macro area (8.10 mm²) are
-  computed, not synthesized, and were computed before the account unit's
-  records were cut to the bits it reads, which takes 8 macros off by the RAM
-  wrapper's rule.
-- `make pnr BUILD=small` has not finished in three runs. The second, on an
-  older design, placed the whole small build on a die of 1,143 um square at
-  47% utilization and reached clock tree synthesis after about 40 minutes on
-  a quiet machine, with −1,761 ps after detailed placement on the path from
-  the write pool's pending bits to the resolve stage's row register. That
-  path now has its pool hits registered a cycle early (+1,832.8 ps on the
-  netlist figure). The third run, on a machine loaded about twelve times
-  over, was stopped in global placement after 1 h 59 min (floorplan 6 min,
-  macro placement 30 min, global placement 58 min to iteration 160). There
-  are no routing, DRC or hold figures, and `make pnr BUILD=large` at reduced
-  table sizes has not been run.
+- The large build misses 320 MHz by 107.5 ps by the layout estimate and
+  788.5 ps on the netlist as written (`make synth BUILD=large`), after two
+  attempts: the throttle's refill product split over two cycles (−637.2 ps
+  by the estimate, with the headroom loop's start values worst), then the
+  loop restructured so that everything outside its own result is summed
+  ahead of it in carry-save form and each start value is a register of its
+  own. The worst path by the estimate is now the report path's position
+  update, from the write stage's record (`write_info_s6`) through the row
+  overlay, the fill arithmetic and the saturation into `holding_next_r12`.
+  On the netlist as written the worst are the framer's beat register into
+  the slot store's macro addresses (−788.5 ps, an unbuffered wide net), the
+  throttle's `last_s3` (−328.9 ps) and the kill unit's account walk
+  (−191.9 ps).
+- `make pnr BUILD=small` finished for the first time, on the netlist of the
+  design before the port registers, the loop restructure and the audit
+  writer's rewrite. Every net is routed and the router left no DRC
+  violation, but setup misses by 733.6 ps at the slow corner, from
+  `ing_tdata_i` through the framer's sequence check into
+  `u_ing.seq_expected_q` (the port's 1,000 ps input delay and a wire across
+  a die of 1,144 um square), with the resolve stage's quantity path next at
+  −660.5 ps (since moved a stage earlier). Hold misses by 43.2 ps (slow) and
+  67.9 ps (fast) from `u_slot.ingest_s2` into the lookup's `ahead_q`. Global
+  routing ended with 73,703 tracks of overflow, which detailed routing
+  cleared. The repair after the clock tree was limited to 5% of the failing
+  endpoints, and the repair after global routing skipped, with the reason in
+  the layout settings. The flow took 151 minutes on a machine shared with
+  simulations (global placement alone 57 minutes). This is the first
+  complete attempt. The present design has not been through layout, and
+  `make pnr BUILD=large` at reduced table sizes has not been run: the large
+  build holds 2.67 million cells at full size, and its four lanes keep it far
+  above the small build at any table size, so it needs a machine and a run
+  of its own.
+- `egr_tvalid_o` is the one port not driven straight from a register. A held
+  reject-mode message is released at `t_last + 6` on its last beat's
+  verdict, which includes the headroom loop's cycle-5 result, and a late drop
+  at `t_b − t_first = 6` takes away a beat due in that cycle, so a
+  registered valid would need that verdict a cycle earlier or an M of 7.
 - `make equiv BUILD=small` proves the units one by one and fails: 19 of its
   22 rows proved, `ptr_ref` gave no answer within 3,600 s on a loaded
   machine, and `ptr_ord` and `ptr_slot_store` were not reached. The unit
   proofs leave out the flat netlist that layout uses and the routed netlist,
   and compare macros at their pins. `make equiv-netlist`, the whole netlist
-  at once, gave no answer within 3,600 s.
-- The small build's netlist as written misses 320 MHz by 356.6 ps, from the
-  open-order report write into its settle register, and the slot path's
-  worst is −228.6 ps, while the layout estimate meets with +36.7 ps
-  (`make synth BUILD=small`). Which figure layout confirms is open until
-  `make pnr` finishes.
+  at once, gave no answer within 3,600 s. Neither was run again on the
+  present design, and the routed netlist has not been compared.
+- The small build's synthesis was not run again on the present design. On
+  the design before the port registers and the loop restructure it gave
+  −8.8 ps by the layout estimate and −218.0 ps on the netlist as written,
+  both on the resolve stage's quantity path, which is now registered a
+  stage earlier (`make synth BUILD=small TOP=ptr_slot`: +114.5 ps by the
+  estimate, from +68.7 ps).
 - Under Verilator, which `make coverage` runs, `soak_wide` seed 1 (small)
   reads `PEEK_VERSION` of account 47's slot on instrument 0xa08 as
   0x00012bdb at the end of the run, where the model has no such slot. Cancels
@@ -243,8 +264,8 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   hold the ingress most of the time, which the write-pool rule of the
   specification allows (257 beats took 1,827 cycles in the small build,
   `make test TEST=restore_bank_reports`).
-- Design-review rows 15 and 17 wait for `make pnr` and the large synthesis
-  above.
+- Design-review rows 15 and 17 wait for a layout that meets timing and for
+  the large build's clock, above.
 - Two mass quotes of one account in two sessions with the same sequence bits
   make a report on either quote move only the position while one is
   undecided, which the specification allows and which overstates exposure.

@@ -866,14 +866,86 @@ The worst case is one long notice followed by one-beat notices, which keeps up
 to 19 notices waiting, so the queue holds 32 and the ingress hold starts at
 24, leaving room for the notices of the messages already in the pipeline.
 
-The audit writer keeps an 8-record FIFO. Its planner takes the head record,
-checks the ring room against its own write offset, and emits one 16-byte beat
-per cycle into a data queue. It pushes an address at every burst start (the
-record start, the ring end or a 4 KiB boundary) and remembers each burst in a
-response queue until its response. A 32-byte record takes two cycles, which is
-the specified rate. An error response halts the planner, and a control write
-restarts it at the head once every response is in. The statistics counters
-sit in the audit writer, one per event, and the register file reads them.
+The audit writer (ptr_aud) writes one record at a time and loads its beats
+straight into the data port register. Records wait in a FIFO of 8 that counts
+the record being written until the slave takes its last beat. The waiting
+records sit in a queue and the record being written in a set of current
+registers, and a record that arrives when the two hold 8 between them is
+dropped.
+
+The start decision is made one cycle ahead of the start the specification
+defines, because the first beat must already be in the port register when that
+cycle begins. The writer is free when it holds no record, or in the cycle the
+slave takes the last beat of its record. In a free cycle it takes the head of
+the queue, or the record arriving from the decision unit when the queue is
+empty, unless ``AUDIT_SIZE`` is being written. A record that reaches an idle
+writer therefore has its first beat on the port in the cycle after it enters,
+and a record behind another starts as the last beat of the one ahead is taken,
+so the ports move one 32-byte record every two cycles. A record that does not
+fit, or that is taken while the writer is halted, is dropped at that decision
+and the writer is free again in the next cycle.
+
+The room is kept as ``(tail − write − 1) mod size``, where ``write`` is the end
+of the last record started, so records still in flight take their room. A
+record of ``n`` bytes fits when ``n + 15`` is at most the room, which leaves at
+least 16 bytes free. For example, in a 256-byte ring with the write offset at
+0xe0 and the tail at 0x20 the room is 63, so a 48-byte record just fits and
+leaves 16 bytes free. A size that is not a power of two of at least 256 lets
+nothing fit. The record length comes from its count field (2 beats, 3 when the
+count is above 48, 4 when it is above 176).
+
+The burst plan needs no stage of its own. A function works out each beat's plan
+from the record's start offset, its length and the beat index: whether the beat
+starts a burst (the first beat, the ring start or a 4 KiB page), the burst
+length, and whether it ends its burst and its record. The first beat is planned
+from the write offset and the record being started, the later ones from the
+current registers. A beat is loaded when the data register is empty or being
+taken. A beat that starts a burst pushes the burst's address and its response
+entry in the same cycle, and it also waits until fewer than 16 bursts wait for
+their responses or one of them is answered in that cycle. The address therefore
+reaches the port with its first beat at the earliest, never ahead of the
+previous record's last beat.
+
+========= ======= ============================================ ========================== ==================
+queue     entries holds                                        pushed                     popped
+========= ======= ============================================ ========================== ==================
+record    8       records not yet started                      record not started at once start decision
+address   16      burst address and length                     first beat of a burst      ``aud_awready_i``
+response  17      record end, last-burst flag, dropped mark    first beat of a burst      write response
+========= ======= ============================================ ========================== ==================
+
+The response queue has one entry more than the limit of 16 because it must take
+a push in the cycle a response pops it from 16, and the FIFO refuses a push
+when full even with a pop in the same cycle. The address queue never holds
+more bursts than the response queue, so it never refuses a push. Its head
+register drives the ``aud_aw*`` ports.
+
+The head moves to a record's end when the last burst of the record is answered
+OKAY. An error response (upper ``bresp`` bit set) sets the error bit, halts the
+writer and puts the write offset back at the head. The start decision sees the
+halt in the cycle of the response itself, so the record taken in the cycle
+after the error response is dropped. Every record in flight at the error is
+dropped as well. A count loaded at the error skips the bursts already in the
+response queue, and the record being sent finishes its beats with the dropped
+mark in the bursts it still issues. The writer restarts once the error is
+cleared by a write of ``AUDIT_CONTROL`` and no burst the slave has taken waits
+for its response. The restart is worked out from the next-state values, so the
+first record after it can be on the port in the cycle after that edge. A write
+of ``AUDIT_SIZE`` sets the head and the write offset to 0.
+
+Dropped records are counted in ``AUDIT_DROPS`` at the points below, and up to
+three can be counted in one cycle.
+
+=========================================== ======================================
+record dropped                              counted at
+=========================================== ======================================
+FIFO full at ``t_last + 6``                 that edge
+no room, or the writer halted               the start decision
+in flight at an error response              the response of its last burst
+=========================================== ======================================
+
+The statistics counters sit in the audit writer, one per event, and the
+register file reads them.
 
 
 Port registers
@@ -882,7 +954,7 @@ Port registers
 Every output port of the stream and audit interfaces is driven by a register,
 with the one exception of ``egr_tvalid_o``, and synthesis may only add buffers
 between them. Each register is loaded with what the next cycle offers, worked
-out a cycle ahead from the state that feeds the port. The one exception is the
+out a cycle ahead from the state that feeds the port. The only departure is the
 end of init, where both readies take ``top_init_done`` a cycle late, so
 ``rpt_tready_o`` rises at the same edge as ``ing_tready_o``. The register
 file's AXI4-Lite outputs are its own.
@@ -897,7 +969,7 @@ port                              register                                  rese
 ``ntc_tvalid_o``, ``ntc_tlast_o`` ``u_dec.u_ntc.valid_q``, ``last_q``       pin, held by internal
 ``ntc_tdata_o``, ``ntc_tkeep_o``  ``u_dec.u_ntc.data_q``, ``keep_q``        none
 ``aud_aw*``                       head register of ``u_aud.u_address_fifo`` pin, held by internal
-``aud_w*``                        head register of ``u_aud.u_data_fifo``    pin, held by internal
+``aud_w*``                        ``u_aud.data_valid_q``, ``data_q``        pin, held by internal
 ``aud_bready_o``                  ``u_bready_sync``                         pin
 ================================= ========================================= =====================
 
@@ -918,11 +990,11 @@ be empty after the edge, because only a released one-beat message can leave
 then, and else the head kept or the entry behind the one popped.
 
 ``egr_tvalid_o`` stays logic after the decision registers, gated with the
-internal reset. A reject-mode message is released at ``t_last + 6`` on the
-verdict of its last beat, which includes the headroom loop's result of cycle
-5, and a late drop at ``t_b − t_first = 6`` takes the first beat in the cycle
-it is due. A registered valid would need that verdict in cycle 5, with the
-release logic after the headroom loop, or an M of 7.
+internal reset. A held reject-mode message is released at ``t_last + 6`` on the
+verdict of its last beat, which includes the headroom loop's result of cycle 5,
+and a late drop at ``t_b − t_first = 6`` removes a beat that is due in that
+cycle. A registered valid would need that verdict a cycle earlier or an M of 7,
+and the latency rules of the specification allow neither.
 
 
 Open orders and reports

@@ -148,11 +148,12 @@ and `doc/microarchitecture.rst`.
 | registers, large | at most 300,000 | 217,419 | `make synth BUILD=large` |
 | size, small | | 566,550 cells (90,854 registers, 260 macros), 0.572 mm², 0.489 mm² of it macros, on the design before the port registers | `make synth BUILD=small` |
 | size, large | | 2,672,257 cells (217,419 registers, 2,942 macros), 8.47 mm², 8.11 mm² of it macros | `make synth BUILD=large` |
-| line and branch coverage of `rtl/`, small | 90% each | 99.47% lines, 98.68% branches, 125 of 125 cover bins | `make coverage BUILD=small` |
+| line and branch coverage of `rtl/`, small | 90% each | 99.28% lines, 98.39% branches, 125 of 125 cover bins, 111 tests | `make coverage BUILD=small` |
 | line and branch coverage of `rtl/`, large | 90% each | 99.20% lines, 98.63% branches, 125 of 125 cover bins, outside CI | `make coverage BUILD=large` |
 | Verilator coverage testbench, small, processor time on a loaded machine | | built at -O1 in 862 s, `restore_fill_window` in 64 s (at -O0 with one dispatch function: 384 s and 528 s) | `make coverage BUILD=small` |
 | top-level tests from one build, processor time on a loaded machine | | small: build 8 s, all 85 runs 296 s; large: build 20 s, all 84 runs 1,058 s (the last figures of runs that each compiled the design add up to about 1,700 s small and 3,700 s large) | `make test` |
-| mutants | every row killed, at most two waived | 67 killed, 1 waived (M0049), in about 5 minutes | `make mutants` |
+| mutants | every row killed, at most two waived | 66 killed, 1 waived (M0049); in the two-core CI run below 64 were killed and M0009 and M0066 named lines that had moved, and both were killed by hand after their lines were corrected | `make mutants` |
+| CI on two cores | within 60 minutes | 2,155 s and 4,225 processor-seconds under `taskset -c 0,1` on a clean clone with an empty HOME: coverage small 1,934 s, formal 522 s, test large 1,068 s, test small 315 s, mutants 163 s, lint 57 s, elab 3 s, run side by side on two job tokens | `bash .ci/run` |
 | bounded proofs | pass | headroom selection at depth 4 (four lanes, and two lanes with values up to 7) and 6 (two lanes), slot table forwarding at depth 6 (one lane), slot path records against serial evaluation at depth 9 (one lane) and 8 (two lanes) | `make formal` |
 | equivalence, small | every unit proved | 19 of 22 unit rows proved, `ptr_ref` without an answer in 3,600 s, `ptr_ord` and `ptr_slot_store` not reached (fails) | `make equiv BUILD=small` |
 | gate level, small | control outputs known after reset from unknown values; one test with both account modes passes | both pass on the present design (reset check 43 s, `squashed_beat_long_short` 57 s) | `make gate BUILD=small` |
@@ -231,9 +232,8 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   fill and cancels at their edges and passes under both simulators, so the
   fault needs state from earlier in the run. The seed stays in
   `dv/tests/known_failures_verilator.list`, and its coverage is left out.
-- CI has not yet been timed on two cores with the shared job server and the
-  testbench built once. Its stage times, and whether it meets its half-hour
-  aim on eight cores and ends within the hour on two, are open.
+- CI was timed on two cores only (2,155 s). It has not been timed on eight
+  cores since the shared job server and the testbench built once came in.
 - The slot path proof's one-lane task runs at depth 9: since the resolve
   stage takes the whole row, depth 10 did not end within its 1,800 s limit.
   The checks that it is not vacuous were made at depth 10 before that change

@@ -339,7 +339,8 @@ module ptr_aud
   end
 
   // Data port register, cleared from the reset pin on so that the valid is low from the
-  // assertion of the reset
+  // assertion of the reset. The last flags load only with a beat, because the plan is unknown
+  // while no record is sent and wlast must be known after reset.
   always_ff @(posedge clk_i or negedge rst_pin_ni) begin
     if (!rst_pin_ni) begin
       data_valid_q <= 1'b0;
@@ -348,8 +349,8 @@ module ptr_aud
       data_valid_q <= 1'b0;
     end else if (slot_free) begin
       data_valid_q <= beat_send;
-      data_q.record_last <= plan.record_last;
-      data_q.last <= plan.burst_last;
+      data_q.record_last <= beat_send && plan.record_last;
+      data_q.last <= beat_send && plan.burst_last;
       data_q.data <= beat_data;
     end
   end

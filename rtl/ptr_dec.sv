@@ -306,7 +306,8 @@ module ptr_dec
   // release ends its message and carries no rewrite. Else the head of the next cycle is the
   // head kept, or the entry behind the one popped, which may be this cycle's push. The push
   // comes last in the choice, as its rewrite waits for the verdict. The RAM entries are not
-  // reset, but last and user only ever take written entries and the zero-reset beat pipeline.
+  // reset, but last and user only ever take written entries and the beat pipeline, whose last
+  // is taken under its valid because an idle beat carries whatever the ingress data held.
   egr_entry_t                 bypass_next;
   egr_entry_t                 out_stored;
   egr_entry_t                 out_next;
@@ -320,7 +321,7 @@ module ptr_dec
   always_comb begin
     bypass_next.held = 1'b1;
     bypass_next.user = 1'b0;
-    bypass_next.last = top_dec_beat_s5_i.last;
+    bypass_next.last = top_dec_beat_s5_i.valid && top_dec_beat_s5_i.last;
     bypass_next.keep = top_dec_beat_s5_i.keep;
     bypass_next.data = top_dec_beat_s5_i.data;
   end

@@ -64,6 +64,15 @@ cycle stage     work
                 passed can leave at edge ``t_last + 6``.
 ===== ========= ==================================================================
 
+The framer checks each header at its handshake edge, and every input port
+has a 1,000 ps input delay, so the header checks on that path are kept
+shallow. The sequence check there is an equality compare against the
+session's expected number. Whether a header moves the expected number forward
+(its number is not behind) needs a 32-bit subtract, which runs a cycle later
+from a pending register, so the expected number is written one edge late. A
+header in the next cycle on the same session sees that pending write through a
+bypass, so the order of headers is kept.
+
 The beat travels as one packed struct (``beat_t``) that holds the message
 context, per-lane entry flags and the raw data. The top level delays it with a
 plain register chain, and each unit adds what it computes in its own stage.

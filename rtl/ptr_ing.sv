@@ -129,20 +129,50 @@ module ptr_ing
       && ((ing_tlast_i != (header_last_index == '0))
           || (ing_tkeep_i != ((header_last_index == '0) ? header_last_keep : KeepAll)));
 
-  // Session and sequence
+  // Session and sequence. A header's sequence write lands one edge late, through a pending
+  // register, so that the subtract that decides it runs from flops and not from the port. The
+  // header behind it sees the pending write forwarded, and checks only for equality.
   logic [SessionWidth-1:0] session;
   logic                    session_ok;
-  logic [            31:0] seq_diff;
-  logic                    seq_ok;
-  logic                    seq_advance;
-  logic                    seq_write;
+  logic                    pending_valid_q;
+  logic [SessionWidth-1:0] pending_session_q;
+  logic [            31:0] pending_seq_q;
+  logic                    pending_known_q;
+  logic [            31:0] pending_expected_q;
+  logic                    pending_advance;
+  logic [            31:0] pending_next;
 
   assign session = header.session[SessionWidth-1:0];
   assign session_ok = header.session < 8'(SessionCount) && csr_ing_session_enable_i[session];
-  assign seq_diff = header.seq_num - seq_expected_q[session];
-  assign seq_ok = !seq_known_q[session] || seq_diff == '0;
-  assign seq_advance = !seq_known_q[session] || !seq_diff[31];
-  assign seq_write = accept && first && type_ok && session_ok && seq_advance;
+
+  assign pending_advance = pending_valid_q
+      && (!pending_known_q || (pending_seq_q - pending_expected_q) < 32'h8000_0000);
+  assign pending_next = pending_seq_q + 32'd1;
+
+  // Sequence state as the header in this cycle sees it
+  logic [SessionCount-1:0]       seq_known_now;
+  logic [SessionCount-1:0][31:0] seq_expected_now;
+  logic [SessionCount-1:0]       seq_match_now;
+
+  always_comb begin
+    for (int s = 0; s < SessionCount; s++) begin
+      if (pending_advance && pending_session_q == SessionWidth'(s)) begin
+        seq_known_now[s] = 1'b1;
+        seq_expected_now[s] = pending_next;
+      end else begin
+        seq_known_now[s] = seq_known_q[s];
+        seq_expected_now[s] = seq_expected_q[s];
+      end
+      seq_match_now[s] = header.seq_num == seq_expected_now[s];
+    end
+  end
+
+  logic seq_ok;
+  logic seq_candidate;
+
+  assign seq_ok = !seq_known_now[session] || seq_match_now[session];
+  assign seq_candidate = accept && first && type_ok && session_ok
+      && !csr_ing_seq_resync_i[session];
 
   // Message reason, first failing check
   reason_e header_reason;
@@ -322,7 +352,25 @@ module ptr_ing
     end
   end
 
-  // Sequence state, a resync wins over a header at the same edge
+  // Pending sequence write. A resync at the header's own edge cancels it, as it would win there.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_valid_q <= 1'b0;
+    end else begin
+      pending_valid_q <= seq_candidate;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (seq_candidate) begin
+      pending_session_q <= session;
+      pending_seq_q <= header.seq_num;
+      pending_known_q <= seq_known_now[session];
+      pending_expected_q <= seq_expected_now[session];
+    end
+  end
+
+  // Sequence state, a resync wins over a pending write at the same edge
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seq_known_q <= '0;
@@ -330,7 +378,7 @@ module ptr_ing
       for (int s = 0; s < SessionCount; s++) begin
         if (csr_ing_seq_resync_i[s]) begin
           seq_known_q[s] <= 1'b0;
-        end else if (seq_write && session == SessionWidth'(s)) begin
+        end else if (pending_advance && pending_session_q == SessionWidth'(s)) begin
           seq_known_q[s] <= 1'b1;
         end
       end
@@ -339,8 +387,8 @@ module ptr_ing
 
   always_ff @(posedge clk_i) begin
     for (int s = 0; s < SessionCount; s++) begin
-      if (seq_write && session == SessionWidth'(s)) begin
-        seq_expected_q[s] <= header.seq_num + 32'd1;
+      if (pending_advance && pending_session_q == SessionWidth'(s)) begin
+        seq_expected_q[s] <= pending_next;
       end
     end
   end

@@ -45,6 +45,12 @@ export REMOVE_ABC_BUFFERS = 1
 export TNS_END_PERCENT = 5
 export SKIP_INCREMENTAL_REPAIR = 1
 
+# With the repair after global routing skipped, hold is repaired only after
+# the clock tree, on placement wires. The routed wires took up to 68 ps of
+# hold slack away from the paths repaired to zero there, so we repair hold
+# to a margin of 80 ps.
+export HOLD_SLACK_MARGIN = 80
+
 # Resets are not buffered before placement, so their pins are not timed
 # until the placement step has buffered them
 export PRE_FLOORPLAN_TCL = $(PTR_ROOT)/syn/layout/data_pins_only.tcl

@@ -16,18 +16,27 @@ VERILATOR ?= verilator
 VERILATOR_COVERAGE ?= verilator_coverage
 SLANG ?= slang
 
-BUILDS := small large
+# The large build goes through layout at reduced table sizes (large_layout),
+# which can also be named on its own
+BUILDS := small large large_layout
 
 ifeq ($(filter $(BUILD),$(BUILDS)),)
-  $(error BUILD must be small or large, not "$(BUILD)")
+  $(error BUILD must be small, large or large_layout, not "$(BUILD)")
 endif
 
-# Lint, elab and coverage cover both builds unless BUILD is given on the command line
+# Lint and elab cover every build, and coverage the small and large builds,
+# unless BUILD is given on the command line
 ifeq ($(origin BUILD),command line)
   SELECTED_BUILDS := $(BUILD)
+  COVERAGE_BUILDS := $(BUILD)
 else
   SELECTED_BUILDS := $(BUILDS)
+  COVERAGE_BUILDS := small large
 endif
+
+# Layout, equivalence and gate-level simulation take the large build at its
+# layout size, with its own netlist, so make synth BUILD=large stays at full size
+LAYOUT_BUILD := $(if $(filter large,$(BUILD)),large_layout,$(BUILD))
 
 include tools/flow.mk
 
@@ -37,17 +46,18 @@ MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_RANDOM := dv/mutants/random_source.bin
 
 .DEFAULT_GOAL := help
-.PHONY: help lint lint-small lint-large lint-lib test elab elab-small elab-large elab-lib
+.PHONY: help lint $(addprefix lint-,$(BUILDS)) lint-lib test elab $(addprefix elab-,$(BUILDS)) elab-lib
 .PHONY: coverage formal mutants mutants-draw synth pnr equiv equiv-netlist gate clean
 
 help:
 	@echo "make lint | test | elab | formal | mutants | mutants-draw UNITS=\"...\" COUNT=n"
-	@echo "  BUILD=small|large (default small), SEED=n (default 1), TEST=name"
-	@echo "make synth BUILD=small|large"
+	@echo "  BUILD=small|large|large_layout (default small), SEED=n (default 1), TEST=name"
+	@echo "make synth BUILD=small|large|large_layout"
 	@echo "make coverage"
-	@echo "make pnr BUILD=small | equiv BUILD=small | gate BUILD=small"
-	@echo "make equiv-netlist BUILD=small [NETLIST=synth]"
-	@echo "  lint, elab and coverage run both builds unless BUILD is given"
+	@echo "make pnr BUILD=small|large | equiv BUILD=small|large | gate BUILD=small|large"
+	@echo "make equiv-netlist BUILD=small|large [NETLIST=synth]"
+	@echo "  lint and elab run every build and coverage small and large unless BUILD is given"
+	@echo "  pnr, equiv and gate take BUILD=large at its layout size (large_layout)"
 
 # Lint, Verilator and slang, on each build and on the library alone
 lint:
@@ -55,7 +65,7 @@ lint:
 	for part in $(SELECTED_BUILDS) lib; do $(MAKE) --no-print-directory lint-$$part || status=1; done; \
 	exit $$status
 
-lint-small lint-large: lint-%:
+$(addprefix lint-,$(BUILDS)): lint-%:
 	@mkdir -p build/$*/lint
 	@status=0; \
 	$(VERILATOR) --lint-only -Wall lint/verilator.vlt --top-module ptr_top \
@@ -95,7 +105,7 @@ elab:
 	for part in $(SELECTED_BUILDS) lib; do $(MAKE) --no-print-directory elab-$$part || status=1; done; \
 	exit $$status
 
-elab-small elab-large: elab-%:
+$(addprefix elab-,$(BUILDS)): elab-%:
 	@mkdir -p build/$*
 	@$(call elab_command,$*,build/$*/elab.log) || \
 	  { cat build/$*/elab.log; echo "elab $*: FAILED (log in build/$*/elab.log)"; exit 1; }
@@ -174,7 +184,7 @@ formal-task-%:
 # Line, branch and cover-point coverage of each build, every test run by Verilator
 coverage:
 	@status=0; \
-	for build in $(SELECTED_BUILDS); do \
+	for build in $(COVERAGE_BUILDS); do \
 	  mkdir -p build/$$build/coverage; \
 	  $(PYTHON) dv/coverage.py --build $$build --seed $(SEED) --jobs $(JOBS) \
 	    --verilator $(VERILATOR) --verilator-coverage $(VERILATOR_COVERAGE) \
@@ -185,13 +195,14 @@ coverage:
 # Place and route of one build from its synthesized netlist, with the checks
 # after layout
 pnr:
-	@[ -s build/$(BUILD)/synth/ptr_top.v ] || $(call synth_command,$(BUILD),build/$(BUILD)/synth)
-	@$(call pnr_command,$(BUILD),build/$(BUILD)/synth/ptr_top.v,build/$(BUILD)/pnr)
+	@[ -s build/$(LAYOUT_BUILD)/synth/ptr_top.v ] || \
+	  $(call synth_command,$(LAYOUT_BUILD),build/$(LAYOUT_BUILD)/synth)
+	@$(call pnr_command,$(LAYOUT_BUILD),build/$(LAYOUT_BUILD)/synth/ptr_top.v,build/$(LAYOUT_BUILD)/pnr)
 
 # Netlists of one build: synthesized, and routed by make pnr
 NETLIST ?= routed
-SYNTH_NETLIST = build/$(BUILD)/synth/ptr_top.v
-ROUTED_NETLIST = build/$(BUILD)/pnr/results/asap7/ptr_$(BUILD)/base/6_final.v
+SYNTH_NETLIST = build/$(LAYOUT_BUILD)/synth/ptr_top.v
+ROUTED_NETLIST = build/$(LAYOUT_BUILD)/pnr/results/asap7/ptr_$(LAYOUT_BUILD)/base/6_final.v
 ifeq ($(NETLIST),synth)
   CHECKED_NETLIST = $(SYNTH_NETLIST)
 else ifeq ($(NETLIST),routed)
@@ -204,16 +215,16 @@ endif
 # synthesized alone and proved within its own budget (EQ_ONLY="unit ..." runs
 # some rows)
 equiv:
-	@$(call eq_units_command,$(BUILD),build/$(BUILD)/equiv_units)
+	@$(call eq_units_command,$(LAYOUT_BUILD),build/$(LAYOUT_BUILD)/equiv_units)
 
 # Equivalence of the whole routed (or NETLIST=synth) netlist with the RTL
 equiv-netlist:
-	@$(call eq_command,$(BUILD),$(CHECKED_NETLIST),build/$(BUILD)/synth/stages,build/$(BUILD)/equiv_$(NETLIST))
+	@$(call eq_command,$(LAYOUT_BUILD),$(CHECKED_NETLIST),build/$(LAYOUT_BUILD)/synth/stages,build/$(LAYOUT_BUILD)/equiv_$(NETLIST))
 
 # Gate-level simulation of the synthesized (or NETLIST=routed) netlist from
 # unknown values: the reset check and one top-level test per GATE_TESTS
 gate:
-	@$(call gate_command,$(BUILD),$(if $(filter command line,$(origin NETLIST)),$(CHECKED_NETLIST),$(SYNTH_NETLIST)),build/$(BUILD)/gate)
+	@$(call gate_command,$(LAYOUT_BUILD),$(if $(filter command line,$(origin NETLIST)),$(CHECKED_NETLIST),$(SYNTH_NETLIST)),build/$(LAYOUT_BUILD)/gate)
 
 clean:
 	rm -rf build

@@ -449,7 +449,7 @@ def judge(test, code, log, start, timeout):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--build", required=True, choices=["small", "large"])
+    parser.add_argument("--build", required=True, choices=["small", "large", "large_layout"])
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--test", default="")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)

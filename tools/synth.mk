@@ -16,12 +16,15 @@ else
 endif
 SYNTH_THREADS ?= 8
 
-# Free memory that a whole-build run needs before it starts, in GiB. The
-# large build peaked at 23.3 GB (21.7 GiB). A single unit needs no check.
+# Free memory that a whole-build run needs before it starts, in GiB, by the
+# build synthesized, which for make pnr BUILD=large is large_layout. The
+# large build peaked at 23.3 GB (21.7 GiB). Its layout size has not been
+# synthesized yet, so it is held to the same figure. A single unit needs no
+# check, and SYNTH_MEMORY_GIB overrides the figure.
 ifeq ($(TOP),ptr_top)
-  SYNTH_MEMORY_GIB ?= $(if $(filter large,$(BUILD)),21,4)
+  synth_memory = $(or $(SYNTH_MEMORY_GIB),$(if $(filter large large_layout,$(1)),21,4))
 else
-  SYNTH_MEMORY_GIB ?= 0
+  synth_memory = $(or $(SYNTH_MEMORY_GIB),0)
 endif
 SYNTH_EFFORT ?= medium
 
@@ -31,5 +34,5 @@ synth_command = SYN_BUILD=$(1) SYN_OUT=$(call synth_folder,$(2)) SYN_TOP=$(TOP) 
   SYN_CELL_LIBS='$(SYN_CELL_LIBS)' SYN_MACROS='$(SYN_MACROS)' SYN_MACRO_LIBS='$(SYN_MACRO_LIBS)' \
   SYN_LEFS='$(SYN_LEFS)' SYN_WIRE_RC='$(SYN_WIRE_RC)' SYN_DONT_USE='$(SYN_DONT_USE)' \
   SYN_TIE_HIGH='$(SYN_TIE_HIGH)' SYN_TIE_LOW='$(SYN_TIE_LOW)' \
-  SYN_THREADS=$(SYNTH_THREADS) SYN_EFFORT=$(SYNTH_EFFORT) SYN_MEMORY_GIB=$(SYNTH_MEMORY_GIB) \
+  SYN_THREADS=$(SYNTH_THREADS) SYN_EFFORT=$(SYNTH_EFFORT) SYN_MEMORY_GIB=$(call synth_memory,$(1)) \
   sh tools/synth.sh

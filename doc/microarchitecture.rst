@@ -224,6 +224,23 @@ the resolve stage misses the clock by far. The checks after layout
 leaves no DRC violation, and setup and hold slack are 0 or more at both
 corners (WC and BC).
 
+The large build is laid out at reduced table sizes, because at full size it
+holds 2.67 million cells and its synthesis alone peaks near 22 GiB. ``make pnr
+BUILD=large`` synthesizes and lays out the configuration ``large_layout``
+with the same RTL, layout settings and constraints. It keeps the 512-bit
+stream, the four lanes and the eight sessions, and takes the small build's 64
+accounts, 4,096 instruments and 2,048 open orders, so that the logic of the
+lanes sets the cell count. The slot table keeps its 16 banks, because the
+bank count goes with the lanes (four banks a lane in both builds) and each
+bank drains one pool entry a cycle. With 16 banks we give it 16,384 slots
+(256 rows a bank), not 8,192, because 128-row banks would split every
+holding part over three 128x64 macros and raise the macro count from 860 to
+1,500. The elaborated design has 860 macros (746 of 256x256, 114 of 128x64)
+of 2.09 mm2, against 2,942 and 8.11 mm2 at full size. The logic that grows
+with the tables, such as the kill unit's account walk, the headroom
+registers and the macro address nets, is timed at full size by synthesis
+only.
+
 Equivalence
 ~~~~~~~~~~~
 

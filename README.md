@@ -33,6 +33,15 @@ Which tool runs each step, and the tool versions, are written down in
 |---|---|---|---|---|---|---|---|
 | small | 128 bits | 1 | 2 | 64 | 4K | 8K | 2K |
 | large | 512 bits | 4 | 8 | 1,024 | 16K | 64K | 16K |
+| large, layout size | 512 bits | 4 | 8 | 64 | 4K | 16K | 2K |
+
+The large build's layout (`make pnr BUILD=large`) runs at the table sizes of
+the row "large, layout size" (`rtl/cfg/large_layout`), with everything else
+at full size, and it has not been run yet. The microarchitecture
+description gives the reasons for these sizes under Physical design. CI
+lints and elaborates it as `BUILD=large_layout`. Some top-level tests rely
+on the large build's table sizes, so at this size only `latency_full_load`
+and `mq_hot_instrument` have been run, and both pass.
 
 ## Use
 
@@ -46,6 +55,8 @@ make coverage formal mutants BUILD=large
 make synth BUILD=large
 make synth BUILD=large TOP=ptr_slot_store
 make pnr BUILD=small
+make pnr BUILD=large
+make test BUILD=large_layout TEST=latency_full_load
 make equiv BUILD=small
 make gate BUILD=small
 ```
@@ -58,12 +69,16 @@ build. `make synth` with `TOP` synthesizes one unit alone under generic unit
 constraints. `make synth BUILD=large` must run with nothing else on the
 machine (no simulations, CI or layout beside it), because it peaks near
 22 GiB. It refuses to start with less than 21 GiB free and stops with a
-plain message when memory runs out. Which tool runs each step, and the
-tool versions, are written down in `tools/README.rst`.
+plain message when memory runs out. `make pnr BUILD=large` first
+synthesizes the layout size into `build/large_layout/synth` under the same
+rule, and `make equiv` and `make gate` take `BUILD=large` at that size too.
+Which tool runs each step, and the tool versions, are written down in
+`tools/README.rst`.
 
 CI runs `bash .ci/run`, which checks the tools it needs and installs missing
-Debian packages, then runs lint, test and elab for both builds, the bounded
-proofs, coverage of the small build and the mutants. The stages run side by
+Debian packages, then runs lint, test and elab for both builds, lint and
+elab of the large build's layout size, the bounded proofs, coverage of the
+small build and the mutants. The stages run side by
 side and share one GNU make job server with a token for each core that
 `nproc` gives, so that no more than that many jobs run at once on any machine.
 Each stage holds a token of its own, and the test, coverage and mutant runners

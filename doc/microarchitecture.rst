@@ -202,19 +202,19 @@ they will be.
 =================================== ======================================
 figure (``make synth BUILD=small``) value
 =================================== ======================================
-cells                               560,327
-registers                           89,213
-macros                              262 (166 of 256x256, 96 of 128x64)
-area                                0.572 mm2
-of it macros                        0.490 mm2
-worst slack, layout estimate        +58.0 ps
-worst slack, netlist as written     −370.3 ps
+cells                               569,205
+registers                           92,532
+macros                              260 (166 of 256x256, 94 of 128x64)
+area                                0.573 mm2
+of it macros                        0.489 mm2
+worst slack, layout estimate        +87.8 ps
+worst slack, netlist as written     −421.1 ps
 =================================== ======================================
 
-The worst path by the estimate runs from the resolve stage's slot context to
-the headroom loop's selected head (``u_slot.u_acct_loop.sel_head_s5``). The
-worst path of the netlist as written runs from the framer's beat register
-into the write data of the slot holding macros, a net that fans out to every
+The worst path by the estimate is the open-order notional's last add
+(``u_ord.notional_s4``), a ripple of full adders after the multiply's carry
+register. The worst path of the netlist as written runs from the framer's beat
+register into the addresses of the slot macros, a net that fans out to every
 copy and bank.
 
 Layout

@@ -157,11 +157,11 @@ and `doc/microarchitecture.rst`.
 | M, reject-message mode | at most 6, fixed | 6 in every message, both builds | `make test TEST=latency_full_load` |
 | ingress stall at full load, egress ready | 0 cycles | 0, both builds, also with reports at full rate, fills on a hot slot and every message rejected | `make test TEST=latency_full_load`, `TEST=mq_hot_instrument`, `TEST=reports_full_rate`, `TEST=mq_hot_instrument_fills`, `TEST=notices_keep_pace` |
 | mass cancel after a kill, egress ready | a fixed bound | within k + 30 (session scope) and k + 282 (account scope) small, k + 48 and k + 16,416 large, as the specification's section "Kill" gives | `make test TEST=kill_all_scopes_full_load` |
-| worst setup slack at 320 MHz, slow corner, small | 0 or more | +60.6 ps by the layout estimate (−8.8 ps before the loop restructure), −225.4 ps on the netlist as written (`csr_awaddr_i` into the audit address queue's head) | `make synth BUILD=small` |
+| worst setup slack at 320 MHz, slow corner, small | 0 or more | +87.8 ps by the layout estimate (the open-order notional's last add), −421.1 ps on the netlist as written (the framer's beat register into the slot store's macro addresses, an unbuffered wide net) | `make synth BUILD=small` |
 | layout, small, 320 MHz | every net routed, no DRC violation, setup and hold slack 0 or more at both corners | every net routed, 0 DRC violations; setup −733.6 ps slow, +531.0 ps fast; hold −43.2 ps slow, −67.9 ps fast; die 1.308 mm² at 47.1% utilization, 874,855 cells, 151 min on a shared machine; on the design before the port registers (fails, see Known issues) | `make pnr BUILD=small` |
 | worst setup slack at 320 MHz, slow corner, large | 0 or more | −107.5 ps by the layout estimate (−637.2 ps before the loop restructure), −788.5 ps on the netlist as written (misses, see Known issues) | `make synth BUILD=large`, run alone: 19 min, peak near 22 GiB |
 | registers, large | at most 300,000 | 217,419 | `make synth BUILD=large` |
-| size, small | | 567,499 cells (92,396 registers, 260 macros), 0.572 mm², 0.489 mm² of it macros | `make synth BUILD=small` |
+| size, small | | 569,205 cells (92,532 registers, 260 macros), 0.573 mm², 0.489 mm² of it macros | `make synth BUILD=small` |
 | size, large | | 2,672,257 cells (217,419 registers, 2,942 macros), 8.47 mm², 8.11 mm² of it macros | `make synth BUILD=large` |
 | line and branch coverage of `rtl/`, small | 90% each | 99.28% lines, 98.39% branches, 125 of 125 cover bins, 111 tests | `make coverage BUILD=small` |
 | line and branch coverage of `rtl/`, large | 90% each | 99.20% lines, 98.63% branches, 125 of 125 cover bins, outside CI | `make coverage BUILD=large` |
@@ -233,13 +233,12 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   and compare macros at their pins. `make equiv-netlist`, the whole netlist
   at once, gave no answer within 3,600 s. Neither was run again on the
   present design, and the routed netlist has not been compared.
-- The small build meets 320 MHz by the layout estimate (+60.6 ps) but its
-  netlist as written misses by 225.4 ps, from `csr_awaddr_i` into the audit
-  address queue's head, with the open-order report's settle register next
-  (−201.7 ps) (`make synth BUILD=small`). Two runs on nearly the same design
-  gave +108.9 ps and +5.8 ps by the estimate, so its margin is small. Which
-  figure layout confirms is open until the present design goes through
-  layout.
+- The small build meets 320 MHz by the layout estimate (+87.8 ps) but its
+  netlist as written misses by 421.1 ps, from the framer's beat register into
+  the slot store's macro addresses, with the throttle's `elapsed_s3` next
+  (−365.5 ps) (`make synth BUILD=small`). Runs on nearly the same design
+  gave +108.9 ps, +60.6 ps and +5.8 ps by the estimate, so its margin is
+  small.
 - Under Verilator, which `make coverage` runs, `soak_wide` seed 1 (small)
   reads `PEEK_VERSION` of account 47's slot on instrument 0xa08 as
   0x00012bdb at the end of the run, where the model has no such slot. Cancels

@@ -211,6 +211,7 @@ module ptr_aud
   ) u_record_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
       .push_valid_i(waiting_push),
       .push_ready_o(waiting_ready),
       .push_data_i (dec_aud_record_i),
@@ -366,9 +367,10 @@ module ptr_aud
   assign address_entry.addr = plan.addr;
   assign address_entry.len = plan.len;
 
-  ptr_fifo_out #(
+  ptr_fifo #(
       .Width($bits(address_t)),
-      .Depth(AddressDepth)
+      .Depth(AddressDepth),
+      .RegisteredOutput(1'b1)
   ) u_address_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_pin_ni),
@@ -413,6 +415,7 @@ module ptr_aud
   ) u_response_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
       .push_valid_i(address_push),
       .push_ready_o(response_ready),
       .push_data_i (response_entry),

@@ -1,12 +1,8 @@
 // Checker binds for the support library
 bind ptr_fifo ptr_fifo_chk #(
     .Width(Width),
-    .Depth(Depth)
-) u_ptr_fifo_chk (.*);
-
-bind ptr_fifo_out ptr_fifo_chk #(
-    .Width(Width),
-    .Depth(Depth)
+    .Depth(Depth),
+    .RegisteredOutput(RegisteredOutput)
 ) u_ptr_fifo_chk (.*);
 
 bind ptr_ram_nr1w ptr_ram_nr1w_chk #(

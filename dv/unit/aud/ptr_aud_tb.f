@@ -6,7 +6,6 @@ rtl/lib/asap7/fakeram7_128x64.sv
 rtl/lib/ptr_ram_1p.sv
 rtl/lib/ptr_ram_nr1w.sv
 rtl/lib/ptr_fifo.sv
-rtl/lib/ptr_fifo_out.sv
 rtl/ptr_aud.sv
 rtl/chk/ptr_fifo_chk.sv
 rtl/chk/ptr_ram_nr1w_chk.sv

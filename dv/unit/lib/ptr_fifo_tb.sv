@@ -1,9 +1,11 @@
 // Unit testbench for ptr_fifo against a queue model
 module ptr_fifo_tb;
 
-  localparam int unsigned Configs = 5;
-  localparam int unsigned Widths[Configs] = '{16, 8, 64, 512, 40};
-  localparam int unsigned Depths[Configs] = '{8, 5, 512, 32, 301};
+  localparam int unsigned Configs = 8;
+  localparam int unsigned Widths[Configs] = '{16, 8, 64, 512, 40, 72, 129, 8};
+  localparam int unsigned Depths[Configs] = '{8, 5, 512, 32, 301, 2, 4, 5};
+  localparam bit Registered[Configs] = '{0, 0, 0, 0, 0, 1, 1, 1};
+  localparam int unsigned ClearPeriod = 1999;
   localparam int unsigned Cycles = 30000;
   localparam int unsigned WatchdogCycles = 200000;
 
@@ -13,6 +15,7 @@ module ptr_fifo_tb;
   int unsigned errors[Configs];
   int unsigned pops[Configs];
   int unsigned full_hits[Configs];
+  int unsigned clears[Configs];
 
   // Clock, reset and watchdog
   initial begin
@@ -38,6 +41,7 @@ module ptr_fifo_tb;
     localparam int unsigned Depth = Depths[config_index];
     localparam int unsigned LevelWidth = $clog2(Depth + 1);
 
+    logic clear;
     logic push_valid;
     logic push_ready;
     logic [Width-1:0] push_data;
@@ -51,10 +55,12 @@ module ptr_fifo_tb;
 
     ptr_fifo #(
         .Width(Width),
-        .Depth(Depth)
+        .Depth(Depth),
+        .RegisteredOutput(Registered[config_index])
     ) u_dut (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
+        .clear_i     (clear),
         .push_valid_i(push_valid),
         .push_ready_o(push_ready),
         .push_data_i (push_data),
@@ -73,11 +79,14 @@ module ptr_fifo_tb;
     endfunction
 
     // Stimulus, with the push and pop rates changed every 500 cycles so
-    // that the FIFO runs full, empty and at full rate in turn
+    // that the FIFO runs full, empty and at full rate in turn. The clear comes
+    // on a fixed period, so that it draws no random numbers.
     initial begin
       errors[config_index] = 0;
       pops[config_index] = 0;
       full_hits[config_index] = 0;
+      clears[config_index] = 0;
+      clear = 1'b0;
       push_valid = 1'b0;
       pop_ready = 1'b0;
       push_data = '0;
@@ -113,6 +122,7 @@ module ptr_fifo_tb;
         push_valid = ($urandom_range(99) < push_percent);
         push_data  = random_data();
         pop_ready  = ($urandom_range(99) < pop_percent);
+        clear      = (cycle % ClearPeriod == ClearPeriod / 2);
       end
     end
 
@@ -144,7 +154,10 @@ module ptr_fifo_tb;
             pops[config_index]++;
           end
         end
-        if (push_valid && push_ready) begin
+        if (clear) begin
+          model_q.delete();
+          clears[config_index]++;
+        end else if (push_valid && push_ready) begin
           model_q.push_back(push_data);
         end
       end
@@ -159,11 +172,13 @@ module ptr_fifo_tb;
     total_errors = 0;
     for (int unsigned index = 0; index < Configs; index++) begin
       total_errors += errors[index];
-      $display("config %0d: width %0d depth %0d, %0d pops, %0d cycles full", index, Widths[index],
-               Depths[index], pops[index], full_hits[index]);
-      if (pops[index] < Cycles / 4 || full_hits[index] == 0) begin
+      $display(
+          "config %0d: width %0d depth %0d registered %0b, %0d pops, %0d cycles full, %0d clears",
+          index, Widths[index], Depths[index], Registered[index], pops[index], full_hits[index],
+          clears[index]);
+      if (pops[index] < Cycles / 4 || full_hits[index] == 0 || clears[index] == 0) begin
         total_errors++;
-        $error("config %0d did not reach full and steady traffic", index);
+        $error("config %0d did not reach full and steady traffic and a clear", index);
       end
     end
     if (total_errors == 0) begin

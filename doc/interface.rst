@@ -384,9 +384,10 @@ edge ``t_b``. When ``t_b − t_first ≤ L − 6`` the message is dropped whole.
 its first beat has already been committed to egress, and the revealing beat
 leaves with ``egr_tlast_o`` and ``egr_tuser_o`` set (the abort flag) and its
 other bytes as received. Any later beats up to the ingress ``tlast`` are
-discarded. The TCP engine discards an aborted message. When the last beat that
-reached egress has already been transferred (a kill abort while ingress was
-paused), the gate sends one extra beat with ``tkeep`` all zero, ``tlast`` and
+discarded by the framer (see Ingress ready). The TCP engine discards an aborted
+message. When the last beat that reached egress has already been transferred (a
+kill abort while ingress was paused), the gate sends one extra beat with
+``tkeep`` all zero, ``tlast`` and
 the abort flag. That beat is the framer's own: when no beat of the open
 message is accepted at the kill abort's edge ``k + 8``, the framer ends the
 message with a beat that has ``tkeep`` all zero, counts as accepted at
@@ -651,9 +652,20 @@ that starts it:
   edge that starts the cycle (see Updates), which needs updates for one bank while a lane reads changing rows
   of that bank in nearly every cycle.
 
-A dropped beat is discarded at its due edge. With ``egr_tready_i`` and
-``ntc_tready_i`` high and no kill, ``ing_tready_o`` stays high at full ingress
-load, including every entry on one slot and every message rejected.
+A dropped beat is discarded at its due edge. A beat that the framer discards
+stops counting at edge ``t + L``, where ``t`` is the edge that accepted it,
+whatever the account's mode. The framer discards every beat of a message with
+a type or count error, and the beats after the one that revealed a framing
+error or a kill abort, up to and including the ingress ``tlast``. The
+revealing beat is the last beat of its message, so it leaves with the abort
+flag, or it is discarded with its message at its due edge, ``t + L`` or, when
+held, ``t + M``. For example, when the three beats of a mass quote with a count
+error are accepted at edges 100, 101 and 102, they stop counting at edges 112,
+113 and 114, also when its account is in reject-message mode.
+
+With ``egr_tready_i`` and ``ntc_tready_i`` high and no kill, ``ing_tready_o``
+stays high at full ingress load, including every entry on one slot and every
+message rejected.
 
 Execution reports
 -----------------

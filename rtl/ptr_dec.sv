@@ -96,6 +96,7 @@ module ptr_dec
   // Beat classes
   logic                         message_beat;
   logic                         state_beat;
+  logic                         shape_error;
   acct_mode_e                   mode;
   logic                         reject_mode;
   reason_e                      beat_reason;
@@ -113,7 +114,13 @@ module ptr_dec
   // header, which stays open until its tlast. The mass cancel is judged as a message of its own
   // and leaves the open message's state alone, so that message still ends with its notice.
   assign state_beat = message_beat && !beat.inject;
-  assign mode = beat.first ? verdict.mode : mode_q;
+
+  // A message with a type or count error is never held, whatever its account's mode, so that
+  // its beats leave the egress count at t + L as the framer's other discards do. A header LENGTH
+  // without the error flag is a count error.
+  assign shape_error = (beat.msg_reason == RsnType)
+      || (beat.msg_reason == RsnLength && !beat.frame_error);
+  assign mode = beat.first ? (shape_error ? ModeNeutralize : verdict.mode) : mode_q;
   assign reject_mode = mode == ModeRejectMessage;
   assign is_order = (beat.msg.header.msg_type == MsgNewOrder)
       || (beat.msg.header.msg_type == MsgReplace);

@@ -54,6 +54,7 @@ module ptr_dec_tb;
     CornerNoticeRamRead,
     CornerInjectOpen,
     CornerInjectTail,
+    CornerShapeNotHeld,
     CornerCount
   } corner_e;
 
@@ -344,6 +345,7 @@ module ptr_dec_tb;
     bit abort;
     bit ends;
     bit newly_dead;
+    bit shape_error;
     beat = offer.beat;
     verdict = offer.verdict;
     message = beat.first || m_open;
@@ -354,7 +356,11 @@ module ptr_dec_tb;
 
     if (beat.first) begin
       m_open = 1;
-      m_reject = verdict.mode == ModeRejectMessage;
+      // A type or count error is never held, so its beats are discarded at t + L
+      shape_error = beat.msg_reason == RsnType
+          || (beat.msg_reason == RsnLength && !beat.frame_error);
+      m_reject = verdict.mode == ModeRejectMessage && !shape_error;
+      if (shape_error && verdict.mode == ModeRejectMessage) corners[CornerShapeNotHeld]++;
       m_dead = 0;
       m_any_reject = 0;
       m_neutralized = 0;

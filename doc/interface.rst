@@ -663,6 +663,11 @@ held, ``t + M``. For example, when the three beats of a mass quote with a count
 error are accepted at edges 100, 101 and 102, they stop counting at edges 112,
 113 and 114, also when its account is in reject-message mode.
 
+Injected mass cancels are held in the egress path as well. Each one counts from
+the edge after the one at which it enters until it is transferred. The
+framer's zero-keep beat of a kill abort counts from edge ``k + 9`` until it is
+transferred or discarded.
+
 With ``egr_tready_i`` and ``ntc_tready_i`` high and no kill, ``ing_tready_o``
 stays high at full ingress load, including every entry on one slot and every
 message rejected.

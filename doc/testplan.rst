@@ -382,6 +382,11 @@ kill_during_abort_discard               a mass quote open at k + 8 in both modes
                                         aborted, and a session kill 20 edges later     beats, the account's orders, a requote and
                                         while its beats are discarded                  the exposure afterwards, message counters,
                                                                                        audit records
+discard_hold_edges                      a type error, a count error, framing errors    ingress ready at every edge against the
+                                        on beats 2 and 8 and a kill abort, in both     egress count worked out beside the test
+                                        modes, behind a fill to 8 beats below the      from the specification's rule, the
+                                        egress hold and ahead of a burst, with egress  victims' notices, message counters
+                                        ready low until 20 edges after the victim
 one_beat_drops_behind_long       large  150 one-beat reject-mode drops of 32 accounts  held cycles measured and predicted by the
                                         in turn, one a cycle, behind a 256-entry       model, none by the bound worked out beside
                                         reject-mode drop, with and without a passing   the test, no write pool hold

@@ -1611,6 +1611,7 @@ package ptr_tests_pkg;
   `include "ptr_tests_restore_fix.svh"
   `include "ptr_tests_review.svh"
   `include "ptr_tests_release.svh"
+  `include "ptr_tests_discard.svh"
   `include "ptr_tests_model.svh"
 
   // Dispatch through a table of runners. Each test is called from a method of its own class,
@@ -1726,6 +1727,7 @@ package ptr_tests_pkg;
   `PTR_TEST(kill_during_discard)
   `PTR_TEST(kill_during_framing_discard)
   `PTR_TEST(kill_during_abort_discard)
+  `PTR_TEST(discard_hold_edges)
   `PTR_TEST(one_beat_drops_behind_long)
   `PTR_TEST(watchdog_unkill_edges)
   `PTR_TEST(limits_sign_bit)

@@ -249,12 +249,17 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   lookup and the report path are checked in simulation only. The headroom
   proof takes notionals, bases and credits up to 7 with two lanes; four lanes
   are proved with 0 or 1 only.
-- The beats that the framer discards (after a type, count or framing error
-  and after a kill abort) have no due edge in the specification, so the
-  model takes them out of the egress path anywhere from the edge they are
-  taken to 28 edges later, and checks the egress hold one way only while
-  they could count. Under audit backpressure the model takes the edge at
-  which a record leaves the audit FIFO from its last data beat.
+- The specification gives the edge at which the beats that the framer
+  discards stop counting in the egress path (`t + L`), and the edge from
+  which injected mass cancels count, but the model still takes those beats
+  out anywhere from the edge they are taken to 28 edges later, the beats of
+  a message with a type or count error only once the message ends, and it
+  counts no injected mass cancel. So `discard_hold_edges` fails on the
+  model's prediction of the egress hold in both builds and is listed in
+  `dv/tests/known_failures.list`. The egress count that the test works out
+  from the specification agrees with ingress ready at every edge of it.
+  Under audit backpressure the model takes the edge at which a record leaves
+  the audit FIFO from its last data beat.
 - The `soak_wide` seed 1 (large) finds the ingress ready low with no hold in
   the cycle from edge 9669 (write pool count 44), which the model does not
   predict. It passed before the audit writer's timing changed its stimulus,

@@ -79,13 +79,15 @@ first beat can no longer drop the message, so the beat that reveals it is sent
 as the last with the abort flag.
 
 The egress credit that drives the ingress hold counts every beat from its
-handshake. A neutralize beat that is dropped, and every beat that the framer
-discards, rides a six-stage line behind cycle 6 and leaves the count at
-``t + 12``. A held message that is dropped leaves it all at once at
-``t_last + 6``, from a count of its beats. We read a message with a type or
-count error as neutralize whatever its account's mode, because its header
-cannot be trusted and a user sizing backpressure should not need the account
-to know when its beats stop counting.
+handshake. A beat that the framer makes itself, an injected mass cancel or the
+zero-keep beat of a kill abort, has no handshake, so it joins the count an
+edge later, from its cycle-1 valid. A neutralize beat that is dropped, and
+every beat that the framer discards, rides a six-stage line behind cycle 6 and
+leaves the count at ``t + 12``. A held message that is dropped leaves it all
+at once at ``t_last + 6``, from a count of its beats. We read a message with a
+type or count error as neutralize whatever its account's mode, because its
+header cannot be trusted and a user sizing backpressure should not need the
+account to know when its beats stop counting.
 
 Tables and memories
 -------------------

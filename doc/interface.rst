@@ -608,7 +608,11 @@ that starts it:
     the order entry writes by lane, report write, restore writes (the first
     row read by lane, then the second row by lane). It
     makes the entry pending in every copy (the lane copies and the report
-    copy).
+    copy). Entries of one beat on one slot make a single write, in the lane
+    of the last of them, and the beat's undo row holds that slot once, in the
+    same lane. For example, when lanes 0 and 2 of a beat quote slot X and
+    lane 1 quotes a new slot Y, the write of lane 1 comes first and Y opens
+    the lower entry.
   - A copy is free for a bank in a cycle in which it does not read that bank.
     The report copy reads one bank for each report and each peek. A report
     whose last beat is accepted at edge ``r`` reads it in the cycle that ends

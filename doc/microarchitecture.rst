@@ -322,7 +322,10 @@ same instrument). A write that creates a slot names both parts, so a way taken
 over from a freed slot starts with nothing held. The pipeline lays writes over
 part by part in the same way. The write stage treats a record whose key is
 not the entry's as no slot, so a way taken over from an empty slot starts
-from nothing, exactly like a way that held no slot.
+from nothing, exactly like a way that held no slot. When several lanes of a
+beat quote one slot, only the last of them writes it, carrying the outcome of
+all of them, so the beat makes one pool write and one undo cell for the slot,
+both in that lane.
 
 Headroom is the gross limit minus account exposure, a signed 64-bit value per
 account, kept in flops. An entry's accept delta is its notional minus the

@@ -539,8 +539,16 @@ virtual class ptr_model_state;
       end
     end
     if (way_choice.exists(key)) way_choice.delete(key);
-    if (collect_writes) beat_write_list.push_back(pool_write_of(key));
+    if (collect_writes) add_beat_write(pool_write_of(key));
     slots[key] = slot;
+  endfunction
+
+  // A beat writes each slot once, in the lane of the last entry on it
+  function void add_beat_write(pool_write_t write);
+    for (int i = beat_write_list.size() - 1; i >= 0; i--) begin
+      if (beat_write_list[i].key == write.key) beat_write_list.delete(i);
+    end
+    beat_write_list.push_back(write);
   endfunction
 
   // The pool keeps one entry per slot, which is a set and way whatever key holds it

@@ -1,6 +1,7 @@
 // Undo log rows and the take-backs of the restore list
 
-// One row per beat that writes a quote: each slot it writes, with its quote before the beat
+// One row per beat that writes a quote: each slot it writes, with its quote before the beat, in
+// the lane of the last entry on the slot
 class ptr_model_undo_row;
 
   longint t;
@@ -9,7 +10,14 @@ class ptr_model_undo_row;
   slot_t priors[$];
 
   function void add(longint key, slot_t prior);
-    foreach (keys[i]) if (keys[i] == key) return;
+    foreach (keys[i]) begin
+      if (keys[i] == key) begin
+        prior = priors[i];
+        keys.delete(i);
+        priors.delete(i);
+        break;
+      end
+    end
     keys.push_back(key);
     priors.push_back(prior);
   endfunction

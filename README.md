@@ -255,11 +255,6 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   taken to 28 edges later, and checks the egress hold one way only while
   they could count. Under audit backpressure the model takes the edge at
   which a record leaves the audit FIFO from its last data beat.
-- The `soak_wide` seed 1 (large) finds the ingress ready low with no hold in
-  the cycle from edge 9669 (write pool count 44), which the model does not
-  predict. It passed before the audit writer's timing changed its stimulus,
-  it is not yet traced to the design or the model, and it is listed in
-  `dv/tests/known_failures.list`.
 - A direct register write during a message has no order against the message
   in the specification, so a `soak_wide` seed could fail there with neither
   side at fault. None has been seen.

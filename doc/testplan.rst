@@ -336,6 +336,10 @@ kill_all_scopes_full_load               refused ``KILL`` writes, then two accoun
 hold_write_pool                         256-entry messages cycling over 4 x LaneCount  no hold just under, stalls exactly at
                                         + 8 and + 9 slots of one bank                  +14 to +16 (large) or +21 to +23 (small)
                                                                                        from the first beat just over
+hold_write_pool_shared_slot      large  two mass quotes back to back whose lane 3      the pool count exactly at 44 and no
+                                        keeps 23 slots of one bank live, with lanes 0  stall, where the entries of the two slots
+                                        and 2 of one beat on one slot and lane 1 on    the other way round would hold
+                                        another slot of a second bank
 hold_order_bank                         one-beat cancels reading one open-order bank   the hold raised and released at the edges
                                         with fills of its orders at the full report    that the two copy levels give
                                         rate, ready compared at every edge with both

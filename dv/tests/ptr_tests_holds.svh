@@ -372,6 +372,78 @@ task automatic test_hold_write_pool(ptr_env env);
   finish_checks(env);
 endtask
 
+// Quotes of one bank, the next count of them taken in turn from the first slots of the bank
+function automatic void add_bank_quotes(ptr_msg msg, int unsigned bank, int slots, int count,
+                                        ref int next);
+  for (int i = 0; i < count; i++) begin
+    msg.add_quote(bank_instrument(bank, next % slots), 990, 1010, 1, 1);
+    next++;
+  end
+endfunction
+
+// Lanes 0 and 2 of beat p quote slot X of bank B and lane 1 slot Y. The beat writes X once, in
+// lane 2, so Y opens the lower pool entry and is the one that drains into every copy in the
+// cycle to p + 7. A write to X at p + 8 then merges, while lane 0 keeps Y from draining had X
+// drained instead. Lane 3 reads bank C in every cycle, so its 23 slots stay live, and the
+// count after p + 8 is 44, one below a hold, or 45 with the two entries the other way round.
+task automatic test_hold_write_pool_shared_slot(ptr_env env);
+  int unsigned account = 26;
+  int slots = 4 * LaneCount + 7;
+  int unsigned bank = $urandom_range(SlotBankCount - 1);
+  int unsigned other = (bank + 1 + $urandom_range(SlotBankCount - 2)) % SlotBankCount;
+  int unsigned shared = bank_instrument(other, 0);
+  int unsigned between = bank_instrument(other, 1);
+  int threshold = 9 * LaneCount + 8;
+  int next = 0;
+  longint stalls[$];
+  ptr_msg first;
+  ptr_msg second;
+  need_build(1'b1);
+  env.bring_up();
+  cfg_bank_instruments(env, bank, slots);
+  cfg_bank_instruments(env, other, 2);
+  env.cfg_acct(account, 64'd1 << 40, 32'h7fff_ffff, 32'h7fff_ffff, ModeNeutralize);
+  env.cycles(16);
+
+  // Beats 0 to 7 fill bank C, and beat 8 is beat p
+  first = env.engine.mass_quote(0, account);
+  add_bank_quotes(first, bank, slots, 31, next);
+  first.add_quote(shared, 990, 1010, 1, 1);
+  first.add_quote(between, 990, 1010, 1, 1);
+  first.add_quote(shared, 990, 1010, 1, 1);
+  add_bank_quotes(first, bank, slots, 1, next);
+
+  // Beat p + 2 writes X at p + 8, and lane 0 of beat p + 7 reads bank B
+  second = env.engine.mass_quote(0, account);
+  add_bank_quotes(second, bank, slots, 3, next);
+  second.add_quote(shared, 990, 1010, 1, 1);
+  add_bank_quotes(second, bank, slots, 19, next);
+  second.add_quote(between, 990, 1010, 1, 1);
+  add_bank_quotes(second, bank, slots, 15, next);
+
+  first.gap_before  = 0;
+  first.gap_inside  = 0;
+  second.gap_before = 0;
+  second.gap_inside = 0;
+  env.engine.send(first, 1);
+  env.engine.send(second, 1);
+  void'(expect_msg(first, OutPass));
+  void'(expect_msg(second, OutPass));
+  env.engine.wait_accepted(second, second.beat_count());
+  stalls_between(env, first.first_edge, second.last_edge, stalls);
+  $display(
+      "slots in banks %0d and %0d: beats at %0d to %0d, %0d stall cycles, pool count up to %0d",
+      bank, other, first.first_edge, second.last_edge, stalls.size(), env.model.pool.count_max);
+  env.check(second.first_edge == first.last_edge + 1, "the two messages are not back to back");
+  env.check(env.model.pool.count_max == threshold, $sformatf(
+            "the pool count reached %0d, expected exactly %0d", env.model.pool.count_max, threshold
+            ));
+  env.check(stalls.size() == 0, $sformatf(
+            "%0d stall cycles at a pool count of at most %0d", stalls.size(), threshold));
+  settle(env);
+  finish_checks(env);
+endtask
+
 // Level of one copy of an open-order bank, stepped by the rule in Execution reports
 function automatic int order_copy_step(int level, int writes, bit read);
   return level + writes - ((level > 0 && !read) ? 1 : 0);

@@ -1705,6 +1705,7 @@ package ptr_tests_pkg;
   `PTR_TEST(side_byte_values)
   `PTR_TEST(kill_all_scopes_full_load)
   `PTR_TEST(hold_write_pool)
+  `PTR_TEST(hold_write_pool_shared_slot)
   `PTR_TEST(hold_order_bank)
   `PTR_TEST(hold_instrument_store)
   `PTR_TEST(hold_kill_cancels)

@@ -274,6 +274,11 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   from the specification agrees with ingress ready at every edge of it.
   Under audit backpressure the model takes the edge at which a record leaves
   the audit FIFO from its last data beat.
+- The random soaks are sensitive to the testbench's own scheduling: an empty
+  process added to the testbench moved the end of `soak_wide` seed 1's first
+  epoch (large) from edge 9158 to 9302, and with it the stimulus. A soak
+  failure can therefore vanish after an unrelated testbench edit without a
+  fix, so each one is kept as a directed test once traced.
 - A direct register write during a message has no order against the message
   in the specification, so a `soak_wide` seed could fail there with neither
   side at fault. None has been seen.

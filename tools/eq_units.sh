@@ -32,7 +32,8 @@ start=$(date +%s)
 echo "$rows" | xargs -P "${EQ_JOBS:-1}" -L 1 sh tools/eq_unit.sh
 seconds=$(( $(date +%s) - start ))
 
-printf '%-20s %-12s %8s %8s %8s  %s\n' unit result cells "synth s" "proof s" boxes > "$summary"
+printf '%-20s %-12s %8s %8s %8s %8s %8s  %s\n' unit result cells "synth s" "proof s" "cpu s" \
+  "peak MB" boxes > "$summary"
 total=0
 proved=0
 for unit in $(echo "$rows" | awk '{print $1}'); do

@@ -247,6 +247,26 @@ pipelines. The ``ptr_slot`` row boxes the slot path's stages, each of which
 has a row of its own, and keeps the report and take-back stages, whose
 parameters come from ``ptr_slot``. The step fails unless every row proves.
 
+The budgets of the list are wall time, and a row that runs out of its budget
+fails like a difference, however small a share of the machine it had. The
+summary of the step therefore gives each row's processor seconds and peak
+memory next to its wall time, so that a row starved by the load can be told
+from one that has no answer, and run again alone. Run alone with two
+threads beside a layout run, the rows of the instrument table, the open-order
+table and the slot store proved as follows (``make equiv BUILD=small
+EQ_ONLY=ptr_ref`` and so on):
+
+================== ======= ============ ============
+row                cells   wall time    processor
+================== ======= ============ ============
+``ptr_ref``        44,017  219 s, 237 s 424 s, 437 s
+``ptr_ord``        133,340 122 s        198 s
+``ptr_slot_store`` 156,828 225 s        400 s
+================== ======= ============ ============
+
+An earlier run of the ``ptr_ref`` row had only 272 s of processor time
+within a budget of 900 s and gave no answer.
+
 Each proof claims that the netlist, from any state at power-up, acts as the
 RTL does from some state at power-up, with registers free to be merged or
 moved rather than paired by name. The rule against new pulses on clocks and

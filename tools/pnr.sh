@@ -29,7 +29,9 @@ cp "$PNR_ROOT/syn/ptr_top.sdc" "$results/1_2_yosys.sdc"
 log=$work/flow.log
 start=$(date +%s)
 echo "pnr $build: running the flow on $PNR_CORES cores, log in $log"
-make -C "$work" -f "$FLOW_HOME/Makefile" \
+# The virtual clock of the port delays follows the clock tree's insertion
+# delay, as the SDC expects
+PNR_ALIGN_VIRTUAL_CLOCKS=1 make -C "$work" -f "$FLOW_HOME/Makefile" \
   DESIGN_CONFIG="$config" WORK_HOME="$work" \
   OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="$PNR_CORES" \
   PTR_ROOT="$PNR_ROOT" PTR_NETLIST="$netlist" PTR_BUILD="$build" \

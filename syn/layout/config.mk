@@ -48,8 +48,10 @@ export SKIP_INCREMENTAL_REPAIR = 1
 # With the repair after global routing skipped, hold is repaired only after
 # the clock tree, on placement wires. The routed wires took up to 68 ps of
 # hold slack away from the paths repaired to zero there, so we repair hold
-# to a margin of 80 ps.
-export HOLD_SLACK_MARGIN = 80
+# to a margin of 40 ps. A margin of 80 ps stopped at the repair's buffer
+# limit with 183,565 buffers, while the port delays still counted from the
+# clock pin.
+export HOLD_SLACK_MARGIN = 40
 
 # Resets are not buffered before placement, so their pins are not timed
 # until the placement step has buffered them

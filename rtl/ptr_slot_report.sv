@@ -102,6 +102,43 @@ module ptr_slot_report
     return hit;
   endfunction
 
+  typedef struct packed {
+    slot_holding_t holding;
+    logic saturated;
+  } holding_outcome_t;
+
+  // Fills move the position, saturating at the bounds, and order reports
+  // the open quantity and notional. Valid, key and version are not needed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic holding_outcome_t report_holding(input slot_holding_t holding,
+                                                      input slot_report_t item);
+    holding_outcome_t result;
+    logic signed [PositionWidth:0] position_sum;
+    result.holding = holding;
+    result.saturated = 1'b0;
+    position_sum = item.sell ?
+        (PositionWidth + 1)'(holding.position) - (PositionWidth + 1)'(item.quantity) :
+        (PositionWidth + 1)'(holding.position) + (PositionWidth + 1)'(item.quantity);
+    if (item.rpt_type == RptFill) begin
+      result.holding.position = PositionWidth'(position_sum);
+      if (position_sum[PositionWidth] != position_sum[PositionWidth-1]) begin
+        result.saturated = 1'b1;
+        result.holding.position = item.sell ? {1'b1, {(PositionWidth - 1) {1'b0}}} :
+            {1'b0, {(PositionWidth - 1) {1'b1}}};
+      end
+    end
+    if (item.order && item.rpt_type != RptAck) begin
+      result.holding.open_notional = holding.open_notional - item.notional;
+      if (item.sell) begin
+        result.holding.open_sell = holding.open_sell - OpenWidth'(item.quantity);
+      end else begin
+        result.holding.open_buy = holding.open_buy - OpenWidth'(item.quantity);
+      end
+    end
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Arrival and the wait for the read slot
   report_entry_t entry_r5;
   report_entry_t entry_r9;
@@ -282,14 +319,20 @@ module ptr_slot_report
         row_own_r11[way_r11].quote.live_bid;
   end
 
-  // Later writes, r + 11. The slot and its holding part are settled here, so
-  // the holding part of the write is ready in a register at r + 12.
-  slot_record_t  [SlotWayCount-1:0] row_lay_r11;
-  logic                             rewrite_r11;
-  logic                             found_lay_r11;
-  logic          [SlotWayWidth-1:0] way_lay_r11;
-  slot_holding_t                    holding_next_r11;
-  logic                             saturated_r11;
+  // Later writes, r + 11. The report is applied to the holding part of every
+  // way and of every lane write before the overlay, which then only selects,
+  // so the lane writes of this cycle meet no adder on their way to a register.
+  slot_record_t     [SlotWayCount-1:0] row_lay_r11;
+  logic                                rewrite_r11;
+  logic                                found_lay_r11;
+  logic             [SlotWayWidth-1:0] way_lay_r11;
+  holding_outcome_t [SlotWayCount-1:0] outcome_way_r11;
+  holding_outcome_t [   LaneCount-1:0] outcome_lane_r11;
+  logic             [SlotWayCount-1:0] pick_way_r11;
+  logic             [   LaneCount-1:0] pick_lane_r11;
+  holding_outcome_t                    outcome_r11;
+  slot_holding_t                       holding_next_r11;
+  logic                                saturated_r11;
 
   assign row_lay_r11 = lay_row(
       row_own_r11, entry_r11.set, slot_report_lane_write_i, slot_report_restore_write_i
@@ -301,11 +344,9 @@ module ptr_slot_report
   );
 
   always_comb begin
-    slot_holding_t                   holding;
-    logic signed   [PositionWidth:0] position_sum;
-    // Valid and version are not needed here
+    // Only the key is needed here
     /* verilator lint_off UNUSEDSIGNAL */
-    slot_report_t                    item;
+    slot_report_t item;
     /* verilator lint_on UNUSEDSIGNAL */
     item = entry_r11.report;
     found_lay_r11 = 1'b0;
@@ -317,33 +358,57 @@ module ptr_slot_report
         way_lay_r11   = SlotWayWidth'(way - 1);
       end
     end
+  end
 
-    // Fills move the position, saturating at the bounds, and order reports
-    // the open quantity and notional
-    holding = row_lay_r11[way_lay_r11].holding;
-    holding_next_r11 = holding;
-    position_sum = item.sell ?
-        (PositionWidth + 1)'(holding.position) - (PositionWidth + 1)'(item.quantity) :
-        (PositionWidth + 1)'(holding.position) + (PositionWidth + 1)'(item.quantity);
-    saturated_r11 = 1'b0;
-    if (item.rpt_type == RptFill) begin
-      holding_next_r11.position = PositionWidth'(position_sum);
-      if (position_sum[PositionWidth] != position_sum[PositionWidth-1]) begin
-        saturated_r11 = 1'b1;
-        holding_next_r11.position = item.sell ? {1'b1, {(PositionWidth - 1) {1'b0}}} :
-            {1'b0, {(PositionWidth - 1) {1'b1}}};
-      end
+  // Outcomes on every way and lane write
+  always_comb begin
+    for (int unsigned way = 0; way < SlotWayCount; way++) begin
+      outcome_way_r11[way] = report_holding(row_own_r11[way].holding, entry_r11.report);
     end
-    if (item.order && item.rpt_type != RptAck) begin
-      holding_next_r11.open_notional = holding.open_notional - item.notional;
-      if (item.sell) begin
-        holding_next_r11.open_sell = holding.open_sell - OpenWidth'(item.quantity);
-      end else begin
-        holding_next_r11.open_buy = holding.open_buy - OpenWidth'(item.quantity);
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      outcome_lane_r11[lane] =
+          report_holding(slot_report_lane_write_i[lane].record.holding, entry_r11.report);
+    end
+  end
+
+  // Holding overlay in store order, as one-hot picks. Restores write the
+  // quote part alone, so only a lane write can replace the holding part.
+  always_comb begin
+    pick_way_r11  = '0;
+    pick_lane_r11 = '0;
+    for (int unsigned way = 0; way < SlotWayCount; way++) begin
+      logic [LaneCount-1:0] last_lane;
+      last_lane = '0;
+      for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+        if (slot_report_lane_write_i[lane].valid && slot_report_lane_write_i[lane].parts.holding
+            && slot_report_lane_write_i[lane].set == entry_r11.set
+            && slot_report_lane_write_i[lane].way == SlotWayWidth'(way)) begin
+          last_lane = '0;
+          last_lane[lane] = 1'b1;
+        end
+      end
+      if (way_lay_r11 == SlotWayWidth'(way)) begin
+        pick_way_r11[way] = last_lane == '0;
+        pick_lane_r11 = last_lane;
       end
     end
   end
 
+  // The outcomes are merged under a mask rather than a multiplexer, so that
+  // synthesis keeps one adder per outcome instead of sharing one behind the
+  // select, which would put the overlay back in front of the arithmetic.
+  always_comb begin
+    outcome_r11 = '0;
+    for (int unsigned way = 0; way < SlotWayCount; way++) begin
+      outcome_r11 |= outcome_way_r11[way] & {$bits(holding_outcome_t) {pick_way_r11[way]}};
+    end
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      outcome_r11 |= outcome_lane_r11[lane] & {$bits(holding_outcome_t) {pick_lane_r11[lane]}};
+    end
+  end
+
+  assign holding_next_r11 = outcome_r11.holding;
+  assign saturated_r11 = outcome_r11.saturated;
 
   // The holding part as it will stand after the report, for the lane write
   // stage of the next cycle. A lane that writes the holding part of the slot

@@ -1,22 +1,24 @@
 // Assertions for the report read-modify-write of the slot table
 module ptr_slot_report_chk
   import ptr_pkg::*;
+  import ptr_cfg_pkg::*;
   import ptr_slot_pkg::*;
 (
-    input logic         clk_i,
-    input logic         rst_ni,
+    input logic                           clk_i,
+    input logic                           rst_ni,
     // Only the valid flags and parts are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input slot_report_t xrp_report_report_i,
-    input slot_write_t  report_slot_write_o,
-    input loop_credit_t report_loop_credit_o,
+    input slot_report_t                   xrp_report_report_i,
+    input slot_write_t                    report_slot_write_o,
+    input loop_credit_t                   report_loop_credit_o,
+    input slot_write_t  [2*LaneCount-1:0] slot_report_restore_write_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic         report_store_read_r9_o,
-    input logic         report_stat_unknown_o,
-    input logic         report_csr_saturated_o,
-    input logic         valid_r12,
-    input logic         found_r12,
-    input logic         saturated_r12
+    input logic                           report_store_read_r9_o,
+    input logic                           report_stat_unknown_o,
+    input logic                           report_csr_saturated_o,
+    input logic                           valid_r12,
+    input logic                           found_r12,
+    input logic                           saturated_r12
 );
 
   // The rate the stages rely on: reports, reads and writes never in two cycles in a row
@@ -36,6 +38,22 @@ module ptr_slot_report_chk
   write_parts_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       report_slot_write_o.valid |-> report_slot_write_o.parts != '0);
+
+  // The holding overlay at r + 11 leaves restores out
+  logic restore_holding;
+
+  always_comb begin
+    restore_holding = 1'b0;
+    for (int unsigned restore = 0; restore < 2 * LaneCount; restore++) begin
+      if (slot_report_restore_write_i[restore].valid
+          && slot_report_restore_write_i[restore].parts.holding) begin
+        restore_holding = 1'b1;
+      end
+    end
+  end
+
+  restore_quote_only_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !restore_holding);
 
   // A report credits headroom or counts as unknown, never both
   credit_or_unknown_a :

@@ -464,9 +464,10 @@ cycle ends  work
             the lane writes and restores of this cycle are laid over.
 ``r + 11``  The write of a report two cycles older, issued at ``r + 10``, is
             laid over, then the writes of this cycle. Fill and live quantity
-            enter the multipliers. The slot is matched again and the new
-            holding part (position, open quantities, open-order notional) is
-            registered.
+            enter the multipliers. The new holding part (position, open
+            quantities, open-order notional) is worked out for every way and
+            every lane write, the slot is matched again, and the match picks
+            one of them for the register.
 ``r + 12``  In-flight check against the beats in cycles 4 to 8, new quote
             from the products, and the write, ordered behind the lane writes
             of the cycle.
@@ -509,6 +510,13 @@ A lane that writes the holding part of the same slot in that cycle lays the
 pending holding part under its own change, and the report then leaves the
 holding part to it. The write is therefore decided by comparing slots and parts
 only.
+
+The lane writes of ``r + 11`` come late in the cycle, after the write stage's
+overlay and the loop's decision. We therefore apply the report to the holding
+part of every way of the row and of every lane write ahead of the overlay,
+position sum and saturation included, and the lane writes and the key match
+then only drive a one-hot select into the register. Restores write the quote
+part alone and are left out of that select, which the checker asserts.
 
 Quote-slot storage
 ------------------

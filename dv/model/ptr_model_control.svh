@@ -60,6 +60,7 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     end
 
     catch_up(e - JudgeLag);
+    check_late_reads();
   endfunction
 
   // Judge every edge up to x, once all of its port events are in
@@ -435,8 +436,7 @@ virtual class ptr_model_control extends ptr_model_message_flow;
             from_watchdog: 1'b0
         };
         if (kill_refused(kill_in)) begin
-          counters[CountKillsRefused]++;
-          kills_refused_edge = e;
+          count(CountKillsRefused, e, e);
           return RespSlverr;
         end
         if (kill_in.kill) raise_kill(kill_in);
@@ -463,8 +463,7 @@ virtual class ptr_model_control extends ptr_model_message_flow;
       RegCommit: begin
         update_t update;
         if (data[1:0] == KindAccount && (reg_stage_data[2][31] || reg_stage_data[3][31])) begin
-          counters[CountLimitsRefused]++;
-          limits_refused_edge = e;
+          count(CountLimitsRefused, e, e);
           return RespSlverr;
         end
         if (data[1:0] == 2'd0 || update_level_edge >= UpdateQueueDepth) return RespSlverr;
@@ -493,10 +492,13 @@ virtual class ptr_model_control extends ptr_model_message_flow;
   endfunction
 
   function bit counters_quiet(longint e);
-    return counters_exact && current == null && !discard_to_last && report_state == 0 &&
-        ingress_buffer.size() == 0 && pending_reports.size() == 0 && egress_q.size() == 0 &&
-        notice_q.size() == 0 && !cancels_waiting() && kill_join_q.size() == 0 &&
-        (e - last_activity) >= QuietEdges;
+    if (!(counters_exact && current == null && !discard_to_last && report_state == 0 &&
+          ingress_buffer.size() == 0 && pending_reports.size() == 0 && egress_q.size() == 0 &&
+          notice_q.size() == 0 && !cancels_waiting() && kill_join_q.size() == 0 &&
+          (e - last_activity) >= QuietEdges))
+      return 1'b0;
+    foreach (count_windows[c]) if (!windows_closed_by(count_windows[c], e - 1)) return 1'b0;
+    return 1'b1;
   endfunction
 
   // No message, report or restore in flight, so a peek started now is exact
@@ -541,6 +543,138 @@ virtual class ptr_model_control extends ptr_model_message_flow;
   function bit peek_known(longint e);
     return peek_exact && (peek_done_seen || e > peek_start_edge + PeekLimit) &&
         last_activity < peek_start_edge;
+  endfunction
+
+
+  // Counted registers: the counter's index, or -1
+  static function int counted(bit [11:0] addr);
+    if (addr >= RegMsgIn && addr <= RegFillsSaturated) return (int'(addr) - int'(RegMsgIn)) >> 2;
+    return -1;
+  endfunction
+
+  // Events of a counted register certainly, and possibly, counted after edge x
+  function longint count_lower(int index, longint x);
+    return count_folded[index] + windows_lower(count_windows[index], x);
+  endfunction
+
+  function longint count_upper(int index, longint x);
+    return count_folded[index] + windows_upper(count_windows[index], x);
+  endfunction
+
+  // Every event that may move the register after edge a - 1 is in its log. Refused writes are
+  // logged at their own edge, the rest once judging has passed a - 1.
+  function bit read_settled(longint a, bit [11:0] addr);
+    if (addr == RegKillsRefused || addr == RegLimitsRefused) return 1'b1;
+    if (current != null && current.t_first <= a - 1) return 1'b0;
+    foreach (pending_reports[i]) if (pending_reports[i].r <= a - 1) return 1'b0;
+    if (stepped_edge >= a - 1) return 1'b1;
+    if (cancels_waiting() || kill_join_q.size() != 0 || framer_abort_q.size() != 0) return 1'b0;
+    foreach (ingress_buffer[i]) if (ingress_buffer[i].edge_taken <= a - 1) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // The value of a read taken at a is known now, exactly
+  function bit read_decided(longint a, bit [11:0] addr);
+    int index;
+    index = counted(addr);
+    if (index < 0) return 1'b1;
+    return read_settled(a, addr) && count_lower(index, a - 1) == count_upper(index, a - 1);
+  endfunction
+
+  // A read of a counted register taken at a. It returns 1 when the model gives the value only
+  // once its events are known, or within bounds, and the testbench then hands the read back with
+  // the value it returned. The read is kept from here, so that no event it may count is folded.
+  function bit read_taken(longint a, bit [11:0] addr);
+    late_read_t read;
+    if (counted(addr) < 0) return 1'b0;
+    if (read_decided(a, addr)) begin
+      reads_exact++;
+      return 1'b0;
+    end
+    read = '{taken: a, addr: addr, returned: 1'b0, data: '0, resp: '0};
+    late_reads.push_back(read);
+    return 1'b1;
+  endfunction
+
+  function void read_returned(longint a, bit [11:0] addr, bit [31:0] data, bit [1:0] resp);
+    foreach (late_reads[i]) begin
+      if (!late_reads[i].returned && late_reads[i].taken == a && late_reads[i].addr == addr) begin
+        late_reads[i].returned = 1'b1;
+        late_reads[i].data = data;
+        late_reads[i].resp = resp;
+        break;
+      end
+    end
+    check_late_reads();
+  endfunction
+
+  function void check_late_reads();
+    longint floor;
+    for (int i = 0; i < late_reads.size(); i++) begin
+      late_read_t read;
+      longint low;
+      longint high;
+      bit [31:0] above;
+      read = late_reads[i];
+      if (!read.returned || !read_settled(read.taken, read.addr)) continue;
+      low = count_lower(counted(read.addr), read.taken - 1);
+      high = count_upper(counted(read.addr), read.taken - 1);
+      if (low == high) reads_exact++;
+      else reads_bounded++;
+      note_lags(counted(read.addr), read.taken - 1, read.data);
+
+      if (verbose) begin
+        $display("[model] read of 0x%03h taken at edge %0d returned %0d, %0d to %0d allowed",
+                 read.addr, read.taken, read.data, low, high);
+      end
+
+      // Counts wrap at 32 bits
+      above = read.data - 32'(low);
+      if (read.resp != RespOkay || longint'(above) > high - low) begin
+        read_errors++;
+        $error("[model] read of 0x%03h taken at edge %0d returned %0d resp %0d, expected %0d to %0d",
+               read.addr, read.taken, read.data, read.resp, low, high);
+      end
+      late_reads.delete(i);
+      i--;
+    end
+
+    // A read still to come is taken at the next edge or later
+    floor = input_edge - 1;
+    foreach (late_reads[i]) if (late_reads[i].taken - 1 < floor) floor = late_reads[i].taken - 1;
+    foreach (count_windows[c]) count_folded[c] += windows_fold(count_windows[c], floor);
+  endfunction
+
+  // Which fixed delays after each event's first edge agree with a value read after edge x. The
+  // log says so for the counters that the specification gives no edge, as a hint for it.
+  function void note_lags(int index, longint x, bit [31:0] value);
+    for (int lag = 0; lag <= CounterSlack; lag++) begin
+      longint count;
+      count = count_folded[index];
+      foreach (count_windows[index][i]) if (count_windows[index][i].earliest + lag <= x) count++;
+      if (32'(count) != value) lags_seen[index][lag] = 1'b0;
+    end
+    lags_read[index] = 1'b1;
+  endfunction
+
+  // The read checks still open at the end of a test
+  function void finish_reads();
+    check_late_reads();
+    reads_unchecked += late_reads.size();
+    late_reads.delete();
+    $display("[model] counted registers: %0d reads exact, %0d within bounds, %0d not checked, %0d wrong",
+             reads_exact, reads_bounded, reads_unchecked, read_errors);
+    foreach (lags_read[c]) begin
+      string lags;
+      if (!lags_read[c]) continue;
+      lags = "";
+      for (int lag = 0; lag <= CounterSlack; lag++) begin
+        if (lags_seen[c][lag]) lags = {lags, $sformatf(" %0d", lag)};
+      end
+      $display("[model] register 0x%03h read after its events: counted at the first edge plus%s",
+               12'(int'(RegMsgIn) + 4 * c),
+               (lags == "") ? " no fixed delay" : lags);
+    end
   endfunction
 
   function bit [31:0] peek_value(bit [11:0] addr);
@@ -664,20 +798,9 @@ virtual class ptr_model_control extends ptr_model_message_flow;
         end
       end
       default: begin
-        if (addr == RegKillsRefused) begin
-          // Only refused writes move it, so it is known a few edges after the last one
-          if (e - kills_refused_edge >= 4) begin
-            data = 32'(counters[CountKillsRefused]);
-            mask = '1;
-          end
-        end else if (addr == RegLimitsRefused) begin
-          if (e - limits_refused_edge >= 4) begin
-            data = 32'(counters[CountLimitsRefused]);
-            mask = '1;
-          end
-        end else if ((addr >= RegMsgIn && addr <= RegStallCycles) || addr == RegFillsSaturated) begin
-          if (counters_quiet(e)) begin
-            data = 32'(counters[(int'(addr)-int'(RegMsgIn))>>2]);
+        if (counted(addr) >= 0) begin
+          if (read_decided(e, addr)) begin
+            data = 32'(count_lower(counted(addr), e - 1));
             mask = '1;
           end
         end else if (addr >= RegPeekHeadroomLow && addr <= RegPeekFlags) begin
@@ -685,7 +808,6 @@ virtual class ptr_model_control extends ptr_model_message_flow;
             data = peek_value(addr);
             mask = '1;
           end
-
         end else begin
           mask = field_mask(addr);
           data = held_before(e, addr) & mask;
@@ -862,8 +984,8 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     };
     beat.data[WordBits-1:0] = header;
     egress_q.push_back(beat);
-    counters[CountMsgIn]++;
-    counters[CountMsgPassed]++;
+    count(CountMsgIn, x, x + CounterSlack);
+    count(CountMsgPassed, x, OpenEdge, InjectedKey);
     record.data = '0;
     record.data[79:64] = {8'(session), TypeMassCancel};
     record.data[143:128] = account;

@@ -41,6 +41,15 @@ localparam longint ReportInFlightLast = 8;
 localparam longint WayReuseDelay = 11;
 localparam longint PeekLimit = 64;
 localparam longint QuietEdges = 32;
+localparam longint SaturatedDelay = 13;
+
+// The specification gives the event of most counters but not the edge at which the count moves,
+// so the model lets an event move its count up to this many edges after it
+localparam longint CounterSlack = 32;
+
+// Keys of counted events whose last edge is a transfer or a tlast still to come
+localparam int InjectedKey = -1;
+localparam int MalformedKey = -2;
 
 // Throttle units
 localparam longint MicroPerToken = 1000000;

@@ -144,8 +144,8 @@ virtual class ptr_model_entry extends ptr_model_state;
       else if (acct.headroom - change < 0) reason = ReasonGross;
     end
 
-    counters[CountEntryIn]++;
-    if (reason != ReasonNone) counters[CountEntryRejected]++;
+    count(CountEntryIn, now, now + CounterSlack);
+    if (reason != ReasonNone) count(CountEntryRejected, now, now + CounterSlack);
     current.entry_reason[j] = reason;
     current.entry_judged[j] = 1'b1;
 
@@ -432,14 +432,10 @@ virtual class ptr_model_entry extends ptr_model_state;
             packet = 256'(data);
             queue_report(e, packet);
           end else begin
-            counters[CountReportsUnknown]++;
-            if (!last) report_state = 2;
+            malformed_report(e, last);
           end
-        end else if (last) begin
-          counters[CountReportsUnknown]++;
-        end else if (keep != '1) begin
-          counters[CountReportsUnknown]++;
-          report_state = 2;
+        end else if (last || keep != '1) begin
+          malformed_report(e, last);
         end else begin
           report_first = data[127:0];
           report_state = 1;
@@ -451,12 +447,28 @@ virtual class ptr_model_entry extends ptr_model_state;
           packet = {data[127:0], report_first};
           queue_report(e, packet);
         end else begin
-          counters[CountReportsUnknown]++;
-          report_state = last ? 0 : 2;
+          malformed_report(e, last);
         end
       end
-      default: if (last) report_state = 0;
+      default: begin
+        if (last) begin
+          report_state = 0;
+          void'(window_close(count_windows[CountReportsUnknown], MalformedKey, e + CounterSlack));
+        end
+      end
     endcase
+  endfunction
+
+  // A packet of the wrong shape, shown by the beat taken at e, is counted by the edge its tlast
+  // is taken plus the slack
+  function void malformed_report(longint e, bit last);
+    if (last) begin
+      count(CountReportsUnknown, e, e + CounterSlack);
+      report_state = 0;
+    end else begin
+      count(CountReportsUnknown, e, OpenEdge, MalformedKey);
+      report_state = 2;
+    end
   endfunction
 
   function void queue_report(longint r, bit [255:0] packet);
@@ -555,15 +567,15 @@ virtual class ptr_model_entry extends ptr_model_state;
     slot_t slot;
     kind_type = pending.data[7:0];
     account = pending.data[31:16];
-    counters[CountReportsIn]++;
+    count(CountReportsIn, pending.r, pending.r + CounterSlack);
     if (!pending.found || !report_finds(pending.key, pending.r)) begin
-      counters[CountReportsUnknown]++;
+      count(CountReportsUnknown, pending.r, pending.r + CounterSlack);
       return;
     end
     report_pool_write(pending.key, pending.r);
     slot = slot_or_empty(pending.key);
     if (kind_type == ReportFill) begin
-      move_position(slot, pending.sell ? -pending.taken : pending.taken);
+      move_position(slot, pending.sell ? -pending.taken : pending.taken, pending.r);
     end
     if (pending.sell) slot.open_sell -= pending.taken;
     else slot.open_buy -= pending.taken;
@@ -656,12 +668,12 @@ virtual class ptr_model_entry extends ptr_model_state;
     kind = first[79:72];
     quantity = first[95:80];
     report_reference = second[31:0];
-    counters[CountReportsIn]++;
+    count(CountReportsIn, r, r + CounterSlack);
 
     if (kind == 8'd0) begin
       key = slot_key(account, instrument);
       if (first[71:64] > 8'd1 || !report_finds(key, r)) begin
-        counters[CountReportsUnknown]++;
+        count(CountReportsUnknown, r, r + CounterSlack);
         return;
       end
       report_pool_write(key, r);
@@ -676,13 +688,13 @@ virtual class ptr_model_entry extends ptr_model_state;
       // version, leaves the report only the position
       if (touched_in_flight(key, r) || quote_undecided(slot, account, r)) begin
         if (kind_type == ReportFill) begin
-          move_position(slot, sell ? -longint'(quantity) : longint'(quantity));
+          move_position(slot, sell ? -longint'(quantity) : longint'(quantity), r);
           put_slot(key, slot);
         end
         return;
       end
       if (kind_type == ReportFill) begin
-        move_position(slot, sell ? -longint'(quantity) : longint'(quantity));
+        move_position(slot, sell ? -longint'(quantity) : longint'(quantity), r);
         if (report_reference == slot.version) begin
           bit [15:0] taken;
           bit [63:0] amount;
@@ -723,7 +735,7 @@ virtual class ptr_model_entry extends ptr_model_state;
       bit [63:0] amount;
       okey = order_key(account, report_reference);
       if (!orders.exists(okey)) begin
-        counters[CountReportsUnknown]++;
+        count(CountReportsUnknown, r, r + CounterSlack);
         return;
       end
       order = orders[okey];
@@ -731,7 +743,7 @@ virtual class ptr_model_entry extends ptr_model_state;
       slot  = slot_or_empty(key);
       if (kind_type == ReportFill) begin
         bit [15:0] taken;
-        move_position(slot, order.sell ? -longint'(quantity) : longint'(quantity));
+        move_position(slot, order.sell ? -longint'(quantity) : longint'(quantity), r);
         taken  = (quantity > order.quantity) ? order.quantity : quantity;
         amount = side_notional(order.price, taken, order.multiplier);
         if (amount > order.notional) amount = order.notional;

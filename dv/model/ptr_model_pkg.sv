@@ -8,6 +8,7 @@ package ptr_model_pkg;
   /* verilator lint_off UNUSEDSIGNAL */
 
   `include "ptr_model_defs.svh"
+  `include "ptr_model_count_log.svh"
   `include "ptr_model_undo.svh"
   `include "ptr_model_message.svh"
   `include "ptr_model_kill_state.svh"

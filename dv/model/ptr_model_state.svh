@@ -80,6 +80,22 @@ virtual class ptr_model_state;
   bit peek_exact;
   bit peek_done_seen;
 
+  // Reads of counted registers, judged once every event that may move them is known
+  typedef struct {
+    longint taken;
+    bit [11:0] addr;
+    bit returned;
+    bit [31:0] data;
+    bit [1:0] resp;
+  } late_read_t;
+  late_read_t late_reads[$];
+  int read_errors;
+  bit [CounterSlack:0] lags_seen[CounterCount];
+  bit lags_read[CounterCount];
+  int reads_exact;
+  int reads_bounded;
+  int reads_unchecked;
+
   // Sequence state per session
   bit sequence_known[SessionCount];
   bit [31:0] sequence_expected[SessionCount];
@@ -143,8 +159,6 @@ virtual class ptr_model_state;
   int last_account_served;
   bit cancel_waiting_after[longint];
   longint kill_change_edge;
-  longint kills_refused_edge;
-  longint limits_refused_edge;
   bit kill_pin_known;
   bit pin_history[2];
   longint watchdog_start;
@@ -154,8 +168,10 @@ virtual class ptr_model_state;
   longint fence_after[int];
   longint fence_until[int];
 
-  // Counters
+  // Counters, with the edges at which each event may move them
   longint counters[CounterCount];
+  count_window_t count_windows[CounterCount][$];
+  longint count_folded[CounterCount];
 
   // Ingress and report framing
   ptr_model_message current;
@@ -181,6 +197,14 @@ virtual class ptr_model_state;
 
   function new();
     verbose = $test$plusargs("MODEL_VERBOSE");
+    read_errors = 0;
+    foreach (lags_seen[c]) begin
+      lags_seen[c] = '1;
+      lags_read[c] = 1'b0;
+    end
+    reads_exact = 0;
+    reads_bounded = 0;
+    reads_unchecked = 0;
     reset();
     reset_calls = 0;
     reset_flag = 1'b0;
@@ -247,6 +271,8 @@ virtual class ptr_model_state;
     peek_start_edge = -1000;
     peek_exact = 1'b0;
     peek_done_seen = 1'b1;
+    reads_unchecked += late_reads.size();
+    late_reads.delete();
     last_report_edge = -1000;
     last_ingress_edge = -1000;
     orders.delete();
@@ -307,15 +333,17 @@ virtual class ptr_model_state;
     last_account_served = -1;
     cancel_waiting_after.delete();
     kill_change_edge = -1000;
-    kills_refused_edge = -1000;
-    limits_refused_edge = -1000;
     pin_history[0]   = 1'b0;
     pin_history[1]   = 1'b0;
     discard_to_last  = 1'b0;
     watchdog_start   = input_edge;
     fence_after.delete();
     fence_until.delete();
-    foreach (counters[i]) counters[i] = 0;
+    foreach (counters[i]) begin
+      counters[i] = 0;
+      count_windows[i].delete();
+      count_folded[i] = 0;
+    end
     current = null;
     report_state = 0;
     report_first = '0;
@@ -690,6 +718,18 @@ virtual class ptr_model_state;
     held_change(e, zero_keep ? 0 : -1, -1);
   endfunction
 
+  // The last beat of a message left egress or notices at edge e, so its sent, aborted or notice
+  // count moves by e plus the slack. Injected mass cancels leave in order and have no number.
+  function void note_last_sent(bit egress, int message, longint e);
+    if (!egress) begin
+      void'(window_close(count_windows[CountNotices], message, e + CounterSlack));
+    end else if (message < 0) begin
+      void'(window_close(count_windows[CountMsgPassed], InjectedKey, e + CounterSlack));
+    end else if (!window_close(count_windows[CountMsgPassed], message, e + CounterSlack)) begin
+      void'(window_close(count_windows[CountMsgAborted], message, e + CounterSlack));
+    end
+  endfunction
+
   function void framer_discard(longint t);
     held_change(t, -1, 0);
     held_change(t + DiscardBound, 0, -1);
@@ -709,19 +749,31 @@ virtual class ptr_model_state;
     return value;
   endfunction
 
-  // A fill past a bound leaves the position at that bound and is counted once
-  function void move_position(ref slot_t slot, input longint delta);
+  // One event of a counter, which moves it at an edge from earliest to latest
+  function void count(int index, longint earliest, longint latest, int key = -1);
+    count_window_t window;
+    window = '{earliest: earliest, latest: latest, key: key};
+    counters[index]++;
+    count_windows[index].push_back(window);
+  endfunction
+
+  // A fill past a bound leaves the position at that bound and is counted once, at r + 13 for a
+  // report whose last beat was taken at r
+  function void move_position(ref slot_t slot, input longint delta, input longint r);
     longint moved;
     moved = slot.position + delta;
     if (moved > PositionMax || moved < PositionMin) begin
       moved = (moved > PositionMax) ? PositionMax : PositionMin;
-      counters[CountFillsSaturated]++;
+      count(CountFillsSaturated, r + SaturatedDelay, r + SaturatedDelay);
+      if (verbose) $display("[model] fill of the report at r %0d saturates, counted at %0d", r,
+                            r + SaturatedDelay);
     end
     slot.position = moved;
   endfunction
 
-  function void note_stall();
-    counters[CountStallCycles]++;
+  // A stall of the cycle that ends at edge e
+  function void note_stall(longint e);
+    count(CountStallCycles, e, e + CounterSlack);
   endfunction
 
   function void note_unpredictable(string what);

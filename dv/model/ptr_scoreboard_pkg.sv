@@ -81,7 +81,7 @@ package ptr_scoreboard_pkg;
       if (!after_reset(e)) return;
       if (tvalid && !tready) begin
         stall_cycles++;
-        model.note_stall();
+        model.note_stall(e);
       end
     endfunction
 
@@ -243,6 +243,7 @@ package ptr_scoreboard_pkg;
         measure(e, head);
         if (head.message >= 0) model.note_egress_transfer(e, head.keep == 0);
       end
+      if (head.last) model.note_last_sent(stream == Egress, head.message, e);
       queue_drop(stream, 1);
     endfunction
 
@@ -393,6 +394,8 @@ package ptr_scoreboard_pkg;
         $display("[scoreboard] %0d audit port errors", model.audit.errors);
       end
       $display("[scoreboard] audit records dropped by the model %0d", model.audit.drops);
+      model.finish_reads();
+      errors += model.read_errors;
       if (model.unpredictable != 0) begin
         $display("[scoreboard] %0d model predictions were not exact", model.unpredictable);
       end

@@ -99,6 +99,7 @@ module ptr_tb;
   // Expected AXI4-Lite responses
   typedef struct {
     bit        known;
+    bit        later;
     longint    edge_taken;
     bit [11:0] addr;
     bit [31:0] data;
@@ -143,6 +144,7 @@ module ptr_tb;
       expect_read.edge_taken = e;
       expect_read.known =
           model.csr_read(e, csr.araddr, expect_read.data, expect_read.mask, expect_read.resp);
+      expect_read.later = model.read_taken(e, csr.araddr);
       read_expect.push_back(expect_read);
     end
 
@@ -196,11 +198,12 @@ module ptr_tb;
         automatic csr_expect_t want = read_expect.pop_front();
         if (want.addr == RegPeekStatus && csr.rresp == 2'b00)
           model.peek_status_seen(want.edge_taken, csr.rdata[0]);
+        if (want.later) model.read_returned(want.edge_taken, want.addr, csr.rdata, csr.rresp);
         if (want.known && (csr.rresp !== want.resp ||
                            (csr.rdata & want.mask) !== (want.data & want.mask))) begin
           env.csr_errors++;
-          $error("read of 0x%03h returned 0x%08h resp %0d, expected 0x%08h mask 0x%08h resp %0d",
-                 want.addr, csr.rdata, csr.rresp, want.data, want.mask, want.resp);
+          $error("read of 0x%03h taken at edge %0d returned 0x%08h resp %0d, expected 0x%08h mask 0x%08h resp %0d",
+                 want.addr, want.edge_taken, csr.rdata, csr.rresp, want.data, want.mask, want.resp);
         end
       end
     end

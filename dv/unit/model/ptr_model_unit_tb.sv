@@ -1386,13 +1386,17 @@ module ptr_model_unit_tb;
       csr(12'h020, 32'h6, 2'b10);
       csr(12'h020, {16'd0, 8'(SessionCount), 8'h03}, 2'b10);
       csr(12'h020, {16'(AccountCount), 8'd0, 8'h05}, 2'b10);
+      void'(model.csr_read(edge_now, 12'h22c, read_data, read_mask, read_resp));
+      check(read_resp == 2'b00 && read_mask == '1 && read_data == 32'(refused + 4),
+            "KILLS_REFUSED read at a refusal's edge returns the count before it");
       csr(12'h020, {16'(AccountCount), 8'd0, 8'h04}, 2'b10);
       csr(12'h020, {16'(AccountCount - 1), 8'd0, 8'h04}, 2'b00);
       check(model.counters[CountKillsRefused] == refused + 5, "five refused kill writes");
       check(model.kill_change_edge == edge_now - 1, "the unkill in range is taken");
       check(!model.kill_now.any(), "no kill set by a refused write");
       void'(model.csr_read(edge_now, 12'h22c, read_data, read_mask, read_resp));
-      check(read_resp == 2'b00 && read_mask == 0, "KILLS_REFUSED unknown right after a refusal");
+      check(read_resp == 2'b00 && read_mask == '1 && read_data == 32'(refused + 5),
+            "KILLS_REFUSED counts a refusal from the edge after it");
       idle(4);
       void'(model.csr_read(edge_now, 12'h22c, read_data, read_mask, read_resp));
       check(read_resp == 2'b00 && read_mask == '1 && read_data == 32'(refused + 5),
@@ -2135,7 +2139,8 @@ module ptr_model_unit_tb;
       csr(12'h0a4, 32'd2, 2'b10);
       check(model.counters[CountLimitsRefused] == refused + 2, "two refused limits counted");
       void'(model.csr_read(edge_now, 12'h230, read_data, read_mask, read_resp));
-      check(read_resp == 2'b00 && read_mask == 0, "LIMITS_REFUSED unknown right after a refusal");
+      check(read_resp == 2'b00 && read_mask == '1 && read_data == 32'(refused + 2),
+            "LIMITS_REFUSED counts a refusal from the edge after it");
       idle(4);
       void'(model.csr_read(edge_now, 12'h230, read_data, read_mask, read_resp));
       check(read_resp == 2'b00 && read_mask == '1 && read_data == 32'(refused + 2),

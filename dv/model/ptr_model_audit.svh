@@ -55,6 +55,8 @@ class ptr_model_audit;
   int unsigned write_offset;
   int unsigned head;
   longint drops;
+  count_window_t drop_windows[$];
+  longint drops_folded;
   bit error;
   bit halted;
   longint size_write_edge;
@@ -88,6 +90,8 @@ class ptr_model_audit;
     write_offset = 0;
     head = 0;
     drops = 0;
+    drop_windows.delete();
+    drops_folded = 0;
     error = 1'b0;
     halted = 1'b0;
     size_write_edge = -1000;
@@ -111,9 +115,15 @@ class ptr_model_audit;
     $error("[model] audit: %s", text);
   endfunction
 
-  function void drop(int number, longint e);
+  // A drop counted in AUDIT_DROPS at an edge from earliest to latest
+  function void drop(int number, longint e, longint earliest, longint latest);
+    count_window_t window;
+    window = '{earliest: earliest, latest: latest, key: number};
+    if (verbose) $display("[model] audit record %0d dropped, counted from edge %0d to %0d", number,
+                          earliest, latest);
     fate[number] = FateDropped;
     drops++;
+    drop_windows.push_back(window);
     change_edge = e;
   endfunction
 
@@ -203,7 +213,8 @@ class ptr_model_audit;
         if (!error) error_change_edge = e;
         error  = 1'b1;
         halted = 1'b1;
-        foreach (fate[n]) if (fate[n] == FateWritten) drop(n, e);
+        // The specification gives no edge for these drops, so they are counted within a few edges
+        foreach (fate[n]) if (fate[n] == FateWritten) drop(n, e, e, e + QuietEdges);
       end else if (burst.last && fate[burst.number] == FateWritten) begin
         fate[burst.number] = FateComplete;
         head = record_end[burst.number];
@@ -255,7 +266,7 @@ class ptr_model_audit;
       if (!enabled) begin
         fate[record.number] = FateNotMade;
       end else if (count_before >= FifoDepth) begin
-        drop(record.number, e);
+        drop(record.number, e, e, e);
       end else begin
         fifo.push_back(record);
         change_edge = e;
@@ -281,7 +292,10 @@ class ptr_model_audit;
       change_edge = e;
       used = (size == 0) ? 0 : (write_offset + size - tail_before % size) % size;
       if (halted || size == 0 || int'(size - used) - record.length < FreeBytes) begin
-        drop(record.number, e);
+        // A record that does not fit is counted at the end of its start cycle. The specification
+        // gives no edge for one taken while halted, so it is counted within a few edges.
+        if (halted) drop(record.number, e, e, e + 1 + QuietEdges);
+        else drop(record.number, e, e + 1, e + 1);
         sending = 1'b0;
         leave_edge = e + 1;
 
@@ -305,12 +319,6 @@ class ptr_model_audit;
         leave_edge = -1;
       end
     end
-  endfunction
-
-  // Head and drop count once nothing has moved for a few edges
-  function bit quiet(longint e);
-    return !busy && fifo.size() == 0 && outstanding.size() == 0 && addresses.size() == 0 &&
-        e - change_edge >= QuietEdges;
   endfunction
 
   function bit error_known(longint e);

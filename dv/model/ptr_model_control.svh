@@ -545,26 +545,28 @@ virtual class ptr_model_control extends ptr_model_message_flow;
         last_activity < peek_start_edge;
   endfunction
 
-
-  // Counted registers: the counter's index, or -1
+  // Counted registers: the counter's index, CounterCount for AUDIT_DROPS, or -1
   static function int counted(bit [11:0] addr);
+    if (addr == RegAuditDrops) return CounterCount;
     if (addr >= RegMsgIn && addr <= RegFillsSaturated) return (int'(addr) - int'(RegMsgIn)) >> 2;
     return -1;
   endfunction
 
   // Events of a counted register certainly, and possibly, counted after edge x
   function longint count_lower(int index, longint x);
+    if (index == CounterCount) return audit.drops_folded + windows_lower(audit.drop_windows, x);
     return count_folded[index] + windows_lower(count_windows[index], x);
   endfunction
 
   function longint count_upper(int index, longint x);
+    if (index == CounterCount) return audit.drops_folded + windows_upper(audit.drop_windows, x);
     return count_folded[index] + windows_upper(count_windows[index], x);
   endfunction
 
-  // Every event that may move the register after edge a - 1 is in its log. Refused writes are
-  // logged at their own edge, the rest once judging has passed a - 1.
+  // Every event that may move the register after edge a - 1 is in its log. The audit port and
+  // refused writes are logged at their own edge, the rest once judging has passed a - 1.
   function bit read_settled(longint a, bit [11:0] addr);
-    if (addr == RegKillsRefused || addr == RegLimitsRefused) return 1'b1;
+    if (addr == RegAuditDrops || addr == RegKillsRefused || addr == RegLimitsRefused) return 1'b1;
     if (current != null && current.t_first <= a - 1) return 1'b0;
     foreach (pending_reports[i]) if (pending_reports[i].r <= a - 1) return 1'b0;
     if (stepped_edge >= a - 1) return 1'b1;
@@ -643,6 +645,7 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     floor = input_edge - 1;
     foreach (late_reads[i]) if (late_reads[i].taken - 1 < floor) floor = late_reads[i].taken - 1;
     foreach (count_windows[c]) count_folded[c] += windows_fold(count_windows[c], floor);
+    audit.drops_folded += windows_fold(audit.drop_windows, floor);
   endfunction
 
   // Which fixed delays after each event's first edge agree with a value read after edge x. The
@@ -650,8 +653,12 @@ virtual class ptr_model_control extends ptr_model_message_flow;
   function void note_lags(int index, longint x, bit [31:0] value);
     for (int lag = 0; lag <= CounterSlack; lag++) begin
       longint count;
-      count = count_folded[index];
-      foreach (count_windows[index][i]) if (count_windows[index][i].earliest + lag <= x) count++;
+      count = (index == CounterCount) ? audit.drops_folded : count_folded[index];
+      if (index == CounterCount) begin
+        foreach (audit.drop_windows[i]) if (audit.drop_windows[i].earliest + lag <= x) count++;
+      end else begin
+        foreach (count_windows[index][i]) if (count_windows[index][i].earliest + lag <= x) count++;
+      end
       if (32'(count) != value) lags_seen[index][lag] = 1'b0;
     end
     lags_read[index] = 1'b1;
@@ -672,7 +679,7 @@ virtual class ptr_model_control extends ptr_model_message_flow;
         if (lags_seen[c][lag]) lags = {lags, $sformatf(" %0d", lag)};
       end
       $display("[model] register 0x%03h read after its events: counted at the first edge plus%s",
-               12'(int'(RegMsgIn) + 4 * c),
+               (c == CounterCount) ? RegAuditDrops : 12'(int'(RegMsgIn) + 4 * c),
                (lags == "") ? " no fixed delay" : lags);
     end
   endfunction
@@ -791,11 +798,9 @@ virtual class ptr_model_control extends ptr_model_message_flow;
           mask[1] = 1'b1;
         end
       end
-      RegAuditHead, RegAuditDrops: begin
-        if (audit.quiet(e)) begin
-          data = (addr == RegAuditHead) ? audit.head : 32'(audit.drops);
-          mask = '1;
-        end
+      RegAuditHead: begin
+        data = audit.head;
+        mask = '1;
       end
       default: begin
         if (counted(addr) >= 0) begin

@@ -50,6 +50,8 @@ virtual class ptr_model_control extends ptr_model_message_flow;
       update = update_q.pop_front();
       scheduled_updates[e] = update;
       updates_applied++;
+      last_update_edge = e;
+      peek_disturb(e);
       if (update.kind == KindInstrument && int'(update.index) < InstrumentCount) begin
         instrument_store.add_update(int'(update.index) % 4, e + 1);
       end
@@ -149,6 +151,7 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     ingress_beat_t beat;
     last_activity = e;
     last_ingress_edge = e;
+    peek_disturb(e);
     held_change(e, 1, 1);
     framer.beat(data, keep, last);
     beat = '{edge_taken: e, data: data, keep: keep, last: last, tod: tod};
@@ -516,10 +519,12 @@ virtual class ptr_model_control extends ptr_model_message_flow;
   // A start while a peek may still be busy may be ignored, so nothing after it is predicted.
   // The host starts a peek only after it read busy clear, and the testbench passes that on.
   // A peek that is not ignored reads the report copy in the cycle that ends at w + 2, or w + 3
-  // behind a report's read
+  // behind a report's read, and busy is set from w through that read. The results are loaded by
+  // the edge before the first read that sees busy clear, or by w + 64.
   function void start_peek(longint e);
     bit taken;
     taken = peek_done_seen || e - peek_start_edge > PeekLimit;
+    peek_taken = taken;
     if (taken) begin
       longint x;
       int unsigned account;
@@ -528,21 +533,38 @@ virtual class ptr_model_control extends ptr_model_message_flow;
       instrument = reg_peek_instrument % InstrumentCount;
       x = pool.report_read_at.exists(e + 2) ? e + 3 : e + 2;
       pool.report_read(x, int'(slot_set(16'(account), 32'(instrument)) & (SlotBankCount - 1)));
+      peek_read_edge = x;
     end else begin
       pool_inexact(e + 8);
     end
-    peek_exact = exposure_quiet(e) && taken;
+
+    // Register map: the result is exact only with nothing in flight from the write until busy
+    // clears, so a peek that starts or runs beside traffic or an update is not compared
+    peek_exact = exposure_quiet(e) && taken && e - last_update_edge >= QuietEdges;
     peek_start_edge = e;
     peek_done_seen = 1'b0;
+    peek_clear_read = -1;
+    peek_disturbed = OpenEdge;
+    peek_result.delete();
+    if (peek_exact) begin
+      for (bit [11:0] addr = RegPeekStatus; addr <= RegPeekFlags; addr += 4) begin
+        peek_result[int'(addr)] = peek_value(addr);
+      end
+    end
   endfunction
 
   function void peek_status_seen(longint read_edge, bit busy);
-    if (!busy && read_edge > peek_start_edge) peek_done_seen = 1'b1;
+    if (!busy && read_edge > peek_start_edge) begin
+      peek_done_seen = 1'b1;
+      if (peek_clear_read < 0) peek_clear_read = read_edge;
+    end
   endfunction
 
   function bit peek_known(longint e);
-    return peek_exact && (peek_done_seen || e > peek_start_edge + PeekLimit) &&
-        last_activity < peek_start_edge;
+    longint loaded;
+    if (!peek_exact) return 1'b0;
+    loaded = (peek_clear_read >= 0) ? peek_clear_read - 1 : peek_start_edge + PeekLimit;
+    return e - 1 >= loaded && peek_disturbed > loaded;
   endfunction
 
   // Counted registers: the counter's index, CounterCount for AUDIT_DROPS, or -1
@@ -784,10 +806,15 @@ virtual class ptr_model_control extends ptr_model_message_flow;
       end
       RegSeqResync, RegKill, RegHeartbeat, RegCommit, RegPeekStart: mask = '1;
       RegPeekStatus: begin
-        if (e > peek_start_edge + PeekLimit) mask[0] = 1'b1;
+        if (peek_taken && e > peek_start_edge && e <= peek_read_edge) begin
+          data[0] = 1'b1;
+          mask[0] = 1'b1;
+        end else if (e > peek_start_edge + PeekLimit || peek_known(e)) begin
+          mask[0] = 1'b1;
+        end
         if (peek_known(e)) begin
-          data = peek_value(addr);
-          mask = 32'h3;
+          data[1] = peek_result[int'(addr)][1];
+          mask[1] = 1'b1;
         end
       end
       RegAuditControl: begin
@@ -810,7 +837,7 @@ virtual class ptr_model_control extends ptr_model_message_flow;
           end
         end else if (addr >= RegPeekHeadroomLow && addr <= RegPeekFlags) begin
           if (peek_known(e)) begin
-            data = peek_value(addr);
+            data = peek_result[int'(addr)];
             mask = '1;
           end
         end else begin

@@ -73,12 +73,20 @@ virtual class ptr_model_state;
   bit collect_writes;
   pool_write_t beat_write_list[$];
 
-  // Peek
+  // Peek: the last start, whether it was taken, the edge its lookup reads the report copy, the
+  // read that first saw busy clear, the first edge that something moved after the start, and
+  // the result registers as the lookup finds them at a quiet point
   bit [31:0] reg_peek_account;
   bit [31:0] reg_peek_instrument;
   longint peek_start_edge;
   bit peek_exact;
   bit peek_done_seen;
+  bit peek_taken;
+  longint peek_read_edge;
+  longint peek_clear_read;
+  longint peek_disturbed;
+  longint last_update_edge;
+  bit [31:0] peek_result[int];
 
   // Reads of counted registers, judged once every event that may move them is known
   typedef struct {
@@ -271,6 +279,12 @@ virtual class ptr_model_state;
     peek_start_edge = -1000;
     peek_exact = 1'b0;
     peek_done_seen = 1'b1;
+    peek_taken = 1'b0;
+    peek_read_edge = -1000;
+    peek_clear_read = -1;
+    peek_disturbed = -1000;
+    last_update_edge = -1000;
+    peek_result.delete();
     reads_unchecked += late_reads.size();
     late_reads.delete();
     last_report_edge = -1000;
@@ -747,6 +761,11 @@ virtual class ptr_model_state;
       if (session_enable_log[i].edge_written <= x) value = session_enable_log[i].value;
     end
     return value;
+  endfunction
+
+  // Something that may move a peek's result happened at edge e
+  function void peek_disturb(longint e);
+    if (e >= peek_start_edge && e < peek_disturbed) peek_disturbed = e;
   endfunction
 
   // One event of a counter, which moves it at an edge from earliest to latest

@@ -1119,7 +1119,7 @@ module ptr_model_unit_tb;
         bit [31:0] mask;
         bit [ 1:0] resp;
         void'(model.csr_read(edge_now, 12'h30c, data, mask, resp));
-        check(mask[0] == 1'b0, "peek busy unknown right after the start");
+        check(mask[0] == 1'b1 && data[0] == 1'b1, "peek busy right after the start");
         idle(70);
         void'(model.csr_read(edge_now, 12'h30c, data, mask, resp));
         check(mask[1:0] == 2'b11 && data[1:0] == 2'b10, "peek found the slot and is done");

@@ -64,6 +64,15 @@ cycle stage     work
                 passed can leave at edge ``t_last + 6``.
 ===== ========= ==================================================================
 
+The framer checks each header at its handshake edge, and every input port
+has a 1,000 ps input delay, so the header checks on that path are kept
+shallow. The sequence check there is an equality compare against the
+session's expected number. Whether a header moves the expected number forward
+(its number is not behind) needs a 32-bit subtract, which runs a cycle later
+from a pending register, so the expected number is written one edge late. A
+header in the next cycle on the same session sees that pending write through a
+bypass, so the order of headers is kept.
+
 The beat travels as one packed struct (``beat_t``) that holds the message
 context, per-lane entry flags and the raw data. The top level delays it with a
 plain register chain, and each unit adds what it computes in its own stage.
@@ -77,6 +86,17 @@ verdict, including a small-build single order whose entry arrives in the beat
 after its header. A rejection revealed more than ``L − 6`` cycles after the
 first beat can no longer drop the message, so the beat that reveals it is sent
 as the last with the abort flag.
+
+The egress credit that drives the ingress hold counts every beat from its
+handshake. A beat that the framer makes itself, an injected mass cancel or the
+zero-keep beat of a kill abort, has no handshake, so it joins the count an
+edge later, from its cycle-1 valid. A neutralize beat that is dropped, and
+every beat that the framer discards, rides a six-stage line behind cycle 6 and
+leaves the count at ``t + 12``. A held message that is dropped leaves it all
+at once at ``t_last + 6``, from a count of its beats. We read a message with a
+type or count error as neutralize whatever its account's mode, because its
+header cannot be trusted and a user sizing backpressure should not need the
+account to know when its beats stop counting.
 
 Tables and memories
 -------------------
@@ -193,19 +213,19 @@ they will be.
 =================================== ======================================
 figure (``make synth BUILD=small``) value
 =================================== ======================================
-cells                               560,327
-registers                           89,213
-macros                              262 (166 of 256x256, 96 of 128x64)
-area                                0.572 mm2
-of it macros                        0.490 mm2
-worst slack, layout estimate        +58.0 ps
-worst slack, netlist as written     −370.3 ps
+cells                               569,205
+registers                           92,532
+macros                              260 (166 of 256x256, 94 of 128x64)
+area                                0.573 mm2
+of it macros                        0.489 mm2
+worst slack, layout estimate        +87.8 ps
+worst slack, netlist as written     −421.1 ps
 =================================== ======================================
 
-The worst path by the estimate runs from the resolve stage's slot context to
-the headroom loop's selected head (``u_slot.u_acct_loop.sel_head_s5``). The
-worst path of the netlist as written runs from the framer's beat register
-into the write data of the slot holding macros, a net that fans out to every
+The worst path by the estimate is the open-order notional's last add
+(``u_ord.notional_s4``), a ripple of full adders after the multiply's carry
+register. The worst path of the netlist as written runs from the framer's beat
+register into the addresses of the slot macros, a net that fans out to every
 copy and bank.
 
 Layout
@@ -223,6 +243,23 @@ the resolve stage misses the clock by far. The checks after layout
 (``syn/layout/check_layout.py``) fail unless every net is routed, the router
 leaves no DRC violation, and setup and hold slack are 0 or more at both
 corners (WC and BC).
+
+The large build is laid out at reduced table sizes, because at full size it
+holds 2.67 million cells and its synthesis alone peaks near 22 GiB. ``make pnr
+BUILD=large`` synthesizes and lays out the configuration ``large_layout``
+with the same RTL, layout settings and constraints. It keeps the 512-bit
+stream, the four lanes and the eight sessions, and takes the small build's 64
+accounts, 4,096 instruments and 2,048 open orders, so that the logic of the
+lanes sets the cell count. The slot table keeps its 16 banks, because the
+bank count goes with the lanes (four banks a lane in both builds) and each
+bank drains one pool entry a cycle. With 16 banks we give it 16,384 slots
+(256 rows a bank), not 8,192, because 128-row banks would split every
+holding part over three 128x64 macros and raise the macro count from 860 to
+1,500. The elaborated design has 860 macros (746 of 256x256, 114 of 128x64)
+of 2.09 mm2, against 2,942 and 8.11 mm2 at full size. The logic that grows
+with the tables, such as the kill unit's account walk, the headroom
+registers and the macro address nets, is timed at full size by synthesis
+only.
 
 Equivalence
 ~~~~~~~~~~~
@@ -322,7 +359,10 @@ same instrument). A write that creates a slot names both parts, so a way taken
 over from a freed slot starts with nothing held. The pipeline lays writes over
 part by part in the same way. The write stage treats a record whose key is
 not the entry's as no slot, so a way taken over from an empty slot starts
-from nothing, exactly like a way that held no slot.
+from nothing, exactly like a way that held no slot. When several lanes of a
+beat quote one slot, only the last of them writes it, carrying the outcome of
+all of them, so the beat makes one pool write and one undo cell for the slot,
+both in that lane.
 
 Headroom is the gross limit minus account exposure, a signed 64-bit value per
 account, kept in flops. An entry's accept delta is its notional minus the

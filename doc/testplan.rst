@@ -336,6 +336,10 @@ kill_all_scopes_full_load               refused ``KILL`` writes, then two accoun
 hold_write_pool                         256-entry messages cycling over 4 x LaneCount  no hold just under, stalls exactly at
                                         + 8 and + 9 slots of one bank                  +14 to +16 (large) or +21 to +23 (small)
                                                                                        from the first beat just over
+hold_write_pool_shared_slot      large  two mass quotes back to back whose lane 3      the pool count exactly at 44 and no
+                                        keeps 23 slots of one bank live, with lanes 0  stall, where the entries of the two slots
+                                        and 2 of one beat on one slot and lane 1 on    the other way round would hold
+                                        another slot of a second bank
 hold_order_bank                         one-beat cancels reading one open-order bank   the hold raised and released at the edges
                                         with fills of its orders at the full report    that the two copy levels give
                                         rate, ready compared at every edge with both
@@ -382,6 +386,11 @@ kill_during_abort_discard               a mass quote open at k + 8 in both modes
                                         aborted, and a session kill 20 edges later     beats, the account's orders, a requote and
                                         while its beats are discarded                  the exposure afterwards, message counters,
                                                                                        audit records
+discard_hold_edges                      a type error, a count error, framing errors    ingress ready at every edge against the
+                                        on beats 2 and 8 and a kill abort, in both     egress count worked out beside the test
+                                        modes, behind a fill to 8 beats below the      from the specification's rule, the
+                                        egress hold and ahead of a burst, with egress  victims' notices, message counters
+                                        ready low until 20 edges after the victim
 one_beat_drops_behind_long       large  150 one-beat reject-mode drops of 32 accounts  held cycles measured and predicted by the
                                         in turn, one a cycle, behind a 256-entry       model, none by the bound worked out beside
                                         reject-mode drop, with and without a passing   the test, no write pool hold

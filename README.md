@@ -33,6 +33,15 @@ Which tool runs each step, and the tool versions, are written down in
 |---|---|---|---|---|---|---|---|
 | small | 128 bits | 1 | 2 | 64 | 4K | 8K | 2K |
 | large | 512 bits | 4 | 8 | 1,024 | 16K | 64K | 16K |
+| large, layout size | 512 bits | 4 | 8 | 64 | 4K | 16K | 2K |
+
+The large build's layout (`make pnr BUILD=large`) runs at the table sizes of
+the row "large, layout size" (`rtl/cfg/large_layout`), with everything else
+at full size, and it has not been run yet. The microarchitecture
+description gives the reasons for these sizes under Physical design. CI
+lints and elaborates it as `BUILD=large_layout`. Some top-level tests rely
+on the large build's table sizes, so at this size only `latency_full_load`
+and `mq_hot_instrument` have been run, and both pass.
 
 ## Use
 
@@ -46,6 +55,8 @@ make coverage formal mutants BUILD=large
 make synth BUILD=large
 make synth BUILD=large TOP=ptr_slot_store
 make pnr BUILD=small
+make pnr BUILD=large
+make test BUILD=large_layout TEST=latency_full_load
 make equiv BUILD=small
 make gate BUILD=small
 ```
@@ -58,12 +69,16 @@ build. `make synth` with `TOP` synthesizes one unit alone under generic unit
 constraints. `make synth BUILD=large` must run with nothing else on the
 machine (no simulations, CI or layout beside it), because it peaks near
 22 GiB. It refuses to start with less than 21 GiB free and stops with a
-plain message when memory runs out. Which tool runs each step, and the
-tool versions, are written down in `tools/README.rst`.
+plain message when memory runs out. `make pnr BUILD=large` first
+synthesizes the layout size into `build/large_layout/synth` under the same
+rule, and `make equiv` and `make gate` take `BUILD=large` at that size too.
+Which tool runs each step, and the tool versions, are written down in
+`tools/README.rst`.
 
 CI runs `bash .ci/run`, which checks the tools it needs and installs missing
-Debian packages, then runs lint, test and elab for both builds, the bounded
-proofs, coverage of the small build and the mutants. The stages run side by
+Debian packages, then runs lint, test and elab for both builds, lint and
+elab of the large build's layout size, the bounded proofs, coverage of the
+small build and the mutants. The stages run side by
 side and share one GNU make job server with a token for each core that
 `nproc` gives, so that no more than that many jobs run at once on any machine.
 Each stage holds a token of its own, and the test, coverage and mutant runners
@@ -142,11 +157,11 @@ and `doc/microarchitecture.rst`.
 | M, reject-message mode | at most 6, fixed | 6 in every message, both builds | `make test TEST=latency_full_load` |
 | ingress stall at full load, egress ready | 0 cycles | 0, both builds, also with reports at full rate, fills on a hot slot and every message rejected | `make test TEST=latency_full_load`, `TEST=mq_hot_instrument`, `TEST=reports_full_rate`, `TEST=mq_hot_instrument_fills`, `TEST=notices_keep_pace` |
 | mass cancel after a kill, egress ready | a fixed bound | within k + 30 (session scope) and k + 282 (account scope) small, k + 48 and k + 16,416 large, as the specification's section "Kill" gives | `make test TEST=kill_all_scopes_full_load` |
-| worst setup slack at 320 MHz, slow corner, small | 0 or more | +60.6 ps by the layout estimate (−8.8 ps before the loop restructure), −225.4 ps on the netlist as written (`csr_awaddr_i` into the audit address queue's head) | `make synth BUILD=small` |
+| worst setup slack at 320 MHz, slow corner, small | 0 or more | +87.8 ps by the layout estimate (the open-order notional's last add), −421.1 ps on the netlist as written (the framer's beat register into the slot store's macro addresses, an unbuffered wide net) | `make synth BUILD=small` |
 | layout, small, 320 MHz | every net routed, no DRC violation, setup and hold slack 0 or more at both corners | every net routed, 0 DRC violations; setup −733.6 ps slow, +531.0 ps fast; hold −43.2 ps slow, −67.9 ps fast; die 1.308 mm² at 47.1% utilization, 874,855 cells, 151 min on a shared machine; on the design before the port registers (fails, see Known issues) | `make pnr BUILD=small` |
 | worst setup slack at 320 MHz, slow corner, large | 0 or more | −107.5 ps by the layout estimate (−637.2 ps before the loop restructure), −788.5 ps on the netlist as written (misses, see Known issues) | `make synth BUILD=large`, run alone: 19 min, peak near 22 GiB |
 | registers, large | at most 300,000 | 217,419 | `make synth BUILD=large` |
-| size, small | | 567,499 cells (92,396 registers, 260 macros), 0.572 mm², 0.489 mm² of it macros | `make synth BUILD=small` |
+| size, small | | 569,205 cells (92,532 registers, 260 macros), 0.573 mm², 0.489 mm² of it macros | `make synth BUILD=small` |
 | size, large | | 2,672,257 cells (217,419 registers, 2,942 macros), 8.47 mm², 8.11 mm² of it macros | `make synth BUILD=large` |
 | line and branch coverage of `rtl/`, small | 90% each | 99.28% lines, 98.39% branches, 125 of 125 cover bins, 111 tests | `make coverage BUILD=small` |
 | line and branch coverage of `rtl/`, large | 90% each | 99.20% lines, 98.63% branches, 125 of 125 cover bins, outside CI | `make coverage BUILD=large` |
@@ -218,13 +233,12 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   and compare macros at their pins. `make equiv-netlist`, the whole netlist
   at once, gave no answer within 3,600 s. Neither was run again on the
   present design, and the routed netlist has not been compared.
-- The small build meets 320 MHz by the layout estimate (+60.6 ps) but its
-  netlist as written misses by 225.4 ps, from `csr_awaddr_i` into the audit
-  address queue's head, with the open-order report's settle register next
-  (−201.7 ps) (`make synth BUILD=small`). Two runs on nearly the same design
-  gave +108.9 ps and +5.8 ps by the estimate, so its margin is small. Which
-  figure layout confirms is open until the present design goes through
-  layout.
+- The small build meets 320 MHz by the layout estimate (+87.8 ps) but its
+  netlist as written misses by 421.1 ps, from the framer's beat register into
+  the slot store's macro addresses, with the throttle's `elapsed_s3` next
+  (−365.5 ps) (`make synth BUILD=small`). Runs on nearly the same design
+  gave +108.9 ps, +60.6 ps and +5.8 ps by the estimate, so its margin is
+  small.
 - Under Verilator, which `make coverage` runs, `soak_wide` seed 1 (small)
   reads `PEEK_VERSION` of account 47's slot on instrument 0xa08 as
   0x00012bdb at the end of the run, where the model has no such slot. Cancels
@@ -249,17 +263,22 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   lookup and the report path are checked in simulation only. The headroom
   proof takes notionals, bases and credits up to 7 with two lanes; four lanes
   are proved with 0 or 1 only.
-- The beats that the framer discards (after a type, count or framing error
-  and after a kill abort) have no due edge in the specification, so the
-  model takes them out of the egress path anywhere from the edge they are
-  taken to 28 edges later, and checks the egress hold one way only while
-  they could count. Under audit backpressure the model takes the edge at
-  which a record leaves the audit FIFO from its last data beat.
-- The `soak_wide` seed 1 (large) finds the ingress ready low with no hold in
-  the cycle from edge 9669 (write pool count 44), which the model does not
-  predict. It passed before the audit writer's timing changed its stimulus,
-  it is not yet traced to the design or the model, and it is listed in
-  `dv/tests/known_failures.list`.
+- The specification gives the edge at which the beats that the framer
+  discards stop counting in the egress path (`t + L`), and the edge from
+  which injected mass cancels count, but the model still takes those beats
+  out anywhere from the edge they are taken to 28 edges later, the beats of
+  a message with a type or count error only once the message ends, and it
+  counts no injected mass cancel. So `discard_hold_edges` fails on the
+  model's prediction of the egress hold in both builds and is listed in
+  `dv/tests/known_failures.list`. The egress count that the test works out
+  from the specification agrees with ingress ready at every edge of it.
+  Under audit backpressure the model takes the edge at which a record leaves
+  the audit FIFO from its last data beat.
+- The random soaks are sensitive to the testbench's own scheduling: an empty
+  process added to the testbench moved the end of `soak_wide` seed 1's first
+  epoch (large) from edge 9158 to 9302, and with it the stimulus. A soak
+  failure can therefore vanish after an unrelated testbench edit without a
+  fix, so each one is kept as a directed test once traced.
 - A direct register write during a message has no order against the message
   in the specification, so a `soak_wide` seed could fail there with neither
   side at fault. None has been seen.

@@ -213,7 +213,7 @@ class ptr_model_audit;
         if (!error) error_change_edge = e;
         error  = 1'b1;
         halted = 1'b1;
-        // The specification gives no edge for these drops, so they are counted within a few edges
+        // Audit gives no edge for the count of these drops, so they may count a few edges late
         foreach (fate[n]) if (fate[n] == FateWritten) drop(n, e, e, e + QuietEdges);
       end else if (burst.last && fate[burst.number] == FateWritten) begin
         fate[burst.number] = FateComplete;
@@ -292,8 +292,8 @@ class ptr_model_audit;
       change_edge = e;
       used = (size == 0) ? 0 : (write_offset + size - tail_before % size) % size;
       if (halted || size == 0 || int'(size - used) - record.length < FreeBytes) begin
-        // A record that does not fit is counted at the end of its start cycle. The specification
-        // gives no edge for one taken while halted, so it is counted within a few edges.
+        // A record that does not fit is counted at the end of its start cycle, where Audit drops
+        // it. Audit gives no edge for one taken while halted, so it may count a few edges late.
         if (halted) drop(record.number, e, e, e + 1 + QuietEdges);
         else drop(record.number, e, e + 1, e + 1);
         sending = 1'b0;

@@ -519,8 +519,9 @@ virtual class ptr_model_control extends ptr_model_message_flow;
   // A start while a peek may still be busy may be ignored, so nothing after it is predicted.
   // The host starts a peek only after it read busy clear, and the testbench passes that on.
   // A peek that is not ignored reads the report copy in the cycle that ends at w + 2, or w + 3
-  // behind a report's read, and busy is set from w through that read. The results are loaded by
-  // the edge before the first read that sees busy clear, or by w + 64.
+  // behind a report's read, and busy is set from w through that read. Register map bounds its
+  // clear by w + 64 only, so busy is not compared in between. The results are loaded by the edge
+  // before the first read that sees busy clear, or by w + 64.
   function void start_peek(longint e);
     bit taken;
     taken = peek_done_seen || e - peek_start_edge > PeekLimit;

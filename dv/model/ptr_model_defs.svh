@@ -43,8 +43,8 @@ localparam longint PeekLimit = 64;
 localparam longint QuietEdges = 32;
 localparam longint SaturatedDelay = 13;
 
-// The specification gives the event of most counters but not the edge at which the count moves,
-// so the model lets an event move its count up to this many edges after it
+// Register map names the event of most counters but not the edge at which the count moves, so an
+// event may move its count up to this many edges after it
 localparam longint CounterSlack = 32;
 
 // Keys of counted events whose last edge is a transfer or a tlast still to come

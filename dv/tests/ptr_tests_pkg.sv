@@ -1613,6 +1613,7 @@ package ptr_tests_pkg;
   `include "ptr_tests_release.svh"
   `include "ptr_tests_discard.svh"
   `include "ptr_tests_model.svh"
+  `include "ptr_tests_counters.svh"
 
   // Dispatch through a table of runners. Each test is called from a method of its own class,
   // because Verilator inlines package tasks into their caller and a single dispatch task made
@@ -1734,6 +1735,8 @@ package ptr_tests_pkg;
   `PTR_TEST(limits_sign_bit)
   `PTR_TEST(position_saturation)
   `PTR_TEST(freed_slot_version)
+  `PTR_TEST(counters_in_flight)
+  `PTR_TEST(audit_drops_in_flight)
 
   `undef PTR_TEST
 

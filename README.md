@@ -145,7 +145,12 @@ throttles, kills, framing errors and resets with random ready on every output,
 on fixed seeds in CI and for as long as `SOAK` asks outside it, and
 `soak_wide` adds what the soak keeps apart: quote reports to reject-mode
 accounts, register writes and kills during a message, overlapping kills and
-account updates while the update queue holds others. Mutants, line
+account updates while the update queue holds others. Every register read
+is compared with the model. A counter read while its events are in flight
+is judged once they are known, exactly where the specification gives the
+edge at which the count moves and within bounds elsewhere (see Known
+issues), and `counters_in_flight` reads every counter back to back while
+traffic moves it. Mutants, line
 and branch coverage and the bounded proofs are described in `doc/testplan.rst`
 and `doc/microarchitecture.rst`.
 
@@ -279,6 +284,30 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   epoch (large) from edge 9158 to 9302, and with it the stimulus. A soak
   failure can therefore vanish after an unrelated testbench edit without a
   fix, so each one is kept as a directed test once traced.
+- The specification names the event of each statistics counter but gives
+  the edge at which the count moves only for `KILLS_REFUSED` and
+  `LIMITS_REFUSED` (the write's W handshake) and `FILLS_SATURATED`
+  (`r + 13`). The model therefore accepts any other count from its event up
+  to 32 edges later, or up to 32 edges after the transfer of the last beat
+  for `MSG_PASSED`, `MSG_ABORTED` and `NOTICES`. In `counters_in_flight` the
+  message and entry counts move 6 edges after the last beat or the entry's
+  beat, and `REPORTS_IN`, `FRAMING_ERRORS` and `STALL_CYCLES` 1 edge after
+  their event, so the specification could give those edges.
+- The specification gives no edge for the `AUDIT_DROPS` count of the
+  records dropped after an error response or taken while the writer is
+  halted, so the model lets those count up to 8 edges after the event.
+- `PEEK_STATUS.busy` is compared from the `PEEK_START` W handshake through
+  the lookup's read of the report copy and again from `w + 65`, but not in
+  between, because the specification bounds its clear by 64 cycles only. The
+  `PEEK_*` results are compared only for a peek that starts at a quiet point
+  and sees no message, report or update until busy is seen clear, because
+  the specification leaves their order free otherwise.
+- `audit_drops_in_flight` fails in both builds. `AUDIT_DROPS` counts a
+  record dropped for lack of room at the edge that starts the record's start
+  cycle, one edge before the record is dropped and leaves the FIFO by the
+  specification's section Audit (small build, read taken at edge 2394: 3
+  where 2 are due). The test is listed in `dv/tests/known_failures.list`,
+  and the specification decides whether the count or its text changes.
 - A direct register write during a message has no order against the message
   in the specification, so a `soak_wide` seed could fail there with neither
   side at fault. None has been seen.

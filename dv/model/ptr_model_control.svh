@@ -99,10 +99,7 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     // x - 1, and a kill's cancels wait from k + 6
     // Injection pauses with the egress path near full
     if (cancel_waiting_after.exists(x - 2) && cancel_waiting_after[x-2] && !message_open() &&
-        egress_held_low(x - 1) < longint'(EgressBeats) - 32) begin
-      if (egress_held_bound(x - 1) >= longint'(EgressBeats) - 32) begin
-        note_unpredictable("mass cancel injection with the framer's discards near a full egress path");
-      end
+        egress_held(x - 1) < longint'(EgressBeats) - 32) begin
       inject_mass_cancel(x);
     end
     while (kill_join_q.size() > 0 && kill_join_q[0].set_edge + KillJoinDelay <= x) begin
@@ -152,7 +149,7 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     last_activity = e;
     last_ingress_edge = e;
     peek_disturb(e);
-    held_change(e, 1, 1);
+    held_change(e, 1);
     framer.beat(data, keep, last);
     beat = '{edge_taken: e, data: data, keep: keep, last: last, tod: tod};
     ingress_buffer.push_back(beat);
@@ -188,7 +185,7 @@ virtual class ptr_model_control extends ptr_model_message_flow;
       certain = 1'b1;
       why = {why, " restore list"};
     end
-    if (init_seen && x >= init_edge && egress_held_low(x) >= longint'(EgressBeats) - 32) begin
+    if (init_seen && x >= init_edge && egress_held(x) >= longint'(EgressBeats) - 32) begin
       certain = 1'b1;
       why = {why, " egress path"};
     end
@@ -198,7 +195,9 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     end else if (instrument_store.hold_possible(x)) begin
       possible = 1'b1;
     end
-    if (other_hold_possible(x)) possible = 1'b1;
+
+    // Reset and init are not timed exactly
+    if (!init_seen || x < init_edge) possible = 1'b1;
     hold_certain_at[x] = certain;
     hold_possible_at[x] = certain || possible;
     hold_reason_at[x] = why;
@@ -208,13 +207,6 @@ virtual class ptr_model_control extends ptr_model_message_flow;
       hold_reason_at.delete(x - 64);
     end
     if (ready_at.exists(x - 64)) ready_at.delete(x - 64);
-  endfunction
-
-  // Holds that the model does not time exactly: reset and init, and the egress path while the
-  // framer's discards may still count
-  function bit other_hold_possible(longint c);
-    if (!init_seen || c < init_edge) return 1'b1;
-    return egress_held_bound(c) >= longint'(EgressBeats) - 32;
   endfunction
 
   // Kill pin as sampled at edge e, two synchronizer flops
@@ -1017,6 +1009,7 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     };
     beat.data[WordBits-1:0] = header;
     egress_q.push_back(beat);
+    held_change(x + 1, 1);
     count(CountMsgIn, x, x + CounterSlack);
     count(CountMsgPassed, x, OpenEdge, InjectedKey);
     record.data = '0;

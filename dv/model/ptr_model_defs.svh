@@ -30,7 +30,6 @@ localparam longint MarkerDelay = 2;
 localparam longint KillDelay = 4;
 localparam longint KillAbortDelay = 8;
 localparam longint KillJoinDelay = 6;
-localparam longint DiscardBound = 28;
 localparam longint OrderWriteDelay = 6;
 localparam longint ReportOrderWriteDelay = 5;
 localparam longint FenceBase = 16;

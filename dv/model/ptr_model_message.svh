@@ -32,6 +32,7 @@ class ptr_model_message;
   bit single_order;
   bit order_set_full;
   bit order_checks_ok;
+  bit dropped_early;
   bit [7:0] entry_reason[MaxEntries];
   bit entry_judged[MaxEntries];
 

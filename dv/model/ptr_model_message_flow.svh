@@ -124,6 +124,7 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
       if (reason == ReasonNone) reason = order_reason;
     end
     msg.header_reason = reason;
+    held_at_header(e);
     if (msg.msg_type == TypeMassQuote &&
         !(reason inside {ReasonType, ReasonLength, ReasonSession, ReasonSequence})) begin
       quote_message_t quote_message;
@@ -162,6 +163,7 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
     int index;
     current.beats_taken++;
     current.beat_edges.push_back(e);
+    held_at_header(e);
     if (current.discarding) begin
       if (last) finish(e);
       return;
@@ -489,25 +491,28 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
     held_drops(msg, dropped);
   endfunction
 
+  // The beat of the current message taken at e leaves the egress count as soon as its fate is
+  // known from the header: at t + L when the framer discards it after a type or count error, and
+  // at its due edge t + L when a neutralize-mode message is dropped at its header. A message held
+  // in reject-message mode is discarded at t_last + M, known only at its end.
+  function void held_at_header(longint e);
+    if (current.discarding) begin
+      framer_discard(e);
+    end else if (current.header_reason != ReasonNone && !current.reject_mode) begin
+      dropped_beat(e + LatencyL);
+      current.dropped_early = 1'b1;
+    end
+  endfunction
+
   // Beats of a message that leave no egress. A dropped message's beats are discarded at their due
-  // edge, t + L or, held, t_last + M. The framer's discards have no due edge: the beats of a
-  // message with a type or count error, and a beat that reveals a framing error or a kill abort.
+  // edge, t + L or, held, t_last + M, the beat that revealed a framing error or a kill abort with
+  // them. The framer's zero-keep beat counts from k + 9.
   function void held_drops(ptr_model_message msg, bit dropped);
-    int reveal;
-    reveal = -1;
-    if (msg.late && (msg.late_reason == ReasonLength || msg.late_reason == ReasonKill)) begin
-      reveal = msg.beat_edges.size() - 1;
-    end
-    if (!msg.late && msg.header_reason == ReasonLength) reveal = 0;
     if (msg.late && msg.late_reason == ReasonKill && msg.beat_edges[$] != msg.t_last) begin
-      reveal = -1;
-      held_change(msg.t_last, 0, 1);
-      if (dropped) held_change(msg.t_last + DiscardBound, 0, -1);
+      held_change(msg.t_last + 1, 1);
+      if (dropped) dropped_beat(msg.t_last + (msg.reject_mode ? LatencyM : LatencyL));
     end
-    if (msg.discarding) begin
-      foreach (msg.beat_edges[i]) framer_discard(msg.beat_edges[i]);
-      return;
-    end
+    if (msg.discarding || msg.dropped_early) return;
     if (msg.beats_out != 0) begin
       if (msg.beats_taken > msg.beats_out) begin
         $error("[model] message %0d: %0d beats taken and %0d sent", msg.id, msg.beats_taken,
@@ -517,8 +522,7 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
     end
     if (!dropped) return;
     foreach (msg.beat_edges[i]) begin
-      if (i == reveal) framer_discard(msg.beat_edges[i]);
-      else dropped_beat(msg.reject_mode ? msg.t_last + LatencyM : msg.beat_edges[i] + LatencyL);
+      dropped_beat(msg.reject_mode ? msg.t_last + LatencyM : msg.beat_edges[i] + LatencyL);
     end
   endfunction
 

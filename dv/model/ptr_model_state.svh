@@ -56,12 +56,9 @@ virtual class ptr_model_state;
   bit hold_certain_at[longint];
   bit hold_possible_at[longint];
   string hold_reason_at[longint];
-  // Beats held in the egress path, counted with the framer's discards at their earliest (low)
-  // and at their latest (high) edge
-  longint held_low_delta[longint];
-  longint held_high_delta[longint];
-  longint held_low;
-  longint held_high;
+  // Beats held in the egress path after held_edge, and the changes at later edges
+  longint held_delta[longint];
+  longint held_count;
   longint held_edge;
 
   // Quote-slot write pool, and the slot writes of the beat being judged
@@ -255,10 +252,8 @@ virtual class ptr_model_state;
     hold_certain_at.delete();
     hold_possible_at.delete();
     hold_reason_at.delete();
-    held_low_delta.delete();
-    held_high_delta.delete();
-    held_low = 0;
-    held_high = 0;
+    held_delta.delete();
+    held_count = 0;
     held_edge = input_edge;
     pool_inexact_until = input_edge + 16;
     order_edges.delete();
@@ -695,49 +690,33 @@ virtual class ptr_model_state;
     return 1'b0;
   endfunction
 
-  // Beats held in the egress path after edge c: taken, less those transferred, less those
-  // dropped by their due edge. The specification gives no edge for the beats that the framer
-  // discards, so the low count takes them out when taken and the high count DiscardBound later.
-  function void held_advance(longint c);
+  // Beats held in the egress path after edge c, as Ingress ready counts them: a beat from the
+  // edge that took it, an injected mass cancel from the edge after it enters and the framer's
+  // zero-keep beat from k + 9, each until it is transferred, discarded at its due edge, or, when
+  // the framer discards it, until t + L
+  function longint egress_held(longint c);
     while (held_edge < c) begin
       held_edge++;
-      if (held_low_delta.exists(held_edge)) begin
-        held_low += held_low_delta[held_edge];
-        held_low_delta.delete(held_edge);
-      end
-      if (held_high_delta.exists(held_edge)) begin
-        held_high += held_high_delta[held_edge];
-        held_high_delta.delete(held_edge);
+      if (held_delta.exists(held_edge)) begin
+        held_count += held_delta[held_edge];
+        held_delta.delete(held_edge);
       end
     end
+    return held_count;
   endfunction
 
-  function longint egress_held_low(longint c);
-    held_advance(c);
-    return held_low;
-  endfunction
-
-  function longint egress_held_bound(longint c);
-    held_advance(c);
-    return held_high;
-  endfunction
-
-  function void held_change(longint x, longint low, longint high);
+  function void held_change(longint x, longint change);
     if (x <= held_edge) begin
-      held_low  += low;
-      held_high += high;
+      note_unpredictable($sformatf("egress path count changed at edge %0d, already judged", x));
+      held_count += change;
       return;
     end
-    if (!held_low_delta.exists(x)) held_low_delta[x] = 0;
-    if (!held_high_delta.exists(x)) held_high_delta[x] = 0;
-    held_low_delta[x]  += low;
-    held_high_delta[x] += high;
+    if (!held_delta.exists(x)) held_delta[x] = 0;
+    held_delta[x] += change;
   endfunction
 
-  // A transfer of a beat that the ingress took, or of the framer's zero-keep beat, which the
-  // high count alone holds
-  function void note_egress_transfer(longint e, bit zero_keep = 1'b0);
-    held_change(e, zero_keep ? 0 : -1, -1);
+  function void note_egress_transfer(longint e);
+    held_change(e, -1);
   endfunction
 
   // The last beat of a message left egress or notices at edge e, so its sent, aborted or notice
@@ -753,12 +732,11 @@ virtual class ptr_model_state;
   endfunction
 
   function void framer_discard(longint t);
-    held_change(t, -1, 0);
-    held_change(t + DiscardBound, 0, -1);
+    held_change(t + LatencyL, -1);
   endfunction
 
   function void dropped_beat(longint due);
-    held_change(due, -1, -1);
+    held_change(due, -1);
   endfunction
 
   // SESSION_ENABLE as written at or before edge x

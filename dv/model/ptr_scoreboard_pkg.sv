@@ -241,7 +241,7 @@ package ptr_scoreboard_pkg;
       end
       if (stream == Egress) begin
         measure(e, head);
-        if (head.message >= 0) model.note_egress_transfer(e, head.keep == 0);
+        model.note_egress_transfer(e);
       end
       if (head.last) model.note_last_sent(stream == Egress, head.message, e);
       queue_drop(stream, 1);

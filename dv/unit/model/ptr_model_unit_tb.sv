@@ -2406,17 +2406,13 @@ module ptr_model_unit_tb;
     end
 
     // Egress path: a dropped beat leaves the count at its due edge t + L, a beat the framer
-    // discards leaves the low count when taken and the high count 28 edges later, and the hold is
-    // certain from EgressBeats - 32 beats on
+    // discards leaves it at t + L too, and the hold is certain from EgressBeats - 32 beats on
     begin
-      longint base_low;
-      longint base_high;
-      longint low_at[longint];
-      longint high_at[longint];
+      longint base;
+      longint held_at[longint];
       int beats;
       idle(64);
-      base_low = model.egress_held_low(edge_now - 1);
-      base_high = model.egress_held_bound(edge_now - 1);
+      base = model.egress_held(edge_now - 1);
       words = {header(4, 8'hee, 2, seq, 3, 32'h9e01), quote(5, 1000, 1002, 1, 1),
                quote(5, 1000, 1002, 1, 1)};
       beats = (3 + LaneCount - 1) / LaneCount;
@@ -2424,28 +2420,32 @@ module ptr_model_unit_tb;
       seq++;
       for (longint c = t; c <= t + LatencyL + beats; c++) begin
         while (edge_now - 1 < c) idle(1);
-        low_at[c] = model.egress_held_low(c);
+        held_at[c] = model.egress_held(c);
       end
-      check(low_at[t+LatencyL-1] == base_low + beats && low_at[t+LatencyL] == base_low + beats - 1 &&
-              low_at[t+LatencyL+beats-1] == base_low, $sformatf(
-            "dropped beats leave at t + L: %0d, %0d and %0d over %0d", low_at[t+LatencyL-1],
-            low_at[t+LatencyL], low_at[t+LatencyL+beats-1], base_low));
+      check(held_at[t+LatencyL-1] == base + beats && held_at[t+LatencyL] == base + beats - 1 &&
+              held_at[t+LatencyL+beats-1] == base, $sformatf(
+            "dropped beats leave at t + L: %0d, %0d and %0d over %0d", held_at[t+LatencyL-1],
+            held_at[t+LatencyL], held_at[t+LatencyL+beats-1], base));
       idle(40);
-      base_low = model.egress_held_low(edge_now - 1);
-      base_high = model.egress_held_bound(edge_now - 1);
+      base = model.egress_held(edge_now - 1);
       words = {header(9, 0, 2, seq, 3, 32'h9e02), quote(5, 1000, 1002, 1, 1),
                quote(5, 1000, 1002, 1, 1)};
       t = send(words);
       seq++;
-      check(model.egress_held_low(edge_now - 1) == base_low &&
-              model.egress_held_bound(edge_now - 1) == base_high + beats,
-            "a type error's beats count high only");
-      idle(DiscardBound + 2);
-      check(model.egress_held_bound(edge_now - 1) == base_high, "and leave the high count by 28");
+      held_at.delete();
+      for (longint c = t; c <= t + LatencyL + beats; c++) begin
+        while (edge_now - 1 < c) idle(1);
+        held_at[c] = model.egress_held(c);
+      end
+      check(held_at[t+LatencyL-1] == base + beats && held_at[t+LatencyL] == base + beats - 1 &&
+              held_at[t+LatencyL+beats-1] == base, $sformatf(
+            "a type error's beats leave at t + L: %0d, %0d and %0d over %0d",
+            held_at[t+LatencyL-1], held_at[t+LatencyL], held_at[t+LatencyL+beats-1], base));
+      idle(8);
 
       // Held beats up to the hold, then transferred
-      base_low = model.egress_held_low(edge_now - 1);
-      while (model.egress_held_low(edge_now - 1) < longint'(EgressBeats) - 32) begin
+      base = model.egress_held(edge_now - 1);
+      while (model.egress_held(edge_now - 1) < longint'(EgressBeats) - 32) begin
         words = {header(4, 0, 16'd255, seq, 3, 32'h9e03)};
         for (int j = 0; j < 255; j++) words.push_back(quote(5, 1000, 1002, 1, 1));
         void'(send(words));
@@ -2454,8 +2454,8 @@ module ptr_model_unit_tb;
       idle(2);
       check(model.hold_certain_at.exists(edge_now - 3) && model.hold_certain_at[edge_now-3] &&
               model.hold_reason_at[edge_now-3] == " egress path",
-            $sformatf("egress hold with %0d beats held", model.egress_held_low(edge_now - 3)));
-      repeat (int'(model.egress_held_low(edge_now - 1) - base_low)) model.note_egress_transfer(edge_now);
+            $sformatf("egress hold with %0d beats held", model.egress_held(edge_now - 3)));
+      repeat (int'(model.egress_held(edge_now - 1) - base)) model.note_egress_transfer(edge_now);
       idle(4);
       check(model.hold_certain_at.exists(edge_now - 1) && !model.hold_certain_at[edge_now-1],
             "no egress hold once the beats are transferred");

@@ -268,16 +268,7 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   lookup and the report path are checked in simulation only. The headroom
   proof takes notionals, bases and credits up to 7 with two lanes; four lanes
   are proved with 0 or 1 only.
-- The specification gives the edge at which the beats that the framer
-  discards stop counting in the egress path (`t + L`), and the edge from
-  which injected mass cancels count, but the model still takes those beats
-  out anywhere from the edge they are taken to 28 edges later, the beats of
-  a message with a type or count error only once the message ends, and it
-  counts no injected mass cancel. So `discard_hold_edges` fails on the
-  model's prediction of the egress hold in both builds and is listed in
-  `dv/tests/known_failures.list`. The egress count that the test works out
-  from the specification agrees with ingress ready at every edge of it.
-  Under audit backpressure the model takes the edge at which a record leaves
+- Under audit backpressure the model takes the edge at which a record leaves
   the audit FIFO from its last data beat.
 - The random soaks are sensitive to the testbench's own scheduling: an empty
   process added to the testbench moved the end of `soak_wide` seed 1's first

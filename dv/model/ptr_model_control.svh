@@ -430,6 +430,7 @@ virtual class ptr_model_control extends ptr_model_message_flow;
             from_pin: 1'b0,
             from_watchdog: 1'b0
         };
+        // A write takes effect at its W handshake, so a refusal counts from that edge
         if (kill_refused(kill_in)) begin
           count(CountKillsRefused, e, e);
           return RespSlverr;

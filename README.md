@@ -276,9 +276,10 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   failure can therefore vanish after an unrelated testbench edit without a
   fix, so each one is kept as a directed test once traced.
 - The specification names the event of each statistics counter but gives
-  the edge at which the count moves only for `KILLS_REFUSED` and
-  `LIMITS_REFUSED` (the write's W handshake) and `FILLS_SATURATED`
-  (`r + 13`). The model therefore accepts any other count from its event up
+  the edge at which the count moves only for `LIMITS_REFUSED` (the refused
+  commit's W handshake) and `FILLS_SATURATED` (`r + 13`), and for
+  `KILLS_REFUSED` through the rule that a write takes effect at its W
+  handshake. The model therefore accepts any other count from its event up
   to 32 edges later, or up to 32 edges after the transfer of the last beat
   for `MSG_PASSED`, `MSG_ABORTED` and `NOTICES`. In `counters_in_flight` the
   message and entry counts move 6 edges after the last beat or the entry's

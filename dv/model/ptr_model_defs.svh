@@ -30,7 +30,6 @@ localparam longint MarkerDelay = 2;
 localparam longint KillDelay = 4;
 localparam longint KillAbortDelay = 8;
 localparam longint KillJoinDelay = 6;
-localparam longint DiscardBound = 28;
 localparam longint OrderWriteDelay = 6;
 localparam longint ReportOrderWriteDelay = 5;
 localparam longint FenceBase = 16;
@@ -41,6 +40,15 @@ localparam longint ReportInFlightLast = 8;
 localparam longint WayReuseDelay = 11;
 localparam longint PeekLimit = 64;
 localparam longint QuietEdges = 32;
+localparam longint SaturatedDelay = 13;
+
+// Register map names the event of most counters but not the edge at which the count moves, so an
+// event may move its count up to this many edges after it
+localparam longint CounterSlack = 32;
+
+// Keys of counted events whose last edge is a transfer or a tlast still to come
+localparam int InjectedKey = -1;
+localparam int MalformedKey = -2;
 
 // Throttle units
 localparam longint MicroPerToken = 1000000;

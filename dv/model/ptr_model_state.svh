@@ -56,12 +56,9 @@ virtual class ptr_model_state;
   bit hold_certain_at[longint];
   bit hold_possible_at[longint];
   string hold_reason_at[longint];
-  // Beats held in the egress path, counted with the framer's discards at their earliest (low)
-  // and at their latest (high) edge
-  longint held_low_delta[longint];
-  longint held_high_delta[longint];
-  longint held_low;
-  longint held_high;
+  // Beats held in the egress path after held_edge, and the changes at later edges
+  longint held_delta[longint];
+  longint held_count;
   longint held_edge;
 
   // Quote-slot write pool, and the slot writes of the beat being judged
@@ -73,12 +70,36 @@ virtual class ptr_model_state;
   bit collect_writes;
   pool_write_t beat_write_list[$];
 
-  // Peek
+  // Peek: the last start, whether it was taken, the edge its lookup reads the report copy, the
+  // read that first saw busy clear, the first edge that something moved after the start, and
+  // the result registers as the lookup finds them at a quiet point
   bit [31:0] reg_peek_account;
   bit [31:0] reg_peek_instrument;
   longint peek_start_edge;
   bit peek_exact;
   bit peek_done_seen;
+  bit peek_taken;
+  longint peek_read_edge;
+  longint peek_clear_read;
+  longint peek_disturbed;
+  longint last_update_edge;
+  bit [31:0] peek_result[int];
+
+  // Reads of counted registers, judged once every event that may move them is known
+  typedef struct {
+    longint taken;
+    bit [11:0] addr;
+    bit returned;
+    bit [31:0] data;
+    bit [1:0] resp;
+  } late_read_t;
+  late_read_t late_reads[$];
+  int read_errors;
+  bit [CounterSlack:0] lags_seen[CounterCount + 1];
+  bit lags_read[CounterCount + 1];
+  int reads_exact;
+  int reads_bounded;
+  int reads_unchecked;
 
   // Sequence state per session
   bit sequence_known[SessionCount];
@@ -143,8 +164,6 @@ virtual class ptr_model_state;
   int last_account_served;
   bit cancel_waiting_after[longint];
   longint kill_change_edge;
-  longint kills_refused_edge;
-  longint limits_refused_edge;
   bit kill_pin_known;
   bit pin_history[2];
   longint watchdog_start;
@@ -154,8 +173,10 @@ virtual class ptr_model_state;
   longint fence_after[int];
   longint fence_until[int];
 
-  // Counters
+  // Counters, with the edges at which each event may move them
   longint counters[CounterCount];
+  count_window_t count_windows[CounterCount][$];
+  longint count_folded[CounterCount];
 
   // Ingress and report framing
   ptr_model_message current;
@@ -181,6 +202,14 @@ virtual class ptr_model_state;
 
   function new();
     verbose = $test$plusargs("MODEL_VERBOSE");
+    read_errors = 0;
+    foreach (lags_seen[c]) begin
+      lags_seen[c] = '1;
+      lags_read[c] = 1'b0;
+    end
+    reads_exact = 0;
+    reads_bounded = 0;
+    reads_unchecked = 0;
     reset();
     reset_calls = 0;
     reset_flag = 1'b0;
@@ -223,10 +252,8 @@ virtual class ptr_model_state;
     hold_certain_at.delete();
     hold_possible_at.delete();
     hold_reason_at.delete();
-    held_low_delta.delete();
-    held_high_delta.delete();
-    held_low = 0;
-    held_high = 0;
+    held_delta.delete();
+    held_count = 0;
     held_edge = input_edge;
     pool_inexact_until = input_edge + 16;
     order_edges.delete();
@@ -247,6 +274,14 @@ virtual class ptr_model_state;
     peek_start_edge = -1000;
     peek_exact = 1'b0;
     peek_done_seen = 1'b1;
+    peek_taken = 1'b0;
+    peek_read_edge = -1000;
+    peek_clear_read = -1;
+    peek_disturbed = -1000;
+    last_update_edge = -1000;
+    peek_result.delete();
+    reads_unchecked += late_reads.size();
+    late_reads.delete();
     last_report_edge = -1000;
     last_ingress_edge = -1000;
     orders.delete();
@@ -307,15 +342,17 @@ virtual class ptr_model_state;
     last_account_served = -1;
     cancel_waiting_after.delete();
     kill_change_edge = -1000;
-    kills_refused_edge = -1000;
-    limits_refused_edge = -1000;
     pin_history[0]   = 1'b0;
     pin_history[1]   = 1'b0;
     discard_to_last  = 1'b0;
     watchdog_start   = input_edge;
     fence_after.delete();
     fence_until.delete();
-    foreach (counters[i]) counters[i] = 0;
+    foreach (counters[i]) begin
+      counters[i] = 0;
+      count_windows[i].delete();
+      count_folded[i] = 0;
+    end
     current = null;
     report_state = 0;
     report_first = '0;
@@ -653,58 +690,53 @@ virtual class ptr_model_state;
     return 1'b0;
   endfunction
 
-  // Beats held in the egress path after edge c: taken, less those transferred, less those
-  // dropped by their due edge. The specification gives no edge for the beats that the framer
-  // discards, so the low count takes them out when taken and the high count DiscardBound later.
-  function void held_advance(longint c);
+  // Beats held in the egress path after edge c, as Ingress ready counts them: a beat from the
+  // edge that took it, an injected mass cancel from the edge after it enters and the framer's
+  // zero-keep beat from k + 9, each until it is transferred, discarded at its due edge, or, when
+  // the framer discards it, until t + L
+  function longint egress_held(longint c);
     while (held_edge < c) begin
       held_edge++;
-      if (held_low_delta.exists(held_edge)) begin
-        held_low += held_low_delta[held_edge];
-        held_low_delta.delete(held_edge);
-      end
-      if (held_high_delta.exists(held_edge)) begin
-        held_high += held_high_delta[held_edge];
-        held_high_delta.delete(held_edge);
+      if (held_delta.exists(held_edge)) begin
+        held_count += held_delta[held_edge];
+        held_delta.delete(held_edge);
       end
     end
+    return held_count;
   endfunction
 
-  function longint egress_held_low(longint c);
-    held_advance(c);
-    return held_low;
-  endfunction
-
-  function longint egress_held_bound(longint c);
-    held_advance(c);
-    return held_high;
-  endfunction
-
-  function void held_change(longint x, longint low, longint high);
+  function void held_change(longint x, longint change);
     if (x <= held_edge) begin
-      held_low  += low;
-      held_high += high;
+      note_unpredictable($sformatf("egress path count changed at edge %0d, already judged", x));
+      held_count += change;
       return;
     end
-    if (!held_low_delta.exists(x)) held_low_delta[x] = 0;
-    if (!held_high_delta.exists(x)) held_high_delta[x] = 0;
-    held_low_delta[x]  += low;
-    held_high_delta[x] += high;
+    if (!held_delta.exists(x)) held_delta[x] = 0;
+    held_delta[x] += change;
   endfunction
 
-  // A transfer of a beat that the ingress took, or of the framer's zero-keep beat, which the
-  // high count alone holds
-  function void note_egress_transfer(longint e, bit zero_keep = 1'b0);
-    held_change(e, zero_keep ? 0 : -1, -1);
+  function void note_egress_transfer(longint e);
+    held_change(e, -1);
+  endfunction
+
+  // The last beat of a message left egress or notices at edge e, so its sent, aborted or notice
+  // count moves by e plus the slack. Injected mass cancels leave in order and have no number.
+  function void note_last_sent(bit egress, int message, longint e);
+    if (!egress) begin
+      void'(window_close(count_windows[CountNotices], message, e + CounterSlack));
+    end else if (message < 0) begin
+      void'(window_close(count_windows[CountMsgPassed], InjectedKey, e + CounterSlack));
+    end else if (!window_close(count_windows[CountMsgPassed], message, e + CounterSlack)) begin
+      void'(window_close(count_windows[CountMsgAborted], message, e + CounterSlack));
+    end
   endfunction
 
   function void framer_discard(longint t);
-    held_change(t, -1, 0);
-    held_change(t + DiscardBound, 0, -1);
+    held_change(t + LatencyL, -1);
   endfunction
 
   function void dropped_beat(longint due);
-    held_change(due, -1, -1);
+    held_change(due, -1);
   endfunction
 
   // SESSION_ENABLE as written at or before edge x
@@ -717,19 +749,36 @@ virtual class ptr_model_state;
     return value;
   endfunction
 
-  // A fill past a bound leaves the position at that bound and is counted once
-  function void move_position(ref slot_t slot, input longint delta);
+  // Something that may move a peek's result happened at edge e
+  function void peek_disturb(longint e);
+    if (e >= peek_start_edge && e < peek_disturbed) peek_disturbed = e;
+  endfunction
+
+  // One event of a counter, which moves it at an edge from earliest to latest
+  function void count(int index, longint earliest, longint latest, int key = -1);
+    count_window_t window;
+    window = '{earliest: earliest, latest: latest, key: key};
+    counters[index]++;
+    count_windows[index].push_back(window);
+  endfunction
+
+  // A fill past a bound leaves the position at that bound and is counted once, at r + 13 for a
+  // report whose last beat was taken at r
+  function void move_position(ref slot_t slot, input longint delta, input longint r);
     longint moved;
     moved = slot.position + delta;
     if (moved > PositionMax || moved < PositionMin) begin
       moved = (moved > PositionMax) ? PositionMax : PositionMin;
-      counters[CountFillsSaturated]++;
+      count(CountFillsSaturated, r + SaturatedDelay, r + SaturatedDelay);
+      if (verbose) $display("[model] fill of the report at r %0d saturates, counted at %0d", r,
+                            r + SaturatedDelay);
     end
     slot.position = moved;
   endfunction
 
-  function void note_stall();
-    counters[CountStallCycles]++;
+  // A stall of the cycle that ends at edge e
+  function void note_stall(longint e);
+    count(CountStallCycles, e, e + CounterSlack);
   endfunction
 
   function void note_unpredictable(string what);

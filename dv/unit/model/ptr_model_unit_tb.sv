@@ -1119,7 +1119,7 @@ module ptr_model_unit_tb;
         bit [31:0] mask;
         bit [ 1:0] resp;
         void'(model.csr_read(edge_now, 12'h30c, data, mask, resp));
-        check(mask[0] == 1'b0, "peek busy unknown right after the start");
+        check(mask[0] == 1'b1 && data[0] == 1'b1, "peek busy right after the start");
         idle(70);
         void'(model.csr_read(edge_now, 12'h30c, data, mask, resp));
         check(mask[1:0] == 2'b11 && data[1:0] == 2'b10, "peek found the slot and is done");
@@ -1386,13 +1386,17 @@ module ptr_model_unit_tb;
       csr(12'h020, 32'h6, 2'b10);
       csr(12'h020, {16'd0, 8'(SessionCount), 8'h03}, 2'b10);
       csr(12'h020, {16'(AccountCount), 8'd0, 8'h05}, 2'b10);
+      void'(model.csr_read(edge_now, 12'h22c, read_data, read_mask, read_resp));
+      check(read_resp == 2'b00 && read_mask == '1 && read_data == 32'(refused + 4),
+            "KILLS_REFUSED read at a refusal's edge returns the count before it");
       csr(12'h020, {16'(AccountCount), 8'd0, 8'h04}, 2'b10);
       csr(12'h020, {16'(AccountCount - 1), 8'd0, 8'h04}, 2'b00);
       check(model.counters[CountKillsRefused] == refused + 5, "five refused kill writes");
       check(model.kill_change_edge == edge_now - 1, "the unkill in range is taken");
       check(!model.kill_now.any(), "no kill set by a refused write");
       void'(model.csr_read(edge_now, 12'h22c, read_data, read_mask, read_resp));
-      check(read_resp == 2'b00 && read_mask == 0, "KILLS_REFUSED unknown right after a refusal");
+      check(read_resp == 2'b00 && read_mask == '1 && read_data == 32'(refused + 5),
+            "KILLS_REFUSED counts a refusal from the edge after it");
       idle(4);
       void'(model.csr_read(edge_now, 12'h22c, read_data, read_mask, read_resp));
       check(read_resp == 2'b00 && read_mask == '1 && read_data == 32'(refused + 5),
@@ -2135,7 +2139,8 @@ module ptr_model_unit_tb;
       csr(12'h0a4, 32'd2, 2'b10);
       check(model.counters[CountLimitsRefused] == refused + 2, "two refused limits counted");
       void'(model.csr_read(edge_now, 12'h230, read_data, read_mask, read_resp));
-      check(read_resp == 2'b00 && read_mask == 0, "LIMITS_REFUSED unknown right after a refusal");
+      check(read_resp == 2'b00 && read_mask == '1 && read_data == 32'(refused + 2),
+            "LIMITS_REFUSED counts a refusal from the edge after it");
       idle(4);
       void'(model.csr_read(edge_now, 12'h230, read_data, read_mask, read_resp));
       check(read_resp == 2'b00 && read_mask == '1 && read_data == 32'(refused + 2),
@@ -2401,17 +2406,13 @@ module ptr_model_unit_tb;
     end
 
     // Egress path: a dropped beat leaves the count at its due edge t + L, a beat the framer
-    // discards leaves the low count when taken and the high count 28 edges later, and the hold is
-    // certain from EgressBeats - 32 beats on
+    // discards leaves it at t + L too, and the hold is certain from EgressBeats - 32 beats on
     begin
-      longint base_low;
-      longint base_high;
-      longint low_at[longint];
-      longint high_at[longint];
+      longint base;
+      longint held_at[longint];
       int beats;
       idle(64);
-      base_low = model.egress_held_low(edge_now - 1);
-      base_high = model.egress_held_bound(edge_now - 1);
+      base = model.egress_held(edge_now - 1);
       words = {header(4, 8'hee, 2, seq, 3, 32'h9e01), quote(5, 1000, 1002, 1, 1),
                quote(5, 1000, 1002, 1, 1)};
       beats = (3 + LaneCount - 1) / LaneCount;
@@ -2419,28 +2420,32 @@ module ptr_model_unit_tb;
       seq++;
       for (longint c = t; c <= t + LatencyL + beats; c++) begin
         while (edge_now - 1 < c) idle(1);
-        low_at[c] = model.egress_held_low(c);
+        held_at[c] = model.egress_held(c);
       end
-      check(low_at[t+LatencyL-1] == base_low + beats && low_at[t+LatencyL] == base_low + beats - 1 &&
-              low_at[t+LatencyL+beats-1] == base_low, $sformatf(
-            "dropped beats leave at t + L: %0d, %0d and %0d over %0d", low_at[t+LatencyL-1],
-            low_at[t+LatencyL], low_at[t+LatencyL+beats-1], base_low));
+      check(held_at[t+LatencyL-1] == base + beats && held_at[t+LatencyL] == base + beats - 1 &&
+              held_at[t+LatencyL+beats-1] == base, $sformatf(
+            "dropped beats leave at t + L: %0d, %0d and %0d over %0d", held_at[t+LatencyL-1],
+            held_at[t+LatencyL], held_at[t+LatencyL+beats-1], base));
       idle(40);
-      base_low = model.egress_held_low(edge_now - 1);
-      base_high = model.egress_held_bound(edge_now - 1);
+      base = model.egress_held(edge_now - 1);
       words = {header(9, 0, 2, seq, 3, 32'h9e02), quote(5, 1000, 1002, 1, 1),
                quote(5, 1000, 1002, 1, 1)};
       t = send(words);
       seq++;
-      check(model.egress_held_low(edge_now - 1) == base_low &&
-              model.egress_held_bound(edge_now - 1) == base_high + beats,
-            "a type error's beats count high only");
-      idle(DiscardBound + 2);
-      check(model.egress_held_bound(edge_now - 1) == base_high, "and leave the high count by 28");
+      held_at.delete();
+      for (longint c = t; c <= t + LatencyL + beats; c++) begin
+        while (edge_now - 1 < c) idle(1);
+        held_at[c] = model.egress_held(c);
+      end
+      check(held_at[t+LatencyL-1] == base + beats && held_at[t+LatencyL] == base + beats - 1 &&
+              held_at[t+LatencyL+beats-1] == base, $sformatf(
+            "a type error's beats leave at t + L: %0d, %0d and %0d over %0d",
+            held_at[t+LatencyL-1], held_at[t+LatencyL], held_at[t+LatencyL+beats-1], base));
+      idle(8);
 
       // Held beats up to the hold, then transferred
-      base_low = model.egress_held_low(edge_now - 1);
-      while (model.egress_held_low(edge_now - 1) < longint'(EgressBeats) - 32) begin
+      base = model.egress_held(edge_now - 1);
+      while (model.egress_held(edge_now - 1) < longint'(EgressBeats) - 32) begin
         words = {header(4, 0, 16'd255, seq, 3, 32'h9e03)};
         for (int j = 0; j < 255; j++) words.push_back(quote(5, 1000, 1002, 1, 1));
         void'(send(words));
@@ -2449,8 +2454,8 @@ module ptr_model_unit_tb;
       idle(2);
       check(model.hold_certain_at.exists(edge_now - 3) && model.hold_certain_at[edge_now-3] &&
               model.hold_reason_at[edge_now-3] == " egress path",
-            $sformatf("egress hold with %0d beats held", model.egress_held_low(edge_now - 3)));
-      repeat (int'(model.egress_held_low(edge_now - 1) - base_low)) model.note_egress_transfer(edge_now);
+            $sformatf("egress hold with %0d beats held", model.egress_held(edge_now - 3)));
+      repeat (int'(model.egress_held(edge_now - 1) - base)) model.note_egress_transfer(edge_now);
       idle(4);
       check(model.hold_certain_at.exists(edge_now - 1) && !model.hold_certain_at[edge_now-1],
             "no egress hold once the beats are transferred");

@@ -477,9 +477,20 @@ module ptr_aud
   logic [ CsrDataWidth-1:0] drops_q;
   logic [DropStepWidth-1:0] drop_step;
   logic                     drop_response;
+  logic                     start_drop_q;
+
+  // The start decision runs a cycle ahead of the record's start, and a record dropped there
+  // leaves at the end of its start cycle, so its count waits one edge
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_drop_q <= 1'b0;
+    end else begin
+      start_drop_q <= start_drop;
+    end
+  end
 
   assign drop_response = response_pop && response_head.record_last && response_dropped;
-  assign drop_step = DropStepWidth'(drop_full) + DropStepWidth'(start_drop)
+  assign drop_step = DropStepWidth'(drop_full) + DropStepWidth'(start_drop_q)
       + DropStepWidth'(drop_response);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -203,7 +203,9 @@ task automatic test_audit_drops_in_flight(ptr_env env);
   env.audit_ring(AuditBase + 64'h300, 256);
   env.dma.ready_percent = 70;
   env.engine.set_gaps(1, 8);
-  for (int i = 0; i < 400; i++) begin
+  // The large build moves the same messages in a quarter of the beats, so it sends more of them
+  // to give the host as many reads
+  for (int i = 0; i < ((LaneCount > 1) ? 1000 : 400); i++) begin
     if (i % 50 < 10) env.engine.send(env.engine.mass_cancel(i % SessionCount, i % 4));
     else env.engine.send(short_quote(env, i % SessionCount, i % 4, $urandom_range(60, 1)));
   end

@@ -300,12 +300,6 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   `PEEK_*` results are compared only for a peek that starts at a quiet point
   and sees no message, report or update until busy is seen clear, because
   the specification leaves their order free otherwise.
-- `audit_drops_in_flight` fails in both builds. `AUDIT_DROPS` counts a
-  record dropped for lack of room at the edge that starts the record's start
-  cycle, one edge before the record is dropped and leaves the FIFO by the
-  specification's section Audit (small build, read taken at edge 2394: 3
-  where 2 are due). The test is listed in `dv/tests/known_failures.list`,
-  and the specification decides whether the count or its text changes.
 - A direct register write during a message has no order against the message
   in the specification, so a `soak_wide` seed could fail there with neither
   side at fault. None has been seen.

@@ -20,7 +20,7 @@ def read_figures(path):
         words = line.split()
         if not words:
             continue
-        if words[0] in ("setup_slack", "hold_slack") and len(words) == 3:
+        if words[0] in ("setup_slack", "hold_slack", "register_hold_slack") and len(words) == 3:
             figures[(words[0], words[1])] = float(words[2])
         elif words[0] == "unrouted_net" and len(words) == 2:
             figures.setdefault("unrouted_list", []).append(words[1])
@@ -92,6 +92,8 @@ def main():
     for corner in CORNERS:
         print(f"setup slack {corner}       {figures[('setup_slack', corner)]:9.1f} ps")
         print(f"hold slack {corner}        {figures[('hold_slack', corner)]:9.1f} ps")
+        if ("register_hold_slack", corner) in figures:
+            print(f"  between registers   {figures[('register_hold_slack', corner)]:9.1f} ps")
     print(f"routed nets          {figures['routed_nets']:.0f}")
     print(f"unrouted nets        {figures['unrouted_nets']:.0f}")
     print(f"DRC violations       {drc}")

@@ -42,10 +42,21 @@ puts $channel [format "die_area_um2 %.1f" $die_area]
 puts $channel [format "utilization_percent %.1f" \
   [expr {100.0 * ($macro_area + $cell_area) / $core_area}]]
 
-# Slack of each corner
+# Slack of each corner, and the hold slack between registers alone, which
+# leaves out the ports and the latency that their virtual clock takes
+proc register_hold_slack {corner} {
+  set paths [find_timing_paths -path_delay min -corner $corner \
+    -from [all_registers] -to [all_registers] -group_path_count 1]
+  if {[llength $paths] == 0} {
+    return 0.0
+  }
+  return [get_property [lindex $paths 0] slack]
+}
+
 foreach corner $::env(CORNERS) {
   puts $channel [format "setup_slack %s %.2f" $corner [worst_slack -max -corner $corner]]
   puts $channel [format "hold_slack %s %.2f" $corner [worst_slack -min -corner $corner]]
+  puts $channel [format "register_hold_slack %s %.2f" $corner [register_hold_slack $corner]]
 }
 
 # A net of two or more pins needs a wire. Power nets are drawn by the grid.

@@ -235,14 +235,36 @@ Layout
 flow's scripts and ``syn/layout/config.mk``. The core is sized for 45 %
 utilization with an aspect ratio of 1 and a 4 um margin, global placement
 aims at a density of 0.55, and every macro keeps a 2 um halo. The macro
-placer spreads the 262 macros of the small build over the whole die, so the
-lane reads of the slot copies cross much of it. Timing repair after the
-clock tree fixes the worst path and 5 % of the failing endpoints, and the
-repair after global routing is skipped, as long as the write pool's path to
-the resolve stage misses the clock by far. The checks after layout
+placer spreads the 260 macros of the small build over the whole die, so the
+lane reads of the slot copies cross much of it, and the clock tree's
+insertion delay is about 1 ns. The port delays therefore count from a virtual
+clock that the router lines up with the tree before the clock tree step, as
+the blocks beside ours sit on the same tree. Timing repair after the clock
+tree fixes the worst path and 5 % of the failing endpoints and repairs hold
+to a 40 ps margin, and the repair after global routing is skipped. The checks
+after layout
 (``syn/layout/check_layout.py``) fail unless every net is routed, the router
 leaves no DRC violation, and setup and hold slack are 0 or more at both
-corners (WC and BC).
+corners (WC and BC). They also give the hold slack between registers alone,
+because the virtual clock has one latency for both corners and so times the
+ports of each corner against the other corner's tree.
+
+====================================== ==================== ====================
+figure (``make pnr BUILD=small``)      first attempt        second attempt
+====================================== ==================== ====================
+cells                                  874,855              954,444
+die area, utilization                  1.308 mm2, 47.1 %    1.310 mm2, 47.6 %
+worst setup slack, WC / BC             −733.6 / +531.0 ps   −25.4 / +663.1 ps
+worst hold slack, WC / BC              −43.2 / −67.9 ps     −118.4 / −151.1 ps
+hold between registers, WC / BC        not measured         +8.3 / −28.7 ps
+DRC violations, unrouted nets          0, 0                 0, 0
+====================================== ==================== ====================
+
+The first attempt ran on the design before the port registers and the loop
+restructure, with the port delays on the clock itself. Its worst setup path
+ran from ``ing_tdata_i`` through the framer's sequence subtract. The second
+attempt's worst setup path runs from the write queue's hit register into the
+report path's fill multiply, and its worst hold paths are ports.
 
 The large build is laid out at reduced table sizes, because at full size it
 holds 2.67 million cells and its synthesis alone peaks near 22 GiB. ``make pnr

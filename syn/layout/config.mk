@@ -34,14 +34,15 @@ export MACRO_PLACE_HALO = 2 2
 # out, and the repairs after placement and the clock tree do the work.
 export REMOVE_ABC_BUFFERS = 1
 
-# After placement the small build misses the clock by about 1.2 ns on the
-# resolve stage's overlay and quantity path, with some two thousand failing
-# endpoints, and a repair of every one of them grew the failing set to ten
-# thousand without closing the worst. We limit the repair after the clock
-# tree to the worst path and 5% of the failing endpoints, and skip the repair
-# after global routing, because the detailed router is known to stop after it
-# on a clock missed by that much. Both limits come out once the placed design
-# is within reach of the clock.
+# After the clock tree the small build misses the clock by about 970 ps on
+# the report path's multiplies, with some 17,700 failing endpoints, and a
+# repair of every one of them grew the failing set on the earlier design
+# from two thousand to ten thousand without closing the worst. Repairing the
+# worst path and 5% of the endpoints ends within 70 ps of the clock. We skip
+# the repair after global routing, because the detailed router is known to
+# stop after it on a clock missed by far. The repair after the clock tree now
+# ends that close, so the skip no longer has a measured reason and comes out
+# in the next layout, where it would also mend hold on routed wires.
 export TNS_END_PERCENT = 5
 export SKIP_INCREMENTAL_REPAIR = 1
 
@@ -50,7 +51,7 @@ export SKIP_INCREMENTAL_REPAIR = 1
 # hold slack away from the paths repaired to zero there, so we repair hold
 # to a margin of 40 ps. A margin of 80 ps stopped at the repair's buffer
 # limit with 183,565 buffers, while the port delays still counted from the
-# clock pin.
+# clock pin, and 40 ps stopped there too, with 180,162.
 export HOLD_SLACK_MARGIN = 40
 
 # Resets are not buffered before placement, so their pins are not timed

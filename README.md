@@ -163,7 +163,7 @@ and `doc/microarchitecture.rst`.
 | ingress stall at full load, egress ready | 0 cycles | 0, both builds, also with reports at full rate, fills on a hot slot and every message rejected | `make test TEST=latency_full_load`, `TEST=mq_hot_instrument`, `TEST=reports_full_rate`, `TEST=mq_hot_instrument_fills`, `TEST=notices_keep_pace` |
 | mass cancel after a kill, egress ready | a fixed bound | within k + 30 (session scope) and k + 282 (account scope) small, k + 48 and k + 16,416 large, as the specification's section "Kill" gives | `make test TEST=kill_all_scopes_full_load` |
 | worst setup slack at 320 MHz, slow corner, small | 0 or more | +87.8 ps by the layout estimate (the open-order notional's last add), −421.1 ps on the netlist as written (the framer's beat register into the slot store's macro addresses, an unbuffered wide net) | `make synth BUILD=small` |
-| layout, small, 320 MHz | every net routed, no DRC violation, setup and hold slack 0 or more at both corners | every net routed, 0 DRC violations; setup −733.6 ps slow, +531.0 ps fast; hold −43.2 ps slow, −67.9 ps fast; die 1.308 mm² at 47.1% utilization, 874,855 cells, 151 min on a shared machine; on the design before the port registers (fails, see Known issues) | `make pnr BUILD=small` |
+| layout, small, 320 MHz | every net routed, no DRC violation, setup and hold slack 0 or more at both corners | second attempt: all 1,006,863 nets routed, 0 DRC violations; setup −25.4 ps slow (the report path's fill multiply), +663.1 ps fast; hold −118.4 ps slow and −151.1 ps fast at the ports, +8.3 ps slow and −28.7 ps fast between registers; die 1.310 mm² at 47.6% utilization, 954,444 cells; 65 min on eight cores. First attempt, on an older design: setup −733.6 ps, hold −67.9 ps (fails, see Known issues) | `make pnr BUILD=small` |
 | worst setup slack at 320 MHz, slow corner, large | 0 or more | −107.5 ps by the layout estimate (−637.2 ps before the loop restructure), −788.5 ps on the netlist as written (misses, see Known issues) | `make synth BUILD=large`, run alone: 19 min, peak near 22 GiB |
 | registers, large | at most 300,000 | 217,419 | `make synth BUILD=large` |
 | size, small | | 569,205 cells (92,532 registers, 260 macros), 0.573 mm², 0.489 mm² of it macros | `make synth BUILD=small` |
@@ -207,25 +207,30 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   the slot store's macro addresses (−788.5 ps, an unbuffered wide net), the
   throttle's `last_s3` (−328.9 ps) and the kill unit's account walk
   (−191.9 ps).
-- `make pnr BUILD=small` finished for the first time, on the netlist of the
-  design before the port registers, the loop restructure and the audit
-  writer's rewrite. Every net is routed and the router left no DRC
-  violation, but setup misses by 733.6 ps at the slow corner, from
-  `ing_tdata_i` through the framer's sequence check into
-  `u_ing.seq_expected_q` (the port's 1,000 ps input delay and a wire across
-  a die of 1,144 um square), with the resolve stage's quantity path next at
-  −660.5 ps (since moved a stage earlier). Hold misses by 43.2 ps (slow) and
-  67.9 ps (fast) from `u_slot.ingest_s2` into the lookup's `ahead_q`. Global
-  routing ended with 73,703 tracks of overflow, which detailed routing
-  cleared. The repair after the clock tree was limited to 5% of the failing
-  endpoints, and the repair after global routing skipped, with the reason in
-  the layout settings. The flow took 151 minutes on a machine shared with
-  simulations (global placement alone 57 minutes). This is the first
-  complete attempt. The present design has not been through layout, and
-  `make pnr BUILD=large` at reduced table sizes has not been run: the large
-  build holds 2.67 million cells at full size, and its four lanes keep it far
-  above the small build at any table size, so it needs a machine and a run
-  of its own.
+- `make pnr BUILD=small` misses after two attempts, with every net routed
+  and no DRC violation in both. The first, on the design before the port
+  registers, the loop restructure and the audit writer's rewrite, missed
+  setup by 733.6 ps (from `ing_tdata_i` through the framer's sequence check)
+  and hold by 67.9 ps, in 151 minutes on a shared machine. For the second
+  the framer checks only sequence equality at the port, the port delays
+  count from a virtual clock that follows the clock tree (whose insertion
+  delay is about 1 ns), and hold is repaired after the clock tree to a
+  40 ps margin. It misses setup by 25.4 ps at the slow corner, from the
+  write queue's hit register into the report path's fill multiply
+  (`u_slot.u_report.u_fill_mul`), and hold by 118.4 ps (slow) and 151.1 ps
+  (fast) at the ports, because the virtual clock takes one latency, 526 ps
+  early and 1,038 ps late, across both corners' trees, so inputs are timed
+  against the fast corner's early tree at the slow corner and outputs
+  against the slow corner's tree at the fast corner. Between registers hold
+  is +8.3 ps (slow) and −28.7 ps (fast). The hold repair stopped at its
+  buffer limit with 180,162 buffers, most of them for paths within the
+  margin. The flow took 20 minutes to placement and 45 minutes from the
+  clock tree on, on eight cores, in two runs on the same placement (the
+  hook that aligns the port clock was added before the clock tree). Closing
+  it needs a port clock latency for each corner and a smaller hold margin,
+  and the setup miss is on a path that the report path's restructure has
+  since changed. `make pnr BUILD=large` at the layout size has not been
+  run.
 - `egr_tvalid_o` is the one port not driven straight from a register. A held
   reject-mode message is released at `t_last + 6` on its last beat's
   verdict, which includes the headroom loop's cycle-5 result, and a late drop

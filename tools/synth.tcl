@@ -165,11 +165,16 @@ set worst [worst_slack -max]
 if {$worst >= 1e29} {
   error "no path of $top is timed"
 }
-set clocks [get_clocks *]
-if {[llength $clocks] != 1} {
-  error "expected one clock, found [llength $clocks]"
+# The ports' virtual clock runs at the period of the clock itself
+set periods {}
+foreach clock [get_clocks *] {
+  lappend periods [get_property $clock period]
 }
-set period [get_property [lindex $clocks 0] period]
+set periods [lsort -unique -real $periods]
+if {[llength $periods] != 1} {
+  error "expected one clock period, found [llength $periods]"
+}
+set period [lindex $periods 0]
 
 set paths {}
 foreach line [split [read_text $out/endpoints.rpt] "\n"] {

@@ -301,21 +301,20 @@ The budgets of the list are wall time, and a row that runs out of its budget
 fails like a difference, however small a share of the machine it had. The
 summary of the step therefore gives each row's processor seconds and peak
 memory next to its wall time, so that a row starved by the load can be told
-from one that has no answer, and run again alone. Run alone with two
-threads beside a layout run, the rows of the instrument table, the open-order
-table and the slot store proved as follows (``make equiv BUILD=small
-EQ_ONLY=ptr_ref`` and so on):
+from one that has no answer, and run again alone. A whole run with three
+rows at a time on two threads each (``make equiv BUILD=small EQ_JOBS=3
+EQ_THREADS=2``) proved all 22 rows in 501 s. The three largest rows were:
 
-================== ======= ============ ============
-row                cells   wall time    processor
-================== ======= ============ ============
-``ptr_ref``        44,017  219 s, 237 s 424 s, 437 s
-``ptr_ord``        133,340 122 s        198 s
-``ptr_slot_store`` 156,828 225 s        400 s
-================== ======= ============ ============
+================== ======= ========== ==========
+row                cells   proof      processor
+================== ======= ========== ==========
+``ptr_ref``        44,017  192 s      403 s
+``ptr_ord``        133,340 118 s      204 s
+``ptr_slot_store`` 156,828 196 s      341 s
+================== ======= ========== ==========
 
 An earlier run of the ``ptr_ref`` row had only 272 s of processor time
-within a budget of 900 s and gave no answer.
+within a budget of 900 s on a loaded machine and gave no answer.
 
 Each proof claims that the netlist, from any state at power-up, acts as the
 RTL does from some state at power-up, with registers free to be merged or

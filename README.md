@@ -175,7 +175,7 @@ and `doc/microarchitecture.rst`.
 | mutants | every row killed, at most two waived | 66 killed, 1 waived (M0049); in the two-core CI run below 64 were killed and M0009 and M0066 named lines that had moved, and both were killed by hand after their lines were corrected | `make mutants` |
 | CI on two cores | within 60 minutes | 2,155 s and 4,225 processor-seconds under `taskset -c 0,1` on a clean clone with an empty HOME: coverage small 1,934 s, formal 522 s, test large 1,068 s, test small 315 s, mutants 163 s, lint 57 s, elab 3 s, run side by side on two job tokens | `bash .ci/run` |
 | bounded proofs | pass | headroom selection at depth 4 (four lanes, and two lanes with values up to 7) and 6 (two lanes), slot table forwarding at depth 6 (one lane), slot path records against serial evaluation at depth 9 (one lane) and 8 (two lanes) | `make formal` |
-| equivalence, small | every unit proved | 19 of 22 rows in the last whole run (fails). The three it left proved alone on the present design with two threads beside a layout run, `ptr_ref` in 219 s and again in 237 s, `ptr_ord` in 122 s and `ptr_slot_store` in 225 s. No whole run since | `make equiv BUILD=small`, alone with `EQ_ONLY=ptr_ref` and so on |
+| equivalence, small | every unit proved | all 22 unit rows proved in one run of 501 s, three rows at a time on two threads each (`ptr_slot_store` the longest, 196 s of proof); the routed netlist is not compared | `make equiv BUILD=small EQ_JOBS=3 EQ_THREADS=2` |
 | gate level, small | control outputs known after reset from unknown values; one test with both account modes passes | both pass on the present design (reset check 17 s, `squashed_beat_long_short` 26 s) | `make gate BUILD=small` |
 
 Before the valid-gated last outputs, the reset check found `egr_tlast_o`,
@@ -236,19 +236,15 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   verdict, which includes the headroom loop's cycle-5 result, and a late drop
   at `t_b − t_first = 6` takes away a beat due in that cycle, so a
   registered valid would need that verdict a cycle earlier or an M of 7.
-- `make equiv BUILD=small` has not yet passed in one run. Its last run proved
-  19 of its 22 rows, `ptr_ref` gave no answer within 3,600 s on a loaded
-  machine, and `ptr_ord` and `ptr_slot_store` were not reached. Run alone on
-  the present design, each of these three proved within 240 s, and `ptr_ref`
-  took about 430 s of processor time on two threads. An earlier run of
-  `ptr_ref` had 272 s of processor time within a budget of 900 s, so we take
-  the failed row to have been starved by the load rather than stuck. The
-  summary gives each row's processor time, which tells the two apart. The
-  unit proofs leave out the flat netlist that layout uses and the routed
-  netlist, and compare macros at their pins. `make equiv-netlist`, the whole
-  netlist at once, gave no answer within 3,600 s. Neither the whole `make
-  equiv` nor `make equiv-netlist` was run again on the present design, and
-  the routed netlist has not been compared.
+- `make equiv BUILD=small` proves the design unit by unit against a
+  synthesis of each unit alone, so it leaves out the flat netlist that
+  layout uses and the routed netlist, and compares macros at their pins.
+  `make equiv-netlist`, the whole netlist at once, gave no answer within
+  3,600 s on an older design and was not run again, and the routed netlist
+  has not been compared. An earlier whole run left `ptr_ref` without an
+  answer within 3,600 s on a loaded machine; alone it takes about 400 s of
+  processor time, and the summary gives each row's processor time to tell a
+  starved row from a stuck one.
 - The small build meets 320 MHz by the layout estimate (+87.8 ps) but its
   netlist as written misses by 421.1 ps, from the framer's beat register into
   the slot store's macro addresses, with the throttle's `elapsed_s3` next

@@ -4,7 +4,6 @@ rtl/ptr_slot_pkg.sv
 rtl/lib/ptr_rst_sync.sv
 rtl/lib/ptr_sync.sv
 rtl/lib/ptr_fifo.sv
-rtl/lib/ptr_fifo_out.sv
 rtl/lib/ptr_pipe.sv
 rtl/lib/ptr_mul.sv
 rtl/lib/ptr_ram_1p.sv

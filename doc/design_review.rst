@@ -126,7 +126,7 @@ the present design. Unit tests are named after their unit
      - serious
      - Every slot copy is built from single-port macros and drains its own
        queue when not read.
-     - *make pnr BUILD=small*
+     - make pnr BUILD=small (260 macros, every net routed)
    * - 16
      - Alternating-account one-beat messages plus credits need 1.5 headroom
        reads and writes per cycle.

@@ -105,3 +105,112 @@ task automatic test_freed_slot_version(ptr_env env);
   end
   finish_checks(env);
 endtask
+
+// What becomes of the quote entry that is in flight on a slot when a single-order cancel empties it
+typedef enum int {
+  InFlightFenced,
+  InFlightRejected,
+  InFlightAccepted,
+  InFlightTakenBack
+} in_flight_kind_e;
+
+// The model's record of a slot as a peek should read it
+function automatic peek_t model_slot(ptr_env env, int unsigned account, int unsigned instrument);
+  longint key = longint'({16'(account), 32'(instrument)});
+  ptr_model_pkg::slot_t slot;
+  if (!env.model.slots.exists(key)) return slot_want(1'b0, 0, 0, 0, 0, 1'b0, 0);
+  slot = env.model.slots[key];
+  return slot_want(1'b1, slot.bid_quantity, slot.ask_quantity, int'(slot.position), slot.version,
+                   slot.version_closed, slot.notional, int'(slot.open_buy),
+                   int'(slot.open_sell), slot.open_notional);
+endfunction
+
+// A slot with a closed quote and an open sell of 2, then a cancel of that order at r and a mass
+// quote whose entry on the slot is taken at r + entry_offset
+task automatic order_cancel_case(ptr_env env, int unsigned account, int unsigned instrument,
+                                 in_flight_kind_e kind, int entry_offset);
+  int unsigned session = account % SessionCount;
+  int unsigned client = fresh_client();
+  int offset = entry_offset - ((LaneCount > 1) ? 0 : 1);
+  int unsigned version;
+  longint key = longint'({16'(account), 32'(instrument)});
+  longint taken;
+  string what = $sformatf("%s entry at r + %0d", kind.name(), entry_offset);
+  ptr_msg msg;
+  ptr_expect item;
+
+  // The quote, the order, and both sides of the quote cancelled
+  msg = env.engine.mass_quote(session, account);
+  msg.add_quote(instrument, 990, 1000, 20, 30);
+  void'(send_expect(env, msg, OutPass));
+  version = version_of(msg, 0);
+  void'(send_expect(env, env.engine.new_order(session, account, client, instrument, 1000, 2, 1),
+                    OutPass));
+  settle(env);
+  report_now(env, quote_report(env, 3, account, instrument, 0, 0, 990, version), taken);
+  report_now(env, quote_report(env, 3, account, instrument, 1, 0, 1000, version), taken);
+  settle(env);
+  env.check(env.model.slots.exists(key), {what, ": the model frees the slot before the order cancel"});
+
+  // A reject-mode drop ahead, so that the entry's message falls in its fence
+  if (kind == InFlightFenced) begin
+    ptr_msg doomed = env.engine.mass_quote(session, account);
+    doomed.add_quote(0, 990, 1000, 1, 1);
+    doomed.add_quote(1, 880, 1000, 1, 1);
+    item = send_expect(env, doomed, OutDropped, ReasonEntry);
+    item.entry_reasons = '{0, ReasonCollar};
+  end
+
+  msg = env.engine.mass_quote(session, account);
+  case (kind)
+    InFlightFenced: begin
+      msg.add_quote(instrument, 990, 1000, 5, 5);
+      void'(expect_msg(msg, OutDropped, ReasonFence));
+    end
+    InFlightRejected: begin
+      msg.add_quote(instrument, 880, 1000, 5, 5);
+      item = expect_msg(msg, OutNeutralized, ReasonNone);
+      item.entry_reasons = '{ReasonCollar};
+    end
+    InFlightAccepted: begin
+      msg.add_quote(instrument, 990, 1000, 5, 5);
+      void'(expect_msg(msg, OutPass));
+    end
+    default: begin
+      msg.add_quote(instrument, 990, 1000, 5, 5);
+      msg.add_quote(2, 880, 1000, 1, 1);
+      item = expect_msg(msg, OutDropped, ReasonEntry);
+      item.entry_reasons = '{0, ReasonCollar};
+    end
+  endcase
+  launch_at_offset(env, order_report(env, 3, account, client, instrument, 1, 0, 1000), msg, offset);
+  check_offset(env, msg, offset);
+  settle(env);
+
+  // The entry comes before the cancel, so only a fenced entry leaves the slot empty and freed
+  env.check(env.model.slots.exists(key) == (kind != InFlightFenced), $sformatf(
+            "%s: the model %s the slot", what, env.model.slots.exists(key) ? "keeps" : "frees"));
+  check_slot(env, account, instrument, model_slot(env, account, instrument), what);
+  env.cycles(64);
+endtask
+
+// Under Verilator, soak_wide seed 1 (small) kept a slot that a single-order cancel had emptied
+// while a fenced quote entry of the account was in flight on it, and read its version
+task automatic test_order_cancel_in_flight(ptr_env env);
+  int unsigned reject_account = 47;
+  int unsigned neutralize_account = 46;
+  int unsigned instrument = 4;
+  env.bring_up();
+  env.cfg_acct(reject_account, 64'd1 << 40, 32'h7fff_ffff, 32'h7fff_ffff, ModeReject);
+  env.cfg_acct(neutralize_account, 64'd1 << 40, 32'h7fff_ffff, 32'h7fff_ffff, ModeNeutralize);
+  env.cycles(16);
+  for (int entry_offset = 4; entry_offset <= 8; entry_offset++) begin
+    order_cancel_case(env, reject_account, instrument++, InFlightFenced, entry_offset);
+  end
+  for (int entry_offset = 7; entry_offset <= 8; entry_offset++) begin
+    order_cancel_case(env, neutralize_account, instrument++, InFlightRejected, entry_offset);
+    order_cancel_case(env, neutralize_account, instrument++, InFlightAccepted, entry_offset);
+    order_cancel_case(env, reject_account, instrument++, InFlightTakenBack, entry_offset);
+  end
+  finish_checks(env);
+endtask

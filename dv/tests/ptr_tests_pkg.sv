@@ -1735,6 +1735,7 @@ package ptr_tests_pkg;
   `PTR_TEST(limits_sign_bit)
   `PTR_TEST(position_saturation)
   `PTR_TEST(freed_slot_version)
+  `PTR_TEST(order_cancel_in_flight)
   `PTR_TEST(counters_in_flight)
   `PTR_TEST(audit_drops_in_flight)
 

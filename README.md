@@ -256,16 +256,20 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   (−365.5 ps) (`make synth BUILD=small`). Runs on nearly the same design
   gave +108.9 ps, +60.6 ps and +5.8 ps by the estimate, so its margin is
   small.
-- Under Verilator, which `make coverage` runs, `soak_wide` seed 1 (small)
-  reads `PEEK_VERSION` of account 47's slot on instrument 0xa08 as
-  0x00012bdb at the end of the run, where the model has no such slot. Cancels
-  had emptied and freed that slot and then the account's slot on instrument
-  0xaff, whose quote carried version 0x00012bdb, so by the specification a
-  peek finds no slot and reads 0, and the design is at fault. The other
-  fields of the peek agree. `freed_slot_version` replays the account's acks,
-  fill and cancels at their edges and passes under both simulators, so the
-  fault needs state from earlier in the run. The seed stays in
-  `dv/tests/known_failures_verilator.list`, and its coverage is left out.
+- A slot emptied by a single-order cancel while a quote entry of the same
+  account on it is still in flight (the entry in the fence of a reject-mode
+  drop) is not freed: the report path applies the quote reports' in-flight
+  rule to the single-order report too, so the slot stays with its old quote
+  and a peek reads its version (0x100 in `order_cancel_in_flight`) where the
+  specification has the slot freed and 0. The slot also keeps its place in
+  its set. This is what `soak_wide` seed 1 (small) finds under Verilator,
+  which `make coverage` runs, as `PEEK_VERSION` 0x00012bdb. The directed
+  test `order_cancel_in_flight` reproduces it in both builds and is listed
+  in `dv/tests/known_failures.list`, and the seed stays in
+  `dv/tests/known_failures_verilator.list`. A fix in the report and write
+  stages (free on a single-order report whatever is in flight, and have the
+  entry's write stage put the slot back when it writes) has been tried but
+  not finished.
 - CI was last timed on two cores (2,155 s, 4,225 processor-seconds) before
   the tests and the layout-size lint of the latest changes. The present CI
   takes 5,644 processor-seconds on eight cores, so on two cores it should

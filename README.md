@@ -168,13 +168,13 @@ and `doc/microarchitecture.rst`.
 | registers, large | at most 300,000 | 217,419 | `make synth BUILD=large` |
 | size, small | | 569,205 cells (92,532 registers, 260 macros), 0.573 mm², 0.489 mm² of it macros | `make synth BUILD=small` |
 | size, large | | 2,672,257 cells (217,419 registers, 2,942 macros), 8.47 mm², 8.11 mm² of it macros | `make synth BUILD=large` |
-| line and branch coverage of `rtl/`, small | 90% each | 99.29% lines, 98.40% branches, 125 of 125 cover bins, 114 tests | `make coverage BUILD=small` |
+| line and branch coverage of `rtl/`, small | 90% each | 99.29% lines, 98.40% branches, 125 of 125 cover bins, 115 tests | `make coverage BUILD=small` |
 | line and branch coverage of `rtl/`, large | 90% each | 99.20% lines, 98.63% branches, 125 of 125 cover bins, outside CI | `make coverage BUILD=large` |
 | Verilator coverage testbench, small, processor time on a loaded machine | | built at -O1 in 862 s, `restore_fill_window` in 64 s (at -O0 with one dispatch function: 384 s and 528 s) | `make coverage BUILD=small` |
 | top-level tests from one build, processor time on a loaded machine | | small: build 8 s, all 85 runs 296 s; large: build 20 s, all 84 runs 1,058 s (the last figures of runs that each compiled the design add up to about 1,700 s small and 3,700 s large) | `make test` |
 | mutants | every row killed, at most two waived | 66 killed, 1 waived (M0049); in the two-core CI run below 64 were killed and M0009 and M0066 named lines that had moved, and both were killed by hand after their lines were corrected | `make mutants` |
 | CI on two cores | within 60 minutes | 2,155 s and 4,225 processor-seconds under `taskset -c 0,1` on a clean clone with an empty HOME: coverage small 1,934 s, formal 522 s, test large 1,068 s, test small 315 s, mutants 163 s, lint 57 s, elab 3 s, run side by side on two job tokens | `bash .ci/run` |
-| CI on eight cores | about half an hour | 1,000 s and 5,644 processor-seconds on a clean clone with an empty HOME: coverage small 1,000 s, test large 681 s (115 passed), test small 421 s (114 passed), formal 467 s, lint 209 s, mutants 205 s, elab 21 s | `bash .ci/run` |
+| CI on eight cores | about half an hour | 1,029 s and 5,742 processor-seconds on a clean clone with an empty HOME: coverage small 1,029 s, test large 796 s (115 passed, 1 known failure), formal 587 s, test small 431 s (114 passed, 1 known failure), mutants 273 s, lint 243 s, elab 23 s | `bash .ci/run` |
 | bounded proofs | pass | headroom selection at depth 4 (four lanes, and two lanes with values up to 7) and 6 (two lanes), slot table forwarding at depth 6 (one lane), slot path records against serial evaluation at depth 9 (one lane) and 8 (two lanes) | `make formal` |
 | equivalence, small | every unit proved | all 22 unit rows proved in one run of 501 s, three rows at a time on two threads each (`ptr_slot_store` the longest, 196 s of proof); the routed netlist is not compared | `make equiv BUILD=small EQ_JOBS=3 EQ_THREADS=2` |
 | gate level, small | control outputs known after reset from unknown values; one test with both account modes passes | both pass on the present design (reset check 17 s, `squashed_beat_long_short` 26 s) | `make gate BUILD=small` |
@@ -272,7 +272,7 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   not finished.
 - CI was last timed on two cores (2,155 s, 4,225 processor-seconds) before
   the tests and the layout-size lint of the latest changes. The present CI
-  takes 5,644 processor-seconds on eight cores, so on two cores it should
+  takes 5,742 processor-seconds on eight cores, so on two cores it should
   take about 48 minutes, within the hour, but that was not measured.
 - The slot path proof's one-lane task runs at depth 9: since the resolve
   stage takes the whole row, depth 10 did not end within its 1,800 s limit.

@@ -523,9 +523,9 @@ cycle ends  work
             quantities, open-order notional) is worked out for every way and
             every lane write, the slot is matched again, and the match picks
             one of them for the register.
-``r + 12``  In-flight check against the beats in cycles 4 to 8, new quote
-            from the products, and the write, ordered behind the lane writes
-            of the cycle.
+``r + 12``  In-flight check of a quote report against the beats in cycles 4
+            to 8, new quote from the products, and the write, ordered behind
+            the lane writes of the cycle.
 ``r + 13``  Credit to the loop from a register, and the count of a report
             for no slot.
 =========== ==================================================================
@@ -541,6 +541,23 @@ report, build their records on top of it and lose none of its changes. A credit
 presented in a cycle is added behind the beat in select and ahead of the beat
 in sum, so the credit register at ``r + 13`` reaches the beat at ``r + 9`` and
 not the one at ``r + 8``.
+
+Only quote reports follow the in-flight rule and the rule for undecided
+quotes. A single-order report that empties its slot frees it even with a
+quote entry of the beats at ``r + 4`` to ``r + 8`` on the slot, and that entry
+still has to land ahead of the report. An entry of ``r + 4`` to ``r + 6`` that
+writes does so by ``r + 12``, where the report sees a rewrite and keeps the
+slot. A squashed entry, a fenced one for example, writes nothing, so the slot
+stays freed. The entries of ``r + 7`` and ``r + 8`` write after the free, and
+their write stage finds the slot that resolve gave them gone in the writes of
+the two cycles before. Such an entry writes as on that slot. It writes its
+quote even when it is rejected, its holding part starts from nothing (which
+is what the report left), and its undo row takes the quote part that resolve
+read. That is the quote the report freed, because a report frees no slot
+whose quote was written after its read. For example, when an order cancel at
+``r`` empties a slot with a closed quote and a neutralize-mode entry at
+``r + 7`` is rejected for its collar, the slot ends with the entry's prices,
+no quantities and the entry's open version, as if the cancel had come second.
 
 The removed notional needs the quote of the slot as the copy returns it at
 ``r + 10``, because the multiply takes two stages and no write of that cycle
@@ -821,8 +838,8 @@ the message's own quotes in the meantime, so the report path asks, at
 ``r + 12``, whether the live quote it is about to act on may still be taken
 back: its account, the session that the quote part now keeps, and version
 bits ``[31:8]`` are compared with the open mass quote at the write stage and
-with every entry of the list, all from registers. On a match the report acts
-only on the position, as for the in-flight rule. A restore write to the slot at
+with every entry of the list, all from registers. On a match a quote report
+acts only on the position, as for the in-flight rule. A restore write to the slot at
 ``r + 10`` to ``r + 12`` already counts as a rewrite of the quote, as before,
 so a report whose read saw the message's quote and whose multipliers took its
 prices never acts on the restored quote in the same pass. With the lane
@@ -1217,7 +1234,9 @@ the stage's outputs: the undo row must carry the quote part of that record
 (or an empty quote when there was no slot), the lane write must name the
 holding part exactly when there was no slot, and its holding part must be the
 record's, or for an accepted order the record's plus the order's open
-quantity and notional, less the replaced order. Lanes of one beat on one slot
+quantity and notional, less the replaced order. A quote entry whose slot was
+freed after resolve is the exception. Its undo row must carry the quote part
+that resolve gave it, and the last lane on the slot must write the quote. Lanes of one beat on one slot
 are all judged against the table before the beat, because the loop chains
 them, which the headroom proof covers.
 

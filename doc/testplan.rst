@@ -410,6 +410,11 @@ freed_slot_version                      two slots of one account in a 226-entry 
                                         quote, cancelled side by side at three gaps,   them the version
                                         then the acks, fill and cancels of one soak
                                         run replayed at their edges
+order_cancel_in_flight                  a single-order cancel that empties a slot with every peek field of the slot as the model
+                                        a closed quote, while a quote entry on the     has it, the slot freed only under the
+                                        slot at r + 4 to r + 8 is fenced, or at r + 7  fenced entry and the old quote back after
+                                        or r + 8 is rejected in neutralize mode,       the take-back
+                                        accepted or taken back
 soak_wide                               the soak with five knobs drawn for every       the same checks as soak
                                         epoch: quote reports to every account,
                                         register writes during messages, overlapping

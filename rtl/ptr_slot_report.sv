@@ -6,10 +6,10 @@
 // slot write over the row, and writes the slot at r + 12 behind the lane writes
 // of that cycle, so the beats accepted from r + 9 on see it. The removed
 // notional is multiplied out in two stages from the quote as the copy returns
-// it, so a quote entry of the beats at r + 4 to r + 8 on the slot, or a
-// restore of its quote from r + 10 on, leaves the report only the position.
-// So does a live quote whose mass quote may still be taken back, because the
-// take-back returns that quote's whole charge.
+// it, so a restore of its quote from r + 10 on leaves the report only the
+// position, and so does a quote entry of the beats at r + 4 to r + 8 on the
+// slot, or a live quote whose mass quote may still be taken back, for a quote
+// report. Single-order reports free their slot under such an entry.
 // The credit leaves a register at r + 13, the sum cycle of the beat at r + 9.
 // A fill that would take the position past a signed 32-bit bound leaves it at
 // the bound, and the saturation is counted from a register at r + 13 too.
@@ -466,6 +466,7 @@ module ptr_slot_report
   logic                             lane_holding_r12;
   logic                             inflight_r12;
   logic                             undecided_r12;
+  logic                             quote_held_r12;
   logic                             settled_r12;
   logic                             live_r12;
   slot_record_t                     next_r12;
@@ -531,8 +532,11 @@ module ptr_slot_report
     // The quote is the one read at r + 10 only when nothing rewrote it since
     settled_r12 = found_r12 && found_r12_early && (way_r12 == way_r12_early)
         && !rewrite_r12_early && !quote_written(id_r12, slot_report_lane_write_i) &&
-        !quote_restored(id_r12, slot_report_restore_write_i) && !inflight_r12 && !undecided_r12;
-    live_r12 = settled_r12 && version_r12;
+        !quote_restored(id_r12, slot_report_restore_write_i);
+
+    // In-flight and undecided rules, for quote reports only
+    quote_held_r12 = inflight_r12 || undecided_r12;
+    live_r12 = settled_r12 && !quote_held_r12 && version_r12;
   end
 
   always_comb begin
@@ -579,8 +583,11 @@ module ptr_slot_report
       credit_r12 = report_r12.notional;
     end
 
-    // A slot left with nothing in it is freed, unless a lane writes it now
-    release_r12 = settled_r12 && !lane_holding_r12 && next_r12.quote.closed
+    // A slot left with nothing in it is freed, unless a lane writes it now.
+    // A single-order report frees it even under a quote entry in flight. The
+    // entry comes first, so its write stage puts the slot back if it writes.
+    release_r12 = settled_r12 && (report_r12.order || !quote_held_r12) && !lane_holding_r12
+        && next_r12.quote.closed
         && next_r12.quote.live_bid == '0 && next_r12.quote.live_ask == '0
         && next_r12.holding.position == '0 && next_r12.holding.open_buy == '0
         && next_r12.holding.open_sell == '0;

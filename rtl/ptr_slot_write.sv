@@ -79,10 +79,17 @@ module ptr_slot_write
       slot_record_t current;
       slot_record_t record;
       logic earlier_write;
+      logic freed;
       info = write_info_s6[lane];
       current = lay_over(info.settled, info.id, write_prev2_q);
       current = lay_over(current, info.id, write_slot_prev1_o);
       current = slot_write_over(current, info.id, report_write_pending_i);
+      // A single-order report at r + 12 may free the slot of a quote entry of
+      // the beat at r + 7 or r + 8. The entry comes ahead of the report, so it
+      // still writes as on the slot that resolve found, and its undo row keeps
+      // the quote resolve gave. No write changed that quote in between, since
+      // the report frees no slot whose quote was rewritten after its read.
+      freed = info.touch && info.settled.valid && !current.valid;
       // A way taken over from an empty slot of another key starts from nothing
       if (!same_key(current, info.key)) begin
         current = '0;
@@ -107,7 +114,9 @@ module ptr_slot_write
           instrument: info.key.instrument,
           quote: current.quote
       };
-      if (!current.valid) begin
+      if (freed) begin
+        write_slot_undo_entry_s6_o[lane].quote = info.settled.quote;
+      end else if (!current.valid) begin
         write_slot_undo_entry_s6_o[lane].quote = '0;
         write_slot_undo_entry_s6_o[lane].quote.closed = 1'b1;
       end
@@ -129,7 +138,7 @@ module ptr_slot_write
           record.quote.live_ask = info.quantity.ask;
           write_slot_lane_write_o[lane].valid = 1'b1;
           write_slot_lane_write_o[lane].parts.quote = 1'b1;
-        end else if (current.valid || earlier_write) begin
+        end else if (current.valid || earlier_write || freed) begin
           write_slot_lane_write_o[lane].valid = 1'b1;
           write_slot_lane_write_o[lane].parts.quote = 1'b1;
         end

@@ -111,24 +111,34 @@ module ptr_slot_path_chk
     return quote;
   endfunction
 
-  // What the write stage must give for one lane, from the serial record
-  function automatic logic write_matches(input slot_record_t expected, input lane_write_t info,
+  // What the write stage must give for one lane, from the serial record. A
+  // quote entry whose slot a report freed after resolve comes ahead of that
+  // report, so its undo row keeps the quote that resolve gave it.
+  function automatic logic write_matches(input slot_record_t current, input lane_write_t info,
                                          input logic [NotionalWidth-1:0] notional,
                                          input logic decision, input logic squash,
                                          input slot_write_t write, input slot_undo_entry_t undo);
+    slot_record_t  expected;
+    logic          freed;
     logic          order_write;
     logic          good;
     slot_holding_t holding;
+    slot_quote_t   undo_quote;
+    expected = keyed(current, info.key);
+    freed = info.touch && info.settled.valid && !current.valid;
+    undo_quote = freed ? info.settled.quote : (expected.valid ? expected.quote : no_quote());
     order_write = info.order && decision && !squash;
     holding = order_write ? order_holding(expected.holding, info, notional) : expected.holding;
-    good = write.record.holding == holding
-        && undo.quote == (expected.valid ? expected.quote : no_quote());
+    good = write.record.holding == holding && undo.quote == undo_quote;
     if (order_write) begin
       good = good && write.valid && write.parts.holding
           && write.parts.quote == !expected.valid
           && write.record.quote == (expected.valid ? expected.quote : no_quote());
     end else if (write.valid) begin
       good = good && write.parts.holding == !expected.valid;
+    end
+    if (freed && info.last && !squash) begin
+      good = good && write.valid && write.parts.quote;
     end
     return good;
   endfunction
@@ -174,12 +184,12 @@ module ptr_slot_path_chk
   always_comb begin
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
       lane_write_t  info;
-      slot_record_t expected;
+      slot_record_t current;
       logic         write_ok;
       info = info_s6[lane];
-      expected = keyed(slot_write_over(serial_q, watch, report_pending), info.key);
+      current = slot_write_over(serial_q, watch, report_pending);
       write_ok = write_matches(
-        expected,
+        current,
         info,
         notional_s6[lane],
         loop_verdict_s6.entry_write[lane],
@@ -229,14 +239,12 @@ module ptr_slot_path_chk
       lane_write_t  info;
       slot_id_t     resolve_id;
       slot_record_t current;
-      slot_record_t expected;
       logic         write_ok;
       info = info_s6[lane];
       resolve_id = write_info_s4[lane].id;
-      current = serial_q[info.id.set][info.id.way];
-      expected = keyed(slot_write_over(current, info.id, report_pending), info.key);
+      current = slot_write_over(serial_q[info.id.set][info.id.way], info.id, report_pending);
       write_ok = write_matches(
-        expected,
+        current,
         info,
         notional_s6[lane],
         loop_verdict_s6.entry_write[lane],

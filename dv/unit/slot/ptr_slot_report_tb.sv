@@ -69,6 +69,7 @@ module ptr_slot_report_tb;
   int unsigned live_count;
   int unsigned credit_count;
   int unsigned release_count;
+  int unsigned release_in_flight_count;
   int unsigned unknown_count;
   int unsigned position_only_count;
   int unsigned undecided_count;
@@ -185,8 +186,10 @@ module ptr_slot_report_tb;
     return item;
   endfunction
 
-  // A quote report acts on the live quote unless a touch is in flight or its
-  // quote was written after the row was read
+  // A quote report acts on the live quote unless a touch is in flight, its
+  // mass quote is undecided or its quote was written after the row was read.
+  // The first two rules are for quote reports only, so a single-order report
+  // frees its slot under a touch.
   task automatic model_apply(inout pending_t item, input slot_write_t [LaneCount-1:0] lanes,
                              input slot_write_t [2*LaneCount-1:0] restores,
                              input slot_message_t [ReplayDepth:0] messages,
@@ -201,6 +204,7 @@ module ptr_slot_report_tb;
     int way;
     logic inflight;
     logic undecided_hit;
+    logic quote_held;
     logic settled;
     logic lane_holding;
     logic live;
@@ -256,9 +260,9 @@ module ptr_slot_report_tb;
       end
     end
     if (undecided_hit) undecided_count++;
-    settled = item.found_read && 32'(item.way_read) == way && !item.rewritten && !inflight
-        && !undecided_hit;
-    live = settled && item.version_read;
+    settled = item.found_read && 32'(item.way_read) == way && !item.rewritten;
+    quote_held = inflight || undecided_hit;
+    live = settled && !quote_held && item.version_read;
     live_side = rpt.sell ? record.quote.live_ask : record.quote.live_bid;
     credit_value = '0;
 
@@ -319,8 +323,8 @@ module ptr_slot_report_tb;
     end
     item.credit = credit_value;
 
-    release_slot = settled && !lane_holding && next.quote.closed && next.quote.live_bid == '0
-        && next.quote.live_ask == '0 && next.holding.position == '0
+    release_slot = settled && (rpt.order || !quote_held) && !lane_holding && next.quote.closed
+        && next.quote.live_bid == '0 && next.quote.live_ask == '0 && next.holding.position == '0
         && next.holding.open_buy == '0 && next.holding.open_sell == '0;
 
     result.set = item.set;
@@ -328,6 +332,7 @@ module ptr_slot_report_tb;
     result.record = next;
     if (release_slot) begin
       release_count++;
+      if (quote_held) release_in_flight_count++;
       result.valid = 1'b1;
       result.parts = '{quote: 1'b1, holding: 1'b1};
       result.record.valid = 1'b0;
@@ -350,6 +355,7 @@ module ptr_slot_report_tb;
     live_count = 0;
     credit_count = 0;
     release_count = 0;
+    release_in_flight_count = 0;
     unknown_count = 0;
     position_only_count = 0;
     undecided_count = 0;
@@ -441,6 +447,21 @@ module ptr_slot_report_tb;
           hot = $urandom % HotSets;
           touch[beat][lane] = ($urandom % 100) < 6;
           touch_id[beat][lane] = '{set: hot_set[hot], way: SlotWayWidth'($urandom)};
+        end
+      end
+      // Now and then a touch on the slot of a report that applies in this cycle
+      foreach (pending[index]) begin
+        if (pending[index].arrival + 7 == cycle && ($urandom % 4) == 0) begin
+          int hot;
+          int way;
+          hot = find_hot(pending[index].set);
+          way = (hot >= 0) ? match_way(table_q[hot], pending[index].report) : -1;
+          if (way >= 0) begin
+            int beat;
+            beat = $urandom % InflightBeats;
+            touch[beat][0] = 1'b1;
+            touch_id[beat][0] = '{set: pending[index].set, way: SlotWayWidth'(way)};
+          end
         end
       end
 
@@ -580,12 +601,13 @@ module ptr_slot_report_tb;
     @(negedge clk);
     $display("slot_report: %0d reports, %0d live, %0d position only, %0d credits, %0d releases,",
              report_count, live_count, position_only_count, credit_count, release_count);
-    $display("  %0d unknown, %0d on an undecided quote, %0d errors", unknown_count,
-             undecided_count, error_count);
+    $display("  %0d unknown, %0d on an undecided quote, %0d releases under a touch, %0d errors",
+             unknown_count, undecided_count, release_in_flight_count, error_count);
     $display("  saturated: %0d high, %0d low, %0d order, %0d live quote, %0d position only",
              saturated_high_count, saturated_low_count, saturated_order_count,
              saturated_live_count, saturated_position_only_count);
-    if (error_count != 0 || live_count == 0 || release_count == 0 || unknown_count == 0
+    if (error_count != 0 || live_count == 0 || release_count == 0
+        || release_in_flight_count == 0 || unknown_count == 0
         || position_only_count == 0 || undecided_count == 0 || saturated_high_count == 0
         || saturated_low_count == 0 || saturated_order_count == 0 || saturated_live_count == 0
         || saturated_position_only_count == 0) begin

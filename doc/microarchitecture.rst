@@ -543,21 +543,26 @@ in sum, so the credit register at ``r + 13`` reaches the beat at ``r + 9`` and
 not the one at ``r + 8``.
 
 Only quote reports follow the in-flight rule and the rule for undecided
-quotes. A single-order report that empties its slot frees it even with a
-quote entry of the beats at ``r + 4`` to ``r + 8`` on the slot, and that entry
-still has to land ahead of the report. An entry of ``r + 4`` to ``r + 6`` that
+quotes. A single-order report that empties its slot frees it even with a quote
+entry of the beats at ``r + 4`` to ``r + 8`` on the slot, and that entry still
+has to land ahead of the report. An entry of ``r + 4`` to ``r + 6`` that
 writes does so by ``r + 12``, where the report sees a rewrite and keeps the
 slot. A squashed entry, a fenced one for example, writes nothing, so the slot
 stays freed. The entries of ``r + 7`` and ``r + 8`` write after the free, and
 their write stage finds the slot that resolve gave them gone in the writes of
 the two cycles before. Such an entry writes as on that slot. It writes its
-quote even when it is rejected, its holding part starts from nothing (which
-is what the report left), and its undo row takes the quote part that resolve
-read. That is the quote the report freed, because a report frees no slot
-whose quote was written after its read. For example, when an order cancel at
-``r`` empties a slot with a closed quote and a neutralize-mode entry at
-``r + 7`` is rejected for its collar, the slot ends with the entry's prices,
-no quantities and the entry's open version, as if the cancel had come second.
+quote even when it is rejected, its holding part starts from nothing (which is
+what the report left), and its undo row takes the quote part that resolve
+read. That is the quote the report freed, because a report frees no slot whose
+quote was written after its read. An accepted order of the beat at ``r + 7``
+on the slot creates it again with no quote, as the specification has it for an
+order behind a free, and a quote entry of ``r + 8`` on it is still ahead of
+the report. The write stage therefore marks such an order's write for one
+cycle, and the entry behind it takes the quote part that resolve read for its
+undo row too, not the empty one. For example, when an order cancel at ``r``
+empties a slot with a closed quote and a neutralize-mode entry at ``r + 7`` is
+rejected for its collar, the slot ends with the entry's prices, no quantities
+and the entry's open version, as if the cancel had come second.
 
 The removed notional needs the quote of the slot as the copy returns it at
 ``r + 10``, because the multiply takes two stages and no write of that cycle
@@ -1221,24 +1226,25 @@ Slot path records. The harness connects the store, ``ptr_slot_resolve`` and
 ``ptr_slot_write`` as ``ptr_slot`` does and drives everything around them from
 free inputs: the beats and their keys, the way the lookup picks, the entry
 data, the loop's decisions, the squash, the report path and the restores. The
-checker keeps its own table of every write the store takes, in port order,
-and judges each lane that found a slot (a quote that touches it or an order
-on it) twice. The record it carries out of resolve must be the table's record
-of its slot after every write of the cycles before its sum stage, which covers
-the beats up to three ahead and the report writes between. The record its
-write stage builds on must be the table's record after the writes of the two
-cycles before, with the report's pending holding part laid over. A record
-with another key counts as no slot, as in the write stage. Because the
-building itself cannot be seen from outside, the second check reads it off
-the stage's outputs: the undo row must carry the quote part of that record
-(or an empty quote when there was no slot), the lane write must name the
-holding part exactly when there was no slot, and its holding part must be the
-record's, or for an accepted order the record's plus the order's open
-quantity and notional, less the replaced order. A quote entry whose slot was
-freed after resolve is the exception. Its undo row must carry the quote part
-that resolve gave it, and the last lane on the slot must write the quote. Lanes of one beat on one slot
-are all judged against the table before the beat, because the loop chains
-them, which the headroom proof covers.
+checker keeps its own table of every write the store takes, in port order, and
+judges each lane that found a slot (a quote that touches it or an order on it)
+twice. The record it carries out of resolve must be the table's record of its
+slot after every write of the cycles before its sum stage, which covers the
+beats up to three ahead and the report writes between. The record its write
+stage builds on must be the table's record after the writes of the two cycles
+before, with the report's pending holding part laid over. A record with
+another key counts as no slot, as in the write stage. Because the building
+itself cannot be seen from outside, the second check reads it off the stage's
+outputs: the undo row must carry the quote part of that record (or an empty
+quote when there was no slot), the lane write must name the holding part
+exactly when there was no slot, and its holding part must be the record's, or
+for an accepted order the record's plus the order's open quantity and
+notional, less the replaced order. A quote entry whose slot was freed after
+resolve, or created again after such a free by an accepted order of the cycle
+before, is the exception. Its undo row must carry the quote part that resolve
+gave it, and the last lane on the slot must write the quote. Lanes of one beat
+on one slot are all judged against the table before the beat, because the loop
+chains them, which the headroom proof covers.
 
 Both checks are made at the write stage, where the squash is known, and a
 squashed beat is not judged. A restore may rewrite the slot of a beat that is

@@ -70,6 +70,8 @@ module ptr_slot_write
   // from a freed slot starts with nothing held.
   logic        [     LaneCount-1:0] write_decision_s6;
   slot_write_t [SlotWriteCount-1:0] write_prev2_q;
+  logic        [     LaneCount-1:0] order_refill_s6;
+  logic        [     LaneCount-1:0] order_refill_q;
 
   assign write_decision_s6 = loop_write_decision_s6_i;
 
@@ -79,17 +81,31 @@ module ptr_slot_write
       slot_record_t current;
       slot_record_t record;
       logic earlier_write;
+      logic gone;
+      logic refilled;
       logic freed;
       info = write_info_s6[lane];
       current = lay_over(info.settled, info.id, write_prev2_q);
       current = lay_over(current, info.id, write_slot_prev1_o);
       current = slot_write_over(current, info.id, report_write_pending_i);
+
       // A single-order report at r + 12 may free the slot of a quote entry of
       // the beat at r + 7 or r + 8. The entry comes ahead of the report, so it
       // still writes as on the slot that resolve found, and its undo row keeps
       // the quote resolve gave. No write changed that quote in between, since
       // the report frees no slot whose quote was rewritten after its read.
-      freed = info.touch && info.settled.valid && !current.valid;
+      // An order at r + 7 may have created the slot again with no quote, and
+      // an entry at r + 8 still takes the quote resolve gave.
+      gone = info.settled.valid && !current.valid;
+      refilled = 1'b0;
+      for (int unsigned other = 0; other < LaneCount; other++) begin
+        if (order_refill_q[other] && write_slot_prev1_o[other].set == info.id.set
+            && write_slot_prev1_o[other].way == info.id.way) begin
+          refilled = 1'b1;
+        end
+      end
+      freed = info.touch && info.settled.valid && (gone || refilled);
+
       // A way taken over from an empty slot of another key starts from nothing
       if (!same_key(current, info.key)) begin
         current = '0;
@@ -167,6 +183,7 @@ module ptr_slot_write
       end
       write_slot_lane_write_o[lane].record = record;
       write_slot_undo_append_s6_o[lane] = write_slot_lane_write_o[lane].valid && info.touch;
+      order_refill_s6[lane] = info.order && gone && write_slot_lane_write_o[lane].valid;
     end
   end
 
@@ -174,9 +191,11 @@ module ptr_slot_write
     if (!rst_ni) begin
       write_slot_prev1_o <= '0;
       write_prev2_q      <= '0;
+      order_refill_q     <= '0;
     end else begin
       write_slot_prev1_o <= write_slot_now_o;
       write_prev2_q      <= write_slot_prev1_o;
+      order_refill_q     <= order_refill_s6;
     end
   end
 

@@ -113,8 +113,10 @@ module ptr_slot_path_chk
 
   // What the write stage must give for one lane, from the serial record. A
   // quote entry whose slot a report freed after resolve comes ahead of that
-  // report, so its undo row keeps the quote that resolve gave it.
+  // report, so its undo row keeps the quote that resolve gave it, also when
+  // an order of the beat before has created the slot again.
   function automatic logic write_matches(input slot_record_t current, input lane_write_t info,
+                                         input logic refilled,
                                          input logic [NotionalWidth-1:0] notional,
                                          input logic decision, input logic squash,
                                          input slot_write_t write, input slot_undo_entry_t undo);
@@ -125,7 +127,7 @@ module ptr_slot_path_chk
     slot_holding_t holding;
     slot_quote_t   undo_quote;
     expected = keyed(current, info.key);
-    freed = info.touch && info.settled.valid && !current.valid;
+    freed = info.touch && info.settled.valid && (!current.valid || refilled);
     undo_quote = freed ? info.settled.quote : (expected.valid ? expected.quote : no_quote());
     order_write = info.order && decision && !squash;
     holding = order_write ? order_holding(expected.holding, info, notional) : expected.holding;
@@ -156,6 +158,38 @@ module ptr_slot_path_chk
   end
 
   assign unjudged = !valid_s6 || squash_s6;
+
+  // Accepted orders that created their slot again after a report freed it
+  // since resolve, and a later entry's view of them in the cycle after
+  logic     [LaneCount-1:0] refill;
+  logic     [LaneCount-1:0] refill_q;
+  slot_id_t [LaneCount-1:0] refill_id_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refill_q <= '0;
+    end else begin
+      refill_q <= refill;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      refill_id_q[lane] <= info_s6[lane].id;
+    end
+  end
+
+  function automatic logic refilled_at(input slot_id_t id, input logic [LaneCount-1:0] flags,
+                                       input slot_id_t [LaneCount-1:0] ids);
+    logic hit;
+    hit = 1'b0;
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      if (flags[lane] && ids[lane] == id) begin
+        hit = 1'b1;
+      end
+    end
+    return hit;
+  endfunction
 
 `ifdef FORMAL
 
@@ -188,9 +222,12 @@ module ptr_slot_path_chk
       logic         write_ok;
       info = info_s6[lane];
       current = slot_write_over(serial_q, watch, report_pending);
+      refill[lane] = valid_s6 && !squash_s6 && info.order && loop_verdict_s6.entry_write[lane]
+          && info.id == watch && info.settled.valid && !current.valid;
       write_ok = write_matches(
         current,
         info,
+        refilled_at(info.id, refill_q, refill_id_q),
         notional_s6[lane],
         loop_verdict_s6.entry_write[lane],
         squash_s6,
@@ -243,9 +280,12 @@ module ptr_slot_path_chk
       info = info_s6[lane];
       resolve_id = write_info_s4[lane].id;
       current = slot_write_over(serial_q[info.id.set][info.id.way], info.id, report_pending);
+      refill[lane] = valid_s6 && !squash_s6 && info.order && loop_verdict_s6.entry_write[lane]
+          && info.settled.valid && !current.valid;
       write_ok = write_matches(
         current,
         info,
+        refilled_at(info.id, refill_q, refill_id_q),
         notional_s6[lane],
         loop_verdict_s6.entry_write[lane],
         squash_s6,

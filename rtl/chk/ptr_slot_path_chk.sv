@@ -115,11 +115,10 @@ module ptr_slot_path_chk
   // quote entry whose slot a report freed after resolve comes ahead of that
   // report, so its undo row keeps the quote that resolve gave it, also when
   // an order of the beat before has created the slot again.
-  function automatic logic write_matches(input slot_record_t current, input lane_write_t info,
-                                         input logic refilled,
-                                         input logic [NotionalWidth-1:0] notional,
-                                         input logic decision, input logic squash,
-                                         input slot_write_t write, input slot_undo_entry_t undo);
+  function automatic logic write_matches(
+      input slot_record_t current, input lane_write_t info, input logic refilled,
+      input logic [NotionalWidth-1:0] notional, input logic decision, input logic squash,
+      input slot_write_t write, input slot_undo_entry_t undo);
     slot_record_t  expected;
     logic          freed;
     logic          order_write;
@@ -219,15 +218,17 @@ module ptr_slot_path_chk
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
       lane_write_t  info;
       slot_record_t current;
+      logic         refilled;
       logic         write_ok;
       info = info_s6[lane];
       current = slot_write_over(serial_q, watch, report_pending);
+      refilled = refilled_at(info.id, refill_q, refill_id_q);
       refill[lane] = valid_s6 && !squash_s6 && info.order && loop_verdict_s6.entry_write[lane]
           && info.id == watch && info.settled.valid && !current.valid;
       write_ok = write_matches(
         current,
         info,
-        refilled_at(info.id, refill_q, refill_id_q),
+        refilled,
         notional_s6[lane],
         loop_verdict_s6.entry_write[lane],
         squash_s6,
@@ -276,16 +277,18 @@ module ptr_slot_path_chk
       lane_write_t  info;
       slot_id_t     resolve_id;
       slot_record_t current;
+      logic         refilled;
       logic         write_ok;
       info = info_s6[lane];
       resolve_id = write_info_s4[lane].id;
       current = slot_write_over(serial_q[info.id.set][info.id.way], info.id, report_pending);
+      refilled = refilled_at(info.id, refill_q, refill_id_q);
       refill[lane] = valid_s6 && !squash_s6 && info.order && loop_verdict_s6.entry_write[lane]
           && info.settled.valid && !current.valid;
       write_ok = write_matches(
         current,
         info,
-        refilled_at(info.id, refill_q, refill_id_q),
+        refilled,
         notional_s6[lane],
         loop_verdict_s6.entry_write[lane],
         squash_s6,

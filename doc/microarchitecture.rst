@@ -554,15 +554,15 @@ the two cycles before. Such an entry writes as on that slot. It writes its
 quote even when it is rejected, its holding part starts from nothing (which is
 what the report left), and its undo row takes the quote part that resolve
 read. That is the quote the report freed, because a report frees no slot whose
-quote was written after its read. An accepted order of the beat at ``r + 7``
-on the slot creates it again with no quote, as the specification has it for an
-order behind a free, and a quote entry of ``r + 8`` on it is still ahead of
-the report. The write stage therefore marks such an order's write for one
-cycle, and the entry behind it takes the quote part that resolve read for its
-undo row too, not the empty one. For example, when an order cancel at ``r``
+quote was written after its read. For example, when an order cancel at ``r``
 empties a slot with a closed quote and a neutralize-mode entry at ``r + 7`` is
 rejected for its collar, the slot ends with the entry's prices, no quantities
-and the entry's open version, as if the cancel had come second.
+and the entry's open version, as if the cancel had come second. An accepted
+order of the beat at ``r + 7`` on the slot creates it again with no quote, as
+the specification has it for an order behind a free, and a quote entry of
+``r + 8`` on it is still ahead of the report. The write stage therefore marks
+such an order's write for one cycle, and the entry behind it takes the quote
+part that resolve read for its undo row too, not the empty one.
 
 The removed notional needs the quote of the slot as the copy returns it at
 ``r + 10``, because the multiply takes two stages and no write of that cycle

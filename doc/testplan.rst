@@ -317,6 +317,8 @@ restore_created_slot_holdings           slots created by a reject-mode drop and 
                                         abort and given a position meanwhile, one left the open order kept, slot freed by the
                                         with nothing, and an order's slot quoted by a  report that zeroes it, an empty slot's
                                         doomed message while the order is filled       way taken by the next new key of its set
+restore_reject_framing                  a reject-mode mass quote failing NOTIONAL, cut every judged entry taken back, headroom by
+                                        by a long framing error on its last beat       peeks exactly the gross limit
 kill_mid_message_reports                fills, cancels and exchange rejects naming the every row back as it was, positions moved
                                         versions of a message aborted by a pin kill,   by fills only, headroom the limit less
                                         taken at every edge from ``k - 6`` to          the live exposure
@@ -350,6 +352,17 @@ hold_instrument_store            large  eight instrument updates of one bank app
 hold_kill_cancels                       an account kill during one-beat messages and   ready low exactly for the S + 1 cycles
                                         during a message open at the kill              from ``k + 7``, or from ``k + 8`` behind
                                                                                        the aborted message
+return_beside_update                    a reject-mode drop with another account's      the charge back whole behind the update's
+                                        update committed 0 to 20 cycles later          credit, GROSS one past it
+fence_two_accounts                      two reject-mode accounts dropped back to back, FENCE for each account, both passing once
+                                        mass cancels while both are fenced             the fences end
+order_and_quote_limits                  quotes at the long and short limits in both    LONG and SHORT one past the limit,
+                                        modes, orders on an unknown instrument, a read INSTRUMENT, ack and exchange reject, SLVERR
+                                        at 0x7f0
+commit_queue_full                       nine instrument commits during init, one more  SLVERR for the ninth, queue full in STATUS,
+                                        than the update queue holds                    UPDATES_APPLIED of 8
+order_side_byte                         new orders with side bytes 2 and 7 in both     SIDE, no slot touched, the valid order the
+                                        modes, then a valid one on the key             only open quantity
 alternating_accounts_credits            one-beat quotes (two-beat in the small build)  every verdict with the credits of the
                                         of two accounts in turn at full load near the  reports before it, zero stall, headroom by
                                         gross limit, with fills of both accounts'      peeks and at the GROSS edge
@@ -410,6 +423,14 @@ freed_slot_version                      two slots of one account in a 226-entry 
                                         quote, cancelled side by side at three gaps,   them the version
                                         then the acks, fill and cancels of one soak
                                         run replayed at their edges
+counters_in_flight                      every counter read back to back during random  each read at the model's edge or within its
+                                        traffic, then during bursts that move one      bound, over 1,000 judged
+                                        counter
+audit_drops_in_flight                   AUDIT_DROPS and AUDIT_HEAD read back to back   drops for ring room and on a full FIFO,
+                                        while a 256-byte ring fills and empties at     over 1,000 reads judged
+                                        random
+soak                                    the random run described under Soak test, on   every output against the model, exposure by
+                                        the seeds of the test list                     peeks at quiet points
 soak_wide                               the soak with five knobs drawn for every       the same checks as soak
                                         epoch: quote reports to every account,
                                         register writes during messages, overlapping

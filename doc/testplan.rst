@@ -436,6 +436,26 @@ soak_wide                               the soak with five knobs drawn for every
                                         register writes during messages, overlapping
                                         kills, messages open at kills, account updates
                                         behind others
+slot_free_order_fill                    an order fill that empties a slot, with a      the slot by peek against the outcome worked
+                                        quote entry on it at each edge from r + 3 to   out from the specification and against the
+                                        r + 9: fenced, accepted, neutralized, sent     model: freed, kept with the entry's quote,
+                                        whole in reject-message mode, and taken back   or restored to the old quote (to version 0
+                                        after a reject-mode drop, a framing error and  when the entry wrote the freed way again)
+                                        a kill abort
+slot_free_quote_window                  a quote cancel of the last live side with a    the in-flight rule kept from r + 4 to
+                                        fenced, accepted or dropped entry at r + 3 to  r + 8, the slot freed outside it, by peek
+                                        r + 9
+slot_free_way_takeover                  a full set whose emptied key has a fenced,     CAPACITY or a way for the new key, the
+                                        accepted or dropped entry in flight, and a new freed key gone or kept, by peek
+                                        key at r + 10 to r + 13, then again at a quiet
+                                        point
+slot_free_two_reports                   two order cancels two edges apart, the second  the slot freed or kept after the second
+                                        emptying the slot, with an entry at r2 + 2 to  report, by peek
+                                        r2 + 9
+slot_free_two_lanes              large  lanes 1 and 3 of one beat on the emptied slot  both keys by peek, the single undo row of
+                                        and lane 2 on another key, fenced, accepted    the slot restored
+                                        with zero quantities, or dropped, at r + 3 to
+                                        r + 9
 
 ================================ ====== ============================================== ===========================================
 

@@ -1,0 +1,584 @@
+// Slot frees by single-order reports with quote entries in flight
+
+// What becomes of the quote entry on the slot that is in flight when the report comes
+typedef enum int {
+  FlightNone,
+  FlightFenced,
+  FlightAccepted,
+  FlightNeutralized,
+  FlightHeld,
+  FlightDropped,
+  FlightFraming,
+  FlightKilled
+} flight_e;
+
+localparam int unsigned FreeNeutralAccount = 40;
+localparam int unsigned FreeFramingAccount = 41;
+localparam int unsigned FreeKilledAccount = 42;
+localparam int unsigned FreeOtherAccount = 43;
+localparam int unsigned FreeHeldAccount = 45;
+localparam int unsigned FreeAcceptedAccount = 46;
+localparam int unsigned FreeFencedAccount = 47;
+localparam int unsigned FreeInstrumentBase = 100;
+
+// Accepted in-flight entry: 990 x 5 + 1000 x 5
+localparam longint unsigned FlightNotional = 9950;
+
+function automatic int unsigned flight_account(flight_e kind);
+  case (kind)
+    FlightFenced: return FreeFencedAccount;
+    FlightHeld, FlightDropped: return FreeHeldAccount;
+    FlightFraming: return FreeFramingAccount;
+    FlightKilled: return FreeKilledAccount;
+    FlightNone, FlightAccepted: return FreeAcceptedAccount;
+    default: return FreeNeutralAccount;
+  endcase
+endfunction
+
+task automatic slot_free_accounts(ptr_env env);
+  env.cfg_acct(FreeNeutralAccount, 64'd1 << 40, 32'h7fff_ffff, 32'h7fff_ffff, ModeNeutralize);
+  env.cfg_acct(FreeFramingAccount, 64'd1 << 40, 32'h7fff_ffff, 32'h7fff_ffff, ModeNeutralize);
+  env.cfg_acct(FreeKilledAccount, 64'd1 << 40, 32'h7fff_ffff, 32'h7fff_ffff, ModeNeutralize);
+  env.cfg_acct(FreeOtherAccount, 64'd1 << 40, 32'h7fff_ffff, 32'h7fff_ffff, ModeNeutralize);
+  env.cfg_acct(FreeHeldAccount, 64'd1 << 40, 32'h7fff_ffff, 32'h7fff_ffff, ModeReject);
+  env.cfg_acct(FreeAcceptedAccount, 64'd1 << 40, 32'h7fff_ffff, 32'h7fff_ffff, ModeNeutralize);
+  env.cfg_acct(FreeFencedAccount, 64'd1 << 40, 32'h7fff_ffff, 32'h7fff_ffff, ModeReject);
+endtask
+
+task automatic cfg_free_instrument(ptr_env env, int unsigned instrument);
+  env.host.cfg_instr(instrument, 1000, 100, 1, 1000, 64'd1_000_000_000, 3, 1'b0);
+endtask
+
+// Beat of a message that carries its entry j
+function automatic int entry_beat(int j);
+  return (j + 1) / LaneCount;
+endfunction
+
+function automatic bit same_slot(peek_t a, peek_t b);
+  if (a.found != b.found) return 1'b0;
+  if (!a.found) return 1'b1;
+  return a.live_bid == b.live_bid && a.live_ask == b.live_ask && a.position == b.position &&
+      a.version == b.version && a.closed == b.closed && a.notional == b.notional &&
+      a.open_buy == b.open_buy && a.open_sell == b.open_sell &&
+      a.open_notional == b.open_notional;
+endfunction
+
+function automatic string slot_text(peek_t slot);
+  if (!slot.found) return "no slot";
+  return $sformatf(
+      "live %0d/%0d position %0d version 0x%08h closed %0b notional %0d open %0d/%0d",
+      slot.live_bid,
+      slot.live_ask,
+      slot.position,
+      slot.version,
+      slot.closed,
+      slot.notional,
+      slot.open_buy,
+      slot.open_sell
+  );
+endfunction
+
+// The slot as the specification leaves it is compared with the model first, then peeked
+task automatic check_free_outcome(ptr_env env, int unsigned account, int unsigned instrument,
+                                  peek_t want, string what);
+  peek_t modelled = model_slot(env, account, instrument);
+  env.check(same_slot(modelled, want), $sformatf(
+            "%s: the model has %s, the specification %s", what, slot_text(modelled), slot_text(want)
+            ));
+  check_slot(env, account, instrument, want, what);
+endtask
+
+// A slot whose quote is cancelled on both sides, with a position of -2 from an ask fill and an
+// open buy of 2, so that a fill of the whole order leaves it empty
+task automatic emptiable_slot(ptr_env env, int unsigned account, int unsigned instrument,
+                              int unsigned client, output int unsigned version);
+  int unsigned session = account % SessionCount;
+  longint taken;
+  peek_t modelled;
+  peek_t want;
+  ptr_msg msg = env.engine.mass_quote(session, account);
+  msg.add_quote(instrument, 990, 1000, 20, 30);
+  void'(send_expect(env, msg, OutPass));
+  version = version_of(msg, 0);
+  settle(env);
+  report_now(env, quote_report(env, 2, account, instrument, 1, 2, 1000, version), taken);
+  report_now(env, quote_report(env, 3, account, instrument, 0, 0, 990, version), taken);
+  report_now(env, quote_report(env, 3, account, instrument, 1, 0, 1000, version), taken);
+  msg = env.engine.new_order(session, account, client, instrument, 1000, 2, 0);
+  void'(send_expect(env, msg, OutPass));
+  settle(env);
+  modelled = model_slot(env, account, instrument);
+  want = slot_want(1'b1, 0, 0, -2, version, 1'b1, 0, 2, 0, 2000);
+  env.check(same_slot(modelled, want), $sformatf(
+            "set-up of account %0d instrument %0d: the model has %s",
+            account,
+            instrument,
+            slot_text(
+                modelled
+            )
+            ));
+endtask
+
+// The in-flight message of a kind, its entry 0 on the slot, queued behind anything it needs
+// (the reject-mode drop that fences a fenced one), with its expectation
+function automatic ptr_msg flight_msg(ptr_env env, flight_e kind, int unsigned account,
+                                      int unsigned instrument);
+  int unsigned session = account % SessionCount;
+  ptr_msg msg = env.engine.mass_quote(session, account);
+  ptr_expect item;
+  case (kind)
+    FlightFenced: begin
+      ptr_msg doomed = env.engine.mass_quote(session, account);
+      doomed.add_quote(0, 990, 1000, 1, 1);
+      doomed.add_quote(1, 880, 1000, 1, 1);
+      item = send_expect(env, doomed, OutDropped, ReasonEntry);
+      item.entry_reasons = '{0, ReasonCollar};
+      msg.add_quote(instrument, 990, 1000, 5, 5);
+      void'(expect_msg(msg, OutDropped, ReasonFence));
+    end
+    FlightAccepted, FlightHeld: begin
+      msg.add_quote(instrument, 990, 1000, 5, 5);
+      void'(expect_msg(msg, OutPass));
+    end
+    FlightNeutralized: begin
+      msg.add_quote(instrument, 880, 1000, 5, 5);
+      item = expect_msg(msg, OutNeutralized, ReasonNone);
+      item.entry_reasons = '{ReasonCollar};
+    end
+    FlightDropped: begin
+      msg.add_quote(instrument, 990, 1000, 5, 5);
+      msg.add_quote(2, 880, 1000, 1, 1);
+      item = expect_msg(msg, OutDropped, ReasonEntry);
+      item.entry_reasons = '{0, ReasonCollar};
+    end
+    FlightFraming: begin
+      // A tkeep error two beats after the entry's, early enough that the message is dropped whole
+      msg.add_quote(instrument, 990, 1000, 5, 5);
+      add_valid_quotes(msg, 4 * LaneCount - 1);
+      msg.frame = FrameKeep;
+      msg.frame_beat = entry_beat(0) + 2;
+      void'(expect_msg(msg, OutDropped, ReasonLength));
+    end
+    FlightKilled: begin
+      // Long enough to be open when the kill written after its first beat aborts it
+      msg.add_quote(instrument, 990, 1000, 5, 5);
+      add_valid_quotes(msg, 16 * LaneCount - 2);
+      void'(expect_msg(msg, OutAborted, ReasonKill));
+    end
+    default: ;
+  endcase
+  return msg;
+endfunction
+
+// The kill of a killed in-flight message, written once its first beat is in, and its unkill
+task automatic kill_flight(ptr_env env, ptr_msg msg, int unsigned account);
+  env.engine.wait_accepted(msg, 1);
+  env.host.kill(ScopeAccount, 0, account);
+endtask
+
+task automatic unkill_flight(ptr_env env, int unsigned account);
+  env.engine.wait_idle();
+  env.cycles(40);
+  env.host.unkill(ScopeAccount, 0, account);
+  env.cycles(8);
+endtask
+
+// The slot after an order fill at r that empties it, with the kind's entry on it at r + offset.
+// The report is applied between the beats of r + 8 and r + 9. A fenced entry writes nothing,
+// so the slot is freed. Any other entry up to r + 8 wrote the slot first, so the report leaves
+// it in place, and a take-back brings the old closed quote back. At r + 9 the report frees the
+// slot first. A neutralized entry of a key with no slot changes nothing, any other writes the way
+// again, and a take-back leaves the empty quote of a slot the message created.
+function automatic peek_t fill_outcome(flight_e kind, int offset, int unsigned old_version,
+                                       int unsigned entry_version);
+  case (kind)
+    FlightFenced, FlightNone: return slot_want(1'b0, 0, 0, 0, 0, 1'b0, 0);
+    FlightAccepted, FlightHeld:
+    return slot_want(1'b1, 5, 5, 0, entry_version, 1'b0, FlightNotional);
+    FlightNeutralized: begin
+      if (offset <= 8) return slot_want(1'b1, 0, 0, 0, entry_version, 1'b0, 0);
+      return slot_want(1'b0, 0, 0, 0, 0, 1'b0, 0);
+    end
+    default: return slot_want(1'b1, 0, 0, 0, (offset <= 8) ? old_version : 0, 1'b1, 0);
+  endcase
+endfunction
+
+task automatic order_fill_case(ptr_env env, flight_e kind, int unsigned instrument, int offset);
+  int unsigned account = flight_account(kind);
+  int unsigned client = fresh_client();
+  int msg_offset = offset - entry_beat(0);
+  int unsigned version;
+  string what = $sformatf("order fill, %s entry at r + %0d", kind.name(), offset);
+  ptr_msg msg;
+  $display("case: %s", what);
+  emptiable_slot(env, account, instrument, client, version);
+  msg = flight_msg(env, kind, account, instrument);
+  launch_at_offset(env, order_report(env, 2, account, client, instrument, 0, 2, 1000), msg,
+                   msg_offset);
+  if (kind == FlightKilled) kill_flight(env, msg, account);
+  check_offset(env, msg, msg_offset);
+  if (kind == FlightKilled) unkill_flight(env, account);
+  settle(env);
+  check_free_outcome(env, account, instrument, fill_outcome(
+                     kind, offset, version, version_of(msg, 0)), what);
+  finish_checks(env);
+endtask
+
+// An order fill that empties a slot, with a quote entry of the account on it at every edge from
+// r + 3 to r + 9, fenced, accepted, neutralized, sent whole in reject-message mode, and taken
+// back after a reject-mode drop, a framing error and a kill abort
+task automatic test_slot_free_order_fill(ptr_env env);
+  flight_e kinds[7] = '{
+      FlightFenced,
+      FlightAccepted,
+      FlightNeutralized,
+      FlightHeld,
+      FlightDropped,
+      FlightFraming,
+      FlightKilled
+  };
+  int unsigned instrument = FreeInstrumentBase;
+  env.bring_up();
+  slot_free_accounts(env);
+  for (int i = 0; i < 7 * 7; i++) cfg_free_instrument(env, FreeInstrumentBase + i);
+  env.cycles(16);
+  foreach (kinds[k]) begin
+    for (int offset = 3; offset <= 9; offset++)
+    order_fill_case(env, kinds[k], instrument++, offset);
+  end
+  finish_checks(env);
+  env.check_exposure();
+endtask
+
+// A quote cancel of the last live side at r, with the kind's entry on the slot at r + offset.
+// The cancel of the bid before it has closed the version. From r + 4 to r + 8 the in-flight rule
+// leaves the report only the position, so the ask stays live and the slot in place. At r + 3
+// and r + 9 the report acts: a fenced entry leaves the slot freed, an accepted entry written
+// before it makes the report's version stale, and one at r + 9 writes the freed way again. A
+// drop's take-back brings the quote back as it stood before the message.
+function automatic peek_t quote_cancel_outcome(flight_e kind, int offset, int unsigned version,
+                                               int unsigned entry_version);
+  bit in_window = offset >= 4 && offset <= 8;
+  case (kind)
+    FlightFenced: begin
+      if (in_window) return slot_want(1'b1, 0, 30, 0, version, 1'b1, 30_000);
+      return slot_want(1'b0, 0, 0, 0, 0, 1'b0, 0);
+    end
+    FlightAccepted: return slot_want(1'b1, 5, 5, 0, entry_version, 1'b0, FlightNotional);
+    default: begin
+      if (offset <= 8) return slot_want(1'b1, 0, 30, 0, version, 1'b1, 30_000);
+      return slot_want(1'b1, 0, 0, 0, 0, 1'b1, 0);
+    end
+  endcase
+endfunction
+
+task automatic quote_cancel_case(ptr_env env, flight_e kind, int unsigned instrument, int offset);
+  int unsigned account = flight_account(kind);
+  int unsigned session = account % SessionCount;
+  int msg_offset = offset - entry_beat(0);
+  int unsigned version;
+  longint taken;
+  string what = $sformatf("quote cancel, %s entry at r + %0d", kind.name(), offset);
+  ptr_msg msg;
+  $display("case: %s", what);
+  msg = env.engine.mass_quote(session, account);
+  msg.add_quote(instrument, 990, 1000, 20, 30);
+  void'(send_expect(env, msg, OutPass));
+  version = version_of(msg, 0);
+  settle(env);
+  report_now(env, quote_report(env, 3, account, instrument, 0, 0, 990, version), taken);
+  settle(env);
+  msg = flight_msg(env, kind, account, instrument);
+  launch_at_offset(env, quote_report(env, 3, account, instrument, 1, 0, 1000, version), msg,
+                   msg_offset);
+  check_offset(env, msg, msg_offset);
+  settle(env);
+  check_free_outcome(env, account, instrument, quote_cancel_outcome(
+                     kind, offset, version, version_of(msg, 0)), what);
+  finish_checks(env);
+endtask
+
+// A quote report in the same window keeps the in-flight rule, which the specification gives for
+// quote reports only
+task automatic test_slot_free_quote_window(ptr_env env);
+  flight_e kinds[3] = '{FlightFenced, FlightAccepted, FlightDropped};
+  int unsigned instrument = FreeInstrumentBase;
+  env.bring_up();
+  slot_free_accounts(env);
+  for (int i = 0; i < 3 * 7; i++) cfg_free_instrument(env, FreeInstrumentBase + i);
+  env.cycles(16);
+  foreach (kinds[k]) begin
+    for (int offset = 3; offset <= 9; offset++) begin
+      quote_cancel_case(env, kinds[k], instrument++, offset);
+    end
+  end
+  finish_checks(env);
+  env.check_exposure();
+endtask
+
+// The freed way and a new key
+
+localparam int unsigned TakeoverSetBase = 1000;
+
+// Whether a new key's entry at r + arrival takes a way of the full set, from "Free slots" and
+// the freed way's reuse edge: only a slot that the report freed gives room, from r + 11, and
+// not while the in-flight entry's touch at r + offset is among the four beats before
+function automatic bit takeover_passes(flight_e kind, int offset, int arrival);
+  if (arrival < 11) return 1'b0;
+  case (kind)
+    FlightNone: return 1'b1;
+    FlightFenced: return arrival >= offset + 5;
+    default: return 1'b0;
+  endcase
+endfunction
+
+// Beats of the in-flight message of a kind
+function automatic int flight_beats(flight_e kind);
+  int entries = (kind == FlightDropped) ? 2 : 1;
+  return (entries + LaneCount) / LaneCount;
+endfunction
+
+// A full set: the emptiable slot X and three live quotes of other accounts. An order fill of X
+// at r, the kind's entry of X at r + offset, and a new key Y's entry at r + arrival. Once all is
+// quiet Y tries again, and takes the way when X is gone or empty.
+task automatic takeover_case(ptr_env env, flight_e kind, int offset, int arrival,
+                             int unsigned set_index);
+  int unsigned x_account = flight_account(kind);
+  int unsigned others[3] = '{FreeNeutralAccount, FreeFramingAccount, FreeKilledAccount};
+  int unsigned y_account = FreeOtherAccount;
+  int unsigned x_instrument = instrument_in_set(x_account, set_index);
+  int unsigned y_instrument = instrument_in_set(y_account, set_index);
+  int unsigned y_session = y_account % SessionCount;
+  int unsigned client = fresh_client();
+  int shift = entry_beat(0);
+  int unsigned version;
+  bit y_passes = takeover_passes(kind, offset, arrival);
+  bit x_empty;
+  longint r;
+  string what = $sformatf(
+      "new key at r + %0d, %s entry of the freed key at r + %0d", arrival, kind.name(), offset
+  );
+  ptr_msg x_msg;
+  ptr_msg y_msg;
+  ptr_expect item;
+  $display("case: %s", what);
+  cfg_free_instrument(env, x_instrument);
+  cfg_free_instrument(env, y_instrument);
+  foreach (others[k]) cfg_free_instrument(env, instrument_in_set(others[k], set_index));
+  env.cycles(16);
+  emptiable_slot(env, x_account, x_instrument, client, version);
+  foreach (others[k]) begin
+    ptr_msg msg = env.engine.mass_quote(others[k] % SessionCount, others[k]);
+    msg.add_quote(instrument_in_set(others[k], set_index), 990, 1000, 1, 1);
+    void'(send_expect(env, msg, OutPass));
+  end
+  settle(env);
+
+  // Y's first beat follows X's entry beat, which ends X's message, by a gap of its own
+  y_msg = env.engine.mass_quote(y_session, y_account);
+  y_msg.add_quote(y_instrument, 990, 1000, 1, 1);
+  if (kind == FlightNone) begin
+    launch_at_offset(env, order_report(env, 2, x_account, client, x_instrument, 0, 2, 1000), y_msg,
+                     arrival - shift);
+  end else begin
+    x_msg = flight_msg(env, kind, x_account, x_instrument);
+    launch_at_offset(env, order_report(env, 2, x_account, client, x_instrument, 0, 2, 1000), x_msg,
+                     offset - shift);
+    y_msg.gap_before = arrival - offset - x_msg.beat_count();
+    y_msg.gap_inside = 0;
+    env.engine.send(y_msg, 1);
+  end
+  item = expect_msg(y_msg, y_passes ? OutPass : OutNeutralized, y_passes ? -1 : int'(ReasonNone));
+  item.entry_reasons.push_back(y_passes ? 0 : ReasonCapacity);
+  env.engine.wait_accepted(y_msg, y_msg.beat_count());
+  r = env.exchange.taken_edges[$];
+  env.check(y_msg.last_edge == r + arrival, $sformatf(
+            "%s: new key's entry at r + %0d", what, y_msg.last_edge - r));
+  if (kind != FlightNone)
+    env.check(x_msg.first_edge + shift == r + offset, $sformatf(
+              "%s: in-flight entry at r + %0d", what, x_msg.first_edge + shift - r));
+  settle(env);
+  finish_checks(env);
+  env.check(env.model.slots.exists(longint'({16'(y_account), 32'(y_instrument)})) == y_passes,
+            $sformatf("%s: the model %s the new key", what, y_passes ? "refuses" : "places"));
+  check_slot(env, y_account, y_instrument, model_slot(env, y_account, y_instrument), what);
+  check_slot(env, x_account, x_instrument, model_slot(env, x_account, x_instrument), what);
+
+  // At a quiet point Y finds room when X is gone or holds nothing
+  if (!y_passes) begin
+    x_empty = kind != FlightAccepted;
+    y_msg   = env.engine.mass_quote(y_session, y_account);
+    y_msg.add_quote(y_instrument, 990, 1000, 1, 1);
+    env.engine.send(y_msg);
+    item = expect_msg(y_msg, x_empty ? OutPass : OutNeutralized, x_empty ? -1 : int'(ReasonNone));
+    item.entry_reasons.push_back(x_empty ? 0 : ReasonCapacity);
+    settle(env);
+    finish_checks(env);
+    env.check(!x_empty || !env.model.slots.exists(longint'({16'(x_account), 32'(x_instrument)})),
+              $sformatf("%s: the model keeps the empty key beside the new one", what));
+    check_slot(env, y_account, y_instrument, model_slot(env, y_account, y_instrument), {
+               what, ", again at a quiet point"});
+    check_slot(env, x_account, x_instrument, model_slot(env, x_account, x_instrument), {
+               what, ", again at a quiet point"});
+  end
+endtask
+
+// The way a single-order report freed, taken by a new key from r + 10 to r + 13 while an entry
+// of the freed key is in flight, each case in a set of its own
+task automatic test_slot_free_way_takeover(ptr_env env);
+  int unsigned set_index = TakeoverSetBase;
+  int offsets[3] = '{4, 7, 8};
+  env.bring_up();
+  slot_free_accounts(env);
+  env.cycles(16);
+  for (int arrival = 10; arrival <= 12; arrival++) begin
+    takeover_case(env, FlightNone, 0, arrival, set_index++);
+  end
+  foreach (offsets[i]) begin
+    for (int arrival = 10; arrival <= 13; arrival++) begin
+      takeover_case(env, FlightFenced, offsets[i], arrival, set_index++);
+    end
+  end
+  for (int offset = 8; offset <= 9; offset++) begin
+    for (int arrival = 10; arrival <= 12; arrival++) begin
+      // The new key's message can start only after the in-flight one has ended
+      if (arrival - entry_beat(0) <= offset + flight_beats(FlightDropped) - 1 - entry_beat(0))
+        continue;
+      takeover_case(env, FlightDropped, offset, arrival, set_index++);
+      takeover_case(env, FlightAccepted, offset, arrival, set_index++);
+    end
+  end
+  env.check_exposure();
+endtask
+
+// Two reports in a row: an order cancel at r1 leaves an open sell, and a second order cancel at
+// r2 = r1 + 2 empties the slot, with the kind's entry at r2 + offset
+task automatic two_reports_case(ptr_env env, flight_e kind, int unsigned instrument, int offset);
+  int unsigned account = flight_account(kind);
+  int unsigned session = account % SessionCount;
+  int unsigned buy_client = fresh_client();
+  int unsigned sell_client = fresh_client();
+  int unsigned version;
+  longint first;
+  longint second;
+  string what = $sformatf("two order cancels, %s entry at r2 + %0d", kind.name(), offset);
+  ptr_msg msg;
+  $display("case: %s", what);
+  msg = env.engine.mass_quote(session, account);
+  msg.add_quote(instrument, 990, 1000, 20, 30);
+  void'(send_expect(env, msg, OutPass));
+  version = version_of(msg, 0);
+  void'(send_expect(
+      env, env.engine.new_order(session, account, buy_client, instrument, 1000, 2, 0), OutPass
+  ));
+  void'(send_expect(
+      env, env.engine.new_order(session, account, sell_client, instrument, 1000, 3, 1), OutPass
+  ));
+  settle(env);
+  report_now(env, quote_report(env, 3, account, instrument, 0, 0, 990, version), first);
+  report_now(env, quote_report(env, 3, account, instrument, 1, 0, 1000, version), first);
+  settle(env);
+
+  msg = flight_msg(env, kind, account, instrument);
+  launch_at_offset(env, order_report(env, 3, account, buy_client, instrument, 0, 0, 1000), msg,
+                   offset + 2 - entry_beat(0));
+  env.exchange.push(order_report(env, 3, account, sell_client, instrument, 1, 0, 1000));
+  env.engine.wait_accepted(msg, 1);
+  while (!env.exchange.idle()) @(posedge env.ctrl.clk);
+  env.cycles(2);
+  first  = env.exchange.taken_edges[$-1];
+  second = env.exchange.taken_edges[$];
+  env.check(second - first == 2, $sformatf("%s: reports at %0d and %0d", what, first, second));
+  env.check(msg.first_edge + entry_beat(0) - second == offset, $sformatf(
+            "%s: entry at r2 + %0d", what, msg.first_edge + entry_beat(0) - second));
+  settle(env);
+  check_free_outcome(env, account, instrument, fill_outcome(
+                     kind, offset, version, version_of(msg, 0)), what);
+  finish_checks(env);
+endtask
+
+task automatic test_slot_free_two_reports(ptr_env env);
+  flight_e kinds[3] = '{FlightFenced, FlightAccepted, FlightDropped};
+  int unsigned instrument = FreeInstrumentBase;
+  env.bring_up();
+  slot_free_accounts(env);
+  for (int i = 0; i < 3 * 8; i++) cfg_free_instrument(env, FreeInstrumentBase + i);
+  env.cycles(16);
+  foreach (kinds[k]) begin
+    for (int offset = 2; offset <= 9; offset++)
+    two_reports_case(env, kinds[k], instrument++, offset);
+  end
+  env.check_exposure();
+endtask
+
+// Two lanes of one beat on the slot (large build). Lanes 1 and 3 carry X and lane 2 another key
+// of the account. The beat writes X once, in lane 3, and its undo row holds X once.
+typedef enum int {
+  LanesFenced,
+  LanesZeroed,
+  LanesDropped
+} lanes_e;
+
+task automatic two_lanes_case(ptr_env env, lanes_e kind, int unsigned instrument,
+                              int unsigned other, int offset);
+  int unsigned account = (kind == LanesZeroed) ? FreeNeutralAccount :
+      (kind == LanesFenced) ? FreeFencedAccount : FreeHeldAccount;
+  int unsigned session = account % SessionCount;
+  int unsigned client = fresh_client();
+  int unsigned version;
+  string what = $sformatf("order fill, lanes 1 and 3 %s at r + %0d", kind.name(), offset);
+  peek_t want;
+  ptr_msg msg;
+  ptr_expect item;
+  $display("case: %s", what);
+  emptiable_slot(env, account, instrument, client, version);
+  msg = env.engine.mass_quote(session, account);
+  if (kind == LanesFenced) begin
+    ptr_msg doomed = env.engine.mass_quote(session, account);
+    doomed.add_quote(0, 990, 1000, 1, 1);
+    doomed.add_quote(1, 880, 1000, 1, 1);
+    item = send_expect(env, doomed, OutDropped, ReasonEntry);
+    item.entry_reasons = '{0, ReasonCollar};
+  end
+  msg.add_quote(instrument, 990, 1000, 5, 5);
+  msg.add_quote(other, 990, 1000, 1, 1);
+  // The second entry on X takes both sides to zero, so X ends with no quantity but open
+  msg.add_quote(instrument, 990, 1000, 0, 0);
+  if (kind == LanesDropped) msg.add_quote(2, 880, 1000, 1, 1);
+  case (kind)
+    LanesFenced: void'(expect_msg(msg, OutDropped, ReasonFence));
+    LanesZeroed: void'(expect_msg(msg, OutPass));
+    default: begin
+      item = expect_msg(msg, OutDropped, ReasonEntry);
+      item.entry_reasons = '{0, 0, 0, ReasonCollar};
+    end
+  endcase
+  launch_at_offset(env, order_report(env, 2, account, client, instrument, 0, 2, 1000), msg, offset);
+  check_offset(env, msg, offset);
+  settle(env);
+  case (kind)
+    LanesFenced: want = slot_want(1'b0, 0, 0, 0, 0, 1'b0, 0);
+    LanesZeroed: want = slot_want(1'b1, 0, 0, 0, version_of(msg, 2), 1'b0, 0);
+    default: want = slot_want(1'b1, 0, 0, 0, (offset <= 8) ? version : 0, 1'b1, 0);
+  endcase
+  check_free_outcome(env, account, instrument, want, what);
+  check_slot(env, account, other, model_slot(env, account, other), {what, ", the other key"});
+  finish_checks(env);
+endtask
+
+task automatic test_slot_free_two_lanes(ptr_env env);
+  lanes_e kinds[3] = '{LanesFenced, LanesZeroed, LanesDropped};
+  int unsigned instrument = FreeInstrumentBase;
+  need_build(1'b1);
+  env.bring_up();
+  slot_free_accounts(env);
+  for (int i = 0; i < 3 * 7 * 2; i++) cfg_free_instrument(env, FreeInstrumentBase + i);
+  env.cycles(16);
+  foreach (kinds[k]) begin
+    for (int offset = 3; offset <= 9; offset++) begin
+      two_lanes_case(env, kinds[k], instrument, instrument + 1, offset);
+      instrument += 2;
+    end
+  end
+  env.check_exposure();
+endtask

@@ -456,6 +456,10 @@ slot_free_two_lanes              large  lanes 1 and 3 of one beat on the emptied
                                         and lane 2 on another key, fenced, accepted    the slot restored
                                         with zero quantities, or dropped, at r + 3 to
                                         r + 9
+slot_free_new_order                     an order fill that empties a slot, with a new  the slot kept with its old quote up to
+                                        order of the account on it at r + 4 to r + 9,  r + 6, created again with no quote from
+                                        accepted in either mode or rejected for its    r + 7, freed under a rejected order, by
+                                        quantity                                       peek
 
 ================================ ====== ============================================== ===========================================
 

@@ -1744,6 +1744,7 @@ package ptr_tests_pkg;
   `PTR_TEST(slot_free_way_takeover)
   `PTR_TEST(slot_free_two_reports)
   `PTR_TEST(slot_free_two_lanes)
+  `PTR_TEST(slot_free_new_order)
 
   `undef PTR_TEST
 

@@ -582,3 +582,58 @@ task automatic test_slot_free_two_lanes(ptr_env env);
   end
   env.check_exposure();
 endtask
+
+// A new order on the emptied slot
+typedef enum int {
+  OrderAccepted,
+  OrderHeld,
+  OrderRejected
+} order_flight_e;
+
+// An order fill at r empties the slot, and a new buy of 3 of the account on it has its order
+// entry at r + offset. Up to r + 6 the order adds its quantity before the report, so the slot
+// stays with its old quote. From r + 7 the report frees the slot and the order creates it again,
+// holding no quote. A rejected order changes nothing, so the slot is freed.
+task automatic new_order_case(ptr_env env, order_flight_e kind, int unsigned instrument,
+                              int offset);
+  int unsigned account = (kind == OrderHeld) ? FreeHeldAccount : FreeAcceptedAccount;
+  int unsigned session = account % SessionCount;
+  int unsigned client = fresh_client();
+  int unsigned quantity = (kind == OrderRejected) ? 1500 : 3;
+  int msg_offset = offset - entry_beat(0);
+  int unsigned version;
+  string what = $sformatf("order fill, %s new order at r + %0d", kind.name(), offset);
+  peek_t want;
+  ptr_msg msg;
+  ptr_expect item;
+  $display("case: %s", what);
+  emptiable_slot(env, account, instrument, client, version);
+  msg = env.engine.new_order(session, account, fresh_client(), instrument, 1000, quantity, 0);
+  if (kind == OrderRejected) begin
+    item = expect_msg(msg, OutDropped, ReasonNone);
+    item.entry_reasons = '{ReasonQuantity};
+  end else begin
+    void'(expect_msg(msg, OutPass));
+  end
+  launch_at_offset(env, order_report(env, 2, account, client, instrument, 0, 2, 1000), msg,
+                   msg_offset);
+  check_offset(env, msg, msg_offset);
+  settle(env);
+  if (kind == OrderRejected) want = slot_want(1'b0, 0, 0, 0, 0, 1'b0, 0);
+  else want = slot_want(1'b1, 0, 0, 0, (offset <= 6) ? version : 0, 1'b1, 0, 3, 0, 3000);
+  check_free_outcome(env, account, instrument, want, what);
+  finish_checks(env);
+endtask
+
+task automatic test_slot_free_new_order(ptr_env env);
+  order_flight_e kinds[3] = '{OrderAccepted, OrderHeld, OrderRejected};
+  int unsigned instrument = FreeInstrumentBase;
+  env.bring_up();
+  slot_free_accounts(env);
+  for (int i = 0; i < 3 * 6; i++) cfg_free_instrument(env, FreeInstrumentBase + i);
+  env.cycles(16);
+  foreach (kinds[k]) begin
+    for (int offset = 4; offset <= 9; offset++) new_order_case(env, kinds[k], instrument++, offset);
+  end
+  env.check_exposure();
+endtask

@@ -460,6 +460,10 @@ slot_free_new_order                     an order fill that empties a slot, with 
                                         order of the account on it at r + 4 to r + 9,  r + 6, created again with no quote from
                                         accepted in either mode or rejected for its    r + 7, freed under a rejected order, by
                                         quantity                                       peek
+slot_free_order_then_quote              an order fill that empties a slot, a new order the order's open quantity kept, the quote a
+                                        on it at r + 6 to r + 8 and a quote entry      take-back restores (the old one when the
+                                        right behind it, accepted, neutralized or      quote came before the report, none when the
+                                        dropped                                        report freed the slot), by peek
 
 ================================ ====== ============================================== ===========================================
 

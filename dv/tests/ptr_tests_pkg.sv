@@ -1745,6 +1745,7 @@ package ptr_tests_pkg;
   `PTR_TEST(slot_free_two_reports)
   `PTR_TEST(slot_free_two_lanes)
   `PTR_TEST(slot_free_new_order)
+  `PTR_TEST(slot_free_order_then_quote)
 
   `undef PTR_TEST
 

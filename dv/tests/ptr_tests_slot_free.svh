@@ -637,3 +637,77 @@ task automatic test_slot_free_new_order(ptr_env env);
   end
   env.check_exposure();
 endtask
+
+// An order fill at r empties the slot, a new buy of 3 on it has its entry at r + order_offset,
+// and a quote entry of the kind follows in the next message at r + quote_offset. A quote written
+// up to r + 8 comes before the report, which then leaves the slot in place, and a take-back
+// brings the old quote back. Otherwise an order from r + 7 makes the report free the slot and
+// create it again with no quote, which is what a later take-back restores.
+task automatic order_then_quote_case(ptr_env env, flight_e kind, int unsigned instrument,
+                                     int order_offset, int quote_offset);
+  int unsigned account = flight_account(kind);
+  int unsigned session = account % SessionCount;
+  int unsigned client = fresh_client();
+  int unsigned version;
+  bit freed = order_offset >= 7 && quote_offset >= 9;
+  longint r;
+  string what = $sformatf(
+      "order fill, new order at r + %0d, %s entry at r + %0d",
+      order_offset,
+      kind.name(),
+      quote_offset
+  );
+  peek_t want;
+  ptr_msg order;
+  ptr_msg msg;
+  $display("case: %s", what);
+  emptiable_slot(env, account, instrument, client, version);
+  order = env.engine.new_order(session, account, fresh_client(), instrument, 1000, 3, 0);
+  void'(expect_msg(order, OutPass));
+  msg = flight_msg(env, kind, account, instrument);
+  launch_at_offset(env, order_report(env, 2, account, client, instrument, 0, 2, 1000), order,
+                   order_offset - entry_beat(0));
+  msg.gap_before = quote_offset - order_offset - entry_beat(0) - 1;
+  msg.gap_inside = 0;
+  env.engine.send(msg, 1);
+  env.engine.wait_accepted(msg, 1);
+  while (!env.exchange.idle()) @(posedge env.ctrl.clk);
+  r = env.exchange.taken_edges[$];
+  env.check(order.last_edge - r == order_offset && msg.first_edge + entry_beat(0
+            ) - r == quote_offset, $sformatf(
+            "%s: order at r + %0d, quote at r + %0d",
+            what,
+            order.last_edge - r,
+            msg.first_edge + entry_beat(
+                0
+            ) - r
+            ));
+  settle(env);
+  case (kind)
+    FlightAccepted: want = slot_want(1'b1, 5, 5, 0, version_of(msg, 0), 1'b0, FlightNotional);
+    FlightNeutralized: want = slot_want(1'b1, 0, 0, 0, version_of(msg, 0), 1'b0, 0);
+    default: want = slot_want(1'b1, 0, 0, 0, freed ? 0 : version, 1'b1, 0);
+  endcase
+  want.open_buy = 3;
+  want.open_notional = 3000;
+  check_free_outcome(env, account, instrument, want, what);
+  finish_checks(env);
+endtask
+
+task automatic test_slot_free_order_then_quote(ptr_env env);
+  flight_e kinds[3] = '{FlightAccepted, FlightNeutralized, FlightDropped};
+  int unsigned instrument = FreeInstrumentBase;
+  env.bring_up();
+  slot_free_accounts(env);
+  for (int i = 0; i < 3 * 3 * 2; i++) cfg_free_instrument(env, FreeInstrumentBase + i);
+  env.cycles(16);
+  foreach (kinds[k]) begin
+    for (int order_offset = 6; order_offset <= 8; order_offset++) begin
+      for (int gap = 0; gap <= 1; gap++) begin
+        order_then_quote_case(env, kinds[k], instrument++, order_offset,
+                              order_offset + 1 + entry_beat(0) + gap);
+      end
+    end
+  end
+  env.check_exposure();
+endtask

@@ -459,10 +459,22 @@ virtual class ptr_model_state;
     return touch_prior[index] >= t - 4 && touch_prior[index] <= t - 1;
   endfunction
 
+  // A key whose slot a report freed still finds its way taken until the way's reuse edge, so an
+  // entry of it there touches that way even when it writes nothing (a fenced entry at r + 9)
+  function int freed_way_of(longint key, longint t);
+    foreach (freed_ways[i]) begin
+      if (freed_ways[i].key == key && freed_ways[i].reuse_edge > t) begin
+        return way_index(key, freed_ways[i].way);
+      end
+    end
+    return -1;
+  endfunction
+
   function void touch_way(longint key, longint t, int lane);
     int index;
-    if (!slot_way.exists(key)) return;
-    index = way_index(key, slot_way[key]);
+    if (slot_way.exists(key)) index = way_index(key, slot_way[key]);
+    else index = freed_way_of(key, t);
+    if (index < 0) return;
     if (!touch_edge.exists(index)) begin
       touch_edge[index] = t;
       touch_lanes[index] = 0;

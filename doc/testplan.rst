@@ -464,6 +464,11 @@ slot_free_order_then_quote              an order fill that empties a slot, a new
                                         on it at r + 6 to r + 8 and a quote entry      take-back restores (the old one when the
                                         right behind it, accepted, neutralized or      quote came before the report, none when the
                                         dropped                                        report freed the slot), by peek
+slot_free_fenced_after_free             a full set whose key an order fill empties at  CAPACITY for the new key, because the entry
+                                        r, a fenced entry of that key at r + 9 or      of the freed key holds the way for four
+                                        r + 10 or an accepted one at r + 9, and a new  beats, then the way taken at a quiet point
+                                        key at r + 11 to r + 13                        unless the freed key was quoted again, by
+                                                                                       peek
 
 ================================ ====== ============================================== ===========================================
 

@@ -1746,6 +1746,7 @@ package ptr_tests_pkg;
   `PTR_TEST(slot_free_two_lanes)
   `PTR_TEST(slot_free_new_order)
   `PTR_TEST(slot_free_order_then_quote)
+  `PTR_TEST(slot_free_fenced_after_free)
 
   `undef PTR_TEST
 

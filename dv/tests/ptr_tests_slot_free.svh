@@ -451,6 +451,29 @@ task automatic test_slot_free_way_takeover(ptr_env env);
   env.check_exposure();
 endtask
 
+// The freed key's entry comes after the free, at r + 9 or r + 10, and the new key at r + 11 to
+// r + 13. A fenced entry writes nothing, but it still touches the way, which that beat finds
+// taken by the freed key, so the new key is refused until four beats have passed. An accepted
+// entry at r + 9 takes the way back and the set stays full.
+task automatic test_slot_free_fenced_after_free(ptr_env env);
+  int unsigned set_index = TakeoverSetBase;
+  env.bring_up();
+  slot_free_accounts(env);
+  env.cycles(16);
+  for (int offset = 9; offset <= 10; offset++) begin
+    for (int arrival = 11; arrival <= 13; arrival++) begin
+      // The new key's message starts after the in-flight one ends
+      if (arrival - offset < flight_beats(FlightFenced)) continue;
+      takeover_case(env, FlightFenced, offset, arrival, set_index++);
+    end
+  end
+  for (int arrival = 11; arrival <= 13; arrival++) begin
+    if (arrival - 9 < flight_beats(FlightAccepted)) continue;
+    takeover_case(env, FlightAccepted, 9, arrival, set_index++);
+  end
+  env.check_exposure();
+endtask
+
 // Two reports in a row: an order cancel at r1 leaves an open sell, and a second order cancel at
 // r2 = r1 + 2 empties the slot, with the kind's entry at r2 + offset
 task automatic two_reports_case(ptr_env env, flight_e kind, int unsigned instrument, int offset);

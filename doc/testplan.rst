@@ -317,6 +317,8 @@ restore_created_slot_holdings           slots created by a reject-mode drop and 
                                         abort and given a position meanwhile, one left the open order kept, slot freed by the
                                         with nothing, and an order's slot quoted by a  report that zeroes it, an empty slot's
                                         doomed message while the order is filled       way taken by the next new key of its set
+restore_reject_framing                  a reject-mode mass quote failing NOTIONAL, cut every judged entry taken back, headroom by
+                                        by a long framing error on its last beat       peeks exactly the gross limit
 kill_mid_message_reports                fills, cancels and exchange rejects naming the every row back as it was, positions moved
                                         versions of a message aborted by a pin kill,   by fills only, headroom the limit less
                                         taken at every edge from ``k - 6`` to          the live exposure
@@ -350,6 +352,17 @@ hold_instrument_store            large  eight instrument updates of one bank app
 hold_kill_cancels                       an account kill during one-beat messages and   ready low exactly for the S + 1 cycles
                                         during a message open at the kill              from ``k + 7``, or from ``k + 8`` behind
                                                                                        the aborted message
+return_beside_update                    a reject-mode drop with another account's      the charge back whole behind the update's
+                                        update committed 0 to 20 cycles later          credit, GROSS one past it
+fence_two_accounts                      two reject-mode accounts dropped back to back, FENCE for each account, both passing once
+                                        mass cancels while both are fenced             the fences end
+order_and_quote_limits                  quotes at the long and short limits in both    LONG and SHORT one past the limit,
+                                        modes, orders on an unknown instrument, a read INSTRUMENT, ack and exchange reject, SLVERR
+                                        at 0x7f0
+commit_queue_full                       nine instrument commits during init, one more  SLVERR for the ninth, queue full in STATUS,
+                                        than the update queue holds                    UPDATES_APPLIED of 8
+order_side_byte                         new orders with side bytes 2 and 7 in both     SIDE, no slot touched, the valid order the
+                                        modes, then a valid one on the key             only open quantity
 alternating_accounts_credits            one-beat quotes (two-beat in the small build)  every verdict with the credits of the
                                         of two accounts in turn at full load near the  reports before it, zero stall, headroom by
                                         gross limit, with fills of both accounts'      peeks and at the GROSS edge
@@ -415,11 +428,52 @@ order_cancel_in_flight                  a single-order cancel that empties a slo
                                         slot at r + 4 to r + 8 is fenced, or at r + 7  fenced entry and the old quote back after
                                         or r + 8 is rejected in neutralize mode,       the take-back
                                         accepted or taken back
+counters_in_flight                      every counter read back to back during random  each read at the model's edge or within its
+                                        traffic, then during bursts that move one      bound, over 1,000 judged
+                                        counter
+audit_drops_in_flight                   AUDIT_DROPS and AUDIT_HEAD read back to back   drops for ring room and on a full FIFO,
+                                        while a 256-byte ring fills and empties at     over 1,000 reads judged
+                                        random
+soak                                    the random run described under Soak test, on   every output against the model, exposure by
+                                        the seeds of the test list                     peeks at quiet points
 soak_wide                               the soak with five knobs drawn for every       the same checks as soak
                                         epoch: quote reports to every account,
                                         register writes during messages, overlapping
                                         kills, messages open at kills, account updates
                                         behind others
+slot_free_order_fill                    an order fill that empties a slot, with a      the slot by peek against the outcome worked
+                                        quote entry on it at each edge from r + 3 to   out from the specification and against the
+                                        r + 9: fenced, accepted, neutralized, sent     model: freed, kept with the entry's quote,
+                                        whole in reject-message mode, and taken back   or restored to the old quote (to version 0
+                                        after a reject-mode drop, a framing error and  when the entry wrote the freed way again)
+                                        a kill abort
+slot_free_quote_window                  a quote cancel of the last live side with a    the in-flight rule kept from r + 4 to
+                                        fenced, accepted or dropped entry at r + 3 to  r + 8, the slot freed outside it, by peek
+                                        r + 9
+slot_free_way_takeover                  a full set whose emptied key has a fenced,     CAPACITY or a way for the new key, the
+                                        accepted or dropped entry in flight, and a new freed key gone or kept, by peek
+                                        key at r + 10 to r + 13, then again at a quiet
+                                        point
+slot_free_two_reports                   two order cancels two edges apart, the second  the slot freed or kept after the second
+                                        emptying the slot, with an entry at r2 + 2 to  report, by peek
+                                        r2 + 9
+slot_free_two_lanes              large  lanes 1 and 3 of one beat on the emptied slot  both keys by peek, the single undo row of
+                                        and lane 2 on another key, fenced, accepted    the slot restored
+                                        with zero quantities, or dropped, at r + 3 to
+                                        r + 9
+slot_free_new_order                     an order fill that empties a slot, with a new  the slot kept with its old quote up to
+                                        order of the account on it at r + 4 to r + 9,  r + 6, created again with no quote from
+                                        accepted in either mode or rejected for its    r + 7, freed under a rejected order, by
+                                        quantity                                       peek
+slot_free_order_then_quote              an order fill that empties a slot, a new order the order's open quantity kept, the quote a
+                                        on it at r + 6 to r + 8 and a quote entry      take-back restores (the old one when the
+                                        right behind it, accepted, neutralized or      quote came before the report, none when the
+                                        dropped                                        report freed the slot), by peek
+slot_free_fenced_after_free             a full set whose key an order fill empties at  CAPACITY for the new key, because the entry
+                                        r, a fenced entry of that key at r + 9 or      of the freed key holds the way for four
+                                        r + 10 or an accepted one at r + 9, and a new  beats, then the way taken at a quiet point
+                                        key at r + 11 to r + 13                        unless the freed key was quoted again, by
+                                                                                       peek
 
 ================================ ====== ============================================== ===========================================
 

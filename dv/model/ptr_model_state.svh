@@ -470,11 +470,17 @@ virtual class ptr_model_state;
     return -1;
   endfunction
 
+  // A key with no slot creates one in the way it would take, whether or not the entry writes
   function void touch_way(longint key, longint t, int lane);
     int index;
     if (slot_way.exists(key)) index = way_index(key, slot_way[key]);
     else index = freed_way_of(key, t);
-    if (index < 0) return;
+    if (index < 0) begin
+      int way;
+      way = pick_way(key, t, lane);
+      if (way < 0) return;
+      index = way_index(key, way);
+    end
     if (!touch_edge.exists(index)) begin
       touch_edge[index] = t;
       touch_lanes[index] = 0;

@@ -469,6 +469,14 @@ slot_free_fenced_after_free             a full set whose key an order fill empti
                                         r + 10 or an accepted one at r + 9, and a new  beats, then the way taken at a quiet point
                                         key at r + 11 to r + 13                        unless the freed key was quoted again, by
                                                                                        peek
+slot_way_blocked_by_new_key             a set with one free way, an entry of a new key CAPACITY for the second key up to t + 4 and
+                                        at t that writes nothing (fenced, killed,      the way from t + 5, because the first key
+                                        throttled, a DUPLICATE order, a neutralized    creates a slot in the free way, then the
+                                        COLLAR quote, an order rejected for its        way taken at a quiet point and the first
+                                        quantity), a second new key at t + 1 to t + 5  key never found, by peek, and the same for
+                                        (from t + 2 in the small build), then a fenced a fenced entry of a freed key
+                                        entry of a freed key at r + 11 or r + 12 and a
+                                        new key behind it
 
 ================================ ====== ============================================== ===========================================
 

@@ -1747,6 +1747,7 @@ package ptr_tests_pkg;
   `PTR_TEST(slot_free_new_order)
   `PTR_TEST(slot_free_order_then_quote)
   `PTR_TEST(slot_free_fenced_after_free)
+  `PTR_TEST(slot_way_blocked_by_new_key)
 
   `undef PTR_TEST
 

@@ -734,3 +734,185 @@ task automatic test_slot_free_order_then_quote(ptr_env env);
   end
   env.check_exposure();
 endtask
+
+// A new key's way held by an entry that writes nothing
+
+typedef enum int {
+  BlockFenced,
+  BlockKilled,
+  BlockThrottled,
+  BlockDuplicate,
+  BlockCollar,
+  BlockQuantity
+} blocker_e;
+
+localparam int unsigned BlockKilledAccount = 48;
+localparam int unsigned BlockThrottledAccount = 49;
+localparam int unsigned BlockOrderAccount = 50;
+localparam int unsigned BlockFillAccount = 51;
+localparam int unsigned BlockSetBase = 1200;
+
+function automatic int unsigned blocker_account(blocker_e kind);
+  case (kind)
+    BlockFenced: return FreeFencedAccount;
+    BlockKilled: return BlockKilledAccount;
+    BlockThrottled: return BlockThrottledAccount;
+    BlockCollar: return FreeNeutralAccount;
+    default: return BlockOrderAccount;
+  endcase
+endfunction
+
+// Each kind passed the framer's checks with its account and instrument configured and was not
+// rejected with CAPACITY, so it creates a slot in the set's one free way for the next four beats
+function automatic bit blocked_passes(int arrival);
+  return arrival >= 5;
+endfunction
+
+// The entry of the first key, queued behind what it needs: the reject-mode drop that fences it,
+// a message that empties the account's bucket, or the open order it repeats
+task automatic blocker_msg(ptr_env env, blocker_e kind, int unsigned instrument,
+                           output ptr_msg msg);
+  int unsigned account = blocker_account(kind);
+  int unsigned session = account % SessionCount;
+  int unsigned client;
+  ptr_expect item;
+  case (kind)
+    BlockFenced: msg = flight_msg(env, FlightFenced, account, instrument);
+    BlockKilled: begin
+      msg = env.engine.mass_quote(session, account);
+      msg.add_quote(instrument, 990, 1000, 5, 5);
+      void'(expect_msg(msg, OutDropped, ReasonKill));
+    end
+    BlockThrottled: begin
+      env.host.cfg_throttle(1, account, 1, 1000);
+      env.cycles(16);
+      msg = env.engine.mass_quote(session, account);
+      msg.add_quote(2, 990, 1000, 1, 1);
+      void'(send_expect(env, msg, OutPass));
+      settle(env);
+      msg = env.engine.mass_quote(session, account);
+      msg.add_quote(instrument, 990, 1000, 5, 5);
+      void'(expect_msg(msg, OutDropped, ReasonThrottle));
+    end
+    BlockDuplicate: begin
+      client = fresh_client();
+      void'(send_expect(env, env.engine.new_order(session, account, client, 3, 1000, 1, 0), OutPass));
+      settle(env);
+      msg = env.engine.new_order(session, account, client, instrument, 1000, 1, 0);
+      void'(expect_msg(msg, OutDropped, ReasonDuplicate));
+    end
+    BlockCollar: begin
+      msg = env.engine.mass_quote(session, account);
+      msg.add_quote(instrument, 880, 1000, 5, 5);
+      item = expect_msg(msg, OutNeutralized, ReasonNone);
+      item.entry_reasons = '{ReasonCollar};
+    end
+    default: begin
+      msg = env.engine.new_order(session, account, fresh_client(), instrument, 1000, 1500, 0);
+      item = expect_msg(msg, OutDropped, ReasonNone);
+      item.entry_reasons = '{ReasonQuantity};
+    end
+  endcase
+endtask
+
+// A set with three live quotes of other accounts and one free way. The first key's entry at t
+// writes nothing, and a second new key's entry follows at t + arrival. Once all is quiet the
+// second key tries again, and finds the way free.
+task automatic blocked_way_case(ptr_env env, blocker_e kind, int arrival, int unsigned set_index);
+  int unsigned account = blocker_account(kind);
+  int unsigned others[3] = '{FreeFramingAccount, FreeAcceptedAccount, BlockFillAccount};
+  int unsigned new_account = FreeOtherAccount;
+  int unsigned instrument = instrument_in_set(account, set_index);
+  int unsigned new_instrument = instrument_in_set(new_account, set_index);
+  bit passes = blocked_passes(arrival);
+  string what = $sformatf("%s entry of a new key at t, another new key at t + %0d", kind.name(),
+                          arrival);
+  ptr_msg first;
+  ptr_msg second;
+  ptr_expect item;
+  $display("case: %s", what);
+  cfg_free_instrument(env, instrument);
+  cfg_free_instrument(env, new_instrument);
+  foreach (others[k]) cfg_free_instrument(env, instrument_in_set(others[k], set_index));
+  env.cycles(16);
+  foreach (others[k]) begin
+    ptr_msg msg = env.engine.mass_quote(others[k] % SessionCount, others[k]);
+    msg.add_quote(instrument_in_set(others[k], set_index), 990, 1000, 1, 1);
+    void'(send_expect(env, msg, OutPass));
+  end
+  settle(env);
+
+  // Both keys' entries are the last beats of their messages
+  blocker_msg(env, kind, instrument, first);
+  first.gap_before = 0;
+  first.gap_inside = 0;
+  env.engine.send(first, 1);
+  second = env.engine.mass_quote(new_account % SessionCount, new_account);
+  second.add_quote(new_instrument, 990, 1000, 1, 1);
+  second.gap_before = arrival - first.beat_count();
+  second.gap_inside = 0;
+  env.engine.send(second, 1);
+  item = expect_msg(second, passes ? OutPass : OutNeutralized, passes ? -1 : int'(ReasonNone));
+  item.entry_reasons.push_back(passes ? 0 : ReasonCapacity);
+  env.engine.wait_accepted(second, second.beat_count());
+  env.check(second.last_edge - first.last_edge == arrival, $sformatf(
+            "%s: second key's entry at t + %0d", what, second.last_edge - first.last_edge));
+  settle(env);
+  finish_checks(env);
+  check_free_outcome(env, account, instrument, slot_want(1'b0, 0, 0, 0, 0, 1'b0, 0), {
+                     what, ", first key"});
+  check_free_outcome(env, new_account, new_instrument, passes ? slot_want(
+                     1'b1, 1, 1, 0, version_of(second, 0), 1'b0, 1990) : slot_want(
+                     1'b0, 0, 0, 0, 0, 1'b0, 0), {what, ", second key"});
+
+  if (!passes) begin
+    second = env.engine.mass_quote(new_account % SessionCount, new_account);
+    second.add_quote(new_instrument, 990, 1000, 1, 1);
+    void'(send_expect(env, second, OutPass));
+    settle(env);
+    finish_checks(env);
+    check_free_outcome(env, new_account, new_instrument, slot_want(
+                       1'b1, 1, 1, 0, version_of(second, 0), 1'b0, 1990), {
+                       what, ", second key again at a quiet point"});
+  end
+endtask
+
+// Every kind of entry that writes nothing on a key with no slot, then a fenced entry of a key
+// whose slot an order fill freed, from r + 11 on where the freed way is no longer held for it
+task automatic test_slot_way_blocked_by_new_key(ptr_env env);
+  blocker_e kinds[6] = '{
+      BlockFenced,
+      BlockKilled,
+      BlockThrottled,
+      BlockDuplicate,
+      BlockCollar,
+      BlockQuantity
+  };
+  int unsigned set_index = BlockSetBase;
+  env.bring_up();
+  slot_free_accounts(env);
+  foreach (kinds[k]) env.cfg_acct(blocker_account(kinds[k]), 64'd1 << 40, 32'h7fff_ffff,
+                                  32'h7fff_ffff, (kinds[k] == BlockFenced) ? ModeReject :
+                                  ModeNeutralize);
+  env.cfg_acct(BlockFillAccount, 64'd1 << 40, 32'h7fff_ffff, 32'h7fff_ffff, ModeNeutralize);
+  env.cycles(16);
+  foreach (kinds[k]) begin
+    if (kinds[k] == BlockKilled) begin
+      env.host.kill(ScopeAccount, 0, BlockKilledAccount);
+      env.cycles(40);
+    end
+    for (int arrival = 1; arrival <= 5; arrival++) begin
+      // The second key's message starts after the first one ends
+      if (arrival < flight_beats(FlightFenced)) continue;
+      blocked_way_case(env, kinds[k], arrival, set_index++);
+    end
+    if (kinds[k] == BlockKilled) unkill_flight(env, BlockKilledAccount);
+  end
+  for (int offset = 11; offset <= 12; offset++) begin
+    for (int arrival = offset + 1; arrival <= offset + 5; arrival++) begin
+      if (arrival - offset < flight_beats(FlightFenced)) continue;
+      takeover_case(env, FlightFenced, offset, arrival, set_index++);
+    end
+  end
+  env.check_exposure();
+endtask

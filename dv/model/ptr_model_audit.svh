@@ -5,7 +5,6 @@ class ptr_model_audit;
   localparam int MaxOutstanding = 16;
   localparam int FreeBytes = 16;
   localparam int BeatBytes = 16;
-  localparam longint QuietEdges = 8;
 
   // Fate of each record, by its number
   localparam int FatePending = 0;
@@ -52,10 +51,13 @@ class ptr_model_audit;
   burst_t outstanding[$];
   bit taken_halted[int];
 
+  // Records in flight at an error response, counted as dropped when their last response comes
+  bit doomed[int];
+
   int unsigned write_offset;
   int unsigned head;
   longint drops;
-  count_window_t drop_windows[$];
+  longint drop_edges[$];
   longint drops_folded;
   bit error;
   bit halted;
@@ -87,10 +89,11 @@ class ptr_model_audit;
     addresses.delete();
     outstanding.delete();
     taken_halted.delete();
+    doomed.delete();
     write_offset = 0;
     head = 0;
     drops = 0;
-    drop_windows.delete();
+    drop_edges.delete();
     drops_folded = 0;
     error = 1'b0;
     halted = 1'b0;
@@ -115,15 +118,12 @@ class ptr_model_audit;
     $error("[model] audit: %s", text);
   endfunction
 
-  // A drop counted in AUDIT_DROPS at an edge from earliest to latest
-  function void drop(int number, longint e, longint earliest, longint latest);
-    count_window_t window;
-    window = '{earliest: earliest, latest: latest, key: number};
-    if (verbose) $display("[model] audit record %0d dropped, counted from edge %0d to %0d", number,
-                          earliest, latest);
+  // A drop counted in AUDIT_DROPS at edge x
+  function void drop(int number, longint e, longint x);
+    if (verbose) $display("[model] audit record %0d dropped, counted at edge %0d", number, x);
     fate[number] = FateDropped;
     drops++;
-    drop_windows.push_back(window);
+    drop_edges.push_back(x);
     change_edge = e;
   endfunction
 
@@ -213,8 +213,22 @@ class ptr_model_audit;
         if (!error) error_change_edge = e;
         error  = 1'b1;
         halted = 1'b1;
-        // Audit gives no edge for the count of these drops, so they may count a few edges late
-        foreach (fate[n]) if (fate[n] == FateWritten) drop(n, e, e, e + QuietEdges);
+        if (doomed.exists(burst.number)) begin
+          doomed.delete(burst.number);
+          drop_edges.push_back(e);
+        end else if (fate[burst.number] == FateWritten) begin
+          drop(burst.number, e, e);
+        end
+        foreach (fate[n]) begin
+          if (fate[n] == FateWritten) begin
+            fate[n] = FateDropped;
+            drops++;
+            doomed[n] = 1'b1;
+          end
+        end
+      end else if (burst.last && doomed.exists(burst.number)) begin
+        doomed.delete(burst.number);
+        drop_edges.push_back(e);
       end else if (burst.last && fate[burst.number] == FateWritten) begin
         fate[burst.number] = FateComplete;
         head = record_end[burst.number];
@@ -266,7 +280,7 @@ class ptr_model_audit;
       if (!enabled) begin
         fate[record.number] = FateNotMade;
       end else if (count_before >= FifoDepth) begin
-        drop(record.number, e, e, e);
+        drop(record.number, e, e);
       end else begin
         fifo.push_back(record);
         change_edge = e;
@@ -292,10 +306,9 @@ class ptr_model_audit;
       change_edge = e;
       used = (size == 0) ? 0 : (write_offset + size - tail_before % size) % size;
       if (halted || size == 0 || int'(size - used) - record.length < FreeBytes) begin
-        // A record that does not fit is counted at the end of its start cycle, where Audit drops
-        // it. Audit gives no edge for one taken while halted, so it may count a few edges late.
-        if (halted) drop(record.number, e, e, e + 1 + QuietEdges);
-        else drop(record.number, e, e + 1, e + 1);
+        // A record that does not fit, or is taken while halted, is counted at the end of its
+        // start cycle
+        drop(record.number, e, e + 1);
         sending = 1'b0;
         leave_edge = e + 1;
 

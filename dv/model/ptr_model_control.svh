@@ -432,7 +432,7 @@ virtual class ptr_model_control extends ptr_model_message_flow;
         };
         // A write takes effect at its W handshake, so a refusal counts from that edge
         if (kill_refused(kill_in)) begin
-          count(CountKillsRefused, e, e);
+          count(CountKillsRefused, e);
           return RespSlverr;
         end
         if (kill_in.kill) raise_kill(kill_in);
@@ -459,7 +459,7 @@ virtual class ptr_model_control extends ptr_model_message_flow;
       RegCommit: begin
         update_t update;
         if (data[1:0] == KindAccount && (reg_stage_data[2][31] || reg_stage_data[3][31])) begin
-          count(CountLimitsRefused, e, e);
+          count(CountLimitsRefused, e);
           return RespSlverr;
         end
         if (data[1:0] == 2'd0 || update_level_edge >= UpdateQueueDepth) return RespSlverr;
@@ -493,7 +493,7 @@ virtual class ptr_model_control extends ptr_model_message_flow;
           notice_q.size() == 0 && !cancels_waiting() && kill_join_q.size() == 0 &&
           (e - last_activity) >= QuietEdges))
       return 1'b0;
-    foreach (count_windows[c]) if (!windows_closed_by(count_windows[c], e - 1)) return 1'b0;
+    foreach (count_edges[c]) if (!edges_passed_by(count_edges[c], e - 1)) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -568,15 +568,10 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     return -1;
   endfunction
 
-  // Events of a counted register certainly, and possibly, counted after edge x
-  function longint count_lower(int index, longint x);
-    if (index == CounterCount) return audit.drops_folded + windows_lower(audit.drop_windows, x);
-    return count_folded[index] + windows_lower(count_windows[index], x);
-  endfunction
-
-  function longint count_upper(int index, longint x);
-    if (index == CounterCount) return audit.drops_folded + windows_upper(audit.drop_windows, x);
-    return count_folded[index] + windows_upper(count_windows[index], x);
+  // Events of a counted register counted after edge x
+  function longint count_after(int index, longint x);
+    if (index == CounterCount) return audit.drops_folded + edges_counted(audit.drop_edges, x);
+    return count_folded[index] + edges_counted(count_edges[index], x);
   endfunction
 
   // Every event that may move the register after edge a - 1 is in its log. The audit port and
@@ -591,17 +586,15 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     return 1'b1;
   endfunction
 
-  // The value of a read taken at a is known now, exactly
+  // The value of a read taken at a is known now
   function bit read_decided(longint a, bit [11:0] addr);
-    int index;
-    index = counted(addr);
-    if (index < 0) return 1'b1;
-    return read_settled(a, addr) && count_lower(index, a - 1) == count_upper(index, a - 1);
+    if (counted(addr) < 0) return 1'b1;
+    return read_settled(a, addr);
   endfunction
 
   // A read of a counted register taken at a. It returns 1 when the model gives the value only
-  // once its events are known, or within bounds, and the testbench then hands the read back with
-  // the value it returned. The read is kept from here, so that no event it may count is folded.
+  // once its events are known, and the testbench then hands the read back with the value it
+  // returned. The read is kept from here, so that no event it may count is folded.
   function bit read_taken(longint a, bit [11:0] addr);
     late_read_t read;
     if (counted(addr) < 0) return 1'b0;
@@ -630,28 +623,23 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     longint floor;
     for (int i = 0; i < late_reads.size(); i++) begin
       late_read_t read;
-      longint low;
-      longint high;
-      bit [31:0] above;
+      longint want;
       read = late_reads[i];
       if (!read.returned || !read_settled(read.taken, read.addr)) continue;
-      low = count_lower(counted(read.addr), read.taken - 1);
-      high = count_upper(counted(read.addr), read.taken - 1);
-      if (low == high) reads_exact++;
-      else reads_bounded++;
+      want = count_after(counted(read.addr), read.taken - 1);
+      reads_exact++;
       note_lags(counted(read.addr), read.taken - 1, read.data);
 
       if (verbose) begin
-        $display("[model] read of 0x%03h taken at edge %0d returned %0d, %0d to %0d allowed",
-                 read.addr, read.taken, read.data, low, high);
+        $display("[model] read of 0x%03h taken at edge %0d returned %0d, expected %0d",
+                 read.addr, read.taken, read.data, want);
       end
 
       // Counts wrap at 32 bits
-      above = read.data - 32'(low);
-      if (read.resp != RespOkay || longint'(above) > high - low) begin
+      if (read.resp != RespOkay || read.data != 32'(want)) begin
         read_errors++;
-        $error("[model] read of 0x%03h taken at edge %0d returned %0d resp %0d, expected %0d to %0d",
-               read.addr, read.taken, read.data, read.resp, low, high);
+        $error("[model] read of 0x%03h taken at edge %0d returned %0d resp %0d, expected %0d",
+               read.addr, read.taken, read.data, read.resp, want);
       end
       late_reads.delete(i);
       i--;
@@ -660,22 +648,24 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     // A read still to come is taken at the next edge or later
     floor = input_edge - 1;
     foreach (late_reads[i]) if (late_reads[i].taken - 1 < floor) floor = late_reads[i].taken - 1;
-    foreach (count_windows[c]) count_folded[c] += windows_fold(count_windows[c], floor);
-    audit.drops_folded += windows_fold(audit.drop_windows, floor);
+    foreach (count_edges[c]) count_folded[c] += edges_fold(count_edges[c], floor);
+    audit.drops_folded += edges_fold(audit.drop_edges, floor);
   endfunction
 
-  // Which fixed delays after each event's first edge agree with a value read after edge x. The
-  // log says so for the counters that the specification gives no edge, as a hint for it.
+  // Which offsets from the counter's edges agree with a value read after edge x, so that a
+  // counter that moves at another fixed edge is named in the log with its offset
   function void note_lags(int index, longint x, bit [31:0] value);
-    for (int lag = 0; lag <= CounterSlack; lag++) begin
+    for (int step = 0; step <= LagSpan; step++) begin
       longint count;
+      int lag;
+      lag = LagFirst + step;
       count = (index == CounterCount) ? audit.drops_folded : count_folded[index];
       if (index == CounterCount) begin
-        foreach (audit.drop_windows[i]) if (audit.drop_windows[i].earliest + lag <= x) count++;
+        foreach (audit.drop_edges[i]) if (audit.drop_edges[i] + lag <= x) count++;
       end else begin
-        foreach (count_windows[index][i]) if (count_windows[index][i].earliest + lag <= x) count++;
+        foreach (count_edges[index][i]) if (count_edges[index][i] + lag <= x) count++;
       end
-      if (32'(count) != value) lags_seen[index][lag] = 1'b0;
+      if (32'(count) != value) lags_seen[index][step] = 1'b0;
     end
     lags_read[index] = 1'b1;
   endfunction
@@ -685,18 +675,18 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     check_late_reads();
     reads_unchecked += late_reads.size();
     late_reads.delete();
-    $display("[model] counted registers: %0d reads exact, %0d within bounds, %0d not checked, %0d wrong",
-             reads_exact, reads_bounded, reads_unchecked, read_errors);
+    $display("[model] counted registers: %0d reads exact, %0d not checked, %0d wrong",
+             reads_exact, reads_unchecked, read_errors);
     foreach (lags_read[c]) begin
       string lags;
       if (!lags_read[c]) continue;
       lags = "";
-      for (int lag = 0; lag <= CounterSlack; lag++) begin
-        if (lags_seen[c][lag]) lags = {lags, $sformatf(" %0d", lag)};
+      for (int step = 0; step <= LagSpan; step++) begin
+        if (lags_seen[c][step]) lags = {lags, $sformatf(" %0d", LagFirst + step)};
       end
-      $display("[model] register 0x%03h read after its events: counted at the first edge plus%s",
+      $display("[model] register 0x%03h read while its events were in flight: agrees with its edges moved by%s",
                (c == CounterCount) ? RegAuditDrops : 12'(int'(RegMsgIn) + 4 * c),
-               (lags == "") ? " no fixed delay" : lags);
+               (lags == "") ? " no fixed offset" : lags);
     end
   endfunction
 
@@ -826,7 +816,7 @@ virtual class ptr_model_control extends ptr_model_message_flow;
       default: begin
         if (counted(addr) >= 0) begin
           if (read_decided(e, addr)) begin
-            data = 32'(count_lower(counted(addr), e - 1));
+            data = 32'(count_after(counted(addr), e - 1));
             mask = '1;
           end
         end else if (addr >= RegPeekHeadroomLow && addr <= RegPeekFlags) begin
@@ -1011,8 +1001,8 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     beat.data[WordBits-1:0] = header;
     egress_q.push_back(beat);
     held_change(x + 1, 1);
-    count(CountMsgIn, x, x + CounterSlack);
-    count(CountMsgPassed, x, OpenEdge, InjectedKey);
+    count(CountMsgIn, x + MessageCountDelay);
+    count(CountMsgPassed, x + MessageCountDelay);
     record.data = '0;
     record.data[79:64] = {8'(session), TypeMassCancel};
     record.data[143:128] = account;

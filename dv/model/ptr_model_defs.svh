@@ -42,13 +42,23 @@ localparam longint PeekLimit = 64;
 localparam longint QuietEdges = 32;
 localparam longint SaturatedDelay = 13;
 
-// Register map names the event of most counters but not the edge at which the count moves, so an
-// event may move its count up to this many edges after it
-localparam longint CounterSlack = 32;
+// An edge not reached yet
+localparam longint OpenEdge = 64'sh7fff_ffff_ffff_ffff;
 
-// Keys of counted events whose last edge is a transfer or a tlast still to come
-localparam int InjectedKey = -1;
-localparam int MalformedKey = -2;
+// Counter edges after their events
+localparam longint MessageCountDelay = 6;
+localparam longint EntryCountDelay = 6;
+localparam longint NoticeCountDelay = 0;
+localparam longint ReportCountDelay = 1;
+localparam longint ReportRefusedCountDelay = 5;
+localparam longint ReportNoSlotCountDelay = 13;
+localparam longint FramingCountDelay = 1;
+localparam longint StallCountDelay = 1;
+
+// Offsets from a counter's edge that the log checks a late read against, as a hint when a read
+// disagrees
+localparam int LagFirst = -8;
+localparam int LagSpan = 40;
 
 // Throttle units
 localparam longint MicroPerToken = 1000000;

@@ -144,8 +144,8 @@ virtual class ptr_model_entry extends ptr_model_state;
       else if (acct.headroom - change < 0) reason = ReasonGross;
     end
 
-    count(CountEntryIn, now, now + CounterSlack);
-    if (reason != ReasonNone) count(CountEntryRejected, now, now + CounterSlack);
+    count(CountEntryIn, now + EntryCountDelay);
+    if (reason != ReasonNone) count(CountEntryRejected, now + EntryCountDelay);
     current.entry_reason[j] = reason;
     current.entry_judged[j] = 1'b1;
 
@@ -454,20 +454,18 @@ virtual class ptr_model_entry extends ptr_model_state;
       default: begin
         if (last) begin
           report_state = 0;
-          void'(window_close(count_windows[CountReportsUnknown], MalformedKey, e + CounterSlack));
+          count(CountReportsUnknown, e + ReportRefusedCountDelay);
         end
       end
     endcase
   endfunction
 
-  // A packet of the wrong shape, shown by the beat taken at e, is counted by the edge its tlast
-  // is taken plus the slack
+  // A packet of the wrong shape is counted after the edge that takes its tlast
   function void malformed_report(longint e, bit last);
     if (last) begin
-      count(CountReportsUnknown, e, e + CounterSlack);
+      count(CountReportsUnknown, e + ReportRefusedCountDelay);
       report_state = 0;
     end else begin
-      count(CountReportsUnknown, e, OpenEdge, MalformedKey);
       report_state = 2;
     end
   endfunction
@@ -568,9 +566,10 @@ virtual class ptr_model_entry extends ptr_model_state;
     slot_t slot;
     kind_type = pending.data[7:0];
     account = pending.data[31:16];
-    count(CountReportsIn, pending.r, pending.r + CounterSlack);
+    count(CountReportsIn, pending.r + ReportCountDelay);
     if (!pending.found || !report_finds(pending.key, pending.r)) begin
-      count(CountReportsUnknown, pending.r, pending.r + CounterSlack);
+      count(CountReportsUnknown,
+            pending.r + (pending.found ? ReportNoSlotCountDelay : ReportRefusedCountDelay));
       return;
     end
     report_pool_write(pending.key, pending.r);
@@ -651,6 +650,13 @@ virtual class ptr_model_entry extends ptr_model_state;
     accounts[int'(account)] = acct;
   endfunction
 
+  // A quote report whose side, account and instrument pass is refused only for a missing slot,
+  // which the report path finds later than the field checks
+  static function bit report_in_range(bit [127:0] first);
+    return first[71:64] <= 8'd1 && int'(first[31:16]) < AccountCount &&
+        longint'(first[63:32]) < longint'(InstrumentCount);
+  endfunction
+
   function void apply_report(longint r, bit [127:0] first, bit [127:0] second);
     bit [7:0] kind_type;
     bit [15:0] account;
@@ -669,12 +675,13 @@ virtual class ptr_model_entry extends ptr_model_state;
     kind = first[79:72];
     quantity = first[95:80];
     report_reference = second[31:0];
-    count(CountReportsIn, r, r + CounterSlack);
+    count(CountReportsIn, r + ReportCountDelay);
 
     if (kind == 8'd0) begin
       key = slot_key(account, instrument);
       if (first[71:64] > 8'd1 || !report_finds(key, r)) begin
-        count(CountReportsUnknown, r, r + CounterSlack);
+        count(CountReportsUnknown, r + (report_in_range(first) ? ReportNoSlotCountDelay :
+                                            ReportRefusedCountDelay));
         return;
       end
       report_pool_write(key, r);
@@ -736,7 +743,7 @@ virtual class ptr_model_entry extends ptr_model_state;
       bit [63:0] amount;
       okey = order_key(account, report_reference);
       if (!orders.exists(okey)) begin
-        count(CountReportsUnknown, r, r + CounterSlack);
+        count(CountReportsUnknown, r + ReportRefusedCountDelay);
         return;
       end
       order = orders[okey];

@@ -80,7 +80,7 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
       msg.expected_beats = (int'(msg.count) + LaneCount) / LaneCount;
       if (!framing_ok(0, keep, last)) begin
         reason = ReasonLength;
-        count(CountFramingErrors, e, e + CounterSlack);
+        count(CountFramingErrors, e + FramingCountDelay);
         framing_error = 1'b1;
       end
     end
@@ -170,7 +170,7 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
     end
     index = current.beats_seen;
     if (!framing_ok(index, keep, last)) begin
-      count(CountFramingErrors, e, e + CounterSlack);
+      count(CountFramingErrors, e + FramingCountDelay);
       current.beats_seen++;
       late_reject(e, ReasonLength, data, keep);
       finish(e);
@@ -438,7 +438,7 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
       quote_end_edges.push_back(e);
       if (quote_end_edges.size() > 16) void'(quote_end_edges.pop_front());
     end
-    count(CountMsgIn, e, e + CounterSlack);
+    count(CountMsgIn, e + MessageCountDelay);
     rejected_entries = msg.any_entry_rejected();
     flags = 8'h00;
     dropped = 1'b0;
@@ -464,11 +464,10 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
 
     if (dropped) flags |= FlagDropped;
     if (msg.aborted) flags |= FlagAborted;
-    // A drop may be counted from the header on, and a message sent or aborted by the transfer of
-    // its last beat
-    if (dropped) count(CountMsgDropped, msg.t_first, e + CounterSlack);
-    else if (msg.aborted) count(CountMsgAborted, e, OpenEdge, msg.id);
-    else count(CountMsgPassed, e, OpenEdge, msg.id);
+    // Counted at the decision, t_last + 6, whenever egress takes the beats
+    if (dropped) count(CountMsgDropped, e + MessageCountDelay);
+    else if (msg.aborted) count(CountMsgAborted, e + MessageCountDelay);
+    else count(CountMsgPassed, e + MessageCountDelay);
 
     // Fence after a mass quote dropped for its entries or for a framing error past its first
     // beat, and after any abort. A single order dropped for its entry and a message rejected at
@@ -625,7 +624,6 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
       beat.compare = beat.keep;
       notice_q.push_back(beat);
     end
-    count(CountNotices, msg.t_last, OpenEdge, msg.id);
   endfunction
 
   function void emit_audit(ptr_model_message msg, bit [7:0] reason, bit [7:0] flags);

@@ -95,10 +95,9 @@ virtual class ptr_model_state;
   } late_read_t;
   late_read_t late_reads[$];
   int read_errors;
-  bit [CounterSlack:0] lags_seen[CounterCount + 1];
+  bit [LagSpan:0] lags_seen[CounterCount + 1];
   bit lags_read[CounterCount + 1];
   int reads_exact;
-  int reads_bounded;
   int reads_unchecked;
 
   // Sequence state per session
@@ -173,9 +172,9 @@ virtual class ptr_model_state;
   longint fence_after[int];
   longint fence_until[int];
 
-  // Counters, with the edges at which each event may move them
+  // Counters, with the edge at which each event moves its register
   longint counters[CounterCount];
-  count_window_t count_windows[CounterCount][$];
+  longint count_edges[CounterCount][$];
   longint count_folded[CounterCount];
 
   // Ingress and report framing
@@ -208,7 +207,6 @@ virtual class ptr_model_state;
       lags_read[c] = 1'b0;
     end
     reads_exact = 0;
-    reads_bounded = 0;
     reads_unchecked = 0;
     reset();
     reset_calls = 0;
@@ -350,7 +348,7 @@ virtual class ptr_model_state;
     fence_until.delete();
     foreach (counters[i]) begin
       counters[i] = 0;
-      count_windows[i].delete();
+      count_edges[i].delete();
       count_folded[i] = 0;
     end
     current = null;
@@ -719,16 +717,9 @@ virtual class ptr_model_state;
     held_change(e, -1);
   endfunction
 
-  // The last beat of a message left egress or notices at edge e, so its sent, aborted or notice
-  // count moves by e plus the slack. Injected mass cancels leave in order and have no number.
+  // The last beat of a notice left at edge e
   function void note_last_sent(bit egress, int message, longint e);
-    if (!egress) begin
-      void'(window_close(count_windows[CountNotices], message, e + CounterSlack));
-    end else if (message < 0) begin
-      void'(window_close(count_windows[CountMsgPassed], InjectedKey, e + CounterSlack));
-    end else if (!window_close(count_windows[CountMsgPassed], message, e + CounterSlack)) begin
-      void'(window_close(count_windows[CountMsgAborted], message, e + CounterSlack));
-    end
+    if (!egress) count(CountNotices, e + NoticeCountDelay);
   endfunction
 
   function void framer_discard(longint t);
@@ -754,12 +745,10 @@ virtual class ptr_model_state;
     if (e >= peek_start_edge && e < peek_disturbed) peek_disturbed = e;
   endfunction
 
-  // One event of a counter, which moves it at an edge from earliest to latest
-  function void count(int index, longint earliest, longint latest, int key = -1);
-    count_window_t window;
-    window = '{earliest: earliest, latest: latest, key: key};
+  // One event of a counter, which moves it at edge x
+  function void count(int index, longint x);
     counters[index]++;
-    count_windows[index].push_back(window);
+    count_edges[index].push_back(x);
   endfunction
 
   // A fill past a bound leaves the position at that bound and is counted once, at r + 13 for a
@@ -769,7 +758,7 @@ virtual class ptr_model_state;
     moved = slot.position + delta;
     if (moved > PositionMax || moved < PositionMin) begin
       moved = (moved > PositionMax) ? PositionMax : PositionMin;
-      count(CountFillsSaturated, r + SaturatedDelay, r + SaturatedDelay);
+      count(CountFillsSaturated, r + SaturatedDelay);
       if (verbose) $display("[model] fill of the report at r %0d saturates, counted at %0d", r,
                             r + SaturatedDelay);
     end
@@ -778,7 +767,7 @@ virtual class ptr_model_state;
 
   // A stall of the cycle that ends at edge e
   function void note_stall(longint e);
-    count(CountStallCycles, e, e + CounterSlack);
+    count(CountStallCycles, e + StallCountDelay);
   endfunction
 
   function void note_unpredictable(string what);

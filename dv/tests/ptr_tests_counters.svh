@@ -40,8 +40,8 @@ endtask
 
 task automatic check_reads_judged(ptr_env env, int reads);
   env.check(reads > 1000, $sformatf("only %0d counted registers read", reads));
-  env.check(env.model.reads_exact + env.model.reads_bounded > 1000, $sformatf(
-            "only %0d reads judged", env.model.reads_exact + env.model.reads_bounded));
+  env.check(env.model.reads_exact > 1000, $sformatf("only %0d reads judged",
+                                                     env.model.reads_exact));
   $display("counted registers read %0d times while their events were in flight", reads);
 endtask
 

@@ -509,34 +509,25 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     return 1'b1;
   endfunction
 
-  // A start while a peek may still be busy may be ignored, so nothing after it is predicted.
-  // The host starts a peek only after it read busy clear, and the testbench passes that on.
-  // A peek that is not ignored reads the report copy in the cycle that ends at w + 2, or w + 3
-  // behind a report's read, and busy is set from w through that read. Register map bounds its
-  // clear by w + 64 only, so busy is not compared in between. The results are loaded by the edge
-  // before the first read that sees busy clear, or by w + 64.
+  // A peek reads the report copy in the cycle that ends at x = w + 2, or w + 3 behind a report's
+  // read, and busy holds from w until it clears at x + 2 with the results loaded. A start at or
+  // before that edge is ignored and changes nothing.
   function void start_peek(longint e);
-    bit taken;
-    taken = peek_done_seen || e - peek_start_edge > PeekLimit;
-    peek_taken = taken;
-    if (taken) begin
-      longint x;
-      int unsigned account;
-      int unsigned instrument;
-      account = reg_peek_account[15:0] % AccountCount;
-      instrument = reg_peek_instrument % InstrumentCount;
-      x = pool.report_read_at.exists(e + 2) ? e + 3 : e + 2;
-      pool.report_read(x, int'(slot_set(16'(account), 32'(instrument)) & (SlotBankCount - 1)));
-      peek_read_edge = x;
-    end else begin
-      pool_inexact(e + 8);
-    end
+    longint x;
+    int unsigned account;
+    int unsigned instrument;
+    if (e <= peek_clear_edge) return;
+    account = reg_peek_account[15:0] % AccountCount;
+    instrument = reg_peek_instrument % InstrumentCount;
+    x = pool.report_read_at.exists(e + 2) ? e + 3 : e + 2;
+    pool.report_read(x, int'(slot_set(16'(account), 32'(instrument)) & (SlotBankCount - 1)));
+    peek_read_edge = x;
+    peek_clear_edge = x + PeekDoneDelay;
 
-    // Register map: the result is exact only with nothing in flight from the write until busy
-    // clears, so a peek that starts or runs beside traffic or an update is not compared
-    peek_exact = exposure_quiet(e) && taken && e - last_update_edge >= QuietEdges;
+    // The result is exact only with nothing in flight from the write until busy clears, so a
+    // peek that starts or runs beside traffic or an update is not compared
+    peek_exact = exposure_quiet(e) && e - last_update_edge >= QuietEdges;
     peek_start_edge = e;
-    peek_done_seen = 1'b0;
     peek_clear_read = -1;
     peek_disturbed = OpenEdge;
     peek_result.delete();
@@ -547,18 +538,20 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     end
   endfunction
 
+  // The first read that saw busy clear, for the log
   function void peek_status_seen(longint read_edge, bit busy);
-    if (!busy && read_edge > peek_start_edge) begin
-      peek_done_seen = 1'b1;
-      if (peek_clear_read < 0) peek_clear_read = read_edge;
+    if (!busy && read_edge > peek_start_edge && peek_clear_read < 0) begin
+      peek_clear_read = read_edge;
+      if (verbose) begin
+        $display("[model] peek started at edge %0d seen done by the read at edge %0d",
+                 peek_start_edge, read_edge);
+      end
     end
   endfunction
 
   function bit peek_known(longint e);
-    longint loaded;
     if (!peek_exact) return 1'b0;
-    loaded = (peek_clear_read >= 0) ? peek_clear_read - 1 : peek_start_edge + PeekLimit;
-    return e - 1 >= loaded && peek_disturbed > loaded;
+    return e - 1 >= peek_clear_edge && peek_disturbed > peek_clear_edge;
   endfunction
 
   // Counted registers: the counter's index, CounterCount for AUDIT_DROPS, or -1
@@ -790,12 +783,8 @@ virtual class ptr_model_control extends ptr_model_message_flow;
       end
       RegSeqResync, RegKill, RegHeartbeat, RegCommit, RegPeekStart: mask = '1;
       RegPeekStatus: begin
-        if (peek_taken && e > peek_start_edge && e <= peek_read_edge) begin
-          data[0] = 1'b1;
-          mask[0] = 1'b1;
-        end else if (e > peek_start_edge + PeekLimit || peek_known(e)) begin
-          mask[0] = 1'b1;
-        end
+        data[0] = e > peek_start_edge && e - 1 < peek_clear_edge;
+        mask[0] = 1'b1;
         if (peek_known(e)) begin
           data[1] = peek_result[int'(addr)][1];
           mask[1] = 1'b1;

@@ -38,7 +38,7 @@ localparam longint ReportWriteDelay = 12;
 localparam longint ReportInFlightFirst = 4;
 localparam longint ReportInFlightLast = 8;
 localparam longint WayReuseDelay = 11;
-localparam longint PeekLimit = 64;
+localparam longint PeekDoneDelay = 2;
 localparam longint QuietEdges = 32;
 localparam longint SaturatedDelay = 13;
 

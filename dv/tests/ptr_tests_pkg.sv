@@ -1615,6 +1615,7 @@ package ptr_tests_pkg;
   `include "ptr_tests_model.svh"
   `include "ptr_tests_counters.svh"
   `include "ptr_tests_counters_edges.svh"
+  `include "ptr_tests_peek_edges.svh"
 
   // Dispatch through a table of runners. Each test is called from a method of its own class,
   // because Verilator inlines package tasks into their caller and a single dispatch task made
@@ -1740,6 +1741,7 @@ package ptr_tests_pkg;
   `PTR_TEST(counters_in_flight)
   `PTR_TEST(audit_drops_in_flight)
   `PTR_TEST(counters_edges)
+  `PTR_TEST(peek_edges)
 
   `undef PTR_TEST
 

@@ -1,0 +1,52 @@
+// Peeks with PEEK_STATUS read from the edge after the start
+
+// Starts a peek and reads PEEK_STATUS back to back from a few cycles after the write, then every
+// result register
+task automatic peek_and_poll(ptr_env env, int unsigned account, int unsigned instrument,
+                             int wait_cycles);
+  bit [31:0] value;
+  bit [ 1:0] resp;
+  env.host.write(RegPeekAccount, account);
+  env.host.write(RegPeekInstrument, instrument);
+  fork
+    env.host.reg_write(RegPeekStart, 1, resp);
+    begin
+      env.cycles(wait_cycles);
+      repeat (10) env.host.read(RegPeekStatus, value);
+    end
+  join
+  for (bit [11:0] addr = RegPeekHeadroomLow; addr <= RegPeekFlags; addr += 4) begin
+    env.host.read(addr, value);
+  end
+endtask
+
+// Quiet peeks of a slot that exists and of one that does not, with the first status read at
+// every offset from the start, and peeks that meet a report's read of the report copy
+task automatic test_peek_edges(ptr_env env);
+  ptr_msg msg;
+  env.bring_up(32);
+  env.host.cfg_instr(WideInstrumentUp, 1000, 100, 1, FillMax, 64'd1 << 40, 3, 1'b0);
+  commit_account(env, CountingAccount, 64'd1 << 40, 32'h7fff_ffff, 32'h7fff_ffff, ModeNeutralize,
+                 2'b00);
+  env.cycles(8);
+  msg = env.engine.mass_quote(0, CountingAccount);
+  msg.add_quote(WideInstrumentUp, 990, 1010, 5, 5);
+  void'(send_expect(env, msg, OutPass));
+  env.drain();
+  env.cycles(40);
+
+  for (int i = 0; i < 32; i++) begin
+    peek_and_poll(env, CountingAccount, (i % 2) ? WideInstrumentUp : WideInstrumentUp + 1, i % 4);
+    env.cycles(4);
+  end
+
+  // A report whose read of the report copy falls in the cycle the peek would take
+  for (int i = 0; i < 32; i++) begin
+    report_t report = quote_report(env, 4, CountingAccount, WideInstrumentUp + 2 + i % 3, 0, 1,
+                                   1000, NoVersion);
+    env.exchange.push(report);
+    env.cycles(i % 12);
+    peek_and_poll(env, CountingAccount, WideInstrumentUp, i % 3);
+    env.cycles(40);
+  end
+endtask

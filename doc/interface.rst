@@ -1070,7 +1070,9 @@ dropped and leaves the FIFO at the end of that cycle, and a later smaller
 record can still fit. A record that fits sends one beat per cycle from that
 cycle on and leaves the FIFO at the edge that ends the cycle of its last beat,
 as long as ``aud_awready_i`` and ``aud_wready_i`` are high and fewer than 16
-bursts wait for their responses. Otherwise its beats wait. Each record is written as INCR bursts of 16-byte beats (``awsize`` 4,
+bursts wait for their responses. Otherwise its beats wait, and it leaves the
+FIFO at the edge at which its last data beat is transferred, even when the
+address of its last burst has not been taken yet. Each record is written as INCR bursts of 16-byte beats (``awsize`` 4,
 ``awburst`` INCR, ``awcache`` 0b0011, ``awprot`` 0, all write strobes set),
 split at the ring end and wherever a burst would cross a 4 KiB boundary. The
 head moves past a record once every response of its bursts has come back
@@ -1177,14 +1179,20 @@ offset  name               access reset        fields
 The counters are 32 bits and wrap.
 
 A peek reads one account's headroom and the slot of one account and
-instrument. A write of ``PEEK_START`` sets ``PEEK_STATUS.busy``. The block then
-looks the slot up, loads the ``PEEK_*`` result registers and clears busy within
-64 cycles. When no slot holds the key, ``found`` is clear and the slot fields
-read 0. The result is exact when no message, report or restore is in flight
-from the write until busy clears. Otherwise the order is free, so software
-peeks at quiet points. At such a point the headroom equals the gross limit
-minus the sum, over the account's slots, of quote notional plus open-order
-notional. A write of ``PEEK_START`` while busy is ignored.
+instrument. A write of ``PEEK_START`` with its W handshake at edge ``w`` sets
+``PEEK_STATUS.busy`` at ``w``. The peek reads the report copy in the cycle that
+ends at edge ``x``, which is ``w + 2``, or ``w + 3`` when a report reads it in
+the cycle that ends at ``w + 2`` (see Ingress ready). At edge ``x + 2`` the
+block loads the ``PEEK_*`` result registers and clears busy, so a read that
+sees busy clear also sees the results. When no slot holds the key, ``found``
+is clear and the slot fields read 0. A write of ``PEEK_START`` at or before the
+edge at which busy clears is ignored and changes nothing. For example, a peek
+started at edge 100 with no report beside it reads busy set at 101 to 104 and
+clear from 105. The result is exact when no message, report or restore is in
+flight from the write until busy clears. Otherwise the order is free, so
+software peeks at quiet points. At such a point the headroom equals the gross
+limit minus the sum, over the account's slots, of quote notional plus
+open-order notional.
 
 The AXI4-Lite read and write channels are
 independent, with one transaction of each outstanding. The readies are
@@ -1215,41 +1223,50 @@ field                               changes at
 ``STATUS`` [11:8], [12]             the W handshake of a ``COMMIT`` that is queued, and edge
                                     ``e`` of an update applied at ``e``
 ``UPDATES_APPLIED``                 edge ``e`` of an update applied at ``e``
+``MSG_IN``, ``MSG_PASSED``,         edge ``t_last + 6`` of the message, where it is decided and
+``MSG_DROPPED``, ``MSG_ABORTED``    its audit record is made, however long egress holds its
+                                    beats. For a message ended by a framing error or an abort
+                                    ``t_last`` is the edge of the revealing beat, and for an
+                                    injected mass cancel the edge at which it enters.
+``ENTRY_IN``, ``ENTRY_REJECTED``    edge ``t + 6`` for the entries judged in the beat accepted
+                                    at ``t``
+``NOTICES``                         the edge at which the notice's last beat is transferred
+``REPORTS_IN``                      edge ``r + 1`` of a report whose last beat was accepted at
+                                    ``r``
+``REPORTS_UNKNOWN``                 edge ``r + 13`` for a report whose fields pass but whose
+                                    key has no slot, and ``r + 5`` for every other report it
+                                    counts (a quote report's side byte other than 0 or 1, an
+                                    account or instrument out of range, a single-order report
+                                    that finds no order, and a packet of the wrong shape, with
+                                    ``r`` the edge of its ``tlast``)
+``FRAMING_ERRORS``                  edge ``t_b + 1`` of the beat accepted at ``t_b`` that
+                                    shows the error
+``STALL_CYCLES``                    edge ``e + 1`` for a stall in the cycle that ends at edge
+                                    ``e``
+``KILLS_REFUSED``                   the W handshake of a refused ``KILL`` write
 ``LIMITS_REFUSED``                  the W handshake of a refused account ``COMMIT``
 ``FILLS_SATURATED``                 edge ``r + 13`` of a saturating fill whose last beat was
                                     accepted at ``r``
+``AUDIT_DROPS``                     edge ``t_last + 6`` for a record that finds the FIFO full,
+                                    and the edge that ends its start cycle for a record that
+                                    does not fit or is taken while the writer is halted. For
+                                    an error response, the edge that takes it counts the record
+                                    it failed, and every other record in flight counts at the
+                                    edge that takes the response to its last burst.
+``PEEK_STATUS`` [0]                 the W handshake ``w`` of a ``PEEK_START`` write that is not
+                                    ignored, and edge ``x + 2`` when it clears, as the peek
+                                    paragraph above defines them
 =================================== ===========================================================
 
 For example, a ``KILL`` write taken at edge 100 shows in ``KILL_STATE`` to a
 read accepted at edge 102 or later, and a read accepted at 101 returns the
 state before it. A commit queued at the same edge as an update is applied
 leaves the level as it was. An all-scope unkill that the watchdog sets again at
-the same edge (see Kill) changes no field.
-
-The kill, status and update-queue fields change at fixed edges after the
-events that move them. A field that changes at edge ``x`` holds its new value
-from that edge on. A read whose address is accepted at edge ``a`` returns the
-values held after edge ``a − 1``, and its data is on R from the cycle after
-``a``, so the read shows a change made at edge ``x`` when ``a ≥ x + 1``.
-
-=================================== ===========================================================
-field                               changes at
-=================================== ===========================================================
-``KILL_STATE`` [0], [1], [2],       ``k + 1`` for a kill set at edge ``k`` and ``u + 1`` for
-[15:8], ``KILL_QUERY_RESULT``,      an unkill at edge ``u``, as Kill defines them. For the pin,
-``STATUS`` [1], [2]                 ``k`` and ``u`` are the edges at which the second
-                                    synchronizer flop rises and falls.
-``KILL_QUERY_RESULT``               also the W handshake of a ``KILL_QUERY`` write
-``STATUS`` [11:8], [12]             the W handshake of a ``COMMIT`` that is queued, and edge
-                                    ``e`` of an update applied at ``e``
-``UPDATES_APPLIED``                 edge ``e`` of an update applied at ``e``
-=================================== ===========================================================
-
-For example, a ``KILL`` write taken at edge 100 shows in ``KILL_STATE`` to a
-read accepted at edge 102 or later, and a read accepted at 101 returns the
-state before it. A commit queued at the same edge as an update is applied
-leaves the level as it was. An all-scope unkill that the watchdog sets again at
-the same edge (see Kill) changes no field.
+the same edge (see Kill) changes no field. A neutralize-mode message whose last
+beat is accepted at edge 200 counts in ``MSG_PASSED`` for a read accepted at
+207 or later, although its last beat leaves egress at 212 at the earliest, and
+a quote fill accepted at 300 for a key with no slot counts in
+``REPORTS_UNKNOWN`` for a read accepted at 314 or later.
 
 Requests that meet
 ------------------

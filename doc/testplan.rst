@@ -78,9 +78,11 @@ Checks made in every test
   tail to head, and each must be the model's next written record, every byte
   and the time too. Every burst address and length is compared with the
   model's. While both readies stay high after a record starts, each of its
-  beats must go in its own cycle. ``AUDIT_HEAD``, ``AUDIT_DROPS`` and
-  ``AUDIT_CONTROL.error`` are compared whenever they are read after the
-  writer has been still for 8 edges, and ``AUDIT_DROPS`` again at the end.
+  beats must go in its own cycle. ``AUDIT_HEAD`` and ``AUDIT_CONTROL.error``
+  are compared whenever they are read after the writer has been still for 8
+  edges. Every counter and ``AUDIT_DROPS`` is compared exactly at every read,
+  at the edges the specification gives, once the events it may count are
+  known, and ``AUDIT_DROPS`` again at the end.
 * ``rpt_tready_o`` is compared with the rule of the build at every edge after
   init: high in the small build, and in the large build low exactly in the
   cycle after an edge that took a report beat.
@@ -130,17 +132,10 @@ exact.
   to 28 edges later, so the egress hold and the pause of mass-cancel
   injection are checked one way only while such beats could still count.
   Every other beat, dropped or sent, is counted to the edge.
-* The specification leaves open how the audit master waits on
-  ``aud_awready_i`` and ``aud_wready_i`` one against the other. Under
-  backpressure, the edge at which a written record leaves the FIFO is taken
-  from its last data beat on the port, and the model's drops follow from
-  that edge. With both readies high the model requires one beat per cycle.
-* The specification gives no edge for ``PEEK_STATUS.busy``, so it is
-  compared only from 64 cycles after the start, and none for the refusal
-  counters, so ``KILLS_REFUSED`` and ``LIMITS_REFUSED`` are compared from
-  four edges after the last refusal.
-* A peek started while an earlier one may still be busy may be ignored, so
-  the pool check pauses for eight edges after it.
+* The ``PEEK_*`` results are compared only for a peek that starts at a
+  quiet point and meets no message, report or update until busy clears,
+  because the specification leaves their order free otherwise.
+  ``PEEK_STATUS.busy`` is compared at every read.
 * A direct register written while a message is open applies in a free order
   to that message's entries. The model applies it at edge ``w + 2`` and logs
   the case. ``soak`` writes direct registers only between messages.
@@ -415,6 +410,18 @@ soak_wide                               the soak with five knobs drawn for every
                                         register writes during messages, overlapping
                                         kills, messages open at kills, account updates
                                         behind others
+counters_in_flight                      random traffic with framing errors, drops,     every counter, AUDIT_HEAD and AUDIT_DROPS
+                                        reports, refusals, saturating fills, a session read back to back and compared exactly
+                                        kill and backpressure, then bursts that move   at the edges of the specification
+                                        one counter each
+counters_edges                          each kind of report that REPORTS_UNKNOWN       REPORTS_IN and REPORTS_UNKNOWN at r + 1,
+                                        counts, one at a time, notices under notice    r + 5 and r + 13, NOTICES at the last
+                                        backpressure, audit error responses with       notice beat, AUDIT_DROPS at each response
+                                        records in flight and while halted, and audit  and start cycle, records that leave the
+                                        data ahead of its address at random readies    FIFO before their address
+peek_edges                              quiet peeks with the first status read at      PEEK_STATUS.busy at every read, set from
+                                        four offsets, and peeks that meet a report's   w and clear after x + 2, with x at w + 2
+                                        read of the report copy                        and w + 3
 
 ================================ ====== ============================================== ===========================================
 

@@ -147,10 +147,9 @@ on fixed seeds in CI and for as long as `SOAK` asks outside it, and
 accounts, register writes and kills during a message, overlapping kills and
 account updates while the update queue holds others. Every register read
 is compared with the model. A counter read while its events are in flight
-is judged once they are known, exactly where the specification gives the
-edge at which the count moves and within bounds elsewhere (see Known
-issues), and `counters_in_flight` reads every counter back to back while
-traffic moves it. Mutants, line
+is judged once they are known, against the edge at which the specification
+moves each count, and `counters_in_flight` and `counters_edges` read the
+counters back to back while traffic moves them. Mutants, line
 and branch coverage and the bounded proofs are described in `doc/testplan.rst`
 and `doc/microarchitecture.rst`.
 
@@ -286,31 +285,13 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   lookup and the report path are checked in simulation only. The headroom
   proof takes notionals, bases and credits up to 7 with two lanes; four lanes
   are proved with 0 or 1 only.
-- Under audit backpressure the model takes the edge at which a record leaves
-  the audit FIFO from its last data beat.
 - The random soaks are sensitive to the testbench's own scheduling: an empty
   process added to the testbench moved the end of `soak_wide` seed 1's first
   epoch (large) from edge 9158 to 9302, and with it the stimulus. A soak
   failure can therefore vanish after an unrelated testbench edit without a
   fix, so each one is kept as a directed test once traced.
-- The specification names the event of each statistics counter but gives
-  the edge at which the count moves only for `LIMITS_REFUSED` (the refused
-  commit's W handshake) and `FILLS_SATURATED` (`r + 13`), and for
-  `KILLS_REFUSED` through the rule that a write takes effect at its W
-  handshake. The model therefore accepts any other count from its event up
-  to 32 edges later, or up to 32 edges after the transfer of the last beat
-  for `MSG_PASSED`, `MSG_ABORTED` and `NOTICES`. In `counters_in_flight` the
-  message and entry counts move 6 edges after the last beat or the entry's
-  beat, and `REPORTS_IN`, `FRAMING_ERRORS` and `STALL_CYCLES` 1 edge after
-  their event, so the specification could give those edges.
-- The specification gives no edge for the `AUDIT_DROPS` count of the
-  records dropped after an error response or taken while the writer is
-  halted, so the model lets those count up to 8 edges after the event.
-- `PEEK_STATUS.busy` is compared from the `PEEK_START` W handshake through
-  the lookup's read of the report copy and again from `w + 65`, but not in
-  between, because the specification bounds its clear by 64 cycles only. The
-  `PEEK_*` results are compared only for a peek that starts at a quiet point
-  and sees no message, report or update until busy is seen clear, because
+- The `PEEK_*` results are compared only for a peek that starts at a quiet
+  point and sees no message, report or update until busy clears, because
   the specification leaves their order free otherwise.
 - A direct register write during a message has no order against the message
   in the specification, so a `soak_wide` seed could fail there with neither

@@ -2464,6 +2464,25 @@ module ptr_model_unit_tb;
       model.exp_audit_q.delete();
     end
 
+    // Message and entry counts move at t_last + 6
+    begin
+      longint messages;
+      longint entries;
+      messages = model.count_after(CountMsgIn, edge_now + 1000);
+      entries = model.count_after(CountEntryIn, edge_now + 1000);
+      void'(send({header(4, 0, 16'd1, seq, 3, 32'h9e04), quote(5, 1000, 1002, 1, 1)}));
+      seq++;
+      t_last = edge_now - 1;
+      check(model.count_after(CountMsgIn, t_last + 5) == messages &&
+              model.count_after(CountMsgIn, t_last + 6) == messages + 1 &&
+              model.count_after(CountEntryIn, t_last + 5) == entries &&
+              model.count_after(CountEntryIn, t_last + 6) == entries + 1, $sformatf(
+            "MSG_IN and ENTRY_IN at t_last + 6: %0d and %0d after t_last + 5, from %0d and %0d",
+            model.count_after(CountMsgIn, t_last + 5), model.count_after(CountEntryIn, t_last + 5),
+            messages, entries));
+      idle(12);
+    end
+
     $display("model unit: %0d checks, %0d failures", checks, failures);
     if (failures == 0) $display("TEST PASSED");
     else $fatal(1, "model unit: %0d failures", failures);

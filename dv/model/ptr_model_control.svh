@@ -50,8 +50,6 @@ virtual class ptr_model_control extends ptr_model_message_flow;
       update = update_q.pop_front();
       scheduled_updates[e] = update;
       updates_applied++;
-      last_update_edge = e;
-      peek_disturb(e);
       if (update.kind == KindInstrument && int'(update.index) < InstrumentCount) begin
         instrument_store.add_update(int'(update.index) % 4, e + 1);
       end
@@ -79,7 +77,10 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     instrument_store.step(x);
     pool.step(x);
     if (pool.hold(x - 1)) pool_held_at[x] = 1'b1;
+    peek_before_reports[x] = peek_view();
     apply_due_reports(x);
+    peek_after_reports[x] = peek_view();
+    peek_free_step[x] = restore_writes_at.exists(x + 1) || scheduled_updates.exists(x);
     apply_restore_writes(x + 1);
 
     // Direct registers
@@ -129,6 +130,14 @@ virtual class ptr_model_control extends ptr_model_message_flow;
 
     restore_step(x);
     predict_ready(x);
+    peek_after_step[x] = peek_view();
+    if (peek_exact && !peek_result_made && x == peek_read_edge) make_peek_result();
+    if (peek_after_step.exists(x - PeekHistory)) begin
+      peek_after_step.delete(x - PeekHistory);
+      peek_before_reports.delete(x - PeekHistory);
+      peek_after_reports.delete(x - PeekHistory);
+      peek_free_step.delete(x - PeekHistory);
+    end
   endfunction
 
   // A message is open at the ingress, and not being discarded
@@ -148,7 +157,6 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     ingress_beat_t beat;
     last_activity = e;
     last_ingress_edge = e;
-    peek_disturb(e);
     held_change(e, 1);
     framer.beat(data, keep, last);
     beat = '{edge_taken: e, data: data, keep: keep, last: last, tod: tod};
@@ -523,19 +531,14 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     pool.report_read(x, int'(slot_set(16'(account), 32'(instrument)) & (SlotBankCount - 1)));
     peek_read_edge = x;
     peek_clear_edge = x + PeekDoneDelay;
-
-    // The result is exact only with nothing in flight from the write until busy clears, so a
-    // peek that starts or runs beside traffic or an update is not compared
-    peek_exact = exposure_quiet(e) && e - last_update_edge >= QuietEdges;
     peek_start_edge = e;
     peek_clear_read = -1;
-    peek_disturbed = OpenEdge;
     peek_result.delete();
-    if (peek_exact) begin
-      for (bit [11:0] addr = RegPeekStatus; addr <= RegPeekFlags; addr += 4) begin
-        peek_result[int'(addr)] = peek_value(addr);
-      end
-    end
+    peek_rooms.delete();
+    peek_result_made = 1'b0;
+    peek_exact = 1'b1;
+    peek_quiet = exposure_quiet(e);
+    peek_key = {reg_peek_account[15:0], reg_peek_instrument};
   endfunction
 
   // The first read that saw busy clear, for the log
@@ -549,9 +552,109 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     end
   endfunction
 
+  // The peeked key as the registers hold it now
+  function peek_view_t peek_view();
+    peek_view_t view;
+    longint key;
+    key = slot_key(reg_peek_account[15:0], reg_peek_instrument);
+    view.key = {reg_peek_account[15:0], reg_peek_instrument};
+    view.found = slots.exists(key);
+    view.slot = view.found ? slots[key] : empty_slot();
+    view.room = 64'(headroom(int'(reg_peek_account[15:0])));
+    return view;
+  endfunction
+
+  // The result of the peek that reads the report copy at x: the slot after the entries of the
+  // beats accepted up to x - 6 and after the reports applied up to the step x - 3, and the
+  // headroom after the same entries and the reports applied up to the step x - 6, with or
+  // without those of the steps x - 5 and x - 4 in turn. The reports of the later steps are laid
+  // over the view of step x - 6 as the changes they made. A restore write or an update near the
+  // read leaves the result free.
+  function void make_peek_result();
+    longint x;
+    peek_view_t view;
+    peek_result_made = 1'b1;
+    x = peek_read_edge;
+    for (longint y = x - 2 * PeekEntryLag; y <= x; y++) begin
+      if (!peek_free_step.exists(y) || peek_free_step[y]) peek_exact = 1'b0;
+    end
+
+    // Key registers written just before the start are not in the views of the earlier steps,
+    // which only a quiet peek can do without
+    if (peek_exact && (peek_after_step[x-PeekEntryLag].key != peek_key ||
+                       peek_after_reports[x-PeekSlotReportLag].key != peek_key)) begin
+      peek_exact = peek_quiet && peek_after_step[x].key == peek_key;
+      if (peek_exact) load_peek_result(peek_after_step[x]);
+    end else if (peek_exact) begin
+      view = peek_after_step[x-PeekEntryLag];
+      peek_rooms.delete();
+      peek_rooms.push_back(view.room);
+      for (longint y = x - PeekEntryLag + 1; y <= x - PeekSlotReportLag; y++) begin
+        peek_view_t prior;
+        peek_view_t latter;
+        prior = peek_before_reports[y];
+        latter = peek_after_reports[y];
+        view.slot.notional += latter.slot.notional - prior.slot.notional;
+        view.slot.open_notional += latter.slot.open_notional - prior.slot.open_notional;
+        view.slot.position += latter.slot.position - prior.slot.position;
+        view.slot.bid_quantity += latter.slot.bid_quantity - prior.slot.bid_quantity;
+        view.slot.ask_quantity += latter.slot.ask_quantity - prior.slot.ask_quantity;
+        view.slot.open_buy += latter.slot.open_buy - prior.slot.open_buy;
+        view.slot.open_sell += latter.slot.open_sell - prior.slot.open_sell;
+        if (latter.found != prior.found) view.found = latter.found;
+        if (latter.slot.version != prior.slot.version) view.slot.version = latter.slot.version;
+        if (latter.slot.version_closed != prior.slot.version_closed) begin
+          view.slot.version_closed = latter.slot.version_closed;
+        end
+        if (y >= x - PeekRoomReportFirst && y <= x - PeekRoomReportLast &&
+            latter.room != prior.room) begin
+          peek_rooms.push_back(peek_rooms[$] + latter.room - prior.room);
+        end
+      end
+      load_peek_result(view);
+    end
+    if (peek_exact) peeks_exact++;
+    else peeks_free++;
+  endfunction
+
+  // The headroom registers take the first value of peek_rooms, which the others may replace
+  function void load_peek_result(peek_view_t view);
+    if (peek_rooms.size() == 0) peek_rooms.push_back(view.room);
+    for (bit [11:0] addr = RegPeekStatus; addr <= RegPeekFlags; addr += 4) begin
+      peek_result[int'(addr)] = peek_field(view, addr);
+    end
+  endfunction
+
+  // A headroom word read while the reports near the peek's read leave more than one value. The
+  // read is judged when it returns, and the values it rules out are dropped so that both words
+  // come from one of them.
+  function bit peek_room_open(longint e, bit [11:0] addr);
+    return (addr == RegPeekHeadroomLow || addr == RegPeekHeadroomHigh) && peek_known(e) &&
+        peek_rooms.size() > 1;
+  endfunction
+
+  function void peek_room_returned(bit [11:0] addr, bit [31:0] data, bit [1:0] resp);
+    int kept;
+    kept = -1;
+    for (int i = peek_rooms.size() - 1; i >= 0; i--) begin
+      bit [31:0] word;
+      word = (addr == RegPeekHeadroomHigh) ? peek_rooms[i][63:32] : peek_rooms[i][31:0];
+      if (resp != RespOkay || word != data) peek_rooms.delete(i);
+      else kept = i;
+    end
+    if (peek_rooms.size() == 0) begin
+      read_errors++;
+      $error("[model] read of 0x%03h after the peek started at edge %0d returned 0x%08h, which no order of the reports near its read gives",
+             addr, peek_start_edge, data);
+      return;
+    end
+    if (!peek_rooms_seen.exists(kept)) peek_rooms_seen[kept] = 0;
+    peek_rooms_seen[kept]++;
+  endfunction
+
+  // Results are loaded at x + 2 and made once the step x is judged
   function bit peek_known(longint e);
-    if (!peek_exact) return 1'b0;
-    return e - 1 >= peek_clear_edge && peek_disturbed > peek_clear_edge;
+    return peek_exact && peek_result_made && e - 1 >= peek_clear_edge;
   endfunction
 
   // Counted registers: the counter's index, CounterCount for AUDIT_DROPS, or -1
@@ -590,6 +693,11 @@ virtual class ptr_model_control extends ptr_model_message_flow;
   // returned. The read is kept from here, so that no event it may count is folded.
   function bit read_taken(longint a, bit [11:0] addr);
     late_read_t read;
+    if (peek_room_open(a, addr)) begin
+      read = '{taken: a, addr: addr, returned: 1'b0, data: '0, resp: '0};
+      late_reads.push_back(read);
+      return 1'b1;
+    end
     if (counted(addr) < 0) return 1'b0;
     if (read_decided(a, addr)) begin
       reads_exact++;
@@ -603,6 +711,11 @@ virtual class ptr_model_control extends ptr_model_message_flow;
   function void read_returned(longint a, bit [11:0] addr, bit [31:0] data, bit [1:0] resp);
     foreach (late_reads[i]) begin
       if (!late_reads[i].returned && late_reads[i].taken == a && late_reads[i].addr == addr) begin
+        if (counted(addr) < 0) begin
+          peek_room_returned(addr, data, resp);
+          late_reads.delete(i);
+          break;
+        end
         late_reads[i].returned = 1'b1;
         late_reads[i].data = data;
         late_reads[i].resp = resp;
@@ -670,6 +783,11 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     late_reads.delete();
     $display("[model] counted registers: %0d reads exact, %0d not checked, %0d wrong",
              reads_exact, reads_unchecked, read_errors);
+    $display("[model] peeks: %0d with results known, %0d left free", peeks_exact, peeks_free);
+    foreach (peek_rooms_seen[k]) begin
+      $display("[model] peek headroom with %0d of the reports near the read: %0d times", k,
+               peek_rooms_seen[k]);
+    end
     foreach (lags_read[c]) begin
       string lags;
       if (!lags_read[c]) continue;
@@ -683,24 +801,13 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     end
   endfunction
 
-  function bit [31:0] peek_value(bit [11:0] addr);
-    longint key;
+  static function bit [31:0] peek_field(peek_view_t view, bit [11:0] addr);
     slot_t slot;
-    bit [63:0] room;
-    bit found;
-    key = slot_key(reg_peek_account[15:0], reg_peek_instrument);
-    found = slots.exists(key);
-    slot = found ? slots[key] : empty_slot();
-    if (verbose && addr == RegPeekFlags) begin
-      $display("[model] peek of slot %h: found %0b, version %h closed %0b, position %0d, created at %0d",
-               key, found, slot.version, slot.version_closed, slot.position,
-               found ? slot_created_at[key] : -1);
-    end
-    room = 64'(headroom(int'(reg_peek_account[15:0])));
+    slot = view.found ? view.slot : '{default: '0};
     case (addr)
-      RegPeekStatus: return {30'd0, found, 1'b0};
-      RegPeekHeadroomLow: return room[31:0];
-      RegPeekHeadroomHigh: return room[63:32];
+      RegPeekStatus: return {30'd0, view.found, 1'b0};
+      RegPeekHeadroomLow: return view.room[31:0];
+      RegPeekHeadroomHigh: return view.room[63:32];
       RegPeekNotionalLow: return slot.notional[31:0];
       RegPeekNotionalHigh: return slot.notional[63:32];
       RegPeekOpenLow: return slot.open_notional[31:0];
@@ -809,7 +916,7 @@ virtual class ptr_model_control extends ptr_model_message_flow;
             mask = '1;
           end
         end else if (addr >= RegPeekHeadroomLow && addr <= RegPeekFlags) begin
-          if (peek_known(e)) begin
+          if (peek_known(e) && !peek_room_open(e, addr)) begin
             data = peek_result[int'(addr)];
             mask = '1;
           end

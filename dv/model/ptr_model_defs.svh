@@ -39,6 +39,11 @@ localparam longint ReportInFlightFirst = 4;
 localparam longint ReportInFlightLast = 8;
 localparam longint WayReuseDelay = 11;
 localparam longint PeekDoneDelay = 2;
+localparam longint PeekEntryLag = 6;
+localparam longint PeekSlotReportLag = 3;
+localparam longint PeekRoomReportFirst = 5;
+localparam longint PeekRoomReportLast = 4;
+localparam longint PeekHistory = 24;
 localparam longint QuietEdges = 32;
 localparam longint SaturatedDelay = 13;
 
@@ -262,6 +267,14 @@ typedef struct {
   longint open_sell;
   bit [63:0] open_notional;
 } slot_t;
+
+// What a peek of one key reads: the slot, whether it is found, and the account's headroom
+typedef struct {
+  bit [47:0] key;
+  bit found;
+  slot_t slot;
+  bit [63:0] room;
+} peek_view_t;
 
 // Report waiting for its application edge
 typedef struct {

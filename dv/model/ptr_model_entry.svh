@@ -424,7 +424,6 @@ virtual class ptr_model_entry extends ptr_model_state;
     bit [255:0] packet;
     last_activity = e;
     last_report_edge = e;
-    peek_disturb(e);
     packet = '0;
     case (report_state)
       0: begin

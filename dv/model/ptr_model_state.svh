@@ -80,9 +80,23 @@ virtual class ptr_model_state;
   longint peek_clear_edge;
   longint peek_read_edge;
   longint peek_clear_read;
-  longint peek_disturbed;
-  longint last_update_edge;
   bit [31:0] peek_result[int];
+
+  // Peek views at every judged step: after the step, and before and after its reports. Steps
+  // with a restore write or an update leave a peek's result free.
+  peek_view_t peek_after_step[longint];
+  peek_view_t peek_before_reports[longint];
+  peek_view_t peek_after_reports[longint];
+  bit peek_free_step[longint];
+  bit peek_result_made;
+  bit peek_quiet;
+  bit [47:0] peek_key;
+
+  // Headroom values a peek may read, in the order the reports near its read are taken in
+  bit [63:0] peek_rooms[$];
+  int peek_rooms_seen[int];
+  int peeks_exact;
+  int peeks_free;
 
   // Reads of counted registers, judged once every event that may move them is known
   typedef struct {
@@ -206,6 +220,9 @@ virtual class ptr_model_state;
       lags_read[c] = 1'b0;
     end
     reads_exact = 0;
+    peeks_exact = 0;
+    peek_rooms_seen.delete();
+    peeks_free = 0;
     reads_unchecked = 0;
     reset();
     reset_calls = 0;
@@ -273,9 +290,13 @@ virtual class ptr_model_state;
     peek_clear_edge = -1000;
     peek_read_edge = -1000;
     peek_clear_read = -1;
-    peek_disturbed = -1000;
-    last_update_edge = -1000;
     peek_result.delete();
+    peek_after_step.delete();
+    peek_before_reports.delete();
+    peek_after_reports.delete();
+    peek_free_step.delete();
+    peek_result_made = 1'b0;
+    peek_rooms.delete();
     reads_unchecked += late_reads.size();
     late_reads.delete();
     last_report_edge = -1000;
@@ -736,11 +757,6 @@ virtual class ptr_model_state;
       if (session_enable_log[i].edge_written <= x) value = session_enable_log[i].value;
     end
     return value;
-  endfunction
-
-  // Something that may move a peek's result happened at edge e
-  function void peek_disturb(longint e);
-    if (e >= peek_start_edge && e < peek_disturbed) peek_disturbed = e;
   endfunction
 
   // One event of a counter, which moves it at edge x

@@ -21,7 +21,8 @@ task automatic peek_and_poll(ptr_env env, int unsigned account, int unsigned ins
 endtask
 
 // Quiet peeks of a slot that exists and of one that does not, with the first status read at
-// every offset from the start, and peeks that meet a report's read of the report copy
+// four offsets from the start, peeks that meet a report's read of the report copy, and peeks
+// back to back while quotes, orders and reports move the slot and the account
 task automatic test_peek_edges(ptr_env env);
   ptr_msg msg;
   env.bring_up(32);
@@ -48,5 +49,62 @@ task automatic test_peek_edges(ptr_env env);
     env.cycles(i % 12);
     peek_and_poll(env, CountingAccount, WideInstrumentUp, i % 3);
     env.cycles(40);
+  end
+
+  // Quotes, single orders, reports and fills on the peeked slot and beside it, with a peek
+  // always running
+  begin
+    bit done = 1'b0;
+    int observed = env.egress.kept.size();
+    env.engine.set_gaps(4, 16);
+    for (int i = 0; i < 600; i++) begin
+      if (i % 5 == 4) begin
+        msg = env.engine.new_order(0, CountingAccount, fresh_client(), WideInstrumentUp,
+                                   1000 - i % 9, 1 + i % 6, i % 2);
+      end else begin
+        msg = env.engine.mass_quote(0, CountingAccount);
+        msg.add_quote(WideInstrumentUp + ((i % 3 == 2) ? 1 : 0), 990 - i % 7, 1010 + i % 5,
+                      1 + i % 9, 1 + i % 4);
+      end
+      env.engine.send(msg);
+    end
+    fork
+      begin
+        env.engine.wait_idle();
+        done = 1'b1;
+      end
+      while (!done) peek_and_poll(env, CountingAccount, WideInstrumentUp, $urandom_range(2));
+      while (!done) begin
+        env.cycles($urandom_range(8, 2));
+        while (observed < env.egress.kept.size()) env.exchange.observe(env.egress.kept[observed++]);
+        case ($urandom_range(3))
+          0: env.exchange.push(quote_report(env, 2, CountingAccount, WideInstrumentUp,
+                                            $urandom_range(1), 1, 1000, NoVersion));
+          1: env.exchange.random_order_activity(1);
+          default: env.exchange.random_activity(1);
+        endcase
+      end
+    join
+    env.drain();
+
+    // Fills of one live quote with nothing else in flight
+    msg = env.engine.mass_quote(0, CountingAccount);
+    msg.add_quote(WideInstrumentUp, 990, 1010, 60000, 60000);
+    void'(send_expect(env, msg, OutPass));
+    env.drain();
+    while (observed < env.egress.kept.size()) env.exchange.observe(env.egress.kept[observed++]);
+    done = 1'b0;
+    fork
+      begin
+        repeat (200) begin
+          env.cycles($urandom_range(8, 2));
+          void'(push_fill(env, CountingAccount));
+        end
+        while (!env.exchange.idle()) env.cycles(1);
+        done = 1'b1;
+      end
+      while (!done) peek_and_poll(env, CountingAccount, WideInstrumentUp, $urandom_range(2));
+    join
+    env.drain();
   end
 endtask

@@ -1188,11 +1188,24 @@ sees busy clear also sees the results. When no slot holds the key, ``found``
 is clear and the slot fields read 0. A write of ``PEEK_START`` at or before the
 edge at which busy clears is ignored and changes nothing. For example, a peek
 started at edge 100 with no report beside it reads busy set at 101 to 104 and
-clear from 105. The result is exact when no message, report or restore is in
-flight from the write until busy clears. Otherwise the order is free, so
-software peeks at quiet points. At such a point the headroom equals the gross
-limit minus the sum, over the account's slots, of quote notional plus
-open-order notional.
+clear from 105.
+
+The slot fields show the slot as the entries of the beats accepted up to edge
+``x − 6`` left it, with the changes made by the reports whose last beat was
+accepted up to edge ``x − 12``, each acting as Execution reports says. The
+headroom includes the same entries and the reports accepted up to
+``x − 15``. The reports accepted at ``x − 14`` and ``x − 13`` may each be in
+the headroom or not, but a later one only with the earlier. An update applied
+at an edge from ``x − 12`` to ``x``, or a restore write at an edge from
+``x − 11`` to ``x + 1``, leaves the order of the whole result free. So a peek
+at a quiet point, with no message, report or restore in flight from the write
+until busy clears, reads the account as it stands, and its headroom equals
+the gross limit minus the sum, over the account's slots, of quote notional
+plus open-order notional. For example, a fill accepted at edge 90 shows in
+the slot fields of a peek whose read ends at edge 102 or later and in its
+headroom from 105, and may already show in the headroom at 103 and 104. A
+quote entry of a beat accepted at edge 96 shows in both from a read that ends
+at 102.
 
 The AXI4-Lite read and write channels are
 independent, with one transaction of each outstanding. The readies are
@@ -1255,7 +1268,8 @@ field                               changes at
                                     edge that takes the response to its last burst.
 ``PEEK_STATUS`` [0]                 the W handshake ``w`` of a ``PEEK_START`` write that is not
                                     ignored, and edge ``x + 2`` when it clears, as the peek
-                                    paragraph above defines them
+                                    paragraphs above define them
+``PEEK_*`` results                  edge ``x + 2``, with the values the peek paragraphs give
 =================================== ===========================================================
 
 For example, a ``KILL`` write taken at edge 100 shows in ``KILL_STATE`` to a

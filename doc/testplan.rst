@@ -132,10 +132,11 @@ exact.
   to 28 edges later, so the egress hold and the pause of mass-cancel
   injection are checked one way only while such beats could still count.
   Every other beat, dropped or sent, is counted to the edge.
-* The ``PEEK_*`` results are compared only for a peek that starts at a
-  quiet point and meets no message, report or update until busy clears,
-  because the specification leaves their order free otherwise.
-  ``PEEK_STATUS.busy`` is compared at every read.
+* A peek is not compared when an update or a restore write comes within
+  twelve edges of its read of the report copy, because the specification
+  leaves its order free. Its headroom is accepted with or without the reports
+  accepted 13 and 14 edges before that read, in order. Every other peek
+  result, and ``PEEK_STATUS.busy``, is compared at every read.
 * A direct register written while a message is open applies in a free order
   to that message's entries. The model applies it at edge ``w + 2`` and logs
   the case. ``soak`` writes direct registers only between messages.
@@ -420,8 +421,9 @@ counters_edges                          each kind of report that REPORTS_UNKNOWN
                                         records in flight and while halted, and audit  and start cycle, records that leave the
                                         data ahead of its address at random readies    FIFO before their address
 peek_edges                              quiet peeks with the first status read at      PEEK_STATUS.busy at every read, set from
-                                        four offsets, and peeks that meet a report's   w and clear after x + 2, with x at w + 2
-                                        read of the report copy                        and w + 3
+                                        four offsets, peeks that meet a report's read  w and clear after x + 2, with x at w + 2
+                                        of the report copy, and peeks back to back     and w + 3, every result beside entries,
+                                        under quotes, single orders, reports and fills single orders, acks, fills and cancels
 
 ================================ ====== ============================================== ===========================================
 

@@ -1196,8 +1196,11 @@ accepted up to edge ``x − 12``, each acting as Execution reports says. The
 headroom includes the same entries and the reports accepted up to
 ``x − 15``. The reports accepted at ``x − 14`` and ``x − 13`` may each be in
 the headroom or not, but a later one only with the earlier. An update applied
-at an edge from ``x − 12`` to ``x``, or a restore write at an edge from
-``x − 11`` to ``x + 1``, leaves the order of the whole result free. So a peek
+at an edge from ``x − 12`` to ``x`` leaves the order of the whole result free,
+and so does a message that is taken back (see Restore) when its last beat was
+accepted at or before edge ``x`` and its last restore write comes at edge
+``x − 11`` or later, because the headroom is defined only once the restore
+ends. So a peek
 at a quiet point, with no message, report or restore in flight from the write
 until busy clears, reads the account as it stands, and its headroom equals
 the gross limit minus the sum, over the account's slots, of quote notional

@@ -132,9 +132,9 @@ exact.
   to 28 edges later, so the egress hold and the pause of mass-cancel
   injection are checked one way only while such beats could still count.
   Every other beat, dropped or sent, is counted to the edge.
-* A peek is not compared when an update or a restore write comes within
-  twelve edges of its read of the report copy, because the specification
-  leaves its order free. Its headroom is accepted with or without the reports
+* A peek is not compared when an update comes within twelve edges of its
+  read of the report copy, or a take-back is being restored then, because
+  the specification leaves its order free. Its headroom is accepted with or without the reports
   accepted 13 and 14 edges before that read, in order. Every other peek
   result, and ``PEEK_STATUS.busy``, is compared at every read.
 * A direct register written while a message is open applies in a free order

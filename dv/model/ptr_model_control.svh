@@ -80,7 +80,7 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     peek_before_reports[x] = peek_view();
     apply_due_reports(x);
     peek_after_reports[x] = peek_view();
-    peek_free_step[x] = restore_writes_at.exists(x + 1) || scheduled_updates.exists(x);
+    peek_free_step[x] = takebacks.size() != 0 || scheduled_updates.exists(x);
     apply_restore_writes(x + 1);
 
     // Direct registers
@@ -568,8 +568,8 @@ virtual class ptr_model_control extends ptr_model_message_flow;
   // beats accepted up to x - 6 and after the reports applied up to the step x - 3, and the
   // headroom after the same entries and the reports applied up to the step x - 6, with or
   // without those of the steps x - 5 and x - 4 in turn. The reports of the later steps are laid
-  // over the view of step x - 6 as the changes they made. A restore write or an update near the
-  // read leaves the result free.
+  // over the view of step x - 6 as the changes they made. A take-back in the restore list or an
+  // update near the read leaves the result free.
   function void make_peek_result();
     longint x;
     peek_view_t view;

@@ -83,7 +83,7 @@ virtual class ptr_model_state;
   bit [31:0] peek_result[int];
 
   // Peek views at every judged step: after the step, and before and after its reports. Steps
-  // with a restore write or an update leave a peek's result free.
+  // with a take-back waiting or an update leave a peek's result free.
   peek_view_t peek_after_step[longint];
   peek_view_t peek_before_reports[longint];
   peek_view_t peek_after_reports[longint];

@@ -290,9 +290,9 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   epoch (large) from edge 9158 to 9302, and with it the stimulus. A soak
   failure can therefore vanish after an unrelated testbench edit without a
   fix, so each one is kept as a directed test once traced.
-- A peek whose report-copy read ends within twelve edges of an update or a
-  restore write is not compared, because the specification leaves its order
-  free, and a peek's headroom is accepted with or without the reports
+- A peek whose report-copy read ends within twelve edges of an update, or
+  while a take-back is being restored, is not compared, because the
+  specification leaves its order free, and a peek's headroom is accepted with or without the reports
   accepted 13 and 14 edges before that read, which the specification allows.
   In `peek_edges` the headroom took the report 14 edges before in most such
   peeks and left it out in a few, so no single edge describes it.

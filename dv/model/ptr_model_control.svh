@@ -648,6 +648,10 @@ virtual class ptr_model_control extends ptr_model_message_flow;
              addr, peek_start_edge, data);
       return;
     end
+    if (verbose) begin
+      $display("[model] peek reading the report copy at edge %0d: 0x%03h takes %0d of the reports near the read",
+               peek_read_edge, addr, kept);
+    end
     if (!peek_rooms_seen.exists(kept)) peek_rooms_seen[kept] = 0;
     peek_rooms_seen[kept]++;
   endfunction

@@ -50,8 +50,6 @@ virtual class ptr_model_control extends ptr_model_message_flow;
       update = update_q.pop_front();
       scheduled_updates[e] = update;
       updates_applied++;
-      last_update_edge = e;
-      peek_disturb(e);
       if (update.kind == KindInstrument && int'(update.index) < InstrumentCount) begin
         instrument_store.add_update(int'(update.index) % 4, e + 1);
       end
@@ -79,7 +77,10 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     instrument_store.step(x);
     pool.step(x);
     if (pool.hold(x - 1)) pool_held_at[x] = 1'b1;
+    peek_before_reports[x] = peek_view();
     apply_due_reports(x);
+    peek_after_reports[x] = peek_view();
+    peek_free_step[x] = takebacks.size() != 0 || scheduled_updates.exists(x);
     apply_restore_writes(x + 1);
 
     // Direct registers
@@ -129,6 +130,14 @@ virtual class ptr_model_control extends ptr_model_message_flow;
 
     restore_step(x);
     predict_ready(x);
+    peek_after_step[x] = peek_view();
+    if (peek_exact && !peek_result_made && x == peek_read_edge) make_peek_result();
+    if (peek_after_step.exists(x - PeekHistory)) begin
+      peek_after_step.delete(x - PeekHistory);
+      peek_before_reports.delete(x - PeekHistory);
+      peek_after_reports.delete(x - PeekHistory);
+      peek_free_step.delete(x - PeekHistory);
+    end
   endfunction
 
   // A message is open at the ingress, and not being discarded
@@ -148,7 +157,6 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     ingress_beat_t beat;
     last_activity = e;
     last_ingress_edge = e;
-    peek_disturb(e);
     held_change(e, 1);
     framer.beat(data, keep, last);
     beat = '{edge_taken: e, data: data, keep: keep, last: last, tod: tod};
@@ -432,7 +440,7 @@ virtual class ptr_model_control extends ptr_model_message_flow;
         };
         // A write takes effect at its W handshake, so a refusal counts from that edge
         if (kill_refused(kill_in)) begin
-          count(CountKillsRefused, e, e);
+          count(CountKillsRefused, e);
           return RespSlverr;
         end
         if (kill_in.kill) raise_kill(kill_in);
@@ -459,7 +467,7 @@ virtual class ptr_model_control extends ptr_model_message_flow;
       RegCommit: begin
         update_t update;
         if (data[1:0] == KindAccount && (reg_stage_data[2][31] || reg_stage_data[3][31])) begin
-          count(CountLimitsRefused, e, e);
+          count(CountLimitsRefused, e);
           return RespSlverr;
         end
         if (data[1:0] == 2'd0 || update_level_edge >= UpdateQueueDepth) return RespSlverr;
@@ -493,7 +501,7 @@ virtual class ptr_model_control extends ptr_model_message_flow;
           notice_q.size() == 0 && !cancels_waiting() && kill_join_q.size() == 0 &&
           (e - last_activity) >= QuietEdges))
       return 1'b0;
-    foreach (count_windows[c]) if (!windows_closed_by(count_windows[c], e - 1)) return 1'b0;
+    foreach (count_edges[c]) if (!edges_passed_by(count_edges[c], e - 1)) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -509,56 +517,148 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     return 1'b1;
   endfunction
 
-  // A start while a peek may still be busy may be ignored, so nothing after it is predicted.
-  // The host starts a peek only after it read busy clear, and the testbench passes that on.
-  // A peek that is not ignored reads the report copy in the cycle that ends at w + 2, or w + 3
-  // behind a report's read, and busy is set from w through that read. Register map bounds its
-  // clear by w + 64 only, so busy is not compared in between. The results are loaded by the edge
-  // before the first read that sees busy clear, or by w + 64.
+  // A peek reads the report copy in the cycle that ends at x = w + 2, or w + 3 behind a report's
+  // read, and busy holds from w until it clears at x + 2 with the results loaded. A start at or
+  // before that edge is ignored and changes nothing.
   function void start_peek(longint e);
-    bit taken;
-    taken = peek_done_seen || e - peek_start_edge > PeekLimit;
-    peek_taken = taken;
-    if (taken) begin
-      longint x;
-      int unsigned account;
-      int unsigned instrument;
-      account = reg_peek_account[15:0] % AccountCount;
-      instrument = reg_peek_instrument % InstrumentCount;
-      x = pool.report_read_at.exists(e + 2) ? e + 3 : e + 2;
-      pool.report_read(x, int'(slot_set(16'(account), 32'(instrument)) & (SlotBankCount - 1)));
-      peek_read_edge = x;
-    end else begin
-      pool_inexact(e + 8);
-    end
-
-    // Register map: the result is exact only with nothing in flight from the write until busy
-    // clears, so a peek that starts or runs beside traffic or an update is not compared
-    peek_exact = exposure_quiet(e) && taken && e - last_update_edge >= QuietEdges;
+    longint x;
+    int unsigned account;
+    int unsigned instrument;
+    if (e <= peek_clear_edge) return;
+    account = reg_peek_account[15:0] % AccountCount;
+    instrument = reg_peek_instrument % InstrumentCount;
+    x = pool.report_read_at.exists(e + 2) ? e + 3 : e + 2;
+    pool.report_read(x, int'(slot_set(16'(account), 32'(instrument)) & (SlotBankCount - 1)));
+    peek_read_edge = x;
+    peek_clear_edge = x + PeekDoneDelay;
     peek_start_edge = e;
-    peek_done_seen = 1'b0;
     peek_clear_read = -1;
-    peek_disturbed = OpenEdge;
     peek_result.delete();
-    if (peek_exact) begin
-      for (bit [11:0] addr = RegPeekStatus; addr <= RegPeekFlags; addr += 4) begin
-        peek_result[int'(addr)] = peek_value(addr);
+    peek_rooms.delete();
+    peek_result_made = 1'b0;
+    peek_exact = 1'b1;
+    peek_quiet = exposure_quiet(e);
+    peek_key = {reg_peek_account[15:0], reg_peek_instrument};
+  endfunction
+
+  // The first read that saw busy clear, for the log
+  function void peek_status_seen(longint read_edge, bit busy);
+    if (!busy && read_edge > peek_start_edge && peek_clear_read < 0) begin
+      peek_clear_read = read_edge;
+      if (verbose) begin
+        $display("[model] peek started at edge %0d seen done by the read at edge %0d",
+                 peek_start_edge, read_edge);
       end
     end
   endfunction
 
-  function void peek_status_seen(longint read_edge, bit busy);
-    if (!busy && read_edge > peek_start_edge) begin
-      peek_done_seen = 1'b1;
-      if (peek_clear_read < 0) peek_clear_read = read_edge;
+  // The peeked key as the registers hold it now
+  function peek_view_t peek_view();
+    peek_view_t view;
+    longint key;
+    key = slot_key(reg_peek_account[15:0], reg_peek_instrument);
+    view.key = {reg_peek_account[15:0], reg_peek_instrument};
+    view.found = slots.exists(key);
+    view.slot = view.found ? slots[key] : empty_slot();
+    view.room = 64'(headroom(int'(reg_peek_account[15:0])));
+    return view;
+  endfunction
+
+  // The result of the peek that reads the report copy at x: the slot after the entries of the
+  // beats accepted up to x - 6 and after the reports applied up to the step x - 3, and the
+  // headroom after the same entries and the reports applied up to the step x - 6, with or
+  // without those of the steps x - 5 and x - 4 in turn. The reports of the later steps are laid
+  // over the view of step x - 6 as the changes they made. A take-back in the restore list or an
+  // update near the read leaves the result free.
+  function void make_peek_result();
+    longint x;
+    peek_view_t view;
+    peek_result_made = 1'b1;
+    x = peek_read_edge;
+    for (longint y = x - 2 * PeekEntryLag; y <= x; y++) begin
+      if (!peek_free_step.exists(y) || peek_free_step[y]) peek_exact = 1'b0;
+    end
+
+    // Key registers written just before the start are not in the views of the earlier steps,
+    // which only a quiet peek can do without
+    if (peek_exact && (peek_after_step[x-PeekEntryLag].key != peek_key ||
+                       peek_after_reports[x-PeekSlotReportLag].key != peek_key)) begin
+      peek_exact = peek_quiet && peek_after_step[x].key == peek_key;
+      if (peek_exact) load_peek_result(peek_after_step[x]);
+    end else if (peek_exact) begin
+      view = peek_after_step[x-PeekEntryLag];
+      peek_rooms.delete();
+      peek_rooms.push_back(view.room);
+      for (longint y = x - PeekEntryLag + 1; y <= x - PeekSlotReportLag; y++) begin
+        peek_view_t prior;
+        peek_view_t latter;
+        prior = peek_before_reports[y];
+        latter = peek_after_reports[y];
+        view.slot.notional += latter.slot.notional - prior.slot.notional;
+        view.slot.open_notional += latter.slot.open_notional - prior.slot.open_notional;
+        view.slot.position += latter.slot.position - prior.slot.position;
+        view.slot.bid_quantity += latter.slot.bid_quantity - prior.slot.bid_quantity;
+        view.slot.ask_quantity += latter.slot.ask_quantity - prior.slot.ask_quantity;
+        view.slot.open_buy += latter.slot.open_buy - prior.slot.open_buy;
+        view.slot.open_sell += latter.slot.open_sell - prior.slot.open_sell;
+        if (latter.found != prior.found) view.found = latter.found;
+        if (latter.slot.version != prior.slot.version) view.slot.version = latter.slot.version;
+        if (latter.slot.version_closed != prior.slot.version_closed) begin
+          view.slot.version_closed = latter.slot.version_closed;
+        end
+        if (y >= x - PeekRoomReportFirst && y <= x - PeekRoomReportLast &&
+            latter.room != prior.room) begin
+          peek_rooms.push_back(peek_rooms[$] + latter.room - prior.room);
+        end
+      end
+      load_peek_result(view);
+    end
+    if (peek_exact) peeks_exact++;
+    else peeks_free++;
+  endfunction
+
+  // The headroom registers take the first value of peek_rooms, which the others may replace
+  function void load_peek_result(peek_view_t view);
+    if (peek_rooms.size() == 0) peek_rooms.push_back(view.room);
+    for (bit [11:0] addr = RegPeekStatus; addr <= RegPeekFlags; addr += 4) begin
+      peek_result[int'(addr)] = peek_field(view, addr);
     end
   endfunction
 
+  // A headroom word read while the reports near the peek's read leave more than one value. The
+  // read is judged when it returns, and the values it rules out are dropped so that both words
+  // come from one of them.
+  function bit peek_room_open(longint e, bit [11:0] addr);
+    return (addr == RegPeekHeadroomLow || addr == RegPeekHeadroomHigh) && peek_known(e) &&
+        peek_rooms.size() > 1;
+  endfunction
+
+  function void peek_room_returned(bit [11:0] addr, bit [31:0] data, bit [1:0] resp);
+    int kept;
+    kept = -1;
+    for (int i = peek_rooms.size() - 1; i >= 0; i--) begin
+      bit [31:0] word;
+      word = (addr == RegPeekHeadroomHigh) ? peek_rooms[i][63:32] : peek_rooms[i][31:0];
+      if (resp != RespOkay || word != data) peek_rooms.delete(i);
+      else kept = i;
+    end
+    if (peek_rooms.size() == 0) begin
+      read_errors++;
+      $error("[model] read of 0x%03h after the peek started at edge %0d returned 0x%08h, which no order of the reports near its read gives",
+             addr, peek_start_edge, data);
+      return;
+    end
+    if (verbose) begin
+      $display("[model] peek reading the report copy at edge %0d: 0x%03h takes %0d of the reports near the read",
+               peek_read_edge, addr, kept);
+    end
+    if (!peek_rooms_seen.exists(kept)) peek_rooms_seen[kept] = 0;
+    peek_rooms_seen[kept]++;
+  endfunction
+
+  // Results are loaded at x + 2 and made once the step x is judged
   function bit peek_known(longint e);
-    longint loaded;
-    if (!peek_exact) return 1'b0;
-    loaded = (peek_clear_read >= 0) ? peek_clear_read - 1 : peek_start_edge + PeekLimit;
-    return e - 1 >= loaded && peek_disturbed > loaded;
+    return peek_exact && peek_result_made && e - 1 >= peek_clear_edge;
   endfunction
 
   // Counted registers: the counter's index, CounterCount for AUDIT_DROPS, or -1
@@ -568,15 +668,10 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     return -1;
   endfunction
 
-  // Events of a counted register certainly, and possibly, counted after edge x
-  function longint count_lower(int index, longint x);
-    if (index == CounterCount) return audit.drops_folded + windows_lower(audit.drop_windows, x);
-    return count_folded[index] + windows_lower(count_windows[index], x);
-  endfunction
-
-  function longint count_upper(int index, longint x);
-    if (index == CounterCount) return audit.drops_folded + windows_upper(audit.drop_windows, x);
-    return count_folded[index] + windows_upper(count_windows[index], x);
+  // Events of a counted register counted after edge x
+  function longint count_after(int index, longint x);
+    if (index == CounterCount) return audit.drops_folded + edges_counted(audit.drop_edges, x);
+    return count_folded[index] + edges_counted(count_edges[index], x);
   endfunction
 
   // Every event that may move the register after edge a - 1 is in its log. The audit port and
@@ -591,19 +686,22 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     return 1'b1;
   endfunction
 
-  // The value of a read taken at a is known now, exactly
+  // The value of a read taken at a is known now
   function bit read_decided(longint a, bit [11:0] addr);
-    int index;
-    index = counted(addr);
-    if (index < 0) return 1'b1;
-    return read_settled(a, addr) && count_lower(index, a - 1) == count_upper(index, a - 1);
+    if (counted(addr) < 0) return 1'b1;
+    return read_settled(a, addr);
   endfunction
 
   // A read of a counted register taken at a. It returns 1 when the model gives the value only
-  // once its events are known, or within bounds, and the testbench then hands the read back with
-  // the value it returned. The read is kept from here, so that no event it may count is folded.
+  // once its events are known, and the testbench then hands the read back with the value it
+  // returned. The read is kept from here, so that no event it may count is folded.
   function bit read_taken(longint a, bit [11:0] addr);
     late_read_t read;
+    if (peek_room_open(a, addr)) begin
+      read = '{taken: a, addr: addr, returned: 1'b0, data: '0, resp: '0};
+      late_reads.push_back(read);
+      return 1'b1;
+    end
     if (counted(addr) < 0) return 1'b0;
     if (read_decided(a, addr)) begin
       reads_exact++;
@@ -617,6 +715,11 @@ virtual class ptr_model_control extends ptr_model_message_flow;
   function void read_returned(longint a, bit [11:0] addr, bit [31:0] data, bit [1:0] resp);
     foreach (late_reads[i]) begin
       if (!late_reads[i].returned && late_reads[i].taken == a && late_reads[i].addr == addr) begin
+        if (counted(addr) < 0) begin
+          peek_room_returned(addr, data, resp);
+          late_reads.delete(i);
+          break;
+        end
         late_reads[i].returned = 1'b1;
         late_reads[i].data = data;
         late_reads[i].resp = resp;
@@ -630,28 +733,23 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     longint floor;
     for (int i = 0; i < late_reads.size(); i++) begin
       late_read_t read;
-      longint low;
-      longint high;
-      bit [31:0] above;
+      longint want;
       read = late_reads[i];
       if (!read.returned || !read_settled(read.taken, read.addr)) continue;
-      low = count_lower(counted(read.addr), read.taken - 1);
-      high = count_upper(counted(read.addr), read.taken - 1);
-      if (low == high) reads_exact++;
-      else reads_bounded++;
+      want = count_after(counted(read.addr), read.taken - 1);
+      reads_exact++;
       note_lags(counted(read.addr), read.taken - 1, read.data);
 
       if (verbose) begin
-        $display("[model] read of 0x%03h taken at edge %0d returned %0d, %0d to %0d allowed",
-                 read.addr, read.taken, read.data, low, high);
+        $display("[model] read of 0x%03h taken at edge %0d returned %0d, expected %0d",
+                 read.addr, read.taken, read.data, want);
       end
 
       // Counts wrap at 32 bits
-      above = read.data - 32'(low);
-      if (read.resp != RespOkay || longint'(above) > high - low) begin
+      if (read.resp != RespOkay || read.data != 32'(want)) begin
         read_errors++;
-        $error("[model] read of 0x%03h taken at edge %0d returned %0d resp %0d, expected %0d to %0d",
-               read.addr, read.taken, read.data, read.resp, low, high);
+        $error("[model] read of 0x%03h taken at edge %0d returned %0d resp %0d, expected %0d",
+               read.addr, read.taken, read.data, read.resp, want);
       end
       late_reads.delete(i);
       i--;
@@ -660,22 +758,24 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     // A read still to come is taken at the next edge or later
     floor = input_edge - 1;
     foreach (late_reads[i]) if (late_reads[i].taken - 1 < floor) floor = late_reads[i].taken - 1;
-    foreach (count_windows[c]) count_folded[c] += windows_fold(count_windows[c], floor);
-    audit.drops_folded += windows_fold(audit.drop_windows, floor);
+    foreach (count_edges[c]) count_folded[c] += edges_fold(count_edges[c], floor);
+    audit.drops_folded += edges_fold(audit.drop_edges, floor);
   endfunction
 
-  // Which fixed delays after each event's first edge agree with a value read after edge x. The
-  // log says so for the counters that the specification gives no edge, as a hint for it.
+  // Which offsets from the counter's edges agree with a value read after edge x, so that a
+  // counter that moves at another fixed edge is named in the log with its offset
   function void note_lags(int index, longint x, bit [31:0] value);
-    for (int lag = 0; lag <= CounterSlack; lag++) begin
+    for (int step = 0; step <= LagSpan; step++) begin
       longint count;
+      int lag;
+      lag = LagFirst + step;
       count = (index == CounterCount) ? audit.drops_folded : count_folded[index];
       if (index == CounterCount) begin
-        foreach (audit.drop_windows[i]) if (audit.drop_windows[i].earliest + lag <= x) count++;
+        foreach (audit.drop_edges[i]) if (audit.drop_edges[i] + lag <= x) count++;
       end else begin
-        foreach (count_windows[index][i]) if (count_windows[index][i].earliest + lag <= x) count++;
+        foreach (count_edges[index][i]) if (count_edges[index][i] + lag <= x) count++;
       end
-      if (32'(count) != value) lags_seen[index][lag] = 1'b0;
+      if (32'(count) != value) lags_seen[index][step] = 1'b0;
     end
     lags_read[index] = 1'b1;
   endfunction
@@ -685,39 +785,33 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     check_late_reads();
     reads_unchecked += late_reads.size();
     late_reads.delete();
-    $display("[model] counted registers: %0d reads exact, %0d within bounds, %0d not checked, %0d wrong",
-             reads_exact, reads_bounded, reads_unchecked, read_errors);
+    $display("[model] counted registers: %0d reads exact, %0d not checked, %0d wrong",
+             reads_exact, reads_unchecked, read_errors);
+    $display("[model] peeks: %0d with results known, %0d left free", peeks_exact, peeks_free);
+    foreach (peek_rooms_seen[k]) begin
+      $display("[model] peek headroom with %0d of the reports near the read: %0d times", k,
+               peek_rooms_seen[k]);
+    end
     foreach (lags_read[c]) begin
       string lags;
       if (!lags_read[c]) continue;
       lags = "";
-      for (int lag = 0; lag <= CounterSlack; lag++) begin
-        if (lags_seen[c][lag]) lags = {lags, $sformatf(" %0d", lag)};
+      for (int step = 0; step <= LagSpan; step++) begin
+        if (lags_seen[c][step]) lags = {lags, $sformatf(" %0d", LagFirst + step)};
       end
-      $display("[model] register 0x%03h read after its events: counted at the first edge plus%s",
+      $display("[model] register 0x%03h read while its events were in flight: agrees with its edges moved by%s",
                (c == CounterCount) ? RegAuditDrops : 12'(int'(RegMsgIn) + 4 * c),
-               (lags == "") ? " no fixed delay" : lags);
+               (lags == "") ? " no fixed offset" : lags);
     end
   endfunction
 
-  function bit [31:0] peek_value(bit [11:0] addr);
-    longint key;
+  static function bit [31:0] peek_field(peek_view_t view, bit [11:0] addr);
     slot_t slot;
-    bit [63:0] room;
-    bit found;
-    key = slot_key(reg_peek_account[15:0], reg_peek_instrument);
-    found = slots.exists(key);
-    slot = found ? slots[key] : empty_slot();
-    if (verbose && addr == RegPeekFlags) begin
-      $display("[model] peek of slot %h: found %0b, version %h closed %0b, position %0d, created at %0d",
-               key, found, slot.version, slot.version_closed, slot.position,
-               found ? slot_created_at[key] : -1);
-    end
-    room = 64'(headroom(int'(reg_peek_account[15:0])));
+    slot = view.found ? view.slot : '{default: '0};
     case (addr)
-      RegPeekStatus: return {30'd0, found, 1'b0};
-      RegPeekHeadroomLow: return room[31:0];
-      RegPeekHeadroomHigh: return room[63:32];
+      RegPeekStatus: return {30'd0, view.found, 1'b0};
+      RegPeekHeadroomLow: return view.room[31:0];
+      RegPeekHeadroomHigh: return view.room[63:32];
       RegPeekNotionalLow: return slot.notional[31:0];
       RegPeekNotionalHigh: return slot.notional[63:32];
       RegPeekOpenLow: return slot.open_notional[31:0];
@@ -800,12 +894,8 @@ virtual class ptr_model_control extends ptr_model_message_flow;
       end
       RegSeqResync, RegKill, RegHeartbeat, RegCommit, RegPeekStart: mask = '1;
       RegPeekStatus: begin
-        if (peek_taken && e > peek_start_edge && e <= peek_read_edge) begin
-          data[0] = 1'b1;
-          mask[0] = 1'b1;
-        end else if (e > peek_start_edge + PeekLimit || peek_known(e)) begin
-          mask[0] = 1'b1;
-        end
+        data[0] = e > peek_start_edge && e - 1 < peek_clear_edge;
+        mask[0] = 1'b1;
         if (peek_known(e)) begin
           data[1] = peek_result[int'(addr)][1];
           mask[1] = 1'b1;
@@ -826,11 +916,11 @@ virtual class ptr_model_control extends ptr_model_message_flow;
       default: begin
         if (counted(addr) >= 0) begin
           if (read_decided(e, addr)) begin
-            data = 32'(count_lower(counted(addr), e - 1));
+            data = 32'(count_after(counted(addr), e - 1));
             mask = '1;
           end
         end else if (addr >= RegPeekHeadroomLow && addr <= RegPeekFlags) begin
-          if (peek_known(e)) begin
+          if (peek_known(e) && !peek_room_open(e, addr)) begin
             data = peek_result[int'(addr)];
             mask = '1;
           end
@@ -1011,8 +1101,8 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     beat.data[WordBits-1:0] = header;
     egress_q.push_back(beat);
     held_change(x + 1, 1);
-    count(CountMsgIn, x, x + CounterSlack);
-    count(CountMsgPassed, x, OpenEdge, InjectedKey);
+    count(CountMsgIn, x + MessageCountDelay);
+    count(CountMsgPassed, x + MessageCountDelay);
     record.data = '0;
     record.data[79:64] = {8'(session), TypeMassCancel};
     record.data[143:128] = account;

@@ -77,13 +77,26 @@ virtual class ptr_model_state;
   bit [31:0] reg_peek_instrument;
   longint peek_start_edge;
   bit peek_exact;
-  bit peek_done_seen;
-  bit peek_taken;
+  longint peek_clear_edge;
   longint peek_read_edge;
   longint peek_clear_read;
-  longint peek_disturbed;
-  longint last_update_edge;
   bit [31:0] peek_result[int];
+
+  // Peek views at every judged step: after the step, and before and after its reports. Steps
+  // with a take-back waiting or an update leave a peek's result free.
+  peek_view_t peek_after_step[longint];
+  peek_view_t peek_before_reports[longint];
+  peek_view_t peek_after_reports[longint];
+  bit peek_free_step[longint];
+  bit peek_result_made;
+  bit peek_quiet;
+  bit [47:0] peek_key;
+
+  // Headroom values a peek may read, in the order the reports near its read are taken in
+  bit [63:0] peek_rooms[$];
+  int peek_rooms_seen[int];
+  int peeks_exact;
+  int peeks_free;
 
   // Reads of counted registers, judged once every event that may move them is known
   typedef struct {
@@ -95,10 +108,9 @@ virtual class ptr_model_state;
   } late_read_t;
   late_read_t late_reads[$];
   int read_errors;
-  bit [CounterSlack:0] lags_seen[CounterCount + 1];
+  bit [LagSpan:0] lags_seen[CounterCount + 1];
   bit lags_read[CounterCount + 1];
   int reads_exact;
-  int reads_bounded;
   int reads_unchecked;
 
   // Sequence state per session
@@ -173,9 +185,9 @@ virtual class ptr_model_state;
   longint fence_after[int];
   longint fence_until[int];
 
-  // Counters, with the edges at which each event may move them
+  // Counters, with the edge at which each event moves its register
   longint counters[CounterCount];
-  count_window_t count_windows[CounterCount][$];
+  longint count_edges[CounterCount][$];
   longint count_folded[CounterCount];
 
   // Ingress and report framing
@@ -208,7 +220,9 @@ virtual class ptr_model_state;
       lags_read[c] = 1'b0;
     end
     reads_exact = 0;
-    reads_bounded = 0;
+    peeks_exact = 0;
+    peek_rooms_seen.delete();
+    peeks_free = 0;
     reads_unchecked = 0;
     reset();
     reset_calls = 0;
@@ -273,13 +287,16 @@ virtual class ptr_model_state;
     reg_peek_instrument = '0;
     peek_start_edge = -1000;
     peek_exact = 1'b0;
-    peek_done_seen = 1'b1;
-    peek_taken = 1'b0;
+    peek_clear_edge = -1000;
     peek_read_edge = -1000;
     peek_clear_read = -1;
-    peek_disturbed = -1000;
-    last_update_edge = -1000;
     peek_result.delete();
+    peek_after_step.delete();
+    peek_before_reports.delete();
+    peek_after_reports.delete();
+    peek_free_step.delete();
+    peek_result_made = 1'b0;
+    peek_rooms.delete();
     reads_unchecked += late_reads.size();
     late_reads.delete();
     last_report_edge = -1000;
@@ -350,7 +367,7 @@ virtual class ptr_model_state;
     fence_until.delete();
     foreach (counters[i]) begin
       counters[i] = 0;
-      count_windows[i].delete();
+      count_edges[i].delete();
       count_folded[i] = 0;
     end
     current = null;
@@ -737,16 +754,9 @@ virtual class ptr_model_state;
     held_change(e, -1);
   endfunction
 
-  // The last beat of a message left egress or notices at edge e, so its sent, aborted or notice
-  // count moves by e plus the slack. Injected mass cancels leave in order and have no number.
+  // The last beat of a notice left at edge e
   function void note_last_sent(bit egress, int message, longint e);
-    if (!egress) begin
-      void'(window_close(count_windows[CountNotices], message, e + CounterSlack));
-    end else if (message < 0) begin
-      void'(window_close(count_windows[CountMsgPassed], InjectedKey, e + CounterSlack));
-    end else if (!window_close(count_windows[CountMsgPassed], message, e + CounterSlack)) begin
-      void'(window_close(count_windows[CountMsgAborted], message, e + CounterSlack));
-    end
+    if (!egress) count(CountNotices, e + NoticeCountDelay);
   endfunction
 
   function void framer_discard(longint t);
@@ -767,17 +777,10 @@ virtual class ptr_model_state;
     return value;
   endfunction
 
-  // Something that may move a peek's result happened at edge e
-  function void peek_disturb(longint e);
-    if (e >= peek_start_edge && e < peek_disturbed) peek_disturbed = e;
-  endfunction
-
-  // One event of a counter, which moves it at an edge from earliest to latest
-  function void count(int index, longint earliest, longint latest, int key = -1);
-    count_window_t window;
-    window = '{earliest: earliest, latest: latest, key: key};
+  // One event of a counter, which moves it at edge x
+  function void count(int index, longint x);
     counters[index]++;
-    count_windows[index].push_back(window);
+    count_edges[index].push_back(x);
   endfunction
 
   // A fill past a bound leaves the position at that bound and is counted once, at r + 13 for a
@@ -787,7 +790,7 @@ virtual class ptr_model_state;
     moved = slot.position + delta;
     if (moved > PositionMax || moved < PositionMin) begin
       moved = (moved > PositionMax) ? PositionMax : PositionMin;
-      count(CountFillsSaturated, r + SaturatedDelay, r + SaturatedDelay);
+      count(CountFillsSaturated, r + SaturatedDelay);
       if (verbose) $display("[model] fill of the report at r %0d saturates, counted at %0d", r,
                             r + SaturatedDelay);
     end
@@ -796,7 +799,7 @@ virtual class ptr_model_state;
 
   // A stall of the cycle that ends at edge e
   function void note_stall(longint e);
-    count(CountStallCycles, e, e + CounterSlack);
+    count(CountStallCycles, e + StallCountDelay);
   endfunction
 
   function void note_unpredictable(string what);

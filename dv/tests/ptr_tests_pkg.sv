@@ -1615,6 +1615,8 @@ package ptr_tests_pkg;
   `include "ptr_tests_model.svh"
   `include "ptr_tests_counters.svh"
   `include "ptr_tests_slot_free.svh"
+  `include "ptr_tests_counters_edges.svh"
+  `include "ptr_tests_peek_edges.svh"
 
   // Dispatch through a table of runners. Each test is called from a method of its own class,
   // because Verilator inlines package tasks into their caller and a single dispatch task made
@@ -1748,6 +1750,8 @@ package ptr_tests_pkg;
   `PTR_TEST(slot_free_order_then_quote)
   `PTR_TEST(slot_free_fenced_after_free)
   `PTR_TEST(slot_way_blocked_by_new_key)
+  `PTR_TEST(counters_edges)
+  `PTR_TEST(peek_edges)
 
   `undef PTR_TEST
 

@@ -78,9 +78,11 @@ Checks made in every test
   tail to head, and each must be the model's next written record, every byte
   and the time too. Every burst address and length is compared with the
   model's. While both readies stay high after a record starts, each of its
-  beats must go in its own cycle. ``AUDIT_HEAD``, ``AUDIT_DROPS`` and
-  ``AUDIT_CONTROL.error`` are compared whenever they are read after the
-  writer has been still for 8 edges, and ``AUDIT_DROPS`` again at the end.
+  beats must go in its own cycle. ``AUDIT_HEAD`` and ``AUDIT_CONTROL.error``
+  are compared whenever they are read after the writer has been still for 8
+  edges. Every counter and ``AUDIT_DROPS`` is compared exactly at every read,
+  at the edges the specification gives, once the events it may count are
+  known, and ``AUDIT_DROPS`` again at the end.
 * ``rpt_tready_o`` is compared with the rule of the build at every edge after
   init: high in the small build, and in the large build low exactly in the
   cycle after an edge that took a report beat.
@@ -130,17 +132,11 @@ exact.
   to 28 edges later, so the egress hold and the pause of mass-cancel
   injection are checked one way only while such beats could still count.
   Every other beat, dropped or sent, is counted to the edge.
-* The specification leaves open how the audit master waits on
-  ``aud_awready_i`` and ``aud_wready_i`` one against the other. Under
-  backpressure, the edge at which a written record leaves the FIFO is taken
-  from its last data beat on the port, and the model's drops follow from
-  that edge. With both readies high the model requires one beat per cycle.
-* The specification gives no edge for ``PEEK_STATUS.busy``, so it is
-  compared only from 64 cycles after the start, and none for the refusal
-  counters, so ``KILLS_REFUSED`` and ``LIMITS_REFUSED`` are compared from
-  four edges after the last refusal.
-* A peek started while an earlier one may still be busy may be ignored, so
-  the pool check pauses for eight edges after it.
+* A peek is not compared when an update comes within twelve edges of its
+  read of the report copy, or a take-back is being restored then, because
+  the specification leaves its order free. Its headroom is accepted with or without the reports
+  accepted 13 and 14 edges before that read, in order. Every other peek
+  result, and ``PEEK_STATUS.busy``, is compared at every read.
 * A direct register written while a message is open applies in a free order
   to that message's entries. The model applies it at edge ``w + 2`` and logs
   the case. ``soak`` writes direct registers only between messages.
@@ -428,9 +424,6 @@ order_cancel_in_flight                  a single-order cancel that empties a slo
                                         slot at r + 4 to r + 8 is fenced, or at r + 7  fenced entry and the old quote back after
                                         or r + 8 is rejected in neutralize mode,       the take-back
                                         accepted or taken back
-counters_in_flight                      every counter read back to back during random  each read at the model's edge or within its
-                                        traffic, then during bursts that move one      bound, over 1,000 judged
-                                        counter
 audit_drops_in_flight                   AUDIT_DROPS and AUDIT_HEAD read back to back   drops for ring room and on a full FIFO,
                                         while a 256-byte ring fills and empties at     over 1,000 reads judged
                                         random
@@ -474,6 +467,27 @@ slot_free_fenced_after_free             a full set whose key an order fill empti
                                         r + 10 or an accepted one at r + 9, and a new  beats, then the way taken at a quiet point
                                         key at r + 11 to r + 13                        unless the freed key was quoted again, by
                                                                                        peek
+slot_way_blocked_by_new_key             a set with one free way, an entry of a new key CAPACITY for the second key up to t + 4 and
+                                        at t that writes nothing (fenced, killed,      the way from t + 5, because the first key
+                                        throttled, a DUPLICATE order, a neutralized    creates a slot in the free way, then the
+                                        COLLAR quote, an order rejected for its        way taken at a quiet point and the first
+                                        quantity), a second new key at t + 1 to t + 5  key never found, by peek, and the same for
+                                        (from t + 2 in the small build), then a fenced a fenced entry of a freed key
+                                        entry of a freed key at r + 11 or r + 12 and a
+                                        new key behind it
+counters_in_flight                      random traffic with framing errors, drops,     every counter, AUDIT_HEAD and AUDIT_DROPS
+                                        reports, refusals, saturating fills, a session read back to back and compared exactly
+                                        kill and backpressure, then bursts that move   at the edges of the specification
+                                        one counter each
+counters_edges                          each kind of report that REPORTS_UNKNOWN       REPORTS_IN and REPORTS_UNKNOWN at r + 1,
+                                        counts, one at a time, notices under notice    r + 5 and r + 13, NOTICES at the last
+                                        backpressure, audit error responses with       notice beat, AUDIT_DROPS at each response
+                                        records in flight and while halted, and audit  and start cycle, records that leave the
+                                        data ahead of its address at random readies    FIFO before their address
+peek_edges                              quiet peeks with the first status read at      PEEK_STATUS.busy at every read, set from
+                                        four offsets, peeks that meet a report's read  w and clear after x + 2, with x at w + 2
+                                        of the report copy, and peeks back to back     and w + 3, every result beside entries,
+                                        under quotes, single orders, reports and fills single orders, acks, fills and cancels
 
 ================================ ====== ============================================== ===========================================
 

@@ -38,17 +38,32 @@ localparam longint ReportWriteDelay = 12;
 localparam longint ReportInFlightFirst = 4;
 localparam longint ReportInFlightLast = 8;
 localparam longint WayReuseDelay = 11;
-localparam longint PeekLimit = 64;
+localparam longint PeekDoneDelay = 2;
+localparam longint PeekEntryLag = 6;
+localparam longint PeekSlotReportLag = 3;
+localparam longint PeekRoomReportFirst = 5;
+localparam longint PeekRoomReportLast = 4;
+localparam longint PeekHistory = 24;
 localparam longint QuietEdges = 32;
 localparam longint SaturatedDelay = 13;
 
-// Register map names the event of most counters but not the edge at which the count moves, so an
-// event may move its count up to this many edges after it
-localparam longint CounterSlack = 32;
+// An edge not reached yet
+localparam longint OpenEdge = 64'sh7fff_ffff_ffff_ffff;
 
-// Keys of counted events whose last edge is a transfer or a tlast still to come
-localparam int InjectedKey = -1;
-localparam int MalformedKey = -2;
+// Counter edges after their events
+localparam longint MessageCountDelay = 6;
+localparam longint EntryCountDelay = 6;
+localparam longint NoticeCountDelay = 0;
+localparam longint ReportCountDelay = 1;
+localparam longint ReportRefusedCountDelay = 5;
+localparam longint ReportNoSlotCountDelay = 13;
+localparam longint FramingCountDelay = 1;
+localparam longint StallCountDelay = 1;
+
+// Offsets from a counter's edge that the log checks a late read against, as a hint when a read
+// disagrees
+localparam int LagFirst = -8;
+localparam int LagSpan = 40;
 
 // Throttle units
 localparam longint MicroPerToken = 1000000;
@@ -252,6 +267,14 @@ typedef struct {
   longint open_sell;
   bit [63:0] open_notional;
 } slot_t;
+
+// What a peek of one key reads: the slot, whether it is found, and the account's headroom
+typedef struct {
+  bit [47:0] key;
+  bit found;
+  slot_t slot;
+  bit [63:0] room;
+} peek_view_t;
 
 // Report waiting for its application edge
 typedef struct {

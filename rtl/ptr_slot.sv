@@ -540,14 +540,15 @@ module ptr_slot
   end
 
   // Write stage, cycle 6
-  logic                                            valid_s6;
-  logic                                            squash_s6;
-  logic             [LaneCount-1:0]                order_s6;
-  logic             [LaneCount-1:0]                undo_append_s6;
-  slot_undo_entry_t [LaneCount-1:0]                undo_entry_s6;
-  slot_write_t                                     report_pending;
-  logic             [          4:0][LaneCount-1:0] report_touch;
-  slot_id_t         [          4:0][LaneCount-1:0] report_touch_id;
+  logic                                              valid_s6;
+  logic                                              squash_s6;
+  logic               [LaneCount-1:0]                order_s6;
+  logic               [LaneCount-1:0]                undo_append_s6;
+  slot_undo_entry_t   [LaneCount-1:0]                undo_entry_s6;
+  slot_write_t                                       report_pending;
+  slot_lane_holding_t [LaneCount-1:0]                lane_holding;
+  logic               [          4:0][LaneCount-1:0] report_touch;
+  slot_id_t           [          4:0][LaneCount-1:0] report_touch_id;
 
   ptr_slot_write u_write (
       .clk_i                      (clk_i),
@@ -560,6 +561,7 @@ module ptr_slot
       .report_write_pending_i     (report_pending),
       .report_write_write_i       (report_write),
       .write_slot_lane_write_o    (lane_write),
+      .write_slot_lane_holding_o  (lane_holding),
       .write_slot_now_o           (write_now),
       .write_slot_prev1_o         (write_prev1),
       .write_slot_valid_s6_o      (valid_s6),
@@ -584,6 +586,7 @@ module ptr_slot
       .report_store_set_r9_o      (report_store_set),
       .store_report_row_r10_i     (report_read_row),
       .slot_report_lane_write_i   (lane_write),
+      .slot_report_lane_holding_i (lane_holding),
       .slot_report_restore_write_i(restore_write),
       .slot_report_touch_i        (report_touch),
       .slot_report_touch_id_i     (report_touch_id),

@@ -165,6 +165,23 @@ package ptr_slot_pkg;
     logic [NotionalWidth-1:0] open_notional;
   } slot_holding_t;
 
+  // What an order write adds to the open quantities and notional of its slot
+  typedef struct packed {
+    logic [OpenWidth-1:0] open_buy;
+    logic [OpenWidth-1:0] open_sell;
+    logic [NotionalWidth-1:0] open_notional;
+  } slot_open_change_t;
+
+  // The holding part of a lane write in pieces: the slot's holding part with
+  // the earlier writes laid over, whether the slot still holds the lane's key,
+  // and the order change. A slot without the key starts from nothing, so the
+  // write holds the laid-over part plus the change when kept, else the change.
+  typedef struct packed {
+    logic kept;
+    slot_holding_t laid;
+    slot_open_change_t change;
+  } slot_lane_holding_t;
+
   // Key and valid travel with the quote part
   typedef struct packed {
     logic valid;

@@ -30,11 +30,12 @@ module ptr_slot_report
     output logic         [SlotSetWidth-1:0] report_store_set_r9_o,
     input  slot_record_t [SlotWayCount-1:0] store_report_row_r10_i,
 
-    input slot_write_t   [    LaneCount-1:0]                slot_report_lane_write_i,
-    input slot_write_t   [  2*LaneCount-1:0]                slot_report_restore_write_i,
-    input logic          [InflightBeats-1:0][LaneCount-1:0] slot_report_touch_i,
-    input slot_id_t      [InflightBeats-1:0][LaneCount-1:0] slot_report_touch_id_i,
-    input slot_message_t [    ReplayDepth:0]                slot_report_undecided_i,
+    input slot_write_t        [    LaneCount-1:0]                slot_report_lane_write_i,
+    input slot_lane_holding_t [    LaneCount-1:0]                slot_report_lane_holding_i,
+    input slot_write_t        [  2*LaneCount-1:0]                slot_report_restore_write_i,
+    input logic               [InflightBeats-1:0][LaneCount-1:0] slot_report_touch_i,
+    input slot_id_t           [InflightBeats-1:0][LaneCount-1:0] slot_report_touch_id_i,
+    input slot_message_t      [    ReplayDepth:0]                slot_report_undecided_i,
 
     output slot_write_t  report_slot_pending_o,
     output slot_write_t  report_slot_write_o,
@@ -108,14 +109,17 @@ module ptr_slot_report
   } holding_outcome_t;
 
   // Fills move the position, saturating at the bounds, and order reports
-  // the open quantity and notional. Valid, key and version are not needed.
+  // the open quantity and notional. The order change of a lane write joins
+  // the report's own before the sum. Valid, key and version are not needed.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic holding_outcome_t report_holding(input slot_holding_t holding,
-                                                      input slot_report_t item);
+  function automatic holding_outcome_t report_holding(
+      input slot_holding_t holding, input slot_open_change_t change, input slot_report_t item);
     holding_outcome_t result;
+    slot_open_change_t step;
     logic signed [PositionWidth:0] position_sum;
     result.holding = holding;
     result.saturated = 1'b0;
+    step = change;
     position_sum = item.sell ?
         (PositionWidth + 1)'(holding.position) - (PositionWidth + 1)'(item.quantity) :
         (PositionWidth + 1)'(holding.position) + (PositionWidth + 1)'(item.quantity);
@@ -128,13 +132,16 @@ module ptr_slot_report
       end
     end
     if (item.order && item.rpt_type != RptAck) begin
-      result.holding.open_notional = holding.open_notional - item.notional;
+      step.open_notional = change.open_notional - item.notional;
       if (item.sell) begin
-        result.holding.open_sell = holding.open_sell - OpenWidth'(item.quantity);
+        step.open_sell = change.open_sell - OpenWidth'(item.quantity);
       end else begin
-        result.holding.open_buy = holding.open_buy - OpenWidth'(item.quantity);
+        step.open_buy = change.open_buy - OpenWidth'(item.quantity);
       end
     end
+    result.holding.open_buy = holding.open_buy + step.open_buy;
+    result.holding.open_sell = holding.open_sell + step.open_sell;
+    result.holding.open_notional = holding.open_notional + step.open_notional;
     return result;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -320,16 +327,22 @@ module ptr_slot_report
   end
 
   // Later writes, r + 11. The report is applied to the holding part of every
-  // way and of every lane write before the overlay, which then only selects,
-  // so the lane writes of this cycle meet no adder on their way to a register.
+  // way and of every lane write before the overlay, which then only selects.
+  // A lane write's holding part comes late, after the write stage's own
+  // overlay, so we take it in pieces: the report goes on the laid-over part
+  // with the lane's order change in one sum, and on the change alone, and the
+  // key check of the write stage picks between the two with the overlay.
   slot_record_t     [SlotWayCount-1:0] row_lay_r11;
   logic                                rewrite_r11;
   logic                                found_lay_r11;
   logic             [SlotWayWidth-1:0] way_lay_r11;
   holding_outcome_t [SlotWayCount-1:0] outcome_way_r11;
-  holding_outcome_t [   LaneCount-1:0] outcome_lane_r11;
+  holding_outcome_t [   LaneCount-1:0] outcome_kept_r11;
+  holding_outcome_t [   LaneCount-1:0] outcome_new_r11;
   logic             [SlotWayCount-1:0] pick_way_r11;
   logic             [   LaneCount-1:0] pick_lane_r11;
+  logic             [   LaneCount-1:0] pick_kept_r11;
+  logic             [   LaneCount-1:0] pick_new_r11;
   holding_outcome_t                    outcome_r11;
   slot_holding_t                       holding_next_r11;
   logic                                saturated_r11;
@@ -363,11 +376,16 @@ module ptr_slot_report
   // Outcomes on every way and lane write
   always_comb begin
     for (int unsigned way = 0; way < SlotWayCount; way++) begin
-      outcome_way_r11[way] = report_holding(row_own_r11[way].holding, entry_r11.report);
+      outcome_way_r11[way] = report_holding(row_own_r11[way].holding, '0, entry_r11.report);
     end
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-      outcome_lane_r11[lane] =
-          report_holding(slot_report_lane_write_i[lane].record.holding, entry_r11.report);
+      outcome_kept_r11[lane] = report_holding(
+        slot_report_lane_holding_i[lane].laid,
+        slot_report_lane_holding_i[lane].change,
+        entry_r11.report
+      );
+      outcome_new_r11[lane] =
+          report_holding('0, slot_report_lane_holding_i[lane].change, entry_r11.report);
     end
   end
 
@@ -392,6 +410,10 @@ module ptr_slot_report
         pick_lane_r11 = last_lane;
       end
     end
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      pick_kept_r11[lane] = pick_lane_r11[lane] && slot_report_lane_holding_i[lane].kept;
+      pick_new_r11[lane]  = pick_lane_r11[lane] && !slot_report_lane_holding_i[lane].kept;
+    end
   end
 
   // The outcomes are merged under a mask rather than a multiplexer, so that
@@ -403,7 +425,8 @@ module ptr_slot_report
       outcome_r11 |= outcome_way_r11[way] & {$bits(holding_outcome_t) {pick_way_r11[way]}};
     end
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-      outcome_r11 |= outcome_lane_r11[lane] & {$bits(holding_outcome_t) {pick_lane_r11[lane]}};
+      outcome_r11 |= outcome_kept_r11[lane] & {$bits(holding_outcome_t) {pick_kept_r11[lane]}};
+      outcome_r11 |= outcome_new_r11[lane] & {$bits(holding_outcome_t) {pick_new_r11[lane]}};
     end
   end
 

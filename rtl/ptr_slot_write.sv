@@ -21,15 +21,16 @@ module ptr_slot_write
     input slot_write_t                                    report_write_pending_i,
     input slot_write_t                                    report_write_write_i,
 
-    output slot_write_t      [     LaneCount-1:0]                write_slot_lane_write_o,
-    output slot_write_t      [SlotWriteCount-1:0]                write_slot_now_o,
-    output slot_write_t      [SlotWriteCount-1:0]                write_slot_prev1_o,
-    output logic                                                 write_slot_valid_s6_o,
-    output logic             [     LaneCount-1:0]                write_slot_order_s6_o,
-    output logic             [     LaneCount-1:0]                write_slot_undo_append_s6_o,
-    output slot_undo_entry_t [     LaneCount-1:0]                write_slot_undo_entry_s6_o,
-    output logic             [               4:0][LaneCount-1:0] write_slot_touch_o,
-    output slot_id_t         [               4:0][LaneCount-1:0] write_slot_touch_id_o
+    output slot_write_t        [     LaneCount-1:0]                write_slot_lane_write_o,
+    output slot_lane_holding_t [     LaneCount-1:0]                write_slot_lane_holding_o,
+    output slot_write_t        [SlotWriteCount-1:0]                write_slot_now_o,
+    output slot_write_t        [SlotWriteCount-1:0]                write_slot_prev1_o,
+    output logic                                                   write_slot_valid_s6_o,
+    output logic               [     LaneCount-1:0]                write_slot_order_s6_o,
+    output logic               [     LaneCount-1:0]                write_slot_undo_append_s6_o,
+    output slot_undo_entry_t   [     LaneCount-1:0]                write_slot_undo_entry_s6_o,
+    output logic               [               4:0][LaneCount-1:0] write_slot_touch_o,
+    output slot_id_t           [               4:0][LaneCount-1:0] write_slot_touch_id_o
 );
 
   // Stage registers
@@ -61,6 +62,40 @@ module ptr_slot_write
     end
   end
 
+  // Order change of each lane, a cycle ahead, so that no adder of the order
+  // stands between the overlay and the report's own sum
+  slot_open_change_t [LaneCount-1:0] change_s5;
+  slot_open_change_t [LaneCount-1:0] change_s6;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      change_s5[lane] = '{
+          open_buy: OpenWidth'(write_info_s5[lane].quantity.bid),
+          open_sell: OpenWidth'(write_info_s5[lane].quantity.ask),
+          open_notional: notional_s5[lane]
+      };
+      // The account unit drops a replace that names another instrument or side, so a
+      // replace that writes here always takes its order out of this slot
+      if (write_info_s5[lane].replace.valid) begin
+        if (write_info_s5[lane].replace.sell) begin
+          change_s5[lane].open_sell =
+              change_s5[lane].open_sell - OpenWidth'(write_info_s5[lane].replace.quantity);
+        end else begin
+          change_s5[lane].open_buy =
+              change_s5[lane].open_buy - OpenWidth'(write_info_s5[lane].replace.quantity);
+        end
+        change_s5[lane].open_notional =
+            change_s5[lane].open_notional - write_info_s5[lane].replace.notional;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_s5) begin
+      change_s6 <= change_s5;
+    end
+  end
+
   // Write stage, cycle 6. The settled record gets the writes of the two
   // beats ahead and the holding part a report writes in this cycle, then the
   // lane's own outcome. Only the last lane on a slot writes its quote, and a
@@ -75,7 +110,10 @@ module ptr_slot_write
 
   always_comb begin
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      // The replace went into the order change a cycle ahead
+      /* verilator lint_off UNUSEDSIGNAL */
       lane_write_t info;
+      /* verilator lint_on UNUSEDSIGNAL */
       slot_record_t current;
       slot_record_t record;
       logic earlier_write;
@@ -83,6 +121,9 @@ module ptr_slot_write
       current = lay_over(info.settled, info.id, write_prev2_q);
       current = lay_over(current, info.id, write_slot_prev1_o);
       current = slot_write_over(current, info.id, report_write_pending_i);
+      write_slot_lane_holding_o[lane].laid = current.holding;
+      write_slot_lane_holding_o[lane].kept = same_key(current, info.key);
+      write_slot_lane_holding_o[lane].change = '0;
       // A way taken over from an empty slot of another key starts from nothing
       if (!same_key(current, info.key)) begin
         current = '0;
@@ -140,19 +181,10 @@ module ptr_slot_write
           record.quote.closed = 1'b1;
           write_slot_lane_write_o[lane].parts.quote = 1'b1;
         end
-        record.holding.open_buy = record.holding.open_buy + OpenWidth'(info.quantity.bid);
-        record.holding.open_sell = record.holding.open_sell + OpenWidth'(info.quantity.ask);
-        record.holding.open_notional = record.holding.open_notional + notional_s6[lane];
-        // The account unit drops a replace that names another instrument or side, so a
-        // replace that writes here always takes its order out of this slot
-        if (info.replace.valid) begin
-          if (info.replace.sell) begin
-            record.holding.open_sell = record.holding.open_sell - OpenWidth'(info.replace.quantity);
-          end else begin
-            record.holding.open_buy = record.holding.open_buy - OpenWidth'(info.replace.quantity);
-          end
-          record.holding.open_notional = record.holding.open_notional - info.replace.notional;
-        end
+        record.holding.open_buy = record.holding.open_buy + change_s6[lane].open_buy;
+        record.holding.open_sell = record.holding.open_sell + change_s6[lane].open_sell;
+        record.holding.open_notional = record.holding.open_notional + change_s6[lane].open_notional;
+        write_slot_lane_holding_o[lane].change = change_s6[lane];
         write_slot_lane_write_o[lane].valid = 1'b1;
         write_slot_lane_write_o[lane].parts.holding = 1'b1;
       end

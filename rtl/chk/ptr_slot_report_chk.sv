@@ -4,21 +4,23 @@ module ptr_slot_report_chk
   import ptr_cfg_pkg::*;
   import ptr_slot_pkg::*;
 (
-    input logic                           clk_i,
-    input logic                           rst_ni,
+    input logic                                 clk_i,
+    input logic                                 rst_ni,
     // Only the valid flags and parts are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input slot_report_t                   xrp_report_report_i,
-    input slot_write_t                    report_slot_write_o,
-    input loop_credit_t                   report_loop_credit_o,
-    input slot_write_t  [2*LaneCount-1:0] slot_report_restore_write_i,
+    input slot_report_t                         xrp_report_report_i,
+    input slot_write_t                          report_slot_write_o,
+    input loop_credit_t                         report_loop_credit_o,
+    input slot_write_t        [2*LaneCount-1:0] slot_report_restore_write_i,
+    input slot_write_t        [  LaneCount-1:0] slot_report_lane_write_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                           report_store_read_r9_o,
-    input logic                           report_stat_unknown_o,
-    input logic                           report_csr_saturated_o,
-    input logic                           valid_r12,
-    input logic                           found_r12,
-    input logic                           saturated_r12
+    input slot_lane_holding_t [  LaneCount-1:0] slot_report_lane_holding_i,
+    input logic                                 report_store_read_r9_o,
+    input logic                                 report_stat_unknown_o,
+    input logic                                 report_csr_saturated_o,
+    input logic                                 valid_r12,
+    input logic                                 found_r12,
+    input logic                                 saturated_r12
 );
 
   // The rate the stages rely on: reports, reads and writes never in two cycles in a row
@@ -54,6 +56,31 @@ module ptr_slot_report_chk
 
   restore_quote_only_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !restore_holding);
+
+  // The pieces of a lane write's holding part add up to what it writes
+  logic [LaneCount-1:0] lane_pieces_differ;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      slot_holding_t sum;
+      sum.position = '0;
+      sum.open_buy = slot_report_lane_holding_i[lane].change.open_buy;
+      sum.open_sell = slot_report_lane_holding_i[lane].change.open_sell;
+      sum.open_notional = slot_report_lane_holding_i[lane].change.open_notional;
+      if (slot_report_lane_holding_i[lane].kept) begin
+        sum.position = slot_report_lane_holding_i[lane].laid.position;
+        sum.open_buy += slot_report_lane_holding_i[lane].laid.open_buy;
+        sum.open_sell += slot_report_lane_holding_i[lane].laid.open_sell;
+        sum.open_notional += slot_report_lane_holding_i[lane].laid.open_notional;
+      end
+      lane_pieces_differ[lane] = slot_report_lane_write_i[lane].valid
+          && slot_report_lane_write_i[lane].parts.holding
+          && slot_report_lane_write_i[lane].record.holding != sum;
+    end
+  end
+
+  lane_holding_pieces_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lane_pieces_differ == '0);
 
   // A report credits headroom or counts as unknown, never both
   credit_or_unknown_a :

@@ -18,6 +18,7 @@ module ptr_slot_report_tb;
   logic [SlotSetWidth-1:0] read_set;
   slot_record_t [SlotWayCount-1:0] read_row;
   slot_write_t [LaneCount-1:0] lane_write;
+  slot_lane_holding_t [LaneCount-1:0] lane_holding;
   slot_write_t [2*LaneCount-1:0] restore_write;
   slot_message_t [ReplayDepth:0] undecided;
   logic [InflightBeats-1:0][LaneCount-1:0] touch;
@@ -35,6 +36,7 @@ module ptr_slot_report_tb;
       .report_store_set_r9_o      (read_set),
       .store_report_row_r10_i     (read_row),
       .slot_report_lane_write_i   (lane_write),
+      .slot_report_lane_holding_i (lane_holding),
       .slot_report_restore_write_i(restore_write),
       .slot_report_touch_i        (touch),
       .slot_report_touch_id_i     (touch_id),
@@ -168,6 +170,29 @@ module ptr_slot_report_tb;
       record.holding.open_notional = {$urandom, $urandom};
     end
     return record;
+  endfunction
+
+  // The write stage hands over a lane's holding part in pieces: the laid-over
+  // part and an order change, or the change alone when the slot is new. Any
+  // split that adds up to the written holding part will do.
+  function automatic slot_lane_holding_t split_holding(slot_holding_t holding);
+    slot_lane_holding_t parts;
+    parts.kept = holding.position != '0 || ($urandom % 2 == 0);
+    parts.laid = {$urandom, $urandom, $urandom, $urandom, $urandom};
+    parts.change = '{open_buy: $urandom, open_sell: $urandom, open_notional: {$urandom, $urandom}};
+    if (parts.kept) begin
+      parts.laid.position = holding.position;
+      parts.laid.open_buy = holding.open_buy - parts.change.open_buy;
+      parts.laid.open_sell = holding.open_sell - parts.change.open_sell;
+      parts.laid.open_notional = holding.open_notional - parts.change.open_notional;
+    end else begin
+      parts.change = '{
+          open_buy: holding.open_buy,
+          open_sell: holding.open_sell,
+          open_notional: holding.open_notional
+      };
+    end
+    return parts;
   endfunction
 
   function automatic slot_write_t random_write(int unsigned chance);
@@ -368,6 +393,7 @@ module ptr_slot_report_tb;
     report = '0;
     read_row = '0;
     lane_write = '0;
+    lane_holding = '0;
     restore_write = '0;
     touch = '0;
     touch_id = '0;
@@ -436,6 +462,7 @@ module ptr_slot_report_tb;
       end
       for (int unsigned lane = 0; lane < LaneCount; lane++) begin
         lane_write[lane] = random_write(25);
+        lane_holding[lane] = split_holding(lane_write[lane].record.holding);
         for (int unsigned beat = 0; beat < InflightBeats; beat++) begin
           int hot;
           hot = $urandom % HotSets;

@@ -194,6 +194,7 @@ module ptr_slot_path_fv
       .report_write_write_i       (report_write_i),
       .write_slot_lane_write_o    (lane_write),
       .write_slot_lane_holding_o  (),
+      .write_slot_change_s5_o     (),
       .write_slot_now_o           (write_now),
       .write_slot_prev1_o         (write_prev1),
       .write_slot_valid_s6_o      (),

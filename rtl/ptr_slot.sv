@@ -547,6 +547,7 @@ module ptr_slot
   slot_undo_entry_t   [LaneCount-1:0]                undo_entry_s6;
   slot_write_t                                       report_pending;
   slot_lane_holding_t [LaneCount-1:0]                lane_holding;
+  slot_open_change_t  [LaneCount-1:0]                change_s5;
   logic               [          4:0][LaneCount-1:0] report_touch;
   slot_id_t           [          4:0][LaneCount-1:0] report_touch_id;
 
@@ -562,6 +563,7 @@ module ptr_slot
       .report_write_write_i       (report_write),
       .write_slot_lane_write_o    (lane_write),
       .write_slot_lane_holding_o  (lane_holding),
+      .write_slot_change_s5_o     (change_s5),
       .write_slot_now_o           (write_now),
       .write_slot_prev1_o         (write_prev1),
       .write_slot_valid_s6_o      (valid_s6),
@@ -587,6 +589,7 @@ module ptr_slot
       .store_report_row_r10_i     (report_read_row),
       .slot_report_lane_write_i   (lane_write),
       .slot_report_lane_holding_i (lane_holding),
+      .slot_report_change_s5_i    (change_s5),
       .slot_report_restore_write_i(restore_write),
       .slot_report_touch_i        (report_touch),
       .slot_report_touch_id_i     (report_touch_id),

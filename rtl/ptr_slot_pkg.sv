@@ -174,12 +174,13 @@ package ptr_slot_pkg;
 
   // The holding part of a lane write in pieces: the slot's holding part with
   // the earlier writes laid over, whether the slot still holds the lane's key,
-  // and the order change. A slot without the key starts from nothing, so the
-  // write holds the laid-over part plus the change when kept, else the change.
+  // and whether the lane adds the order change it gave a cycle before. A slot
+  // without the key starts from nothing, so the write holds the laid-over part
+  // when kept, plus the order change when it writes an order.
   typedef struct packed {
     logic kept;
+    logic order;
     slot_holding_t laid;
-    slot_open_change_t change;
   } slot_lane_holding_t;
 
   // Key and valid travel with the quote part

@@ -32,6 +32,7 @@ module ptr_slot_report
 
     input slot_write_t        [    LaneCount-1:0]                slot_report_lane_write_i,
     input slot_lane_holding_t [    LaneCount-1:0]                slot_report_lane_holding_i,
+    input slot_open_change_t  [    LaneCount-1:0]                slot_report_change_s5_i,
     input slot_write_t        [  2*LaneCount-1:0]                slot_report_restore_write_i,
     input logic               [InflightBeats-1:0][LaneCount-1:0] slot_report_touch_i,
     input slot_id_t           [InflightBeats-1:0][LaneCount-1:0] slot_report_touch_id_i,
@@ -108,18 +109,34 @@ module ptr_slot_report
     logic saturated;
   } holding_outcome_t;
 
-  // Fills move the position, saturating at the bounds, and order reports
-  // the open quantity and notional. The order change of a lane write joins
-  // the report's own before the sum. Valid, key and version are not needed.
+  // Order reports take their quantity and notional out of the open ones, on
+  // top of a lane's order change. Only the type, side and amounts are needed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic slot_open_change_t report_step(input slot_open_change_t change,
+                                                    input slot_report_t item);
+    slot_open_change_t step;
+    step = change;
+    if (item.order && item.rpt_type != RptAck) begin
+      step.open_notional = change.open_notional - item.notional;
+      if (item.sell) begin
+        step.open_sell = change.open_sell - OpenWidth'(item.quantity);
+      end else begin
+        step.open_buy = change.open_buy - OpenWidth'(item.quantity);
+      end
+    end
+    return step;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Fills move the position, saturating at the bounds, and the open part
+  // takes the step. Valid, key and version are not needed.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic holding_outcome_t report_holding(
-      input slot_holding_t holding, input slot_open_change_t change, input slot_report_t item);
+      input slot_holding_t holding, input slot_open_change_t step, input slot_report_t item);
     holding_outcome_t result;
-    slot_open_change_t step;
     logic signed [PositionWidth:0] position_sum;
     result.holding = holding;
     result.saturated = 1'b0;
-    step = change;
     position_sum = item.sell ?
         (PositionWidth + 1)'(holding.position) - (PositionWidth + 1)'(item.quantity) :
         (PositionWidth + 1)'(holding.position) + (PositionWidth + 1)'(item.quantity);
@@ -129,14 +146,6 @@ module ptr_slot_report
         result.saturated = 1'b1;
         result.holding.position = item.sell ? {1'b1, {(PositionWidth - 1) {1'b0}}} :
             {1'b0, {(PositionWidth - 1) {1'b1}}};
-      end
-    end
-    if (item.order && item.rpt_type != RptAck) begin
-      step.open_notional = change.open_notional - item.notional;
-      if (item.sell) begin
-        step.open_sell = change.open_sell - OpenWidth'(item.quantity);
-      end else begin
-        step.open_buy = change.open_buy - OpenWidth'(item.quantity);
       end
     end
     result.holding.open_buy = holding.open_buy + step.open_buy;
@@ -301,6 +310,20 @@ module ptr_slot_report
     end
   end
 
+  // Open steps, alone and on each lane's order change. The lanes give the
+  // change of the beat that writes at r + 11 in this cycle.
+  slot_open_change_t                 step_r11;
+  slot_open_change_t [LaneCount-1:0] step_lane_r11;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_r10) begin
+      step_r11 <= report_step('0, entry_r10.report);
+      for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+        step_lane_r11[lane] <= report_step(slot_report_change_s5_i[lane], entry_r10.report);
+      end
+    end
+  end
+
   // The write of the report two cycles older came in the cycle the row did,
   // between that cycle's lane writes and restores. It is laid over here, a
   // cycle late, to keep it off the path into the multipliers, and a restore
@@ -329,9 +352,9 @@ module ptr_slot_report
   // Later writes, r + 11. The report is applied to the holding part of every
   // way and of every lane write before the overlay, which then only selects.
   // A lane write's holding part comes late, after the write stage's own
-  // overlay, so we take it in pieces: the report goes on the laid-over part
-  // with the lane's order change in one sum, and on the change alone, and the
-  // key check of the write stage picks between the two with the overlay.
+  // overlay, so we take it in pieces: the step with the lane's order change
+  // goes on the laid-over part in one sum, and on nothing for a slot the lane
+  // takes over, and the write stage's key check picks one with the overlay.
   slot_record_t     [SlotWayCount-1:0] row_lay_r11;
   logic                                rewrite_r11;
   logic                                found_lay_r11;
@@ -376,16 +399,14 @@ module ptr_slot_report
   // Outcomes on every way and lane write
   always_comb begin
     for (int unsigned way = 0; way < SlotWayCount; way++) begin
-      outcome_way_r11[way] = report_holding(row_own_r11[way].holding, '0, entry_r11.report);
+      outcome_way_r11[way] = report_holding(row_own_r11[way].holding, step_r11, entry_r11.report);
     end
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-      outcome_kept_r11[lane] = report_holding(
-        slot_report_lane_holding_i[lane].laid,
-        slot_report_lane_holding_i[lane].change,
-        entry_r11.report
-      );
-      outcome_new_r11[lane] =
-          report_holding('0, slot_report_lane_holding_i[lane].change, entry_r11.report);
+      slot_open_change_t step;
+      step = slot_report_lane_holding_i[lane].order ? step_lane_r11[lane] : step_r11;
+      outcome_kept_r11[lane] =
+          report_holding(slot_report_lane_holding_i[lane].laid, step, entry_r11.report);
+      outcome_new_r11[lane] = report_holding('0, step, entry_r11.report);
     end
   end
 

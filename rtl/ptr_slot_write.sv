@@ -23,6 +23,7 @@ module ptr_slot_write
 
     output slot_write_t        [     LaneCount-1:0]                write_slot_lane_write_o,
     output slot_lane_holding_t [     LaneCount-1:0]                write_slot_lane_holding_o,
+    output slot_open_change_t  [     LaneCount-1:0]                write_slot_change_s5_o,
     output slot_write_t        [SlotWriteCount-1:0]                write_slot_now_o,
     output slot_write_t        [SlotWriteCount-1:0]                write_slot_prev1_o,
     output logic                                                   write_slot_valid_s6_o,
@@ -62,8 +63,8 @@ module ptr_slot_write
     end
   end
 
-  // Order change of each lane, a cycle ahead, so that no adder of the order
-  // stands between the overlay and the report's own sum
+  // Order change of each lane, a cycle ahead. The report takes it in that
+  // cycle too, so neither side has a sum ahead of the one after the overlay.
   slot_open_change_t [LaneCount-1:0] change_s5;
   slot_open_change_t [LaneCount-1:0] change_s6;
 
@@ -95,6 +96,8 @@ module ptr_slot_write
       change_s6 <= change_s5;
     end
   end
+
+  assign write_slot_change_s5_o = change_s5;
 
   // Write stage, cycle 6. The settled record gets the writes of the two
   // beats ahead and the holding part a report writes in this cycle, then the
@@ -128,7 +131,7 @@ module ptr_slot_write
       current = slot_write_over(current, info.id, report_write_pending_i);
       write_slot_lane_holding_o[lane].laid = current.holding;
       write_slot_lane_holding_o[lane].kept = same_key(current, info.key);
-      write_slot_lane_holding_o[lane].change = '0;
+      write_slot_lane_holding_o[lane].order = 1'b0;
 
       // A single-order report at r + 12 may free the slot of a quote entry of
       // the beat at r + 7 or r + 8. The entry comes ahead of the report, so it
@@ -209,7 +212,7 @@ module ptr_slot_write
         record.holding.open_buy = record.holding.open_buy + change_s6[lane].open_buy;
         record.holding.open_sell = record.holding.open_sell + change_s6[lane].open_sell;
         record.holding.open_notional = record.holding.open_notional + change_s6[lane].open_notional;
-        write_slot_lane_holding_o[lane].change = change_s6[lane];
+        write_slot_lane_holding_o[lane].order = 1'b1;
         write_slot_lane_write_o[lane].valid = 1'b1;
         write_slot_lane_write_o[lane].parts.holding = 1'b1;
       end

@@ -15,6 +15,7 @@ module ptr_slot_report_chk
     input slot_write_t        [  LaneCount-1:0] slot_report_lane_write_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input slot_lane_holding_t [  LaneCount-1:0] slot_report_lane_holding_i,
+    input slot_open_change_t  [  LaneCount-1:0] slot_report_change_s5_i,
     input logic                                 report_store_read_r9_o,
     input logic                                 report_stat_unknown_o,
     input logic                                 report_csr_saturated_o,
@@ -57,16 +58,24 @@ module ptr_slot_report_chk
   restore_quote_only_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !restore_holding);
 
-  // The pieces of a lane write's holding part add up to what it writes
-  logic [LaneCount-1:0] lane_pieces_differ;
+  // The pieces of a lane write's holding part add up to what it writes, with
+  // the order change given in the cycle before
+  slot_open_change_t [LaneCount-1:0] change_q;
+  logic              [LaneCount-1:0] lane_pieces_differ;
+
+  always_ff @(posedge clk_i) begin
+    change_q <= slot_report_change_s5_i;
+  end
 
   always_comb begin
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
       slot_holding_t sum;
-      sum.position = '0;
-      sum.open_buy = slot_report_lane_holding_i[lane].change.open_buy;
-      sum.open_sell = slot_report_lane_holding_i[lane].change.open_sell;
-      sum.open_notional = slot_report_lane_holding_i[lane].change.open_notional;
+      sum = '0;
+      if (slot_report_lane_holding_i[lane].order) begin
+        sum.open_buy = change_q[lane].open_buy;
+        sum.open_sell = change_q[lane].open_sell;
+        sum.open_notional = change_q[lane].open_notional;
+      end
       if (slot_report_lane_holding_i[lane].kept) begin
         sum.position = slot_report_lane_holding_i[lane].laid.position;
         sum.open_buy += slot_report_lane_holding_i[lane].laid.open_buy;

@@ -18,7 +18,9 @@ module ptr_slot_report_tb;
   logic [SlotSetWidth-1:0] read_set;
   slot_record_t [SlotWayCount-1:0] read_row;
   slot_write_t [LaneCount-1:0] lane_write;
-  slot_lane_holding_t [LaneCount-1:0] lane_holding;
+  slot_lane_holding_t [LaneCount-1:0] lane_pieces;
+  slot_open_change_t [LaneCount-1:0] change_s5;
+  slot_open_change_t [LaneCount-1:0] change_before;
   slot_write_t [2*LaneCount-1:0] restore_write;
   slot_message_t [ReplayDepth:0] undecided;
   logic [InflightBeats-1:0][LaneCount-1:0] touch;
@@ -36,7 +38,8 @@ module ptr_slot_report_tb;
       .report_store_set_r9_o      (read_set),
       .store_report_row_r10_i     (read_row),
       .slot_report_lane_write_i   (lane_write),
-      .slot_report_lane_holding_i (lane_holding),
+      .slot_report_lane_holding_i (lane_pieces),
+      .slot_report_change_s5_i    (change_s5),
       .slot_report_restore_write_i(restore_write),
       .slot_report_touch_i        (touch),
       .slot_report_touch_id_i     (touch_id),
@@ -174,27 +177,30 @@ module ptr_slot_report_tb;
   endfunction
 
   // The write stage hands over a lane's holding part in pieces: the laid-over
-  // part and an order change, or the change alone when the slot is new. Any
-  // split that adds up to the written holding part will do.
-  function automatic slot_lane_holding_t split_holding(slot_holding_t holding);
-    slot_lane_holding_t parts;
-    parts.kept = holding.position != '0 || ($urandom % 2 == 0);
+  // part when the slot keeps the key, and whether the order change it gave a
+  // cycle before is added. Any split that adds up to the written holding part
+  // will do. A lane on a new slot writes the change alone or nothing, so its
+  // holding part is set to that.
+  task automatic split_holding(inout slot_holding_t holding, input slot_open_change_t change,
+                               output slot_lane_holding_t parts);
+    parts.order = $urandom % 2;
+    parts.kept = ($urandom % 4) != 0;
     parts.laid = {$urandom, $urandom, $urandom, $urandom, $urandom};
-    parts.change = '{open_buy: $urandom, open_sell: $urandom, open_notional: {$urandom, $urandom}};
+    if (!parts.order) change = '0;
     if (parts.kept) begin
       parts.laid.position = holding.position;
-      parts.laid.open_buy = holding.open_buy - parts.change.open_buy;
-      parts.laid.open_sell = holding.open_sell - parts.change.open_sell;
-      parts.laid.open_notional = holding.open_notional - parts.change.open_notional;
+      parts.laid.open_buy = holding.open_buy - change.open_buy;
+      parts.laid.open_sell = holding.open_sell - change.open_sell;
+      parts.laid.open_notional = holding.open_notional - change.open_notional;
     end else begin
-      parts.change = '{
-          open_buy: holding.open_buy,
-          open_sell: holding.open_sell,
-          open_notional: holding.open_notional
+      holding = '{
+          position: '0,
+          open_buy: change.open_buy,
+          open_sell: change.open_sell,
+          open_notional: change.open_notional
       };
     end
-    return parts;
-  endfunction
+  endtask
 
   function automatic slot_write_t random_write(int unsigned chance);
     slot_write_t item;
@@ -399,7 +405,8 @@ module ptr_slot_report_tb;
     report = '0;
     read_row = '0;
     lane_write = '0;
-    lane_holding = '0;
+    lane_pieces = '0;
+    change_s5 = '0;
     restore_write = '0;
     touch = '0;
     touch_id = '0;
@@ -411,6 +418,7 @@ module ptr_slot_report_tb;
       @(negedge clk);
 
       // Inputs of this cycle
+      change_before = change_s5;
       report = '0;
       if (cycle > last_report + 1 && cycle < CycleCount - 20 && ($urandom % 3 != 0)) begin
         int hot;
@@ -468,7 +476,12 @@ module ptr_slot_report_tb;
       end
       for (int unsigned lane = 0; lane < LaneCount; lane++) begin
         lane_write[lane] = random_write(25);
-        lane_holding[lane] = split_holding(lane_write[lane].record.holding);
+        split_holding(lane_write[lane].record.holding, change_before[lane], lane_pieces[lane]);
+        change_s5[lane] = '{
+            open_buy: $urandom,
+            open_sell: $urandom,
+            open_notional: {$urandom, $urandom}
+        };
         for (int unsigned beat = 0; beat < InflightBeats; beat++) begin
           int hot;
           hot = $urandom % HotSets;

@@ -516,7 +516,9 @@ cycle ends  work
 ``r + 9``   Read of the report copy. Peeks use this port in the other cycles.
 ``r + 10``  Row back with every earlier write. The key is matched in the row as
             it comes, whose price and multiplier enter two multipliers, and
-            the lane writes and restores of this cycle are laid over.
+            the lane writes and restores of this cycle are laid over. The
+            report's open step is registered alone and on the order change
+            of each lane of the beat that writes next.
 ``r + 11``  The write of a report two cycles older, issued at ``r + 10``, is
             laid over, then the writes of this cycle. Fill and live quantity
             enter the multipliers. The new holding part (position, open
@@ -604,36 +606,45 @@ order's sum in one cycle. The write stage hands it over in pieces
 * the slot's holding part as the write stage's overlay leaves it, before the
   key check,
 * whether the slot still holds the lane's key,
-* the order's change to the open quantities and notional, or zero when the
-  lane writes no order.
+* whether the lane writes an order, so that its change to the open quantities
+  and notional is added.
 
 The order's change, with the replaced order taken out, is worked out in cycle
-5 and registered, so it is ready at the start of cycle 6. The write stage adds
-it to the holding part it keeps. The report adds its own change to the order's
-from registers and applies the result to the laid-over part, and also to an
-empty holding part for a slot that the lane takes over. The key check then
-picks one of the two in the same select as the lane. Each side thus has one
-adder behind the overlay, and the checker asserts that the pieces add up to
-the lane's write.
+5. The write stage registers it and adds it to the holding part it keeps. The
+report takes the same change in that cycle, which is ``r + 10`` for the beat
+that writes at ``r + 11``, and registers its own step on top of it for every
+lane, and its step alone. At ``r + 11`` the order flag picks one of the two
+steps, and the report applies it to the laid-over part and to an empty holding
+part for a slot that the lane takes over. The key check then picks one of the
+two outcomes in the same select as the lane. Each side thus has one adder
+behind the overlay and none in front of it, and the checker asserts that the
+pieces add up to the lane's write.
 
 For example, a single-order fill of 3 for slot (set 5, way 2) is at ``r + 11``
 when lane 1 writes a buy order of 10 to the same slot that replaces an open buy
-of 4. The write stage registered +6 for the open buys in cycle 5. Lane 1's
-overlay leaves 20 open buys and the slot keeps the key, so the report's
-outcome for the lane holds 20 + (6 − 3) = 23 open buys, as if the order had
-come first and the report after. The select takes it because lane 1 is the
-last lane to write the slot's holding part.
+of 4. In cycle 5 the change is +6 open buys, and the report registers the step
+6 − 3 = +3. Lane 1's overlay leaves 20 open buys and the slot keeps the key, so
+the report's outcome for the lane holds 23 open buys, as if the order had come
+first and the report after. The select takes it because lane 1 is the last
+lane to write the slot's holding part.
 
-Synthesized alone (``make synth BUILD=large TOP=ptr_slot_report``), the unit
-went from +3.4 ps, on a path from the lane writes into
-``report_slot_pending_o``, to +68.3 ps by the layout estimate. Its worst path
-is now the report write's output from ``entry_r12``, and the worst from the
-write stage's pieces into ``report_slot_pending_o`` has +77.0 ps. The unit
-constraints place every input 1 ns into the cycle, which is not where the
-pieces arrive in ptr_top, so these figures compare the two structures and do
-not stand for the whole build. Before the change, ``make synth BUILD=large``
-gave −44.3 ps, and each of its twelve failing paths ran from
-``u_slot.u_write.write_info_s6`` into ``report_slot_pending_o`` or
+The unit alone (``make synth BUILD=large TOP=ptr_slot_report``) gives these
+figures by the layout estimate:
+
+================================== ========== ======================================
+design                             worst      worst path
+================================== ========== ======================================
+before, with the slot free rules   −44.0 ps   lane write into ``report_slot_pending_o``
+after                              −4.2 ps    fill product into ``report_loop_credit_o``
+================================== ========== ======================================
+
+After the change the worst path from the write stage's pieces into
+``report_slot_pending_o`` has +19.6 ps, and the credit path does not involve
+the lanes. The unit constraints place every input 1 ns into the cycle, which
+is not where the pieces arrive in ptr_top, so these figures compare the two
+structures and do not stand for the whole build. Before the change, ``make
+synth BUILD=large`` gave −44.3 ps, and each of its twelve failing paths ran
+from ``u_slot.u_write.write_info_s6`` into ``report_slot_pending_o`` or
 ``holding_next_r12`` through the write stage's slot compare, overlay and key
 check, the order's sum and the report's sum. The whole large build has not
 been synthesized on the new structure yet.

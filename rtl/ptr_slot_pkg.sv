@@ -165,6 +165,24 @@ package ptr_slot_pkg;
     logic [NotionalWidth-1:0] open_notional;
   } slot_holding_t;
 
+  // What an order write adds to the open quantities and notional of its slot
+  typedef struct packed {
+    logic [OpenWidth-1:0] open_buy;
+    logic [OpenWidth-1:0] open_sell;
+    logic [NotionalWidth-1:0] open_notional;
+  } slot_open_change_t;
+
+  // The holding part of a lane write in pieces: the slot's holding part with
+  // the earlier writes laid over, whether the slot still holds the lane's key,
+  // and whether the lane adds the order change it gave a cycle before. A slot
+  // without the key starts from nothing, so the write holds the laid-over part
+  // when kept, plus the order change when it writes an order.
+  typedef struct packed {
+    logic kept;
+    logic order;
+    slot_holding_t laid;
+  } slot_lane_holding_t;
+
   // Key and valid travel with the quote part
   typedef struct packed {
     logic valid;

@@ -30,11 +30,13 @@ module ptr_slot_report
     output logic         [SlotSetWidth-1:0] report_store_set_r9_o,
     input  slot_record_t [SlotWayCount-1:0] store_report_row_r10_i,
 
-    input slot_write_t   [    LaneCount-1:0]                slot_report_lane_write_i,
-    input slot_write_t   [  2*LaneCount-1:0]                slot_report_restore_write_i,
-    input logic          [InflightBeats-1:0][LaneCount-1:0] slot_report_touch_i,
-    input slot_id_t      [InflightBeats-1:0][LaneCount-1:0] slot_report_touch_id_i,
-    input slot_message_t [    ReplayDepth:0]                slot_report_undecided_i,
+    input slot_write_t        [    LaneCount-1:0]                slot_report_lane_write_i,
+    input slot_lane_holding_t [    LaneCount-1:0]                slot_report_lane_holding_i,
+    input slot_open_change_t  [    LaneCount-1:0]                slot_report_change_s5_i,
+    input slot_write_t        [  2*LaneCount-1:0]                slot_report_restore_write_i,
+    input logic               [InflightBeats-1:0][LaneCount-1:0] slot_report_touch_i,
+    input slot_id_t           [InflightBeats-1:0][LaneCount-1:0] slot_report_touch_id_i,
+    input slot_message_t      [    ReplayDepth:0]                slot_report_undecided_i,
 
     output slot_write_t  report_slot_pending_o,
     output slot_write_t  report_slot_write_o,
@@ -107,11 +109,30 @@ module ptr_slot_report
     logic saturated;
   } holding_outcome_t;
 
-  // Fills move the position, saturating at the bounds, and order reports
-  // the open quantity and notional. Valid, key and version are not needed.
+  // Order reports take their quantity and notional out of the open ones, on
+  // top of a lane's order change. Only the type, side and amounts are needed.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic holding_outcome_t report_holding(input slot_holding_t holding,
-                                                      input slot_report_t item);
+  function automatic slot_open_change_t report_step(input slot_open_change_t change,
+                                                    input slot_report_t item);
+    slot_open_change_t step;
+    step = change;
+    if (item.order && item.rpt_type != RptAck) begin
+      step.open_notional = change.open_notional - item.notional;
+      if (item.sell) begin
+        step.open_sell = change.open_sell - OpenWidth'(item.quantity);
+      end else begin
+        step.open_buy = change.open_buy - OpenWidth'(item.quantity);
+      end
+    end
+    return step;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Fills move the position, saturating at the bounds, and the open part
+  // takes the step. Valid, key and version are not needed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic holding_outcome_t report_holding(
+      input slot_holding_t holding, input slot_open_change_t step, input slot_report_t item);
     holding_outcome_t result;
     logic signed [PositionWidth:0] position_sum;
     result.holding = holding;
@@ -127,14 +148,9 @@ module ptr_slot_report
             {1'b0, {(PositionWidth - 1) {1'b1}}};
       end
     end
-    if (item.order && item.rpt_type != RptAck) begin
-      result.holding.open_notional = holding.open_notional - item.notional;
-      if (item.sell) begin
-        result.holding.open_sell = holding.open_sell - OpenWidth'(item.quantity);
-      end else begin
-        result.holding.open_buy = holding.open_buy - OpenWidth'(item.quantity);
-      end
-    end
+    result.holding.open_buy = holding.open_buy + step.open_buy;
+    result.holding.open_sell = holding.open_sell + step.open_sell;
+    result.holding.open_notional = holding.open_notional + step.open_notional;
     return result;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -294,6 +310,20 @@ module ptr_slot_report
     end
   end
 
+  // Open steps, alone and on each lane's order change. The lanes give the
+  // change of the beat that writes at r + 11 in this cycle.
+  slot_open_change_t                 step_r11;
+  slot_open_change_t [LaneCount-1:0] step_lane_r11;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_r10) begin
+      step_r11 <= report_step('0, entry_r10.report);
+      for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+        step_lane_r11[lane] <= report_step(slot_report_change_s5_i[lane], entry_r10.report);
+      end
+    end
+  end
+
   // The write of the report two cycles older came in the cycle the row did,
   // between that cycle's lane writes and restores. It is laid over here, a
   // cycle late, to keep it off the path into the multipliers, and a restore
@@ -320,16 +350,22 @@ module ptr_slot_report
   end
 
   // Later writes, r + 11. The report is applied to the holding part of every
-  // way and of every lane write before the overlay, which then only selects,
-  // so the lane writes of this cycle meet no adder on their way to a register.
+  // way and of every lane write before the overlay, which then only selects.
+  // A lane write's holding part comes late, after the write stage's own
+  // overlay, so we take it in pieces: the step with the lane's order change
+  // goes on the laid-over part in one sum, and on nothing for a slot the lane
+  // takes over, and the write stage's key check picks one with the overlay.
   slot_record_t     [SlotWayCount-1:0] row_lay_r11;
   logic                                rewrite_r11;
   logic                                found_lay_r11;
   logic             [SlotWayWidth-1:0] way_lay_r11;
   holding_outcome_t [SlotWayCount-1:0] outcome_way_r11;
-  holding_outcome_t [   LaneCount-1:0] outcome_lane_r11;
+  holding_outcome_t [   LaneCount-1:0] outcome_kept_r11;
+  holding_outcome_t [   LaneCount-1:0] outcome_new_r11;
   logic             [SlotWayCount-1:0] pick_way_r11;
   logic             [   LaneCount-1:0] pick_lane_r11;
+  logic             [   LaneCount-1:0] pick_kept_r11;
+  logic             [   LaneCount-1:0] pick_new_r11;
   holding_outcome_t                    outcome_r11;
   slot_holding_t                       holding_next_r11;
   logic                                saturated_r11;
@@ -363,11 +399,14 @@ module ptr_slot_report
   // Outcomes on every way and lane write
   always_comb begin
     for (int unsigned way = 0; way < SlotWayCount; way++) begin
-      outcome_way_r11[way] = report_holding(row_own_r11[way].holding, entry_r11.report);
+      outcome_way_r11[way] = report_holding(row_own_r11[way].holding, step_r11, entry_r11.report);
     end
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-      outcome_lane_r11[lane] =
-          report_holding(slot_report_lane_write_i[lane].record.holding, entry_r11.report);
+      slot_open_change_t step;
+      step = slot_report_lane_holding_i[lane].order ? step_lane_r11[lane] : step_r11;
+      outcome_kept_r11[lane] =
+          report_holding(slot_report_lane_holding_i[lane].laid, step, entry_r11.report);
+      outcome_new_r11[lane] = report_holding('0, step, entry_r11.report);
     end
   end
 
@@ -392,6 +431,10 @@ module ptr_slot_report
         pick_lane_r11 = last_lane;
       end
     end
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      pick_kept_r11[lane] = pick_lane_r11[lane] && slot_report_lane_holding_i[lane].kept;
+      pick_new_r11[lane]  = pick_lane_r11[lane] && !slot_report_lane_holding_i[lane].kept;
+    end
   end
 
   // The outcomes are merged under a mask rather than a multiplexer, so that
@@ -403,7 +446,8 @@ module ptr_slot_report
       outcome_r11 |= outcome_way_r11[way] & {$bits(holding_outcome_t) {pick_way_r11[way]}};
     end
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-      outcome_r11 |= outcome_lane_r11[lane] & {$bits(holding_outcome_t) {pick_lane_r11[lane]}};
+      outcome_r11 |= outcome_kept_r11[lane] & {$bits(holding_outcome_t) {pick_kept_r11[lane]}};
+      outcome_r11 |= outcome_new_r11[lane] & {$bits(holding_outcome_t) {pick_new_r11[lane]}};
     end
   end
 

@@ -138,7 +138,7 @@ the present design. Unit tests are named after their unit
        loop about 3.4 ns.
      - minor
      - Credits and corrections enter in carry-save form.
-     - *make synth BUILD=large*
+     - make synth BUILD=large
    * - R2-1
      - The correction for the previous beat is added to headroom before the
        entry that earns it is judged. With a gross limit of 100, S accepted at

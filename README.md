@@ -163,10 +163,11 @@ and `doc/microarchitecture.rst`.
 | mass cancel after a kill, egress ready | a fixed bound | within k + 30 (session scope) and k + 282 (account scope) small, k + 48 and k + 16,416 large, as the specification's section "Kill" gives | `make test TEST=kill_all_scopes_full_load` |
 | worst setup slack at 320 MHz, slow corner, small | 0 or more | +87.8 ps by the layout estimate (the open-order notional's last add), −421.1 ps on the netlist as written (the framer's beat register into the slot store's macro addresses, an unbuffered wide net) | `make synth BUILD=small` |
 | layout, small, 320 MHz | every net routed, no DRC violation, setup and hold slack 0 or more at both corners | second attempt: all 1,006,863 nets routed, 0 DRC violations; setup −25.4 ps slow (the report path's fill multiply), +663.1 ps fast; hold −118.4 ps slow and −151.1 ps fast at the ports, +8.3 ps slow and −28.7 ps fast between registers; die 1.310 mm² at 47.6% utilization, 954,444 cells; 65 min on eight cores. First attempt, on an older design: setup −733.6 ps, hold −67.9 ps (fails, see Known issues) | `make pnr BUILD=small` |
-| worst setup slack at 320 MHz, slow corner, large | 0 or more | −107.5 ps by the layout estimate (−637.2 ps before the loop restructure), −788.5 ps on the netlist as written (misses, see Known issues) | `make synth BUILD=large`, run alone: 19 min, peak near 22 GiB |
-| registers, large | at most 300,000 | 217,419 | `make synth BUILD=large` |
+| worst setup slack at 320 MHz, slow corner, large | 0 or more | +29.8 ps by the layout estimate (the report path into its pending slot write; −44.3 ps before the write stage's order change moved a cycle ahead), −858.7 ps on the netlist as written (see Known issues) | `make synth BUILD=large`, run alone: 12 min, peak 22.7 GiB |
+| registers, large | at most 300,000 | 218,058 | `make synth BUILD=large` |
 | size, small | | 569,205 cells (92,532 registers, 260 macros), 0.573 mm², 0.489 mm² of it macros | `make synth BUILD=small` |
-| size, large | | 2,672,257 cells (217,419 registers, 2,942 macros), 8.47 mm², 8.11 mm² of it macros | `make synth BUILD=large` |
+| size, large | | 2,671,154 cells (218,058 registers, 2,942 macros), 8.47 mm², 8.11 mm² of it macros | `make synth BUILD=large` |
+| size and timing, large at layout size | | 1,894,534 cells (148,281 registers, 860 macros), 2.35 mm², 2.09 mm² of it macros; +8.8 ps by the layout estimate, before the report path's last change | `make synth BUILD=large_layout`: 11 min 30 s, peak 15.3 GiB |
 | line and branch coverage of `rtl/`, small | 90% each | 99.29% lines, 98.40% branches, 125 of 125 cover bins, 115 tests | `make coverage BUILD=small` |
 | line and branch coverage of `rtl/`, large | 90% each | 99.20% lines, 98.63% branches, 125 of 125 cover bins, outside CI | `make coverage BUILD=large` |
 | Verilator coverage testbench, small, processor time on a loaded machine | | built at -O1 in 862 s, `restore_fill_window` in 64 s (at -O0 with one dispatch function: 384 s and 528 s) | `make coverage BUILD=small` |
@@ -176,6 +177,7 @@ and `doc/microarchitecture.rst`.
 | CI on eight cores | about half an hour | 1,029 s and 5,742 processor-seconds on a clean clone with an empty HOME: coverage small 1,029 s, test large 796 s (115 passed, 1 known failure), formal 587 s, test small 431 s (114 passed, 1 known failure), mutants 273 s, lint 243 s, elab 23 s | `bash .ci/run` |
 | bounded proofs | pass | headroom selection at depth 4 (four lanes, and two lanes with values up to 7) and 6 (two lanes), slot table forwarding at depth 6 (one lane), slot path records against serial evaluation at depth 9 (one lane) and 8 (two lanes) | `make formal` |
 | equivalence, small | every unit proved | all 22 unit rows proved in one run of 501 s, three rows at a time on two threads each (`ptr_slot_store` the longest, 196 s of proof); the routed netlist is not compared | `make equiv BUILD=small EQ_JOBS=3 EQ_THREADS=2` |
+| equivalence, large at layout size | every unit proved | 21 of 22 unit rows proved; `ptr_slot_store` (1,134,377 cells) gave no answer within its 3,600 s budget (fails, see Known issues); `ptr_ref` the longest proved, 340 s | `make equiv BUILD=large EQ_JOBS=2 EQ_THREADS=2`, 74 min beside other work |
 | gate level, small | control outputs known after reset from unknown values; one test with both account modes passes | both pass on the present design (reset check 17 s, `squashed_beat_long_short` 26 s) | `make gate BUILD=small` |
 
 Before the valid-gated last outputs, the reset check found `egr_tlast_o`,
@@ -194,23 +196,18 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
 
 ## Known issues
 
-- The large build misses 320 MHz by 107.5 ps by the layout estimate and
-  788.5 ps on the netlist as written (`make synth BUILD=large`), after two
-  attempts: the throttle's refill product split over two cycles (−637.2 ps
-  by the estimate, with the headroom loop's start values worst), then the
+- The large build meets 320 MHz by the layout estimate (+29.8 ps, `make
+  synth BUILD=large`) only after three rounds on its paths: the throttle's
+  refill product split over two cycles (−637.2 ps before), the headroom
   loop restructured so that everything outside its own result is summed
-  ahead of it in carry-save form and each start value is a register of its
-  own. The worst path by the estimate is now the report path's position
-  update, from the write stage's record (`write_info_s6`) through the row
-  overlay, the fill arithmetic and the saturation into `holding_next_r12`.
-  On the netlist as written the worst are the framer's beat register into
-  the slot store's macro addresses (−788.5 ps, an unbuffered wide net), the
-  throttle's `last_s3` (−328.9 ps) and the kill unit's account walk
-  (−191.9 ps). The report path has since been restructured so that the fill
-  arithmetic runs for each way and lane write ahead of the overlay (its unit
-  alone went from −1.1 ps to +3.4 ps by the estimate, `make synth
-  BUILD=large TOP=ptr_slot_report`), but `make synth BUILD=large` has not
-  been run on it, so the figure above stands.
+  ahead of it (−107.5 ps before), and the report path's fill arithmetic run
+  for each way and lane write ahead of its overlay, with the write stage's
+  order change registered a cycle ahead (−44.3 ps before). Its margin is
+  small and its worst paths are still the report path's. On the netlist as
+  written it misses by 858.7 ps, on unbuffered wide nets into the slot
+  store's macro addresses, with the throttle's `elapsed_s3` (−335.1 ps) and
+  the open-order report settle (−265.2 ps) next; only layout can tell
+  whether those close.
 - `make pnr BUILD=small` misses after two attempts, with every net routed
   and no DRC violation in both. The first, on the design before the port
   registers, the loop restructure and the audit writer's rewrite, missed
@@ -233,42 +230,34 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   hook that aligns the port clock was added before the clock tree). Closing
   it needs a port clock latency for each corner and a smaller hold margin,
   and the setup miss is on a path that the report path's restructure has
-  since changed. `make pnr BUILD=large` at the layout size has not been
-  run.
+  since changed.
+- `make pnr BUILD=large` has not been run. Its netlist at the layout size
+  (`make synth BUILD=large_layout`: 1,894,534 cells, 148,281 registers, 860
+  macros, 2.35 mm², +8.8 ps by the layout estimate, 11 min 30 s and 15.3 GiB
+  at its peak) has 3.3 times the cells of the small build's, whose layout
+  took 65 minutes on eight cores, so the run needs about three and a half
+  hours with the machine to itself, and it was not started.
 - `egr_tvalid_o` is the one port not driven straight from a register. A held
   reject-mode message is released at `t_last + 6` on its last beat's
   verdict, which includes the headroom loop's cycle-5 result, and a late drop
   at `t_b − t_first = 6` takes away a beat due in that cycle, so a
   registered valid would need that verdict a cycle earlier or an M of 7.
-- `make equiv BUILD=small` proves the design unit by unit against a
-  synthesis of each unit alone, so it leaves out the flat netlist that
-  layout uses and the routed netlist, and compares macros at their pins.
-  `make equiv-netlist`, the whole netlist at once, gave no answer within
-  3,600 s on an older design and was not run again, and the routed netlist
-  has not been compared. An earlier whole run left `ptr_ref` without an
-  answer within 3,600 s on a loaded machine; alone it takes about 400 s of
-  processor time, and the summary gives each row's processor time to tell a
-  starved row from a stuck one.
+- `make equiv` proves the design unit by unit against a synthesis of each
+  unit alone, so it leaves out the flat netlist that layout uses and the
+  routed netlist, and compares macros at their pins. In the small build all
+  22 rows are proved. At the large build's layout size (`make equiv
+  BUILD=large EQ_JOBS=2 EQ_THREADS=2`) 21 rows are proved and
+  `ptr_slot_store`, 1,134,377 cells there, gave no answer within its 3,600 s
+  budget (157,046 compare points undecided), so the target fails; the row
+  needs splitting into its banks and write queue. `make equiv-netlist`, the
+  whole netlist at once, gave no answer within 3,600 s on an older design
+  and was not run again, and no routed netlist has been compared.
 - The small build meets 320 MHz by the layout estimate (+87.8 ps) but its
   netlist as written misses by 421.1 ps, from the framer's beat register into
   the slot store's macro addresses, with the throttle's `elapsed_s3` next
   (−365.5 ps) (`make synth BUILD=small`). Runs on nearly the same design
   gave +108.9 ps, +60.6 ps and +5.8 ps by the estimate, so its margin is
   small.
-- A slot emptied by a single-order cancel while a quote entry of the same
-  account on it is still in flight (the entry in the fence of a reject-mode
-  drop) is not freed: the report path applies the quote reports' in-flight
-  rule to the single-order report too, so the slot stays with its old quote
-  and a peek reads its version (0x100 in `order_cancel_in_flight`) where the
-  specification has the slot freed and 0. The slot also keeps its place in
-  its set. This is what `soak_wide` seed 1 (small) finds under Verilator,
-  which `make coverage` runs, as `PEEK_VERSION` 0x00012bdb. The directed
-  test `order_cancel_in_flight` reproduces it in both builds and is listed
-  in `dv/tests/known_failures.list`, and the seed stays in
-  `dv/tests/known_failures_verilator.list`. A fix in the report and write
-  stages (free on a single-order report whatever is in flight, and have the
-  entry's write stage put the slot back when it writes) has been tried but
-  not finished.
 - CI was last timed on two cores (2,155 s, 4,225 processor-seconds) before
   the tests and the layout-size lint of the latest changes. The present CI
   takes 5,742 processor-seconds on eight cores, so on two cores it should
@@ -292,10 +281,19 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   fix, so each one is kept as a directed test once traced.
 - A peek whose report-copy read ends within twelve edges of an update, or
   while a take-back is being restored, is not compared, because the
-  specification leaves its order free, and a peek's headroom is accepted with or without the reports
-  accepted 13 and 14 edges before that read, which the specification allows.
+  specification leaves its order free, and a peek's headroom is accepted
+  with or without the reports accepted 13 and 14 edges before that read,
+  which the specification allows.
   In `peek_edges` the headroom took the report 14 edges before in most such
   peeks and left it out in a few, so no single edge describes it.
+- The specification is not consistent on an order rejected with SIDE: its
+  entry checks say such an order touches no slot, while the rule on ways
+  held by entries in flight counts every entry that passed the framer's
+  checks with its account and instrument configured and no CAPACITY. The
+  model follows the second; no test sends a new key behind such an order.
+- Read literally, the same rule lets a new key's entry that writes nothing
+  hold its way against a second entry of the same key within four beats.
+  The model does so; no test checks what the design does there.
 - A direct register write during a message has no order against the message
   in the specification, so a `soak_wide` seed could fail there with neither
   side at fault. None has been seen.
@@ -303,9 +301,8 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   hold the ingress most of the time, which the write-pool rule of the
   specification allows (257 beats took 1,827 cycles in the small build,
   `make test TEST=restore_bank_reports`).
-- Design-review row 17 waits for the large build's clock, above. Row 15's
-  layout now finishes with its 260 macros and every net routed, but misses
-  timing, above.
+- Design-review row 15's layout finishes with its 260 macros and every net
+  routed, but misses timing, above.
 - Two mass quotes of one account in two sessions with the same sequence bits
   make a report on either quote move only the position while one is
   undecided, which the specification allows and which overstates exposure.

@@ -646,8 +646,10 @@ structures and do not stand for the whole build. Before the change, ``make
 synth BUILD=large`` gave −44.3 ps, and each of its twelve failing paths ran
 from ``u_slot.u_write.write_info_s6`` into ``report_slot_pending_o`` or
 ``holding_next_r12`` through the write stage's slot compare, overlay and key
-check, the order's sum and the report's sum. The whole large build has not
-been synthesized on the new structure yet.
+check, the order's sum and the report's sum. After it, ``make synth
+BUILD=large`` gives +29.8 ps, and the worst path runs from the report's own
+``entry_r11`` into ``report_slot_pending_o``; the paths from the write stage
+into the report have +45.7 ps or more.
 
 Quote-slot storage
 ------------------

@@ -648,8 +648,9 @@ from ``u_slot.u_write.write_info_s6`` into ``report_slot_pending_o`` or
 ``holding_next_r12`` through the write stage's slot compare, overlay and key
 check, the order's sum and the report's sum. After it, ``make synth
 BUILD=large`` gives +29.8 ps, and the worst path runs from the report's own
-``entry_r11`` into ``report_slot_pending_o``; the paths from the write stage
-into the report have +45.7 ps or more.
+``entry_r11`` into ``report_slot_pending_o`` (+45.7 ps into
+``holding_next_r12``). No path from the write stage is among the twelve that
+its estimate report lists.
 
 Quote-slot storage
 ------------------

@@ -161,11 +161,11 @@ and `doc/microarchitecture.rst`.
 | M, reject-message mode | at most 6, fixed | 6 in every message, both builds | `make test TEST=latency_full_load` |
 | ingress stall at full load, egress ready | 0 cycles | 0, both builds, also with reports at full rate, fills on a hot slot and every message rejected | `make test TEST=latency_full_load`, `TEST=mq_hot_instrument`, `TEST=reports_full_rate`, `TEST=mq_hot_instrument_fills`, `TEST=notices_keep_pace` |
 | mass cancel after a kill, egress ready | a fixed bound | within k + 30 (session scope) and k + 282 (account scope) small, k + 48 and k + 16,416 large, as the specification's section "Kill" gives | `make test TEST=kill_all_scopes_full_load` |
-| worst setup slack at 320 MHz, slow corner, small | 0 or more | +87.8 ps by the layout estimate (the open-order notional's last add), −421.1 ps on the netlist as written (the framer's beat register into the slot store's macro addresses, an unbuffered wide net) | `make synth BUILD=small` |
+| worst setup slack at 320 MHz, slow corner, small | 0 or more | +47.5 ps by the layout estimate (the account unit's credit into the headroom loop), −283.8 ps on the netlist as written (the throttle's `elapsed_s3` into its refill) | `make synth BUILD=small` |
 | layout, small, 320 MHz | every net routed, no DRC violation, setup and hold slack 0 or more at both corners | second attempt: all 1,006,863 nets routed, 0 DRC violations; setup −25.4 ps slow (the report path's fill multiply), +663.1 ps fast; hold −118.4 ps slow and −151.1 ps fast at the ports, +8.3 ps slow and −28.7 ps fast between registers; die 1.310 mm² at 47.6% utilization, 954,444 cells; 65 min on eight cores. First attempt, on an older design: setup −733.6 ps, hold −67.9 ps (fails, see Known issues) | `make pnr BUILD=small` |
 | worst setup slack at 320 MHz, slow corner, large | 0 or more | +29.8 ps by the layout estimate (the report path into its pending slot write; −44.3 ps before the write stage's order change moved a cycle ahead), −858.7 ps on the netlist as written (see Known issues) | `make synth BUILD=large`, run alone: 12 min, peak 22.7 GiB |
 | registers, large | at most 300,000 | 218,058 | `make synth BUILD=large` |
-| size, small | | 569,205 cells (92,532 registers, 260 macros), 0.573 mm², 0.489 mm² of it macros | `make synth BUILD=small` |
+| size, small | | 576,578 cells (93,038 registers, 260 macros), 0.573 mm², 0.489 mm² of it macros | `make synth BUILD=small` |
 | size, large | | 2,671,154 cells (218,058 registers, 2,942 macros), 8.47 mm², 8.11 mm² of it macros | `make synth BUILD=large` |
 | size and timing, large at layout size | | 1,894,534 cells (148,281 registers, 860 macros), 2.35 mm², 2.09 mm² of it macros; +8.8 ps by the layout estimate, before the report path's last change | `make synth BUILD=large_layout`: 11 min 30 s, peak 15.3 GiB |
 | line and branch coverage of `rtl/`, small | 90% each | 99.29% lines, 98.40% branches, 125 of 125 cover bins, 115 tests | `make coverage BUILD=small` |
@@ -252,12 +252,10 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   needs splitting into its banks and write queue. `make equiv-netlist`, the
   whole netlist at once, gave no answer within 3,600 s on an older design
   and was not run again, and no routed netlist has been compared.
-- The small build meets 320 MHz by the layout estimate (+87.8 ps) but its
-  netlist as written misses by 421.1 ps, from the framer's beat register into
-  the slot store's macro addresses, with the throttle's `elapsed_s3` next
-  (−365.5 ps) (`make synth BUILD=small`). Runs on nearly the same design
-  gave +108.9 ps, +60.6 ps and +5.8 ps by the estimate, so its margin is
-  small.
+- The small build meets 320 MHz by the layout estimate (+47.5 ps) but its
+  netlist as written misses by 283.8 ps, in the throttle's refill from
+  `elapsed_s3` (`make synth BUILD=small`). Runs on nearly the same design
+  gave from +5.8 ps to +108.9 ps by the estimate, so its margin is small.
 - CI was last timed on two cores (2,155 s, 4,225 processor-seconds) before
   the tests and the layout-size lint of the latest changes. The present CI
   takes 5,742 processor-seconds on eight cores, so on two cores it should

@@ -241,9 +241,9 @@ insertion delay is about 1 ns. The port delays therefore count from a virtual
 clock that the router lines up with the tree before the clock tree step, as
 the blocks beside ours sit on the same tree. Timing repair after the clock
 tree fixes the worst path and 5 % of the failing endpoints and repairs hold
-to a 40 ps margin, and the repair after global routing is skipped. The checks
-after layout
-(``syn/layout/check_layout.py``) fail unless every net is routed, the router
+to a 40 ps margin, and the repair after global routing runs again (both
+layouts so far skipped it; see the settings' comments). The checks after
+layout (``syn/layout/check_layout.py``) fail unless every net is routed, the router
 leaves no DRC violation, and setup and hold slack are 0 or more at both
 corners (WC and BC). They also give the hold slack between registers alone,
 because the virtual clock has one latency for both corners and so times the

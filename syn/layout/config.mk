@@ -34,24 +34,25 @@ export MACRO_PLACE_HALO = 2 2
 # out, and the repairs after placement and the clock tree do the work.
 export REMOVE_ABC_BUFFERS = 1
 
-# After the clock tree the small build misses the clock by about 970 ps on
+# After the clock tree the small build missed the clock by about 970 ps on
 # the report path's multiplies, with some 17,700 failing endpoints, and a
-# repair of every one of them grew the failing set on the earlier design
-# from two thousand to ten thousand without closing the worst. Repairing the
-# worst path and 5% of the endpoints ends within 70 ps of the clock. We skip
-# the repair after global routing, because the detailed router is known to
-# stop after it on a clock missed by far. The repair after the clock tree now
-# ends that close, so the skip no longer has a measured reason and comes out
-# in the next layout, where it would also mend hold on routed wires.
+# repair of every one of them grew the failing set on that design from two
+# thousand to ten thousand without closing the worst. Repairing the worst
+# path and 5% of the endpoints ended within 70 ps of the clock, and the
+# limit stays until a layout of the present design shows the full repair
+# closing. The repair after global routing runs: it was skipped while the
+# clock was missed by far, because the detailed router is known to stop
+# after it then, and synthesis now meets the clock in both builds by the
+# layout estimate.
 export TNS_END_PERCENT = 5
-export SKIP_INCREMENTAL_REPAIR = 1
 
-# With the repair after global routing skipped, hold is repaired only after
-# the clock tree, on placement wires. The routed wires took up to 68 ps of
-# hold slack away from the paths repaired to zero there, so we repair hold
-# to a margin of 40 ps. A margin of 80 ps stopped at the repair's buffer
-# limit with 183,565 buffers, while the port delays still counted from the
-# clock pin, and 40 ps stopped there too, with 180,162.
+# Hold was repaired after the clock tree on placement wires, and the routed
+# wires took up to 68 ps of hold slack away from the paths repaired to zero
+# there, so we repair hold to a margin of 40 ps. A margin of 80 ps stopped at
+# the repair's buffer limit with 183,565 buffers, while the port delays still
+# counted from the clock pin, and 40 ps stopped there too, with 180,162. The
+# margin stays until a layout with the repair after global routing shows
+# what the routed wires take.
 export HOLD_SLACK_MARGIN = 40
 
 # Resets are not buffered before placement, so their pins are not timed

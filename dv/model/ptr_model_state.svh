@@ -25,6 +25,9 @@ virtual class ptr_model_state;
   longint touch_edge[int];
   int touch_lanes[int];
   longint touch_prior[int];
+  int created_way[longint];
+  longint created_edge[longint];
+  int created_lane[longint];
   longint set_reports[int][$];
   freed_way_t freed_ways[$];
 
@@ -248,6 +251,9 @@ virtual class ptr_model_state;
     touch_edge.delete();
     touch_lanes.delete();
     touch_prior.delete();
+    created_way.delete();
+    created_edge.delete();
+    created_lane.delete();
     set_reports.delete();
     freed_ways.delete();
     if (pool == null) pool = new();
@@ -497,6 +503,9 @@ virtual class ptr_model_state;
       way = pick_way(key, t, lane);
       if (way < 0) return;
       index = way_index(key, way);
+      created_way[key] = way;
+      created_edge[key] = t;
+      created_lane[key] = lane;
     end
     if (!touch_edge.exists(index)) begin
       touch_edge[index] = t;
@@ -533,6 +542,12 @@ virtual class ptr_model_state;
   // report of the set may still move it, and a way a report freed only from r + 11 (its own key
   // finds it again). -1 when the set is full.
   function int pick_way(longint key, longint t, int lane);
+    // An entry of the same key in that window that wrote nothing still created the key's slot,
+    // so the key finds that way again rather than being kept out of it by its own entry
+    if (created_way.exists(key) && ((created_edge[key] >= t - 4 && created_edge[key] <= t - 1) ||
+                                    (created_edge[key] == t && created_lane[key] < lane))) begin
+      return created_way[key];
+    end
     for (int way = 0; way < SlotWays; way++) begin
       int index;
       bit held;
@@ -605,6 +620,11 @@ virtual class ptr_model_state;
       way_owner[index] = key;
       slot_way[key] = way;
       slot_created_at[key] = now;
+      if (created_way.exists(key)) begin
+        created_way.delete(key);
+        created_edge.delete(key);
+        created_lane.delete(key);
+      end
       for (int i = freed_ways.size() - 1; i >= 0; i--) begin
         if (way_index(freed_ways[i].key, freed_ways[i].way) == index || freed_ways[i].key == key)
           freed_ways.delete(i);

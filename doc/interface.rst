@@ -332,7 +332,9 @@ entry of a beat accepted at edges ``t − 4`` to ``t − 1``, or of an earlier l
 of the same beat, touches a slot in it or creates one there (an entry touches
 or creates a slot when its message passed the framer's checks and its account
 and instrument are configured, and it was not rejected with CAPACITY, whatever
-its later outcome). An empty slot is also not taken while a report that reads
+its later outcome). Such an entry creates the slot of its own key, so a later
+entry of the same key in that window finds that way as its slot and is not
+kept out of it. An empty slot is also not taken while a report that reads
 the report copy for a key of the same set (see Ingress ready for which reports
 do) has its last beat accepted at edges ``t − 10`` to ``t − 3``, because that
 report may still move its position. When the way held

@@ -289,9 +289,10 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   held by entries in flight counts every entry that passed the framer's
   checks with its account and instrument configured and no CAPACITY. The
   model follows the second; no test sends a new key behind such an order.
-- Read literally, the same rule lets a new key's entry that writes nothing
-  hold its way against a second entry of the same key within four beats.
-  The model does so; no test checks what the design does there.
+- An entry of a key whose slot a report freed, accepted at `r + 9`, marks
+  the freed way as touched in the model, which may keep that key's own entry
+  at `r + 10` out of the way it should still find as its own. No test covers
+  it.
 - A direct register write during a message has no order against the message
   in the specification, so a `soak_wide` seed could fail there with neither
   side at fault. None has been seen.

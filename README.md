@@ -93,45 +93,59 @@ too.
 
 - Framing of both stream widths: type, length, session and sequence checks,
   framing errors (short, long, bad `tkeep`) with discard to `tlast`, the
-  start-of-frame time stamp, lane unpacking, update markers between messages.
+  start-of-frame time stamp, lane unpacking, update markers between messages
+  (`framing_errors`, `session_sequence`, `audit_time_step`,
+  `update_during_long`).
 - Instrument table with one read per lane per cycle. Every update takes effect
   exactly at its marker, through a pending store per bank with read bypass and
-  reuse of a row read in the cycle before.
+  reuse of a row read in the cycle before (`updates_consecutive_edges`,
+  `hold_instrument_store`).
 - Every static entry check: unknown or restricted instrument, the side byte of
   an order (SIDE), crossed, locked (when configured), quantity, collar
-  (inclusive), two-tier tick, per-side notional from the two-stage multiply.
+  (inclusive), two-tier tick, per-side notional from the two-stage multiply
+  (`lane_checks`, `locked_quotes`, `side_byte_values`, `order_side_byte`).
 - Account records with mode, the account fence behind a restored message, and
   the open-order table with DUPLICATE, UNKNOWN_ID, a full order set, a report
-  copy and write queues shared by both copies.
+  copy and write queues shared by both copies (`reject_doom_first_last`,
+  `fence_two_accounts`, `order_set_full`, `write_queue_full`).
 - The quote-slot table: 4-way hashed, one lane copy per lane holding the whole
   quote and a report copy, versioned records with split quote and holding
   parts, one shared write pool with merging and reservations at ingest,
   forwarding across lanes and beats, CAPACITY on a full set, slot release, and
-  empty slots taken over by new keys.
+  empty slots taken over by new keys (`full_set`, `slot_set_full`,
+  `slot_release`, `slot_release_requote`, `hold_write_pool`, `slot_bank_hot`,
+  `slot_free_order_fill`).
 - The one-cycle headroom loop with per-lane corrected headroom, LONG, SHORT and
   GROSS, replaces judged with the old order taken out, and message-level
-  rejects decided a stage ahead.
+  rejects decided a stage ahead (`shared_slots_headroom_edge`,
+  `long_limit_back_to_back_orders`, `replace_takes_old_out`).
 - The restore of a dropped reject-mode mass quote, a late LENGTH drop and an
   aborted message: the undo log brings back each slot's whole quote (prices,
   quantities, multiplier, version, closed flag, notional), two rows per cycle
   nearest fence first, and keeps positions and open orders. Reports act on a
   restored quote as on any other, and a report on a quote whose message may
-  still be taken back moves only the position.
+  still be taken back moves only the position (`fill_during_doom`,
+  `restore_fill_window`, `restore_created_slot_holdings`, `undo_log_full`).
 - Execution reports in both packings: quote and single-order fills, cancels,
   exchange rejects and acks, applied at a fixed point between two beats with
   the in-flight rule, credits into the loop, unknown and malformed reports
-  counted.
+  counted (`fill_at_every_offset`, `credits_during_messages`,
+  `reports_full_rate`).
 - Throttle (session and account buckets in micro-tokens, exact to the cycle,
   refill product over two stages) and kill (host, pin and watchdog, three
   scopes, refused kill writes answered with SLVERR and counted, abort of the
   open message, mass cancels in alternating session and account groups within
-  a stated worst-case bound).
+  a stated worst-case bound) (`throttle_time_step`, `watchdog_expiry`,
+  `kill_all_scopes_full_load`).
 - Neutralize mode with exact latency L, reject-message mode with exact M, drops
   whole, the late-rejection abort, compact reject notices that keep pace with
-  the ingress, egress backpressure, and the ingress credit.
+  the ingress, egress backpressure, and the ingress credit
+  (`latency_full_load`, `reject_queue_behind_long`, `order_entry_late`,
+  `notices_keep_pace`, `egress_backpressure`).
 - The audit writer (one record per message into the host ring over the AXI4
   master, drops counted), the statistics counters, the AXI4-Lite register file
-  with staging registers, update queue and peek registers.
+  with staging registers, update queue and peek registers
+  (`audit_sustained`, `counters_edges`, `commit_queue_full`, `peek_edges`).
 
 ## Verification
 

@@ -182,13 +182,13 @@ and `doc/microarchitecture.rst`.
 | size, small | | 576,578 cells (93,038 registers, 260 macros), 0.573 mm², 0.489 mm² of it macros | `make synth BUILD=small` |
 | size, large | | 2,671,154 cells (218,058 registers, 2,942 macros), 8.47 mm², 8.11 mm² of it macros | `make synth BUILD=large` |
 | size and timing, large at layout size | | 1,894,534 cells (148,281 registers, 860 macros), 2.35 mm², 2.09 mm² of it macros; +8.8 ps by the layout estimate, before the report path's last change | `make synth BUILD=large_layout`: 11 min 30 s, peak 15.3 GiB |
-| line and branch coverage of `rtl/`, small | 90% each | 99.29% lines, 98.40% branches, 125 of 125 cover bins, 115 tests | `make coverage BUILD=small` |
-| line and branch coverage of `rtl/`, large | 90% each | 99.20% lines, 98.63% branches, 125 of 125 cover bins, outside CI | `make coverage BUILD=large` |
+| line and branch coverage of `rtl/`, small | 90% each | 99.30% lines, 98.41% branches, 125 of 125 cover bins, 125 tests | `make coverage BUILD=small` |
+| line and branch coverage of `rtl/`, large | 90% each | 99.20% lines, 98.63% branches, 125 of 125 cover bins, outside CI, last run on an earlier design | `make coverage BUILD=large` |
 | Verilator coverage testbench, small, processor time on a loaded machine | | built at -O1 in 862 s, `restore_fill_window` in 64 s (at -O0 with one dispatch function: 384 s and 528 s) | `make coverage BUILD=small` |
 | top-level tests from one build, processor time on a loaded machine | | small: build 8 s, all 85 runs 296 s; large: build 20 s, all 84 runs 1,058 s (the last figures of runs that each compiled the design add up to about 1,700 s small and 3,700 s large) | `make test` |
-| mutants | every row killed, at most two waived | 66 killed, 1 waived (M0049); in the two-core CI run below 64 were killed and M0009 and M0066 named lines that had moved, and both were killed by hand after their lines were corrected | `make mutants` |
+| mutants | every row killed, at most two waived | 68 killed, 1 waived (M0049) | `make mutants` |
 | CI on two cores | within 60 minutes | 2,155 s and 4,225 processor-seconds under `taskset -c 0,1` on a clean clone with an empty HOME: coverage small 1,934 s, formal 522 s, test large 1,068 s, test small 315 s, mutants 163 s, lint 57 s, elab 3 s, run side by side on two job tokens | `bash .ci/run` |
-| CI on eight cores | about half an hour | 1,029 s and 5,742 processor-seconds on a clean clone with an empty HOME: coverage small 1,029 s, test large 796 s (115 passed, 1 known failure), formal 587 s, test small 431 s (114 passed, 1 known failure), mutants 273 s, lint 243 s, elab 23 s | `bash .ci/run` |
+| CI on eight cores | about half an hour | 774 s and 4,447 processor-seconds on a clean clone with an empty HOME: coverage small 774 s (2,014 CPU s), test large 593 s (127 passed), test small 351 s (125 passed), formal 208 s, mutants 134 s, lint 94 s, elab 9 s, no known failures | `bash .ci/run` |
 | bounded proofs | pass | headroom selection at depth 4 (four lanes, and two lanes with values up to 7) and 6 (two lanes), slot table forwarding at depth 6 (one lane), slot path records against serial evaluation at depth 9 (one lane) and 8 (two lanes) | `make formal` |
 | equivalence, small | every unit proved | all 22 unit rows proved in one run of 501 s, three rows at a time on two threads each (`ptr_slot_store` the longest, 196 s of proof); the routed netlist is not compared | `make equiv BUILD=small EQ_JOBS=3 EQ_THREADS=2` |
 | equivalence, large at layout size | every unit proved | 21 of 22 unit rows proved; `ptr_slot_store` (1,134,377 cells) gave no answer within its 3,600 s budget (fails, see Known issues); `ptr_ref` the longest proved, 340 s | `make equiv BUILD=large EQ_JOBS=2 EQ_THREADS=2`, 74 min beside other work |

@@ -1074,8 +1074,8 @@ cycle on and leaves the FIFO at the edge that ends the cycle of its last beat,
 as long as ``aud_awready_i`` and ``aud_wready_i`` are high and fewer than 16
 bursts wait for their responses. Otherwise its beats wait, and it leaves the
 FIFO at the edge at which its last data beat is transferred, even when the
-address of its last burst has not been taken yet. Each record is written as INCR bursts of 16-byte beats (``awsize`` 4,
-``awburst`` INCR, ``awcache`` 0b0011, ``awprot`` 0, all write strobes set),
+address of its last burst has not been taken yet. Each record is written as
+INCR bursts of 16-byte beats (``awsize`` 4, ``awburst`` INCR, ``awcache`` 0b0011, ``awprot`` 0, all write strobes set),
 split at the ring end and wherever a burst would cross a 4 KiB boundary. The
 head moves past a record once every response of its bursts has come back
 OKAY. Audit never stalls the order path. The master sustains one 32-byte
@@ -1202,8 +1202,7 @@ at an edge from ``x − 12`` to ``x`` leaves the order of the whole result free,
 and so does a message that is taken back (see Restore) when its last beat was
 accepted at or before edge ``x`` and its last restore write comes at edge
 ``x − 11`` or later, because the headroom is defined only once the restore
-ends. So a peek
-at a quiet point, with no message, report or restore in flight from the write
+ends. So a peek at a quiet point, with no message, report or restore in flight from the write
 until busy clears, reads the account as it stands, and its headroom equals
 the gross limit minus the sum, over the account's slots, of quote notional
 plus open-order notional. For example, a fill accepted at edge 90 shows in

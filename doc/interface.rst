@@ -1075,8 +1075,8 @@ as long as ``aud_awready_i`` and ``aud_wready_i`` are high and fewer than 16
 bursts wait for their responses. Otherwise its beats wait, and it leaves the
 FIFO at the edge at which its last data beat is transferred, even when the
 address of its last burst has not been taken yet. Each record is written as
-INCR bursts of 16-byte beats (``awsize`` 4, ``awburst`` INCR, ``awcache`` 0b0011, ``awprot`` 0, all write strobes set),
-split at the ring end and wherever a burst would cross a 4 KiB boundary. The
+INCR bursts of 16-byte beats (``awsize`` 4, ``awburst`` INCR, ``awcache``
+0b0011, ``awprot`` 0, all write strobes set), split at the ring end and wherever a burst would cross a 4 KiB boundary. The
 head moves past a record once every response of its bursts has come back
 OKAY. Audit never stalls the order path. The master sustains one 32-byte
 record every two cycles when ``aud_awready_i`` and ``aud_wready_i`` are high,

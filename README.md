@@ -187,7 +187,7 @@ and `doc/microarchitecture.rst`.
 | Verilator coverage testbench, small, processor time on a loaded machine | | built at -O1 in 862 s, `restore_fill_window` in 64 s (at -O0 with one dispatch function: 384 s and 528 s) | `make coverage BUILD=small` |
 | top-level tests from one build, processor time on a loaded machine | | small: build 8 s, all 85 runs 296 s; large: build 20 s, all 84 runs 1,058 s (the last figures of runs that each compiled the design add up to about 1,700 s small and 3,700 s large) | `make test` |
 | mutants | every row killed, at most two waived | 68 killed, 1 waived (M0049) | `make mutants` |
-| CI on two cores | within 60 minutes | 2,155 s and 4,225 processor-seconds under `taskset -c 0,1` on a clean clone with an empty HOME: coverage small 1,934 s, formal 522 s, test large 1,068 s, test small 315 s, mutants 163 s, lint 57 s, elab 3 s, run side by side on two job tokens | `bash .ci/run` |
+| CI on two cores | within 60 minutes | 2,207 s and 4,371 processor-seconds under `taskset -c 0,1` on a clean clone with an empty HOME, all stages passed: coverage small 1,882 s, test large 1,363 s, formal 347 s, test small 347 s, mutants 151 s, lint 91 s, elab 6 s, side by side on two job tokens | `bash .ci/run` |
 | CI on eight cores | about half an hour | 774 s and 4,447 processor-seconds on a clean clone with an empty HOME: coverage small 774 s (2,014 CPU s), test large 593 s (127 passed), test small 351 s (125 passed), formal 208 s, mutants 134 s, lint 94 s, elab 9 s, no known failures | `bash .ci/run` |
 | bounded proofs | pass | headroom selection at depth 4 (four lanes, and two lanes with values up to 7) and 6 (two lanes), slot table forwarding at depth 6 (one lane), slot path records against serial evaluation at depth 9 (one lane) and 8 (two lanes) | `make formal` |
 | equivalence, small | every unit proved | all 22 unit rows proved in one run of 501 s, three rows at a time on two threads each (`ptr_slot_store` the longest, 196 s of proof); the routed netlist is not compared | `make equiv BUILD=small EQ_JOBS=3 EQ_THREADS=2` |
@@ -270,10 +270,6 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   netlist as written misses by 283.8 ps, in the throttle's refill from
   `elapsed_s3` (`make synth BUILD=small`). Runs on nearly the same design
   gave from +5.8 ps to +108.9 ps by the estimate, so its margin is small.
-- CI was last timed on two cores (2,155 s, 4,225 processor-seconds) before
-  the tests and the layout-size lint of the latest changes. The present CI
-  takes 5,742 processor-seconds on eight cores, so on two cores it should
-  take about 48 minutes, within the hour, but that was not measured.
 - The slot path proof's one-lane task runs at depth 9: since the resolve
   stage takes the whole row, depth 10 did not end within its 1,800 s limit.
   The checks that it is not vacuous were made at depth 10 before that change

@@ -47,9 +47,6 @@ localparam longint PeekHistory = 24;
 localparam longint QuietEdges = 32;
 localparam longint SaturatedDelay = 13;
 
-// An edge not reached yet
-localparam longint OpenEdge = 64'sh7fff_ffff_ffff_ffff;
-
 // Counter edges after their events
 localparam longint MessageCountDelay = 6;
 localparam longint EntryCountDelay = 6;

@@ -8,6 +8,8 @@ import sys
 from pathlib import Path
 
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "enabled"]
+TABLE_NOTE = ("# Deliberate test bugs. run.py applies each enabled row to a copy of the RTL,\n"
+              "# never to the tree, and its test must fail on that copy.\n")
 
 # Lines that only declare, or that hold no logic worth a fault
 SKIP_START = re.compile(
@@ -196,7 +198,7 @@ def default_test(unit):
 def read_table(path):
     rows = []
     if path.exists():
-        lines = path.read_text().splitlines()
+        lines = [line for line in path.read_text().splitlines() if not line.startswith("#")]
         for line in lines[1:]:
             if line.strip():
                 rows.append(dict(zip(COLUMNS, line.split("\t"))))
@@ -282,7 +284,7 @@ def main():
             problems.append(f"unit {unit}: only {drawn} of {args.count} lines could be drawn")
 
     if not table.exists() or not table.read_text().strip():
-        table.write_text("\t".join(COLUMNS) + "\n")
+        table.write_text(TABLE_NOTE + "\t".join(COLUMNS) + "\n")
     with table.open("a") as out:
         for row in new_rows:
             out.write("\t".join(row[column] for column in COLUMNS) + "\n")

@@ -23,7 +23,7 @@ KILL_DETAIL = "exit code 1"
 
 
 def read_table(path):
-    lines = path.read_text().splitlines()
+    lines = [line for line in path.read_text().splitlines() if not line.startswith("#")]
     if not lines or lines[0].split("\t") != COLUMNS:
         raise SystemExit(f"ERROR: {path} does not start with the header " + " ".join(COLUMNS))
     rows = []
@@ -32,7 +32,7 @@ def read_table(path):
             continue
         fields = line.split("\t")
         if len(fields) != len(COLUMNS):
-            raise SystemExit(f"ERROR: {path}:{number}: expected {len(COLUMNS)} columns")
+            raise SystemExit(f"ERROR: {path}: row {number} of the table: expected {len(COLUMNS)} columns")
         rows.append(dict(zip(COLUMNS, fields)))
     return rows
 

@@ -1016,9 +1016,12 @@ kind       index       data
 ========== =========== ==================================================================
 
 ``CONTROL``, ``SESSION_ENABLE``, ``SEQ_RESYNC`` and the tick class registers
-are not queued.
-They apply to messages whose first beat is accepted at least 2 edges after the
-write. For a message already open the order is free.
+are not queued. A write of one of them with its W handshake at edge ``w``
+applies to the header of every message whose first beat is accepted at or
+after edge ``w + 2``, and to the entries of every beat accepted at or after
+``w + 2``, also within a message already open. It applies to no header or entry
+of a beat accepted before ``w − 2``. A beat accepted from ``w − 2`` to
+``w + 1`` may see either value.
 
 Audit
 -----
@@ -1055,9 +1058,10 @@ The ring starts at ``AUDIT_BASE`` and is ``AUDIT_SIZE`` bytes long, a power of
 two of at least 256. The gate owns ``AUDIT_HEAD`` and the host owns
 ``AUDIT_TAIL``, both byte offsets. The ring is empty when they are equal, and a
 record is written only when it leaves at least 16 bytes free. Records are made
-only while ``AUDIT_CONTROL.enable`` is set. A write of ``AUDIT_SIZE`` sets
-``AUDIT_HEAD`` to 0, so the host changes the base and size while audit is off
-and idle, and then sets ``AUDIT_TAIL`` to 0 as well.
+only while ``AUDIT_CONTROL.enable`` is set, so a write of it at edge ``w``
+decides for the records made at edge ``w + 1`` and later. A write of
+``AUDIT_SIZE`` sets ``AUDIT_HEAD`` to 0, so the host changes the base and size
+while audit is off and idle, and then sets ``AUDIT_TAIL`` to 0 as well.
 
 A record enters an internal FIFO of 8 records at edge ``t_last + 6``. A record
 that finds 8 records in the FIFO before that edge (the one being written
@@ -1310,8 +1314,8 @@ heartbeat and watchdog expiry in   the heartbeat wins and no kill is set
 one cycle
 read and write of one register in  the read returns the value before the write
 one cycle
-direct register write during a     order free for that message's entries
-message
+direct register write during a     by the rule in Updates, either value for
+message                            beats accepted from ``w − 2`` to ``w + 1``
 audit record and a full ring       the record is dropped and counted
 or FIFO
 audit error response and records   those records are dropped and counted and the head

@@ -1,6 +1,18 @@
 // Edge handling, register file, updates and kill
 virtual class ptr_model_control extends ptr_model_message_flow;
 
+  // A direct write at edge w reaches the headers and entries of the beats accepted from
+  // w + direct_seen_lag on. The specification lets that edge lie anywhere from w - 2 to w + 2,
+  // so a test may set it and try another after a disagreement.
+  int direct_seen_lag = DirectDelay;
+
+  // While a trial runs, the scoreboard counts its disagreements here instead of failing
+  bit trial;
+  int trial_errors;
+
+  // The last W handshake of each address
+  longint write_edge_of[int];
+
   // Edge e as seen at the ports. Register state, the framer and the marker rule follow the edge
   // itself, and the judging of beats and reports runs JudgeLag edges behind.
   function void tick(longint e, bit ing_tready);
@@ -83,9 +95,13 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     peek_free_step[x] = takebacks.size() != 0 || scheduled_updates.exists(x);
     apply_restore_writes(x + 1);
 
-    // Direct registers
-    while (direct_q.size() > 0 && direct_q[0].effect_edge <= x) begin
-      apply_direct(direct_q.pop_front());
+    // Direct registers, in write order among those due
+    for (int i = 0; i < direct_q.size(); i++) begin
+      if (direct_q[i].effect_edge <= x) begin
+        apply_direct(direct_q[i]);
+        direct_q.delete(i);
+        i--;
+      end
     end
 
     // Kills reach new messages
@@ -280,9 +296,6 @@ virtual class ptr_model_control extends ptr_model_message_flow;
   endfunction
 
   function void apply_direct(direct_t write);
-    if (current != null && write.addr != RegSessionEnable && write.addr != RegSeqResync) begin
-      note_unpredictable("direct register takes effect while a message is open");
-    end
     case (write.addr)
       RegControl: eff_control = write.data;
       RegSessionEnable: eff_session_enable = write.data;
@@ -418,7 +431,8 @@ virtual class ptr_model_control extends ptr_model_message_flow;
   function bit [1:0] csr_write(longint e, bit [11:0] addr, bit [31:0] data);
     direct_t write;
     if (!listed(addr)) return RespSlverr;
-    write = '{effect_edge: e + DirectDelay, addr: addr, data: data};
+    write_edge_of[int'(addr)] = e;
+    write = '{effect_edge: e + direct_seen_lag, addr: addr, data: data};
     case (addr)
       RegControl, RegSessionEnable: begin
         store(e, addr, data);

@@ -69,6 +69,11 @@ package ptr_scoreboard_pkg;
     endfunction
 
     function void fail(string text);
+      if (model.trial) begin
+        model.trial_errors++;
+        $display("[scoreboard] trial: %s", text);
+        return;
+      end
       errors++;
       $error("[scoreboard] %s", text);
     endfunction

@@ -1617,6 +1617,7 @@ package ptr_tests_pkg;
   `include "ptr_tests_slot_free.svh"
   `include "ptr_tests_counters_edges.svh"
   `include "ptr_tests_peek_edges.svh"
+  `include "ptr_tests_reg_order.svh"
 
   // Dispatch through a table of runners. Each test is called from a method of its own class,
   // because Verilator inlines package tasks into their caller and a single dispatch task made
@@ -1752,6 +1753,8 @@ package ptr_tests_pkg;
   `PTR_TEST(slot_way_blocked_by_new_key)
   `PTR_TEST(counters_edges)
   `PTR_TEST(peek_edges)
+  `PTR_TEST(reg_order_entries)
+  `PTR_TEST(reg_order_headers)
 
   `undef PTR_TEST
 

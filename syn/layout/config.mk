@@ -29,6 +29,15 @@ export CORE_MARGIN = 4
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
 
+# The large build's global placement ran out of the machine's 24 GB at its
+# sixtieth iteration (overflow 0.32) with timing and routability in the loop,
+# so it places by wire length alone. The repairs after placement and the
+# clock tree then take the timing, and the global router the congestion.
+ifeq ($(PTR_BUILD),large_layout)
+  export GPL_TIMING_DRIVEN = 0
+  export GPL_ROUTABILITY_DRIVEN = 0
+endif
+
 # The floorplan step times the unplaced netlist, whose wide nets are not yet
 # buffered, and sizing cannot mend those paths. Its timing repair is left
 # out, and the repairs after placement and the clock tree do the work.

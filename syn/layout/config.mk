@@ -55,6 +55,10 @@ export TNS_END_PERCENT = 5
 # what the routed wires take.
 export HOLD_SLACK_MARGIN = 40
 
+# Port delays count from a port register of each interface (see
+# syn/ptr_top.sdc), which synthesis leaves to a virtual clock
+export PTR_PORT_REFERENCE = 1
+
 # Resets are not buffered before placement, so their pins are not timed
 # until the placement step has buffered them
 export PRE_FLOORPLAN_TCL = $(PTR_ROOT)/syn/layout/data_pins_only.tcl

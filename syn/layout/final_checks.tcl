@@ -43,7 +43,7 @@ puts $channel [format "utilization_percent %.1f" \
   [expr {100.0 * ($macro_area + $cell_area) / $core_area}]]
 
 # Slack of each corner, and the hold slack between registers alone, which
-# leaves out the ports and the latency that their virtual clock takes
+# leaves out the ports
 proc register_hold_slack {corner} {
   set paths [find_timing_paths -path_delay min -corner $corner \
     -from [all_registers] -to [all_registers] -group_path_count 1]

@@ -29,13 +29,10 @@ cp "$PNR_ROOT/syn/ptr_top.sdc" "$results/1_2_yosys.sdc"
 log=$work/flow.log
 start=$(date +%s)
 echo "pnr $build: running the flow on $PNR_CORES cores, log in $log"
-# The virtual clock of the port delays follows the clock tree's insertion
-# delay, as the SDC expects, from a hook before the tree
 make -C "$work" -f "$FLOW_HOME/Makefile" \
   DESIGN_CONFIG="$config" WORK_HOME="$work" \
   OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="$PNR_CORES" \
   PTR_ROOT="$PNR_ROOT" PTR_NETLIST="$netlist" PTR_BUILD="$build" \
-  PRE_CTS_TCL="$PNR_ROOT/tools/pnr_port_clocks.tcl" \
   -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" \
   ${PNR_TARGET:-finish} > "$log" 2>&1
 status=$?

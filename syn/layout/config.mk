@@ -46,14 +46,17 @@ export REMOVE_ABC_BUFFERS = 1
 # layout estimate.
 export TNS_END_PERCENT = 5
 
-# Hold was repaired after the clock tree on placement wires, and the routed
-# wires took up to 68 ps of hold slack away from the paths repaired to zero
-# there, so we repair hold to a margin of 40 ps. A margin of 80 ps stopped at
-# the repair's buffer limit with 183,565 buffers, while the port delays still
-# counted from the clock pin, and 40 ps stopped there too, with 180,162. The
-# margin stays until a layout with the repair after global routing shows
-# what the routed wires take.
-export HOLD_SLACK_MARGIN = 40
+# Hold is repaired after the clock tree and again after global routing, so
+# the margin only has to cover what the routed wires take after the second
+# repair. On ptr_ing laid out alone the worst hold slack fell by at most
+# 1.6 ps from that repair to the routed layout, and margins of 40, 20, 10 and
+# 0 ps ended with 2,211, 2,007, 1,542 and 1,073 hold buffers. At 40 both
+# repairs stopped at their buffer limits and hold missed by 7.4 ps, and at 20
+# the second repair used 1,001 of its 1,208 buffers, so we take 10 ps. The
+# 68 ps that routed wires took before was against placement wires, when only
+# the repair after the clock tree ran. The small build stopped at its buffer
+# limit at 40 ps too, with 180,162 buffers.
+export HOLD_SLACK_MARGIN = 10
 
 # Port delays count from a port register of each interface (see
 # syn/ptr_top.sdc), which synthesis leaves to a virtual clock

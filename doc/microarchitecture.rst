@@ -237,17 +237,28 @@ utilization with an aspect ratio of 1 and a 4 um margin, global placement
 aims at a density of 0.55, and every macro keeps a 2 um halo. The macro
 placer spreads the 260 macros of the small build over the whole die, so the
 lane reads of the slot copies cross much of it, and the clock tree's
-insertion delay is about 1 ns. The port delays therefore count from a virtual
-clock that the router lines up with the tree before the clock tree step, as
-the blocks beside ours sit on the same tree. Timing repair after the clock
-tree fixes the worst path and 5 % of the failing endpoints and repairs hold
-to a 40 ps margin, and the repair after global routing runs again (both
-layouts so far skipped it; see the settings' comments). The checks after
-layout (``syn/layout/check_layout.py``) fail unless every net is routed, the router
-leaves no DRC violation, and setup and hold slack are 0 or more at both
-corners (WC and BC). They also give the hold slack between registers alone,
-because the virtual clock has one latency for both corners and so times the
-ports of each corner against the other corner's tree.
+insertion delay is about 1 ns. The blocks beside ours sit on the same tree,
+so in layout each interface's port delays count from the clock pin of one of
+its own port registers (``u_ing.ready_q`` for the ingress, for example),
+which placement puts beside its ports. Each corner then times the ports
+against its own tree. Synthesis builds no tree and times the ports on a
+virtual clock. Timing repair after the clock tree fixes the worst path and
+5 % of the failing endpoints and repairs hold to a 10 ps margin, and the
+repair after global routing runs again. The large build is placed by wire
+length alone, because its timing-driven global placement ran out of the
+machine's memory. The checks after layout (``syn/layout/check_layout.py``)
+fail unless every net is routed, the router leaves no DRC violation, and
+setup and hold slack are 0 or more at both corners (WC and BC). They also
+give the hold slack between registers alone.
+
+The two attempts on the small build below ran with the port delays on a
+virtual clock that the router lined up with the tree. That clock took one
+latency for both corners, 526 ps early and 1,038 ps late, so each corner
+timed the ports against the other corner's tree, and both attempts repaired
+hold to a 40 ps margin. On ``ptr_ing`` laid out alone (a one-off run of the flow
+with these settings, not a make target), the reference pins and
+a 10 ps margin took the port hold slack from −38.8 ps (WC) and −4.6 ps (BC)
+to +34.8 ps and +13.9 ps, with 1,542 hold buffers instead of 2,211.
 
 ====================================== ==================== ====================
 figure (``make pnr BUILD=small``)      first attempt        second attempt

@@ -251,11 +251,11 @@ fail unless every net is routed, the router leaves no DRC violation, and
 setup and hold slack are 0 or more at both corners (WC and BC). They also
 give the hold slack between registers alone.
 
-The two attempts on the small build below ran with the port delays on a
+The second attempt on the small build below ran with the port delays on a
 virtual clock that the router lined up with the tree. That clock took one
 latency for both corners, 526 ps early and 1,038 ps late, so each corner
-timed the ports against the other corner's tree, and both attempts repaired
-hold to a 40 ps margin. On ``ptr_ing`` laid out alone (a one-off run of the flow
+timed the ports against the other corner's tree, and hold was repaired to a
+40 ps margin. On ``ptr_ing`` laid out alone (a one-off run of the flow
 with these settings, not a make target), the reference pins and
 a 10 ps margin took the port hold slack from −38.8 ps (WC) and −4.6 ps (BC)
 to +34.8 ps and +13.9 ps, with 1,542 hold buffers instead of 2,211.

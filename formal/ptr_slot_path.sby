@@ -24,7 +24,7 @@ timeout 1800
 smtbmc yices
 
 [script]
-read_slang -D FORMAL -D NARROW --top ptr_slot_path_fv ptr_cfg_pkg.sv ptr_pkg.sv ptr_slot_pkg.sv ptr_ram_1p.sv ptr_slot_bank.sv ptr_slot_queue.sv ptr_slot_store.sv ptr_slot_relate.sv ptr_slot_quantity.sv ptr_slot_resolve.sv ptr_slot_write.sv ptr_slot_path_chk.sv ptr_slot_path_fv.sv
+read_slang -D FORMAL -D NARROW --top ptr_slot_path_fv ptr_cfg_pkg.sv ptr_pkg.sv ptr_slot_pkg.sv ptr_slot_store_pkg.sv ptr_ram_1p.sv ptr_slot_bank.sv ptr_slot_queue_entry.sv ptr_slot_queue_drain.sv ptr_slot_queue.sv ptr_slot_store_read.sv ptr_slot_store.sv ptr_slot_relate.sv ptr_slot_quantity.sv ptr_slot_resolve.sv ptr_slot_write.sv ptr_slot_path_chk.sv ptr_slot_path_fv.sv
 prep -top ptr_slot_path_fv
 
 [files]
@@ -32,9 +32,13 @@ one: cfg_slot/ptr_cfg_pkg.sv
 two: cfg_slot_two/ptr_cfg_pkg.sv
 ../rtl/ptr_pkg.sv
 ../rtl/ptr_slot_pkg.sv
+../rtl/ptr_slot_store_pkg.sv
 ../rtl/lib/ptr_ram_1p.sv
 ../rtl/ptr_slot_bank.sv
+../rtl/ptr_slot_queue_entry.sv
+../rtl/ptr_slot_queue_drain.sv
 ../rtl/ptr_slot_queue.sv
+../rtl/ptr_slot_store_read.sv
 ../rtl/ptr_slot_store.sv
 ../rtl/ptr_slot_relate.sv
 ../rtl/ptr_slot_quantity.sv

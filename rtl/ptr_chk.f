@@ -16,6 +16,7 @@ rtl/chk/ptr_xrp_chk.sv
 rtl/chk/ptr_fence_chk.sv
 rtl/chk/ptr_slot_bank_chk.sv
 rtl/chk/ptr_slot_queue_chk.sv
+rtl/chk/ptr_slot_queue_drain_chk.sv
 rtl/chk/ptr_slot_store_chk.sv
 rtl/chk/ptr_acct_loop_chk.sv
 rtl/chk/ptr_slot_undo_chk.sv

@@ -1,6 +1,7 @@
 rtl/cfg/large_layout/ptr_cfg_pkg.sv
 rtl/ptr_pkg.sv
 rtl/ptr_slot_pkg.sv
+rtl/ptr_slot_store_pkg.sv
 rtl/lib/ptr_rst_sync.sv
 rtl/lib/ptr_sync.sv
 rtl/lib/ptr_fifo.sv
@@ -43,6 +44,9 @@ rtl/ptr_slot_peek.sv
 rtl/ptr_slot.sv
 rtl/ptr_acct_loop.sv
 rtl/ptr_slot_undo.sv
+rtl/ptr_slot_queue_entry.sv
+rtl/ptr_slot_queue_drain.sv
 rtl/ptr_slot_queue.sv
+rtl/ptr_slot_store_read.sv
 rtl/ptr_slot_store.sv
 rtl/ptr_slot_return.sv

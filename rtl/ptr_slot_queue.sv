@@ -24,12 +24,14 @@
 // before the edge from the entry registers and the writes of the cycle, so the
 // overlay of the read data starts from registers.
 module ptr_slot_queue
+  import ptr_cfg_pkg::*;
   import ptr_slot_pkg::*;
+  import ptr_slot_store_pkg::*;
 #(
-    parameter  int unsigned Depth      = 16,
-    parameter  int unsigned Ports      = 3,
-    parameter  int unsigned Copies     = 2,
-    parameter  int unsigned Banks      = 4,
+    parameter  int unsigned Depth      = SlotPoolDepth,
+    parameter  int unsigned Ports      = SlotWritePortCount,
+    parameter  int unsigned Copies     = SlotCopyCount,
+    parameter  int unsigned Banks      = SlotBankCount,
     localparam int unsigned IndexWidth = (Depth > 1) ? $clog2(Depth) : 1,
     localparam int unsigned CountWidth = $clog2(Depth + 1),
     localparam int unsigned BankWidth  = (Banks > 1) ? $clog2(Banks) : 1
@@ -64,21 +66,22 @@ module ptr_slot_queue
     $error("ptr_slot_queue needs a power-of-two bank count of at least two");
   end
 
-  typedef struct packed {
-    logic [SlotSetWidth-1:0] set;
-    logic [SlotWayWidth-1:0] way;
-  } slot_id_t;
+  // The entries and bank drains are built at the store's sizes
+  if (Depth != SlotPoolDepth || Ports != SlotWritePortCount || Copies != SlotCopyCount
+      || Banks != SlotBankCount) begin : g_bad_sizes
+    $error("ptr_slot_queue takes the pool, port, copy and bank counts of the slot store");
+  end
 
   // Entries
-  logic         [Depth-1:0][Copies-1:0] pending_q;
-  slot_id_t     [Depth-1:0]             id_q;
-  slot_parts_t  [Depth-1:0]             parts_q;
-  slot_record_t [Depth-1:0]             record_q;
+  logic         [Depth-1:0][Copies-1:0] pending;
+  slot_id_t     [Depth-1:0]             id;
+  slot_parts_t  [Depth-1:0]             parts;
+  slot_record_t [Depth-1:0]             record;
   logic         [Depth-1:0]             live;
 
   always_comb begin
     for (int unsigned index = 0; index < Depth; index++) begin
-      live[index] = |pending_q[index];
+      live[index] = |pending[index];
     end
   end
 
@@ -88,17 +91,6 @@ module ptr_slot_queue
     return BankWidth'(set);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
-
-  // Lowest set bit of a vector, by a parallel prefix OR, so that a pick
-  // over the whole pool stays a few gates deep
-  function automatic logic [Depth-1:0] lowest_one(input logic [Depth-1:0] bits);
-    logic [Depth-1:0] below;
-    below = bits << 1;
-    for (int unsigned step = 1; step < Depth; step = step * 2) begin
-      below = below | (below << step);
-    end
-    return bits & ~below;
-  endfunction
 
   // Free entries, and how many free entries lie below each, from the
   // registers alone by a parallel prefix sum. The k-th free entry is where
@@ -153,7 +145,7 @@ module ptr_slot_queue
     end
     for (int unsigned port = 0; port < Ports; port++) begin
       for (int unsigned index = 0; index < Depth; index++) begin
-        id_match[port][index] = id_q[index] == write_id[port];
+        id_match[port][index] = id[index] == write_id[port];
       end
       write_live_hit[port] = |(id_match[port] & live);
       for (int unsigned earlier = 0; earlier < Ports; earlier++) begin
@@ -208,137 +200,86 @@ module ptr_slot_queue
     end
   end
 
+  // Entry state, with the writes of the cycle merged in
+  logic         [Depth-1:0][ Ports-1:0] entry_target;
+  slot_parts_t  [Ports-1:0]             write_parts;
+  slot_record_t [Ports-1:0]             write_record;
+  logic         [Depth-1:0][Copies-1:0] drained;
+
+  always_comb begin
+    for (int unsigned port = 0; port < Ports; port++) begin
+      write_parts[port]  = write_i[port].parts;
+      write_record[port] = write_i[port].record;
+      for (int unsigned index = 0; index < Depth; index++) begin
+        entry_target[index][port] = target[port][index];
+      end
+    end
+  end
+
+  for (genvar index = 0; index < Depth; index++) begin : g_entry
+    ptr_slot_queue_entry u_entry (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .opened_i      (opened[index]),
+        .opened_id_i   (opened_id[index]),
+        .target_i      (entry_target[index]),
+        .write_parts_i (write_parts),
+        .write_record_i(write_record),
+        .drained_i     (drained[index]),
+        .pending_o     (pending[index]),
+        .id_o          (id[index]),
+        .parts_o       (parts[index]),
+        .record_o      (record[index])
+    );
+  end
+
   // Drains, one entry per bank and cycle, the first eligible one at or after
-  // the pointer, else the first eligible one
-  logic [Banks-1:0][IndexWidth-1:0] pointer_q;
-  logic [Banks-1:0][Depth-1:0] drain_pick;
-  logic [Banks-1:0][IndexWidth-1:0] drain_index;
-  logic [Depth-1:0][Copies-1:0] drained;
+  // the bank's pointer, else the first eligible one
+  logic     [Banks-1:0][     Depth-1:0] eligible;
+  logic     [Banks-1:0][     Depth-1:0] drain_pick;
+  logic     [Banks-1:0][IndexWidth-1:0] drain_index;
+  slot_id_t [Banks-1:0]                 drain_id;
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      for (int unsigned index = 0; index < Depth; index++) begin
+        eligible[bank][index] = drain_enable_i && live[index]
+            && set_bank(id[index].set) == BankWidth'(bank)
+            && |(pending[index] & free_i[bank]);
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_drain
+    ptr_slot_queue_drain u_drain (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .eligible_i     (eligible[bank]),
+        .free_i         (free_i[bank]),
+        .entry_id_i     (id),
+        .entry_parts_i  (parts),
+        .entry_record_i (record),
+        .entry_pending_i(pending),
+        .drain_valid_o  (drain_valid_o[bank]),
+        .drain_pick_o   (drain_pick[bank]),
+        .drain_index_o  (drain_index[bank]),
+        .drain_copy_o   (drain_copy_o[bank]),
+        .drain_id_o     (drain_id[bank]),
+        .drain_parts_o  (drain_parts_o[bank]),
+        .drain_record_o (drain_record_o[bank])
+    );
+
+    assign drain_set_o[bank] = drain_id[bank].set;
+    assign drain_way_o[bank] = drain_id[bank].way;
+  end
 
   always_comb begin
     drained = '0;
     for (int unsigned bank = 0; bank < Banks; bank++) begin
-      logic [Depth-1:0] eligible;
-      logic [Depth-1:0] high;
-      for (int unsigned index = 0; index < Depth; index++) begin
-        eligible[index] = drain_enable_i && live[index]
-            && set_bank(id_q[index].set) == BankWidth'(bank)
-            && |(pending_q[index] & free_i[bank]);
-        high[index] = IndexWidth'(index) >= pointer_q[bank];
-      end
-      drain_pick[bank] = ((eligible & high) != '0) ? lowest_one(eligible & high)
-          : lowest_one(eligible);
-      drain_valid_o[bank] = eligible != '0;
-      drain_index[bank] = '0;
-      drain_copy_o[bank] = '0;
       for (int unsigned index = 0; index < Depth; index++) begin
         if (drain_pick[bank][index]) begin
-          drain_index[bank] = drain_index[bank] | IndexWidth'(index);
-          drain_copy_o[bank] = drain_copy_o[bank] | (pending_q[index] & free_i[bank]);
-          drained[index] = drained[index] | (pending_q[index] & free_i[bank]);
+          drained[index] = drained[index] | (pending[index] & free_i[bank]);
         end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned bank = 0; bank < Banks; bank++) begin
-      drain_set_o[bank] = '0;
-      drain_way_o[bank] = '0;
-      drain_parts_o[bank] = '0;
-      drain_record_o[bank] = '0;
-      for (int unsigned index = 0; index < Depth; index++) begin
-        if (drain_pick[bank][index]) begin
-          drain_set_o[bank] |= id_q[index].set;
-          drain_way_o[bank] |= id_q[index].way;
-          drain_parts_o[bank] |= parts_q[index];
-          drain_record_o[bank] |= record_q[index];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pointer_q <= '0;
-    end else begin
-      for (int unsigned bank = 0; bank < Banks; bank++) begin
-        if (drain_valid_o[bank]) begin
-          pointer_q[bank] <= (32'(drain_index[bank]) + 1 == Depth) ? '0
-              : drain_index[bank] + 1'b1;
-        end
-      end
-    end
-  end
-
-  // Entry state
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pending_q <= '0;
-    end else begin
-      for (int unsigned index = 0; index < Depth; index++) begin
-        if (written[index]) begin
-          pending_q[index] <= '1;
-        end else begin
-          pending_q[index] <= pending_q[index] & ~drained[index];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned index = 0; index < Depth; index++) begin
-      if (opened[index]) begin
-        id_q[index] <= opened_id[index];
-      end
-      if (written[index]) begin
-        logic [Ports-1:0] quote_by;
-        logic [Ports-1:0] holding_by;
-        logic [Ports-1:0] quote_last;
-        logic [Ports-1:0] holding_last;
-        logic quote_later;
-        logic holding_later;
-        slot_parts_t parts;
-        slot_record_t record;
-        for (int unsigned port = 0; port < Ports; port++) begin
-          quote_by[port] = target[port][index] && write_i[port].parts.quote;
-          holding_by[port] = target[port][index] && write_i[port].parts.holding;
-        end
-        // The last port that writes a part wins it
-        quote_later = 1'b0;
-        holding_later = 1'b0;
-        for (int unsigned port = Ports; port > 0; port--) begin
-          quote_last[port-1] = quote_by[port-1] && !quote_later;
-          holding_last[port-1] = holding_by[port-1] && !holding_later;
-          quote_later = quote_later || quote_by[port-1];
-          holding_later = holding_later || holding_by[port-1];
-        end
-        parts = opened[index] ? '0 : parts_q[index];
-        parts.quote = parts.quote || quote_later;
-        parts.holding = parts.holding || holding_later;
-        record = '0;
-        for (int unsigned port = 0; port < Ports; port++) begin
-          if (quote_last[port]) begin
-            record.valid = record.valid | write_i[port].record.valid;
-            record.account = record.account | write_i[port].record.account;
-            record.instrument = record.instrument | write_i[port].record.instrument;
-            record.quote = record.quote | write_i[port].record.quote;
-          end
-          if (holding_last[port]) begin
-            record.holding = record.holding | write_i[port].record.holding;
-          end
-        end
-        if (!quote_later) begin
-          record.valid = record_q[index].valid;
-          record.account = record_q[index].account;
-          record.instrument = record_q[index].instrument;
-          record.quote = record_q[index].quote;
-        end
-        if (!holding_later) begin
-          record.holding = record_q[index].holding;
-        end
-        parts_q[index] <= parts;
-        record_q[index] <= record;
       end
     end
   end
@@ -356,8 +297,8 @@ module ptr_slot_queue
       logic [Depth-1:0] set_match;
       logic [Depth-1:0] copy_pending;
       for (int unsigned index = 0; index < Depth; index++) begin
-        set_match[index] = id_q[index].set == read_set_i[copy];
-        copy_pending[index] = pending_q[index][copy];
+        set_match[index] = id[index].set == read_set_i[copy];
+        copy_pending[index] = pending[index][copy];
       end
       for (int unsigned way = 0; way < SlotWayCount; way++) begin
         logic [Depth-1:0] slot_match;
@@ -372,7 +313,7 @@ module ptr_slot_queue
           end
         end
         for (int unsigned index = 0; index < Depth; index++) begin
-          slot_match[index] = set_match[index] && id_q[index].way == SlotWayWidth'(way);
+          slot_match[index] = set_match[index] && id[index].way == SlotWayWidth'(way);
         end
         hit[copy][way] = hit[copy][way]
             | (slot_match & (copy_pending | (slot_written ? live : '0)));
@@ -391,13 +332,13 @@ module ptr_slot_queue
   always_comb begin
     live_count_o = CountWidth'($countones(live));
     for (int unsigned index = 0; index < Depth; index++) begin
-      entry_set_o[index] = id_q[index].set;
-      entry_way_o[index] = id_q[index].way;
+      entry_set_o[index] = id[index].set;
+      entry_way_o[index] = id[index].way;
     end
   end
 
-  assign entry_parts_o = parts_q;
-  assign entry_record_o = record_q;
-  assign entry_pending_o = pending_q;
+  assign entry_parts_o = parts;
+  assign entry_record_o = record;
+  assign entry_pending_o = pending;
 
 endmodule

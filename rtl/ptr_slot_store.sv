@@ -19,8 +19,9 @@ module ptr_slot_store
   import ptr_pkg::*;
   import ptr_cfg_pkg::*;
   import ptr_slot_pkg::*;
+  import ptr_slot_store_pkg::*;
 #(
-    parameter int unsigned WriteDelay = StageSelect + 1 - StageIngest
+    parameter int unsigned WriteDelay = SlotWriteDelay
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -46,13 +47,11 @@ module ptr_slot_store
   localparam int unsigned BankWidth = $clog2(SlotBankCount);
   localparam int unsigned RowCount = SetCount / SlotBankCount;
   localparam int unsigned RowWidth = $clog2(RowCount);
-  localparam int unsigned Copies = LaneCount + 1;
+  localparam int unsigned Copies = SlotCopyCount;
   localparam int unsigned ReportCopy = LaneCount;
-  localparam int unsigned Ports = 3 * LaneCount + 1;
-
-  // Pool sizes, see Quote-slot storage in the microarchitecture
-  localparam int unsigned HoldMark = (WriteDelay + 4) * LaneCount + 8;
-  localparam int unsigned PoolDepth = HoldMark + 7 * LaneCount + 8;
+  localparam int unsigned Ports = SlotWritePortCount;
+  localparam int unsigned HoldMark = slot_hold_mark(WriteDelay);
+  localparam int unsigned PoolDepth = slot_pool_depth(WriteDelay);
   localparam int unsigned PoolCountWidth = $clog2(PoolDepth + 1);
   localparam int unsigned ReserveWidth = $clog2(WriteDelay * LaneCount + 1);
   localparam int unsigned OccupancyWidth = $clog2(PoolDepth + WriteDelay * LaneCount + 1);
@@ -84,6 +83,12 @@ module ptr_slot_store
   localparam int unsigned LaneQuoteWidth = $bits(lane_quote_t);
   localparam int unsigned ReportQuoteWidth = $bits(report_quote_t);
   localparam int unsigned HoldingWidth = $bits(slot_holding_t);
+
+  // The pool and read modules are built at the build's sizes
+  if (PoolDepth != SlotPoolDepth || LaneQuoteWidth != SlotQuotePartWidth
+      || ReportQuoteWidth != SlotQuotePartWidth) begin : g_bad_sizes
+    $error("ptr_slot_store needs the pool depth and quote part of the build");
+  end
 
   // Each part takes only its own fields of the record, and a bank only the
   // low bits of the set
@@ -150,16 +155,6 @@ module ptr_slot_store
       for (int unsigned bank = 0; bank < SlotBankCount; bank++) begin
         free[bank][copy] = !(read_ram[copy] && set_bank(read_set[copy]) == BankWidth'(bank));
       end
-    end
-  end
-
-  logic [Copies-1:0] read_ram_s2;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_ram_s2 <= '0;
-    end else begin
-      read_ram_s2 <= read_ram;
     end
   end
 
@@ -250,28 +245,35 @@ module ptr_slot_store
     end
   end
 
-  logic [Copies-1:0][BankWidth-1:0] read_bank_s2;
+  // Pool entries as each kind of copy keeps them
+  lane_quote_t   [PoolDepth-1:0] pool_lane_quote;
+  report_quote_t [PoolDepth-1:0] pool_report_quote;
+  slot_holding_t [PoolDepth-1:0] pool_holding;
 
-  always_ff @(posedge clk_i) begin
-    for (int unsigned copy = 0; copy < Copies; copy++) begin
-      if (read_ram[copy]) begin
-        read_bank_s2[copy] <= set_bank(read_set[copy]);
-      end
+  always_comb begin
+    for (int unsigned index = 0; index < PoolDepth; index++) begin
+      pool_lane_quote[index] = lane_quote(pool_record[index]);
+      pool_report_quote[index] = report_quote(pool_record[index]);
+      pool_holding[index] = pool_record[index].holding;
     end
   end
 
-  // RAM rows of the lane copies and of the report copy, before the pool
-  lane_quote_t   [LaneCount-1:0][SlotWayCount-1:0] lane_ram_quote;
-  slot_holding_t [LaneCount-1:0][SlotWayCount-1:0] lane_ram_holding;
-  report_quote_t [SlotWayCount-1:0]                report_ram_quote;
-  slot_holding_t [SlotWayCount-1:0]                report_ram_holding;
+  // Rows of the lane copies and of the report copy, with the pool after the
+  // read's edge laid over
+  logic          [      Copies-1:0]                   read_ram_s2;
+  lane_quote_t   [   LaneCount-1:0][SlotWayCount-1:0] lane_quote_s2;
+  slot_holding_t [   LaneCount-1:0][SlotWayCount-1:0] lane_holding_s2;
+  report_quote_t [SlotWayCount-1:0]                   report_quote_s2;
+  slot_holding_t [SlotWayCount-1:0]                   report_holding_s2;
 
   for (genvar copy = 0; copy < Copies; copy++) begin : g_copy
-    localparam int unsigned QuoteWidth = (copy == ReportCopy) ? ReportQuoteWidth
-        : LaneQuoteWidth;
+    localparam int unsigned QuoteWidth = (copy == ReportCopy) ? ReportQuoteWidth : LaneQuoteWidth;
 
-    logic [SlotBankCount-1:0][SlotWayCount-1:0][  QuoteWidth-1:0] bank_quote;
-    logic [SlotBankCount-1:0][SlotWayCount-1:0][HoldingWidth-1:0] bank_holding;
+    logic          [SlotBankCount-1:0][SlotWayCount-1:0][  QuoteWidth-1:0] bank_quote;
+    logic          [SlotBankCount-1:0][SlotWayCount-1:0][HoldingWidth-1:0] bank_holding;
+    logic          [    PoolDepth-1:0][  QuoteWidth-1:0]                   pool_quote;
+    logic          [ SlotWayCount-1:0][  QuoteWidth-1:0]                   read_quote;
+    slot_holding_t [ SlotWayCount-1:0]                                     read_holding;
 
     for (genvar bank = 0; bank < SlotBankCount; bank++) begin : g_bank
       logic [QuoteWidth-1:0] quote_data;
@@ -301,62 +303,53 @@ module ptr_slot_store
       );
     end
 
+    if (copy == ReportCopy) begin : g_report_pool
+      assign pool_quote = pool_report_quote;
+    end else begin : g_lane_pool
+      assign pool_quote = pool_lane_quote;
+    end
+
+    ptr_slot_store_read u_read (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .read_i        (read_ram[copy]),
+        .read_bank_i   (set_bank(read_set[copy])),
+        .bank_quote_i  (bank_quote),
+        .bank_holding_i(bank_holding),
+        .hit_i         (overlay_hit[copy]),
+        .pool_parts_i  (pool_parts),
+        .pool_quote_i  (pool_quote),
+        .pool_holding_i(pool_holding),
+        .read_s2_o     (read_ram_s2[copy]),
+        .quote_o       (read_quote),
+        .holding_o     (read_holding)
+    );
+
     if (copy == ReportCopy) begin : g_report_row
       always_comb begin
         for (int unsigned way = 0; way < SlotWayCount; way++) begin
-          report_ram_quote[way] = report_quote_t'(bank_quote[read_bank_s2[copy]][way]);
-          report_ram_holding[way] = bank_holding[read_bank_s2[copy]][way];
+          report_quote_s2[way]   = report_quote_t'(read_quote[way]);
+          report_holding_s2[way] = read_holding[way];
         end
       end
     end else begin : g_lane_row
       always_comb begin
         for (int unsigned way = 0; way < SlotWayCount; way++) begin
-          lane_ram_quote[copy][way] = lane_quote_t'(bank_quote[read_bank_s2[copy]][way]);
-          lane_ram_holding[copy][way] = bank_holding[read_bank_s2[copy]][way];
+          lane_quote_s2[copy][way]   = lane_quote_t'(read_quote[way]);
+          lane_holding_s2[copy][way] = read_holding[way];
         end
       end
     end
   end
 
-  // The pool after the read's edge laid over each way. A slot has one live
-  // entry at most, so each way takes the parts of at most one entry, and the
-  // queue hands over which one from a register. An entry the copy has taken
-  // already is left to the RAM, which returns the same parts.
-  logic [Copies-1:0][SlotWayCount-1:0] overlay_quote;
-  logic [Copies-1:0][SlotWayCount-1:0] overlay_holding;
-
-  always_comb begin
-    for (int unsigned copy = 0; copy < Copies; copy++) begin
-      for (int unsigned way = 0; way < SlotWayCount; way++) begin
-        overlay_quote[copy][way] = 1'b0;
-        overlay_holding[copy][way] = 1'b0;
-        for (int unsigned index = 0; index < PoolDepth; index++) begin
-          if (overlay_hit[copy][way][index]) begin
-            overlay_quote[copy][way] |= pool_parts[index].quote;
-            overlay_holding[copy][way] |= pool_parts[index].holding;
-          end
-        end
-      end
-    end
-  end
-
+  // Read data, zero without a read
   always_comb begin
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
       for (int unsigned way = 0; way < SlotWayCount; way++) begin
-        lane_quote_t pool_quote;
-        slot_holding_t pool_holding;
-        lane_quote_t quote;
+        lane_quote_t   quote;
         slot_holding_t holding;
-        pool_quote = '0;
-        pool_holding = '0;
-        for (int unsigned index = 0; index < PoolDepth; index++) begin
-          if (overlay_hit[lane][way][index]) begin
-            pool_quote |= lane_quote(pool_record[index]);
-            pool_holding |= pool_record[index].holding;
-          end
-        end
-        quote = overlay_quote[lane][way] ? pool_quote : lane_ram_quote[lane][way];
-        holding = overlay_holding[lane][way] ? pool_holding : lane_ram_holding[lane][way];
+        quote = lane_quote_s2[lane][way];
+        holding = lane_holding_s2[lane][way];
         read_data_s2_o[lane][way] = '0;
         if (read_ram_s2[lane]) begin
           read_data_s2_o[lane][way].valid = quote.valid;
@@ -371,20 +364,10 @@ module ptr_slot_store
 
   always_comb begin
     for (int unsigned way = 0; way < SlotWayCount; way++) begin
-      report_quote_t pool_quote;
-      slot_holding_t pool_holding;
       report_quote_t quote;
       slot_holding_t holding;
-      pool_quote = '0;
-      pool_holding = '0;
-      for (int unsigned index = 0; index < PoolDepth; index++) begin
-        if (overlay_hit[ReportCopy][way][index]) begin
-          pool_quote |= report_quote(pool_record[index]);
-          pool_holding |= pool_record[index].holding;
-        end
-      end
-      quote = overlay_quote[ReportCopy][way] ? pool_quote : report_ram_quote[way];
-      holding = overlay_holding[ReportCopy][way] ? pool_holding : report_ram_holding[way];
+      quote = report_quote_s2[way];
+      holding = report_holding_s2[way];
       report_read_data_o[way] = '0;
       if (read_ram_s2[ReportCopy]) begin
         report_read_data_o[way].valid = quote.valid;

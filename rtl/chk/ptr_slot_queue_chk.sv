@@ -30,8 +30,7 @@ module ptr_slot_queue_chk
 
     input logic [Banks-1:0]                   drain_valid_o,
     input logic [Banks-1:0][Copies-1:0]       drain_copy_o,
-    input logic [Banks-1:0][IndexWidth-1:0]   drain_index,
-    input logic [Banks-1:0][IndexWidth-1:0]   pointer_q
+    input logic [Banks-1:0][IndexWidth-1:0]   drain_index
 );
 
   // Openings always find a free entry, so no write is dropped
@@ -76,9 +75,6 @@ module ptr_slot_queue_chk
 
   // Drains go into free copies of their own bank only, and not during init
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
-    pointer_range_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(pointer_q[bank]) < Depth);
-
     drain_enabled_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         drain_valid_o[bank] |-> drain_enable_i);

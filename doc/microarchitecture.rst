@@ -327,6 +327,16 @@ row                cells   proof      processor
 An earlier run of the ``ptr_ref`` row had only 272 s of processor time
 within a budget of 900 s on a loaded machine and gave no answer.
 
+At the large build's layout size the store's row, 1,134,377 cells, gave no
+answer within its hour. The store is now built from a module per pool entry
+(``ptr_slot_queue_entry``), per bank drain (``ptr_slot_queue_drain``) and per
+copy read (``ptr_slot_store_read``), each with a row of its own, and the
+store's row boxes them. It then has 28,396 cells in the small build and
+233,899 at the layout size. One row at a time on one thread (``make equiv
+BUILD=small EQ_JOBS=1 EQ_THREADS=1``) all 25 rows proved in 970 s, the
+store's own row in 36 s. The rows have not been run at the layout size since
+the split.
+
 Each proof claims that the netlist, from any state at power-up, acts as the
 RTL does from some state at power-up, with registers free to be merged or
 moved rather than paired by name. The rule against new pulses on clocks and

@@ -341,22 +341,34 @@ endfunction
 // A full set: the emptiable slot X and three live quotes of other accounts. An order fill of X
 // at r, the kind's entry of X at r + offset, and a new key Y's entry at r + arrival. Once all is
 // quiet Y tries again, and takes the way when X is gone or empty.
+//
+// With lower_free, a key quoted before X and freed before the case leaves the way below X's
+// without a slot, in place of the third live quote. An entry of X at r + 9 or r + 10 finds X's
+// own way, so Y takes the lower way. Only here does it matter which way X's entry holds.
 task automatic takeover_case(ptr_env env, flight_e kind, int offset, int arrival,
-                             int unsigned set_index);
+                             int unsigned set_index, bit lower_free = 1'b0);
   int unsigned x_account = flight_account(kind);
   int unsigned others[3] = '{FreeNeutralAccount, FreeFramingAccount, FreeKilledAccount};
   int unsigned y_account = FreeOtherAccount;
+  int unsigned lower_account = FreeAcceptedAccount;
   int unsigned x_instrument = instrument_in_set(x_account, set_index);
   int unsigned y_instrument = instrument_in_set(y_account, set_index);
+  int unsigned lower_instrument = instrument_in_set(lower_account, set_index);
   int unsigned y_session = y_account % SessionCount;
   int unsigned client = fresh_client();
   int shift = entry_beat(0);
   int unsigned version;
-  bit y_passes = takeover_passes(kind, offset, arrival);
+  int unsigned lower_version;
+  longint taken;
+  bit y_passes = lower_free || takeover_passes(kind, offset, arrival);
   bit x_empty;
   longint r;
   string what = $sformatf(
-      "new key at r + %0d, %s entry of the freed key at r + %0d", arrival, kind.name(), offset
+      "new key at r + %0d, %s entry of the freed key at r + %0d%s",
+      arrival,
+      kind.name(),
+      offset,
+      lower_free ? ", a lower way free" : ""
   );
   ptr_msg x_msg;
   ptr_msg y_msg;
@@ -365,14 +377,35 @@ task automatic takeover_case(ptr_env env, flight_e kind, int offset, int arrival
   cfg_free_instrument(env, x_instrument);
   cfg_free_instrument(env, y_instrument);
   foreach (others[k]) cfg_free_instrument(env, instrument_in_set(others[k], set_index));
+  if (lower_free) cfg_free_instrument(env, lower_instrument);
   env.cycles(16);
+  if (lower_free) begin
+    ptr_msg msg = env.engine.mass_quote(lower_account % SessionCount, lower_account);
+    msg.add_quote(lower_instrument, 990, 1000, 1, 1);
+    void'(send_expect(env, msg, OutPass));
+    lower_version = version_of(msg, 0);
+    settle(env);
+  end
   emptiable_slot(env, x_account, x_instrument, client, version);
   foreach (others[k]) begin
-    ptr_msg msg = env.engine.mass_quote(others[k] % SessionCount, others[k]);
+    ptr_msg msg;
+    if (lower_free && k == 2) continue;
+    msg = env.engine.mass_quote(others[k] % SessionCount, others[k]);
     msg.add_quote(instrument_in_set(others[k], set_index), 990, 1000, 1, 1);
     void'(send_expect(env, msg, OutPass));
   end
   settle(env);
+
+  // Cancels of both sides free the lower key's slot
+  if (lower_free) begin
+    report_now(env, quote_report(env, 3, lower_account, lower_instrument, 0, 0, 990, lower_version),
+               taken);
+    report_now(env, quote_report(env, 3, lower_account, lower_instrument, 1, 0, 1000,
+                                 lower_version), taken);
+    settle(env);
+    check_free_outcome(env, lower_account, lower_instrument, slot_want(1'b0, 0, 0, 0, 0, 1'b0, 0),
+                       {what, ", the lower key after its cancels"});
+  end
 
   // Y's first beat follows X's entry beat, which ends X's message, by a gap of its own
   y_msg = env.engine.mass_quote(y_session, y_account);
@@ -454,7 +487,8 @@ endtask
 // The freed key's entry comes after the free, at r + 9 or r + 10, and the new key at r + 11 to
 // r + 13. A fenced entry writes nothing, but it still touches the way, which that beat finds
 // taken by the freed key, so the new key is refused until four beats have passed. An accepted
-// entry at r + 9 takes the way back and the set stays full.
+// entry at r + 9 takes the way back and the set stays full. In the large build a way below the
+// freed key's is also left without a slot, and a new key at r + 10 to r + 12 takes that one.
 task automatic test_slot_free_fenced_after_free(ptr_env env);
   int unsigned set_index = TakeoverSetBase;
   env.bring_up();
@@ -470,6 +504,16 @@ task automatic test_slot_free_fenced_after_free(ptr_env env);
   for (int arrival = 11; arrival <= 13; arrival++) begin
     if (arrival - 9 < flight_beats(FlightAccepted)) continue;
     takeover_case(env, FlightAccepted, 9, arrival, set_index++);
+  end
+
+  // A new key at r + 10 needs the fenced entry's message to end at r + 9, which only the large
+  // build's one-beat message does
+  if (LaneCount > 1) begin
+    for (int arrival = 10; arrival <= 12; arrival++) begin
+      takeover_case(env, FlightFenced, 9, arrival, set_index++, 1'b1);
+    end
+  end else begin
+    $display("a lower free way beside a fenced entry at r + 9 needs the large build");
   end
   env.check_exposure();
 endtask

@@ -1,5 +1,8 @@
 // Peeks with PEEK_STATUS read from the edge after the start
 
+// Peeks whose read of the report copy waited behind a report's, at w + 3
+int peeks_behind_report;
+
 // Starts a peek and reads PEEK_STATUS back to back from a few cycles after the write, then every
 // result register
 task automatic peek_and_poll(ptr_env env, int unsigned account, int unsigned instrument,
@@ -18,6 +21,7 @@ task automatic peek_and_poll(ptr_env env, int unsigned account, int unsigned ins
   for (bit [11:0] addr = RegPeekHeadroomLow; addr <= RegPeekFlags; addr += 4) begin
     env.host.read(addr, value);
   end
+  if (env.model.peek_read_edge == env.model.peek_start_edge + 3) peeks_behind_report++;
 endtask
 
 // Quiet peeks of a slot that exists and of one that does not, with the first status read at
@@ -25,6 +29,8 @@ endtask
 // back to back while quotes, orders and reports move the slot and the account
 task automatic test_peek_edges(ptr_env env);
   ptr_msg msg;
+  int exact_before;
+  int free_before;
   env.bring_up(32);
   env.host.cfg_instr(WideInstrumentUp, 1000, 100, 1, FillMax, 64'd1 << 40, 3, 1'b0);
   commit_account(env, CountingAccount, 64'd1 << 40, 32'h7fff_ffff, 32'h7fff_ffff, ModeNeutralize,
@@ -35,6 +41,8 @@ task automatic test_peek_edges(ptr_env env);
   void'(send_expect(env, msg, OutPass));
   env.drain();
   env.cycles(40);
+  exact_before = env.model.peeks_exact;
+  free_before  = env.model.peeks_free;
 
   for (int i = 0; i < 32; i++) begin
     peek_and_poll(env, CountingAccount, (i % 2) ? WideInstrumentUp : WideInstrumentUp + 1, i % 4);
@@ -50,6 +58,13 @@ task automatic test_peek_edges(ptr_env env);
     peek_and_poll(env, CountingAccount, WideInstrumentUp, i % 3);
     env.cycles(40);
   end
+
+  // Nothing here is taken back or updated, so the model knows every result, and some of these
+  // peeks must have met a report's read
+  env.check(env.model.peeks_exact - exact_before == 64, $sformatf(
+            "the model judged %0d of the 64 peeks without traffic", env.model.peeks_exact -
+            exact_before));
+  env.check(peeks_behind_report > 0, "no peek met a report's read of the report copy");
 
   // Quotes, single orders, reports and fills on the peeked slot and beside it, with a peek
   // always running
@@ -107,4 +122,9 @@ task automatic test_peek_edges(ptr_env env);
     join
     env.drain();
   end
+  env.check(env.model.peeks_free == free_before, $sformatf(
+            "%0d peeks left unjudged although nothing was taken back or updated",
+            env.model.peeks_free - free_before));
+  $display("peeks judged %0d, %0d of them behind a report's read", env.model.peeks_exact -
+           exact_before, peeks_behind_report);
 endtask

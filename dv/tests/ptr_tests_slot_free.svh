@@ -787,7 +787,8 @@ typedef enum int {
   BlockThrottled,
   BlockDuplicate,
   BlockCollar,
-  BlockQuantity
+  BlockQuantity,
+  BlockSide
 } blocker_e;
 
 localparam int unsigned BlockKilledAccount = 48;
@@ -807,7 +808,9 @@ function automatic int unsigned blocker_account(blocker_e kind);
 endfunction
 
 // Each kind passed the framer's checks with its account and instrument configured and was not
-// rejected with CAPACITY, so it creates a slot in the set's one free way for the next four beats
+// rejected with CAPACITY, so it creates a slot in the set's one free way for the next four beats.
+// A new order that fails SIDE is held to the same rule, as the model reads the rule on ways; the
+// entry checks' own sentence that such an order touches no slot would let the second key in.
 function automatic bit blocked_passes(int arrival);
   return arrival >= 5;
 endfunction
@@ -850,6 +853,11 @@ task automatic blocker_msg(ptr_env env, blocker_e kind, int unsigned instrument,
       msg.add_quote(instrument, 880, 1000, 5, 5);
       item = expect_msg(msg, OutNeutralized, ReasonNone);
       item.entry_reasons = '{ReasonCollar};
+    end
+    BlockSide: begin
+      msg = env.engine.new_order(session, account, fresh_client(), instrument, 1000, 1, 2);
+      item = expect_msg(msg, OutDropped, ReasonNone);
+      item.entry_reasons = '{ReasonSide};
     end
     default: begin
       msg = env.engine.new_order(session, account, fresh_client(), instrument, 1000, 1500, 0);
@@ -924,13 +932,14 @@ endtask
 // Every kind of entry that writes nothing on a key with no slot, then a fenced entry of a key
 // whose slot an order fill freed, from r + 11 on where the freed way is no longer held for it
 task automatic test_slot_way_blocked_by_new_key(ptr_env env);
-  blocker_e kinds[6] = '{
+  blocker_e kinds[7] = '{
       BlockFenced,
       BlockKilled,
       BlockThrottled,
       BlockDuplicate,
       BlockCollar,
-      BlockQuantity
+      BlockQuantity,
+      BlockSide
   };
   int unsigned set_index = BlockSetBase;
   env.bring_up();

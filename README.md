@@ -298,7 +298,9 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   entry checks say such an order touches no slot, while the rule on ways
   held by entries in flight counts every entry that passed the framer's
   checks with its account and instrument configured and no CAPACITY. The
-  model follows the second; no test sends a new key behind such an order.
+  model follows the second, and so does the design: in
+  `slot_way_blocked_by_new_key` a new key up to four beats behind such an
+  order is refused with CAPACITY in both builds.
 - An entry of a key whose slot a report freed, accepted at `r + 9`, marks
   the freed way as touched in the model, which may keep that key's own entry
   at `r + 10` out of the way it should still find as its own. No test covers

@@ -498,6 +498,13 @@ virtual class ptr_model_state;
     int index;
     if (slot_way.exists(key)) index = way_index(key, slot_way[key]);
     else index = freed_way_of(key, t);
+
+    // The freed key's entry creates its slot in its own way, which its later entries then find
+    if (index >= 0 && !slot_way.exists(key)) begin
+      created_way[key] = index % SlotWays;
+      created_edge[key] = t;
+      created_lane[key] = lane;
+    end
     if (index < 0) begin
       int way;
       way = pick_way(key, t, lane);

@@ -1750,6 +1750,7 @@ package ptr_tests_pkg;
   `PTR_TEST(slot_free_order_then_quote)
   `PTR_TEST(slot_free_fenced_after_free)
   `PTR_TEST(slot_way_blocked_by_new_key)
+  `PTR_TEST(slot_free_own_key)
   `PTR_TEST(counters_edges)
   `PTR_TEST(peek_edges)
 

@@ -969,3 +969,52 @@ task automatic test_slot_way_blocked_by_new_key(ptr_env env);
   end
   env.check_exposure();
 endtask
+
+// The freed key's own entries in the beats that still find its way taken: an order fill at r
+// empties the slot, and a mass quote of the key has a collar reject at r + 9 and a good entry
+// right behind it (at r + 10 in the small build, the next lane in the large). The reject writes
+// nothing but creates the key's slot in its own way, so the good entry finds that way in a full
+// set and is accepted.
+task automatic own_key_case(ptr_env env, int unsigned set_index);
+  int unsigned account = FreeNeutralAccount;
+  int unsigned session = account % SessionCount;
+  int unsigned others[3] = '{FreeFramingAccount, FreeKilledAccount, FreeOtherAccount};
+  int unsigned instrument = instrument_in_set(account, set_index);
+  int unsigned client = fresh_client();
+  int unsigned version;
+  string what = $sformatf("own entries of the freed key at r + 9, set %0d", set_index);
+  ptr_msg msg;
+  ptr_expect item;
+  $display("case: %s", what);
+  cfg_free_instrument(env, instrument);
+  foreach (others[k]) cfg_free_instrument(env, instrument_in_set(others[k], set_index));
+  env.cycles(16);
+  emptiable_slot(env, account, instrument, client, version);
+  foreach (others[k]) begin
+    msg = env.engine.mass_quote(others[k] % SessionCount, others[k]);
+    msg.add_quote(instrument_in_set(others[k], set_index), 990, 1000, 1, 1);
+    void'(send_expect(env, msg, OutPass));
+  end
+  settle(env);
+
+  msg = env.engine.mass_quote(session, account);
+  msg.add_quote(instrument, 880, 1000, 5, 5);
+  msg.add_quote(instrument, 990, 1000, 5, 5);
+  item = expect_msg(msg, OutNeutralized, ReasonNone);
+  item.entry_reasons = '{ReasonCollar, 0};
+  launch_at_offset(env, order_report(env, 2, account, client, instrument, 0, 2, 1000), msg,
+                   9 - entry_beat(0));
+  check_offset(env, msg, 9 - entry_beat(0));
+  settle(env);
+  finish_checks(env);
+  check_free_outcome(env, account, instrument, slot_want(1'b1, 5, 5, 0, version_of(msg, 1), 1'b0,
+                                                         FlightNotional), what);
+endtask
+
+task automatic test_slot_free_own_key(ptr_env env);
+  env.bring_up();
+  slot_free_accounts(env);
+  env.cycles(16);
+  own_key_case(env, TakeoverSetBase);
+  env.check_exposure();
+endtask

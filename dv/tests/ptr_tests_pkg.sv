@@ -1730,6 +1730,7 @@ package ptr_tests_pkg;
   `PTR_TEST(kill_abort_edges)
   `PTR_TEST(unkill_edges)
   `PTR_TEST(kill_during_discard)
+  `PTR_TEST(kill_reveal_touch)
   `PTR_TEST(kill_during_framing_discard)
   `PTR_TEST(kill_during_abort_discard)
   `PTR_TEST(discard_hold_edges)

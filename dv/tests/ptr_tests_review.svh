@@ -908,3 +908,74 @@ task automatic test_kill_during_discard(ptr_env env);
   discard_kill_case(env, delay, 1'b0);
   discard_kill_case(env, delay, 1'b1);
 endtask
+
+// The revealing beat of a kill abort carries an entry on a live quote's slot, at k + 8, and a fill
+// of that quote has r = k + 2, so the beat falls in the report's in-flight window r + 4 to r + 8.
+// The entry is not judged, but its message passed the framer's checks with its account and
+// instrument configured, so it touches the slot and the fill moves only the position.
+task automatic test_kill_reveal_touch(ptr_env env);
+  int unsigned victim = 0;
+  int unsigned bystander = 1;
+  int unsigned hot = 5;
+  int unsigned other = 6;
+  int hot_beat = (LaneCount > 1) ? 1 : 2;
+  int first = 2;
+  int spacing = (8 - first) / hot_beat;
+  longint delay;
+  longint start;
+  longint k;
+  longint r;
+  longint beats[$];
+  int unsigned version;
+  report_t report;
+  ptr_msg msg;
+  env.bring_up();
+  start_review(env);
+  review_ingress_on = 1'b1;
+  write_delay(env, delay);
+
+  // The live quote on the slot
+  msg = env.engine.mass_quote(0, victim);
+  msg.add_quote(hot, 990, 1000, 20, 30);
+  void'(send_expect(env, msg, OutPass));
+  version = version_of(msg, 0);
+  settle(env);
+
+  // Entries on another instrument up to the beat before, the hot one first in its beat, and one
+  // more beat so that the message is still open at k + 8
+  msg = env.engine.mass_quote(0, victim);
+  repeat (hot_beat * LaneCount - 1) msg.add_quote(other, 990, 1000, 1, 1);
+  msg.add_quote(hot, 990, 1000, 5, 5);
+  repeat (LaneCount) msg.add_quote(other, 990, 1000, 1, 1);
+  report = quote_report(env, 2, victim, hot, 0, 3, 990, version);
+  env.engine.wait_idle();
+  wait_edge(env, env.edge_now() + 1);
+  start = env.edge_now();
+  msg.gap_before = int'(delay) + first - 1;
+  msg.gap_inside = spacing - 1;
+  env.engine.send(msg, 1);
+  report.delay = int'(delay) + 2 - int'(ReportBeats);
+  env.exchange.push(report);
+  fork
+    env.host.kill(ScopeAccount, 0, bystander);
+  join_none
+  void'(expect_msg(msg, (8 - first <= LatencyL - 6) ? OutDropped : OutAborted, ReasonKill));
+  finish_checks(env);
+  k = env.model.kill_change_edge;
+  r = env.exchange.taken_edges[$];
+  beats_taken(msg, beats);
+  env.check(k == start + delay && r == k + 2 && beats.size() > hot_beat &&
+                beats[hot_beat] == k + 8, $sformatf(
+            "kill at %0d, fill at k + %0d, hot entry's beat at k + %0d, wanted k + 2 and k + 8", k,
+            r - k, (beats.size() > hot_beat) ? beats[hot_beat] - k : -1));
+  $display("kill at edge %0d, fill taken at %0d, message beats from %0d, hot entry's beat at %0d", k,
+           r, msg.first_edge, (beats.size() > hot_beat) ? beats[hot_beat] : -1);
+  env.host.unkill(ScopeAccount, 0, bystander);
+  env.cycles(8);
+  settle(env);
+  check_slot(env, victim, hot, slot_want(1'b1, 20, 30, 3, version, 1'b0, 49_800),
+             "fill beside the revealing beat");
+  check_slot(env, victim, hot, model_slot(env, victim, hot),
+             "fill beside the revealing beat, as the model has it");
+  review_ingress_on = 1'b0;
+endtask

@@ -301,6 +301,13 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   model follows the second, and so does the design: in
   `slot_way_blocked_by_new_key` a new key up to four beats behind such an
   order is refused with CAPACITY in both builds.
+- An entry in the revealing beat of a kill abort is not judged, and neither
+  the design nor the model counts it as touching its slot, so a quote fill
+  whose in-flight window holds that beat acts on the live quote
+  (`kill_reveal_touch` fails in both builds). The specification counts every
+  entry whose message passed the framer's checks with its account and
+  instrument configured, whatever its later outcome, so either the rule or
+  both sides must change.
 - An entry of a key whose slot a report freed, accepted at `r + 9`, marks
   the freed way as touched in the model, which may keep that key's own entry
   at `r + 10` out of the way it should still find as its own. No test covers

@@ -308,10 +308,6 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   entry whose message passed the framer's checks with its account and
   instrument configured, whatever its later outcome, so either the rule or
   both sides must change.
-- An entry of a key whose slot a report freed, accepted at `r + 9`, marks
-  the freed way as touched in the model, which may keep that key's own entry
-  at `r + 10` out of the way it should still find as its own. No test covers
-  it.
 - A direct register write during a message has no order against the message
   in the specification, so a `soak_wide` seed could fail there with neither
   side at fault. None has been seen.

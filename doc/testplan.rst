@@ -387,6 +387,10 @@ kill_during_discard                     a mass quote with a bad type byte whose 
                                         are being discarded when a session kill, and   cancels, the discarded beats behind them
                                         then an all-scope kill at k + 8, inject mass
                                         cancels among them
+kill_reveal_touch                       a live quote, a mass quote of its account      the fill moves only the position, because
+                                        whose beat at k + 8 reveals a kill abort with  the unjudged entry touches the slot, by
+                                        an entry on the quote's slot, and a fill of    peek
+                                        the quote at r = k + 2
 kill_during_framing_discard             a mass quote with a bad tkeep on its third     mass cancels entered between discarded
                                         beat and a new order with no tlast on its      beats, the account's orders, a requote and
                                         position, in both modes, with an account kill  the exposure by peeks as the model has
@@ -465,16 +469,22 @@ slot_free_order_then_quote              an order fill that empties a slot, a new
 slot_free_fenced_after_free             a full set whose key an order fill empties at  CAPACITY for the new key, because the entry
                                         r, a fenced entry of that key at r + 9 or      of the freed key holds the way for four
                                         r + 10 or an accepted one at r + 9, and a new  beats, then the way taken at a quiet point
-                                        key at r + 11 to r + 13                        unless the freed key was quoted again, by
-                                                                                       peek
+                                        key at r + 11 to r + 13, and in the large      unless the freed key was quoted again, and
+                                        build a way below the freed key's without a    the lower way taken at once, by peek
+                                        slot and a new key at r + 10 to r + 12 behind
+                                        a fenced entry at r + 9
 slot_way_blocked_by_new_key             a set with one free way, an entry of a new key CAPACITY for the second key up to t + 4 and
                                         at t that writes nothing (fenced, killed,      the way from t + 5, because the first key
                                         throttled, a DUPLICATE order, a neutralized    creates a slot in the free way, then the
                                         COLLAR quote, an order rejected for its        way taken at a quiet point and the first
-                                        quantity), a second new key at t + 1 to t + 5  key never found, by peek, and the same for
-                                        (from t + 2 in the small build), then a fenced a fenced entry of a freed key
-                                        entry of a freed key at r + 11 or r + 12 and a
-                                        new key behind it
+                                        quantity or its side byte), a second new key   key never found, by peek, and the same for
+                                        at t + 1 to t + 5 (from t + 2 in the small     a fenced entry of a freed key
+                                        build), then a fenced entry of a freed key at
+                                        r + 11 or r + 12 and a new key behind it
+slot_free_own_key                       a full set whose key an order fill empties at  the good entry accepted in the way the
+                                        r, and a mass quote of that key with a COLLAR  rejected one created, by peek
+                                        entry at r + 9 and a good entry right behind
+                                        it
 counters_in_flight                      random traffic with framing errors, drops,     every counter, AUDIT_HEAD and AUDIT_DROPS
                                         reports, refusals, saturating fills, a session read back to back and compared exactly
                                         kill and backpressure, then bursts that move   at the edges of the specification

@@ -122,10 +122,13 @@ elab-lib:
 	if [ $$status -ne 0 ]; then echo "elab library: FAILED (logs in build/lib/elab)"; exit 1; fi; \
 	echo "elab library: clean"
 
-# Mutation runs of the enabled rows of the mutant table
+# Mutation runs of the enabled rows of the mutant table, each row in its own
+# build, or only the rows of BUILD when it is given on the command line
+MUTANT_BUILD = $(if $(filter command line,$(origin BUILD)),--build $(BUILD))
+
 mutants:
 	@mkdir -p build/mutants
-	@$(PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE) --build $(BUILD) --seed $(SEED) \
+	@$(PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE) $(MUTANT_BUILD) --seed $(SEED) \
 	  --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) --out build/mutants \
 	  --sim '$(SIM_RUN)' --check '$(SIM_CHECK)' --top-build '$(SIM_TOP_BUILD)' \
 	  --top-run '$(SIM_TOP_RUN)'
@@ -134,7 +137,7 @@ mutants-draw:
 	@if [ -z "$(UNITS)" ]; then echo "mutants-draw: name the units, UNITS=\"ptr_ing ptr_lane\""; exit 1; fi
 	@$(PYTHON) dv/mutants/draw.py --units "$(UNITS)" --count $(COUNT) --table $(MUTANT_TABLE) \
 	  --random-source $(MUTANT_RANDOM) $(if $(MUTANT_TEST),--test $(MUTANT_TEST)) \
-	  $(if $(KIND),--kind $(KIND))
+	  $(if $(KIND),--kind $(KIND)) $(MUTANT_BUILD)
 
 # Synthesis and timing of one build at the slow corner
 synth:

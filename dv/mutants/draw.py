@@ -7,7 +7,7 @@ import subprocess
 import sys
 from pathlib import Path
 
-COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "enabled"]
+COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "build", "enabled"]
 TABLE_NOTE = ("# Deliberate test bugs. run.py applies each enabled row to a copy of the RTL,\n"
               "# never to the tree, and its test must fail on that copy.\n")
 
@@ -199,6 +199,8 @@ def read_table(path):
     rows = []
     if path.exists():
         lines = [line for line in path.read_text().splitlines() if not line.startswith("#")]
+        if lines and lines[0].split("\t") != COLUMNS:
+            raise SystemExit(f"ERROR: {path} does not start with the header " + " ".join(COLUMNS))
         for line in lines[1:]:
             if line.strip():
                 rows.append(dict(zip(COLUMNS, line.split("\t"))))
@@ -212,6 +214,8 @@ def main():
     parser.add_argument("--table", required=True)
     parser.add_argument("--random-source", required=True)
     parser.add_argument("--test", default="", help="test that runs against every row drawn")
+    parser.add_argument("--build", default="small", choices=["small", "large"],
+                        help="build the rows drawn run in")
     parser.add_argument("--first-id", type=int, default=33,
                         help="lowest identifier for new rows, past every row ever drawn")
     parser.add_argument("--kind", default="both", choices=["both", "control", "data"],
@@ -276,6 +280,7 @@ def main():
                 "old": line.strip(),
                 "new": new_code[indent:].strip(),
                 "test": test,
+                "build": args.build,
                 "enabled": "yes",
             })
             next_id += 1

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Run the enabled rows of the mutant table, each on its own copy of rtl/."""
+"""Run the enabled rows of the mutant table, each on its own copy of rtl/ and in its own build."""
 
 import argparse
 import shutil
@@ -12,7 +12,8 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
 import run_tests  # noqa: E402
 
-COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "enabled"]
+COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "build", "enabled"]
+BUILDS = ["small", "large"]
 ENABLED = {"yes", "y", "1", "true", "on"}
 WAIVED = "waived"
 WAIVER_LIMIT = 2
@@ -33,16 +34,20 @@ def read_table(path):
         fields = line.split("\t")
         if len(fields) != len(COLUMNS):
             raise SystemExit(f"ERROR: {path}: row {number} of the table: expected {len(COLUMNS)} columns")
-        rows.append(dict(zip(COLUMNS, fields)))
+        row = dict(zip(COLUMNS, fields))
+        if row["build"] not in BUILDS:
+            raise SystemExit(f"ERROR: {path}: row {row['id']}: build must be small or large, "
+                             f"not {row['build']!r}")
+        rows.append(row)
     return rows
 
 
-def run_test(args, root, test, out_dir):
-    """Status of one test in one tree: pass, fail, error or timeout."""
+def run_test(args, build, root, test, out_dir):
+    """Status of one test of one build in one tree: pass, fail, error or timeout."""
     out_dir.mkdir(parents=True, exist_ok=True)
     results = out_dir / "results.tsv"
     command = [
-        sys.executable, str(RUNNER.resolve()), "--build", args.build, "--seed", str(args.seed),
+        sys.executable, str(RUNNER.resolve()), "--build", build, "--seed", str(args.seed),
         "--test", test, "--jobs", "1", "--timeout", str(args.timeout), "--sim", args.sim,
         "--check", args.check, "--top-options", args.top_options, "--top-build", args.top_build,
         "--top-run", args.top_run, "--root", str(root),
@@ -60,7 +65,7 @@ def run_test(args, root, test, out_dir):
 
 
 def run_mutant(args, row, baseline, name):
-    base_status = baseline.get(row["test"], ("error", ""))
+    base_status = baseline.get((row["build"], row["test"]), ("error", ""))
     if base_status[0] != "pass":
         return "not run", f"test {row['test']} fails without the mutant"
 
@@ -83,7 +88,7 @@ def run_mutant(args, row, baseline, name):
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
 
-    status, detail = run_test(args, tree, row["test"], tree / "tests")
+    status, detail = run_test(args, row["build"], tree, row["test"], tree / "tests")
     if status == "fail":
         return ("killed", detail) if detail == KILL_DETAIL else ("no verdict", detail)
     outcome = {
@@ -97,7 +102,8 @@ def run_mutant(args, row, baseline, name):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--table", required=True)
-    parser.add_argument("--build", required=True, choices=["small", "large"])
+    parser.add_argument("--build", choices=BUILDS,
+                        help="run only the rows of this build (default: every row in its own)")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--timeout", type=int, default=900)
@@ -124,8 +130,11 @@ def main():
         rows = [row for row in table_rows if row["id"] in wanted]
     else:
         rows = [row for row in table_rows if row["enabled"].strip().lower() in ENABLED]
+    if args.build:
+        rows = [row for row in rows if row["build"] == args.build]
     if not rows:
-        print(f"ERROR: {table} has no enabled rows; draw rows with make mutants-draw")
+        scope = f" for the {args.build} build" if args.build else ""
+        print(f"ERROR: {table} has no enabled rows{scope}; draw rows with make mutants-draw")
         return 1
 
     # A search tries each chosen row against other tests, one run per pair
@@ -138,58 +147,62 @@ def main():
     out = Path(args.out).resolve()
     out.mkdir(parents=True, exist_ok=True)
 
-    # Every test must pass on the design as it is, or its kills mean nothing. The mutants of a
-    # test start as soon as its own run on the design has passed, the longest tests first.
-    seconds = run_tests.read_seconds(Path(".").resolve(), "sim", args.build)
+    # Every test must pass on the design as it is, in each build it has rows in, or its kills
+    # mean nothing. The mutants of a test start as soon as its own run on the design has
+    # passed, the longest tests first. A build's testbench is built only for its own rows.
+    seconds = {build: run_tests.read_seconds(Path(".").resolve(), "sim", build)
+               for build in BUILDS}
     print_lock = threading.Lock()
     baseline = {}
     outcomes = {}
     pool = run_tests.Pool(args.jobs)
 
-    def expected(test):
-        return seconds.get(test, run_tests.DEFAULT_SECONDS)
+    def expected(build, test):
+        return seconds[build].get(test, run_tests.DEFAULT_SECONDS)
 
     def mutated(row, outcome, took):
         with print_lock:
             outcomes[row["run"]] = outcome
             text = f" ({outcome[1]})" if outcome[1] and outcome[0] != "killed" else ""
-            print(f"{row['id']} {row['file']}:{row['line']} {row['test']}: {outcome[0]}{text} "
-                  f"[{took:.0f} s]", flush=True)
+            print(f"{row['id']} {row['file']}:{row['line']} {row['test']} ({row['build']}): "
+                  f"{outcome[0]}{text} [{took:.0f} s]", flush=True)
 
     def timed(function):
         begin = time.monotonic()
         result = function()
         return result, time.monotonic() - begin
 
-    def passed_baseline(test, outcome):
+    def passed_baseline(build, test, outcome):
         result, took = outcome
         with print_lock:
-            baseline[test] = result
-            print(f"baseline {test}: {result[0]} [{took:.0f} s]", flush=True)
+            baseline[(build, test)] = result
+            print(f"baseline {test} ({build}): {result[0]} [{took:.0f} s]", flush=True)
         for row in rows:
-            if row["test"] != test:
+            if (row["build"], row["test"]) != (build, test):
                 continue
-            pool.add(expected(test), 1,
+            pool.add(expected(build, test), 1,
                      lambda row=row: timed(lambda: run_mutant(args, row, baseline, row["run"])),
                      lambda outcome, row=row: mutated(row, *outcome))
 
-    tests = sorted({row["test"] for row in rows})
-    for test in tests:
-        count = sum(1 for row in rows if row["test"] == test)
-        pool.add(expected(test) * (1 + count), 1,
-                 lambda test=test: timed(lambda: run_test(args, Path(".").resolve(), test,
-                                                          out / "baseline" / test)),
-                 lambda outcome, test=test: passed_baseline(test, outcome))
+    tests = sorted({(row["build"], row["test"]) for row in rows})
+    for build, test in tests:
+        count = sum(1 for row in rows if (row["build"], row["test"]) == (build, test))
+        pool.add(expected(build, test) * (1 + count), 1,
+                 lambda build=build, test=test: timed(
+                     lambda: run_test(args, build, Path(".").resolve(), test,
+                                      out / "baseline" / build / test)),
+                 lambda outcome, build=build, test=test: passed_baseline(build, test, outcome))
     errors = pool.run()
     for row in rows:
         outcomes.setdefault(row["run"], ("not run", "the runner stopped before it"))
 
     with open(out / "results.tsv", "w") as results:
-        results.write("id\tunit\tfile\tline\tkind\ttest\toutcome\tdetail\n")
+        results.write("id\tunit\tfile\tline\tkind\ttest\tbuild\toutcome\tdetail\n")
         for row in rows:
             outcome, detail = outcomes[row["run"]]
             results.write("\t".join([row["id"], row["unit"], row["file"], row["line"],
-                                     row["kind"], row["test"], outcome, detail]) + "\n")
+                                     row["kind"], row["test"], row["build"], outcome,
+                                     detail]) + "\n")
 
     counts = {}
     for outcome, _ in outcomes.values():

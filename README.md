@@ -37,7 +37,8 @@ Which tool runs each step, and the tool versions, are written down in
 
 The large build's layout (`make pnr BUILD=large`) runs at the table sizes of
 the row "large, layout size" (`rtl/cfg/large_layout`), with everything else
-at full size, and it has not been run yet. The microarchitecture
+at full size. Both attempts at it ran out of the machine's 24 GB (see
+Known issues). The microarchitecture
 description gives the reasons for these sizes under Physical design. CI
 lints and elaborates it as `BUILD=large_layout`. Some top-level tests rely
 on the large build's table sizes, so at this size only `latency_full_load`
@@ -175,13 +176,14 @@ and `doc/microarchitecture.rst`.
 | M, reject-message mode | at most 6, fixed | 6 in every message, both builds | `make test TEST=latency_full_load` |
 | ingress stall at full load, egress ready | 0 cycles | 0, both builds, also with reports at full rate, fills on a hot slot and every message rejected | `make test TEST=latency_full_load`, `TEST=mq_hot_instrument`, `TEST=reports_full_rate`, `TEST=mq_hot_instrument_fills`, `TEST=notices_keep_pace` |
 | mass cancel after a kill, egress ready | a fixed bound | within k + 30 (session scope) and k + 282 (account scope) small, k + 48 and k + 16,416 large, as the specification's section "Kill" gives | `make test TEST=kill_all_scopes_full_load` |
-| worst setup slack at 320 MHz, slow corner, small | 0 or more | +47.5 ps by the layout estimate (the account unit's credit into the headroom loop), −283.8 ps on the netlist as written (the throttle's `elapsed_s3` into its refill) | `make synth BUILD=small` |
+| worst setup slack at 320 MHz, slow corner, small | 0 or more | +90.4 ps by the layout estimate (the open-order report's settle into its write), −222.7 ps on the netlist as written (the framer's beat register into the slot macros' addresses) | `make synth BUILD=small`, 2 min 30 s |
 | layout, small, 320 MHz | every net routed, no DRC violation, setup and hold slack 0 or more at both corners | second attempt: all 1,006,863 nets routed, 0 DRC violations; setup −25.4 ps slow (the report path's fill multiply), +663.1 ps fast; hold −118.4 ps slow and −151.1 ps fast at the ports, +8.3 ps slow and −28.7 ps fast between registers; die 1.310 mm² at 47.6% utilization, 954,444 cells; 65 min on eight cores. First attempt, on an older design: setup −733.6 ps, hold −67.9 ps (fails, see Known issues) | `make pnr BUILD=small` |
-| worst setup slack at 320 MHz, slow corner, large | 0 or more | +29.8 ps by the layout estimate (the report path into its pending slot write; −44.3 ps before the write stage's order change moved a cycle ahead), −858.7 ps on the netlist as written (see Known issues) | `make synth BUILD=large`, run alone: 12 min, peak 22.7 GiB |
+| layout, large at layout size, 320 MHz | as for the small build | both attempts ran out of memory: in timing-driven global placement (24.1 GB), then, placed by wire length alone, in the repair after the clock tree (24.3 GB), 53 min into the run (see Known issues) | `make pnr BUILD=large PNR_CORES=8` |
+| worst setup slack at 320 MHz, slow corner, large | 0 or more | +29.8 ps by the layout estimate (the report path into its pending slot write; −44.3 ps before the write stage's order change moved a cycle ahead), −858.7 ps on the netlist as written (see Known issues), on the design before the slot store's split into modules | `make synth BUILD=large`, run alone: 12 min, peak 22.7 GiB |
 | registers, large | at most 300,000 | 218,058 | `make synth BUILD=large` |
-| size, small | | 576,578 cells (93,038 registers, 260 macros), 0.573 mm², 0.489 mm² of it macros | `make synth BUILD=small` |
+| size, small | | 576,926 cells (93,039 registers, 260 macros), 0.574 mm², 0.489 mm² of it macros | `make synth BUILD=small` |
 | size, large | | 2,671,154 cells (218,058 registers, 2,942 macros), 8.47 mm², 8.11 mm² of it macros | `make synth BUILD=large` |
-| size and timing, large at layout size | | 1,894,534 cells (148,281 registers, 860 macros), 2.35 mm², 2.09 mm² of it macros; +8.8 ps by the layout estimate, before the report path's last change | `make synth BUILD=large_layout`: 11 min 30 s, peak 15.3 GiB |
+| size and timing, large at layout size | | 1,900,121 cells (148,809 registers, 860 macros), 2.35 mm², 2.09 mm² of it macros; +8.6 ps by the layout estimate, −624.4 ps on the netlist as written, on the design before the slot store's split into modules | `make synth BUILD=large_layout`: 8 min 35 s |
 | line and branch coverage of `rtl/`, small | 90% each | 99.30% lines, 98.41% branches, 125 of 125 cover bins, 125 tests | `make coverage BUILD=small` |
 | line and branch coverage of `rtl/`, large | 90% each | 99.20% lines, 98.63% branches, 125 of 125 cover bins, outside CI, last run on an earlier design | `make coverage BUILD=large` |
 | Verilator coverage testbench, small, processor time on a loaded machine | | built at -O1 in 862 s, `restore_fill_window` in 64 s (at -O0 with one dispatch function: 384 s and 528 s) | `make coverage BUILD=small` |
@@ -190,9 +192,9 @@ and `doc/microarchitecture.rst`.
 | CI on two cores | within 60 minutes | 2,207 s and 4,371 processor-seconds under `taskset -c 0,1` on a clean clone with an empty HOME, all stages passed: coverage small 1,882 s, test large 1,363 s, formal 347 s, test small 347 s, mutants 151 s, lint 91 s, elab 6 s, side by side on two job tokens | `bash .ci/run` |
 | CI on eight cores | about half an hour | 774 s and 4,447 processor-seconds on a clean clone with an empty HOME: coverage small 774 s (2,014 CPU s), test large 593 s (127 passed), test small 351 s (125 passed), formal 208 s, mutants 134 s, lint 94 s, elab 9 s, no known failures | `bash .ci/run` |
 | bounded proofs | pass | headroom selection at depth 4 (four lanes, and two lanes with values up to 7) and 6 (two lanes), slot table forwarding at depth 6 (one lane), slot path records against serial evaluation at depth 9 (one lane) and 8 (two lanes) | `make formal` |
-| equivalence, small | every unit proved | all 22 unit rows proved in one run of 501 s, three rows at a time on two threads each (`ptr_slot_store` the longest, 196 s of proof); the routed netlist is not compared | `make equiv BUILD=small EQ_JOBS=3 EQ_THREADS=2` |
-| equivalence, large at layout size | every unit proved | 21 of 22 unit rows proved; `ptr_slot_store` (1,134,377 cells) gave no answer within its 3,600 s budget (fails, see Known issues); `ptr_ref` the longest proved, 340 s | `make equiv BUILD=large EQ_JOBS=2 EQ_THREADS=2`, 74 min beside other work |
-| gate level, small | control outputs known after reset from unknown values; one test with both account modes passes | both pass on the present design (reset check 17 s, `squashed_beat_long_short` 26 s) | `make gate BUILD=small` |
+| equivalence, small | every unit proved | all 25 unit rows proved in one run of 970 s, one row at a time on one thread, with the slot store split into its pool entries, bank drains and copy reads (the store's own row 36 s of proof, 196 s before the split); the routed netlist is not compared | `make equiv BUILD=small EQ_JOBS=1 EQ_THREADS=1` |
+| equivalence, large at layout size | every unit proved | before the slot store's split, 21 of 22 unit rows proved and `ptr_slot_store` (1,134,377 cells) gave no answer within its 3,600 s budget; `ptr_ref` the longest proved, 340 s. The store's row now has 233,899 cells at this size, and the split rows have not been run here (see Known issues) | `make equiv BUILD=large EQ_JOBS=2 EQ_THREADS=2`, 74 min beside other work |
+| gate level, small | control outputs known after reset from unknown values; one test with both account modes passes | both pass on the present design (reset check 16 s, `squashed_beat_long_short` 18 s) | `make gate BUILD=small` |
 
 Before the valid-gated last outputs, the reset check found `egr_tlast_o`,
 `ntc_tlast_o` and `aud_wlast_o` unknown after reset, and it found
@@ -245,12 +247,18 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   it needs a port clock latency for each corner and a smaller hold margin,
   and the setup miss is on a path that the report path's restructure has
   since changed.
-- `make pnr BUILD=large` has not been run. Its netlist at the layout size
-  (`make synth BUILD=large_layout`: 1,894,534 cells, 148,281 registers, 860
-  macros, 2.35 mm², +8.8 ps by the layout estimate, 11 min 30 s and 15.3 GiB
-  at its peak) has 3.3 times the cells of the small build's, whose layout
-  took 65 minutes on eight cores, so the run needs about three and a half
-  hours with the machine to itself, and it was not started.
+- `make pnr BUILD=large` does not fit this machine. Its netlist at the
+  layout size (`make synth BUILD=large_layout`, 1,900,121 cells) ran out of
+  the machine's 24 GB twice. The first attempt stopped in timing-driven
+  global placement at its sixtieth iteration (24.1 GB at its peak). The
+  second, placed by wire length alone, finished the floorplan, placement
+  (21 minutes) and the clock tree (4 minutes) and stopped in the timing
+  repair after the clock tree (24.3 GB), 53 minutes into the run, before
+  any slack was reported. The layout size keeps the four lanes, which set
+  most of the cell count, so smaller tables alone would not bring it down
+  much. It needs a machine with more memory or a layout in parts. A run
+  between the two, placed by wire length, was stopped by hand in placement
+  to take the port constraints that time each corner against its own tree.
 - `egr_tvalid_o` is the one port not driven straight from a register. A held
   reject-mode message is released at `t_last + 6` on its last beat's
   verdict, which includes the headroom loop's cycle-5 result, and a late drop
@@ -259,17 +267,21 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
 - `make equiv` proves the design unit by unit against a synthesis of each
   unit alone, so it leaves out the flat netlist that layout uses and the
   routed netlist, and compares macros at their pins. In the small build all
-  22 rows are proved. At the large build's layout size (`make equiv
-  BUILD=large EQ_JOBS=2 EQ_THREADS=2`) 21 rows are proved and
-  `ptr_slot_store`, 1,134,377 cells there, gave no answer within its 3,600 s
-  budget (157,046 compare points undecided), so the target fails; the row
-  needs splitting into its banks and write queue. `make equiv-netlist`, the
+  25 rows are proved. At the large build's layout size (`make equiv
+  BUILD=large EQ_JOBS=2 EQ_THREADS=2`) 21 of the 22 rows of that time were
+  proved and `ptr_slot_store`, 1,134,377 cells there, gave no answer within
+  its 3,600 s budget (157,046 compare points undecided), so the target
+  failed. The store has since been split into its pool entries, bank drains
+  and copy reads, with a row each (233,899 cells in the store's own row at
+  that size), and those rows have not been run at that size, as both
+  physical runs of the large build held the machine. `make equiv-netlist`, the
   whole netlist at once, gave no answer within 3,600 s on an older design
   and was not run again, and no routed netlist has been compared.
-- The small build meets 320 MHz by the layout estimate (+47.5 ps) but its
-  netlist as written misses by 283.8 ps, in the throttle's refill from
-  `elapsed_s3` (`make synth BUILD=small`). Runs on nearly the same design
-  gave from +5.8 ps to +108.9 ps by the estimate, so its margin is small.
+- The small build meets 320 MHz by the layout estimate (+90.4 ps) but its
+  netlist as written misses by 222.7 ps, on the framer's beat register into
+  the slot macros' addresses (`make synth BUILD=small`). Runs on nearly the
+  same design gave from +5.8 ps to +108.9 ps by the estimate, so its margin
+  is small.
 - The slot path proof's one-lane task runs at depth 9: since the resolve
   stage takes the whole row, depth 10 did not end within its 1,800 s limit.
   The checks that it is not vacuous were made at depth 10 before that change

@@ -320,9 +320,13 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   entry whose message passed the framer's checks with its account and
   instrument configured, whatever its later outcome, so either the rule or
   both sides must change.
-- A direct register write during a message has no order against the message
-  in the specification, so a `soak_wide` seed could fail there with neither
-  side at fault. None has been seen.
+- The specification lets a beat accepted from `w − 2` to `w + 1` see a
+  direct register write at `w` or not. `reg_order_entries` and
+  `reg_order_headers` accept either value there, but the soaks' model takes
+  every such write at `w + 2`, while the design shows `CONTROL` from `w` and
+  `SESSION_ENABLE` from `w + 1`. A soak seed with a locked quote or a session
+  change in that window would fail with neither side at fault. None has been
+  seen. The edge of `AUDIT_CONTROL.enable` has no directed test.
 - Fills at the full report rate on a bank that a 256-entry message reads
   hold the ingress most of the time, which the write-pool rule of the
   specification allows (257 beats took 1,827 cycles in the small build,

@@ -25,9 +25,8 @@ virtual class ptr_model_state;
   longint touch_edge[int];
   int touch_lanes[int];
   longint touch_prior[int];
-  int created_way[longint];
-  longint created_edge[longint];
-  int created_lane[longint];
+  longint touch_key[int];
+  longint touch_prior_key[int];
   longint set_reports[int][$];
   freed_way_t freed_ways[$];
 
@@ -251,9 +250,8 @@ virtual class ptr_model_state;
     touch_edge.delete();
     touch_lanes.delete();
     touch_prior.delete();
-    created_way.delete();
-    created_edge.delete();
-    created_lane.delete();
+    touch_key.delete();
+    touch_prior_key.delete();
     set_reports.delete();
     freed_ways.delete();
     if (pool == null) pool = new();
@@ -482,13 +480,29 @@ virtual class ptr_model_state;
     return touch_prior[index] >= t - 4 && touch_prior[index] <= t - 1;
   endfunction
 
-  // A key whose slot a report freed still finds its way taken until the way's reuse edge, so an
-  // entry of it there touches that way even when it writes nothing (a fenced entry at r + 9)
+  // A key whose slot a report freed still finds its way taken by itself until the way's reuse
+  // edge
   function int freed_way_of(longint key, longint t);
     foreach (freed_ways[i]) begin
-      if (freed_ways[i].key == key && freed_ways[i].reuse_edge > t) begin
-        return way_index(key, freed_ways[i].way);
-      end
+      if (freed_ways[i].key == key && freed_ways[i].reuse_edge > t) return freed_ways[i].way;
+    end
+    return -1;
+  endfunction
+
+  // A way that an entry of the same key touched or created a slot in, within the four beats
+  // before or an earlier lane of the beat
+  function int own_touched_way(longint key, longint t, int lane);
+    for (int way = 0; way < SlotWays; way++) begin
+      int index;
+      bit latest;
+      index = way_index(key, way);
+      if (!touch_edge.exists(index)) continue;
+      latest = (touch_edge[index] == t && (touch_lanes[index] & ((1 << lane) - 1)) != 0) ||
+          (touch_edge[index] >= t - 4 && touch_edge[index] <= t - 1);
+      if (latest && touch_key[index] == key) return way;
+      if (touch_prior[index] >= t - 4 && touch_prior[index] <= t - 1 &&
+          touch_prior_key[index] == key)
+        return way;
     end
     return -1;
   endfunction
@@ -496,33 +510,26 @@ virtual class ptr_model_state;
   // A key with no slot creates one in the way it would take, whether or not the entry writes
   function void touch_way(longint key, longint t, int lane);
     int index;
-    if (slot_way.exists(key)) index = way_index(key, slot_way[key]);
-    else index = freed_way_of(key, t);
-
-    // The freed key's entry creates its slot in its own way, which its later entries then find
-    if (index >= 0 && !slot_way.exists(key)) begin
-      created_way[key] = index % SlotWays;
-      created_edge[key] = t;
-      created_lane[key] = lane;
-    end
-    if (index < 0) begin
+    if (slot_way.exists(key)) begin
+      index = way_index(key, slot_way[key]);
+    end else begin
       int way;
       way = pick_way(key, t, lane);
       if (way < 0) return;
       index = way_index(key, way);
-      created_way[key] = way;
-      created_edge[key] = t;
-      created_lane[key] = lane;
     end
     if (!touch_edge.exists(index)) begin
       touch_edge[index] = t;
       touch_lanes[index] = 0;
       touch_prior[index] = -1000;
+      touch_prior_key[index] = -1;
     end else if (touch_edge[index] != t) begin
       touch_prior[index] = touch_edge[index];
+      touch_prior_key[index] = touch_key[index];
       touch_edge[index] = t;
       touch_lanes[index] = 0;
     end
+    touch_key[index] = key;
     touch_lanes[index] |= 1 << lane;
   endfunction
 
@@ -544,17 +551,17 @@ virtual class ptr_model_state;
     return 1'b0;
   endfunction
 
-  // The way a new key takes at the beat accepted at t: the lowest that holds no slot or an empty
-  // one, not touched by the four beats before or an earlier lane, an empty slot not while a
-  // report of the set may still move it, and a way a report freed only from r + 11 (its own key
-  // finds it again). -1 when the set is full.
+  // The way a key with no slot takes at the beat accepted at t. Its own freed way up to r + 10,
+  // and a way its own entries touched in the window, are still its slot. Otherwise the lowest
+  // that holds no slot or an empty one, not touched by the four beats before or an earlier lane,
+  // an empty slot not while a report of the set may still move it, and a way a report freed only
+  // from r + 11. -1 when the set is full.
   function int pick_way(longint key, longint t, int lane);
-    // An entry of the same key in that window that wrote nothing still created the key's slot,
-    // so the key finds that way again rather than being kept out of it by its own entry
-    if (created_way.exists(key) && ((created_edge[key] >= t - 4 && created_edge[key] <= t - 1) ||
-                                    (created_edge[key] == t && created_lane[key] < lane))) begin
-      return created_way[key];
-    end
+    int own;
+    own = freed_way_of(key, t);
+    if (own >= 0) return own;
+    own = own_touched_way(key, t, lane);
+    if (own >= 0) return own;
     for (int way = 0; way < SlotWays; way++) begin
       int index;
       bit held;
@@ -627,11 +634,6 @@ virtual class ptr_model_state;
       way_owner[index] = key;
       slot_way[key] = way;
       slot_created_at[key] = now;
-      if (created_way.exists(key)) begin
-        created_way.delete(key);
-        created_edge.delete(key);
-        created_lane.delete(key);
-      end
       for (int i = freed_ways.size() - 1; i >= 0; i--) begin
         if (way_index(freed_ways[i].key, freed_ways[i].way) == index || freed_ways[i].key == key)
           freed_ways.delete(i);

@@ -247,8 +247,10 @@ SIDE applies to the order entries of new orders only. A replace compares its
 side byte with the open order's side, which is always 0 or 1, so a replace
 with any other side byte is rejected with UNKNOWN_ID at message level. A new
 order that fails SIDE is dropped whole like any single order whose entry is
-rejected, and it touches no slot. The lanes, the slot path and the open-order
-table never read a side from any byte but a valid one.
+rejected, and it writes no slot. For Free slots (see Exposure) it still
+touches or creates its slot, as an order rejected for its quantity does,
+because the key of a slot does not depend on the side. The lanes, the slot path
+and the open-order table never read a side from any byte but a valid one.
 
 The collar is inclusive: a price exactly ``band`` away from the reference
 passes. The difference is taken without overflow.

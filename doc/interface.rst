@@ -787,8 +787,9 @@ an ack for another version. An order entry of a beat accepted at ``r + 7`` or
 ``r + 8`` on a slot that the report frees creates the slot again, as an order
 does on a key without a slot, so the slot comes back holding no quote. The
 freed way can be taken by a new key in a beat accepted at or after edge
-``r + 11``, and a beat accepted at ``r + 9`` or ``r + 10`` still finds the way
-taken, although for its checks the slot holds nothing.
+``r + 11``. A beat accepted at ``r + 9`` or ``r + 10`` still finds the way
+taken by the freed slot's key, so an entry of that key finds the way as its
+slot, although for its checks the slot holds nothing.
 
 Single-order reports and order messages. The open-order table is read when a
 message starts and written only once its verdict is known, so a single-order

@@ -247,8 +247,10 @@ SIDE applies to the order entries of new orders only. A replace compares its
 side byte with the open order's side, which is always 0 or 1, so a replace
 with any other side byte is rejected with UNKNOWN_ID at message level. A new
 order that fails SIDE is dropped whole like any single order whose entry is
-rejected, and it touches no slot. The lanes, the slot path and the open-order
-table never read a side from any byte but a valid one.
+rejected, and it writes no slot. For Free slots (see Exposure) it still
+touches or creates its slot, as an order rejected for its quantity does,
+because the key of a slot does not depend on the side. The lanes, the slot path
+and the open-order table never read a side from any byte but a valid one.
 
 The collar is inclusive: a price exactly ``band`` away from the reference
 passes. The difference is taken without overflow.
@@ -785,8 +787,9 @@ an ack for another version. An order entry of a beat accepted at ``r + 7`` or
 ``r + 8`` on a slot that the report frees creates the slot again, as an order
 does on a key without a slot, so the slot comes back holding no quote. The
 freed way can be taken by a new key in a beat accepted at or after edge
-``r + 11``, and a beat accepted at ``r + 9`` or ``r + 10`` still finds the way
-taken, although for its checks the slot holds nothing.
+``r + 11``. A beat accepted at ``r + 9`` or ``r + 10`` still finds the way
+taken by the freed slot's key, so an entry of that key finds the way as its
+slot, although for its checks the slot holds nothing.
 
 Single-order reports and order messages. The open-order table is read when a
 message starts and written only once its verdict is known, so a single-order

@@ -485,6 +485,13 @@ slot_free_own_key                       a full set whose key an order fill empti
                                         r, and a mass quote of that key with a COLLAR  rejected one created, by peek
                                         entry at r + 9 and a good entry right behind
                                         it
+slot_free_own_way_full,                 an order fill empties key X's slot at r; X's   X's good quote accepted in its own way
+slot_free_own_way_free_above,           entry that writes nothing (a COLLAR quote or   every time, and the new key accepted where
+slot_free_own_way_free_below            an order over its quantity) at r + 8 to        a way beside X's has no slot and refused
+                                        r + 10, its good quote at r + 9 to r + 11,     with CAPACITY in the full set, by notice
+                                        and a new key of the set right behind or two   and peek
+                                        beats later, in a full set and with a free
+                                        way above or below X's
 counters_in_flight                      random traffic with framing errors, drops,     every counter, AUDIT_HEAD and AUDIT_DROPS
                                         reports, refusals, saturating fills, a session read back to back and compared exactly
                                         kill and backpressure, then bursts that move   at the edges of the specification

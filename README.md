@@ -306,13 +306,6 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   which the specification allows.
   In `peek_edges` the headroom took the report 14 edges before in most such
   peeks and left it out in a few, so no single edge describes it.
-- The specification is not consistent on an order rejected with SIDE: its
-  entry checks say such an order touches no slot, while the rule on ways
-  held by entries in flight counts every entry that passed the framer's
-  checks with its account and instrument configured and no CAPACITY. The
-  model follows the second, and so does the design: in
-  `slot_way_blocked_by_new_key` a new key up to four beats behind such an
-  order is refused with CAPACITY in both builds.
 - An entry in the revealing beat of a kill abort is not judged, and neither
   the design nor the model counts it as touching its slot, so a quote fill
   whose in-flight window holds that beat acts on the live quote

@@ -1615,6 +1615,7 @@ package ptr_tests_pkg;
   `include "ptr_tests_model.svh"
   `include "ptr_tests_counters.svh"
   `include "ptr_tests_slot_free.svh"
+  `include "ptr_tests_lanes.svh"
   `include "ptr_tests_counters_edges.svh"
   `include "ptr_tests_peek_edges.svh"
   `include "ptr_tests_reg_order.svh"
@@ -1753,6 +1754,8 @@ package ptr_tests_pkg;
   `PTR_TEST(slot_free_fenced_after_free)
   `PTR_TEST(slot_way_blocked_by_new_key)
   `PTR_TEST(slot_free_own_key)
+  `PTR_TEST(slot_free_refill_lanes)
+  `PTR_TEST(slot_repeat_lanes_fills)
   `PTR_TEST(counters_edges)
   `PTR_TEST(peek_edges)
   `PTR_TEST(reg_order_entries)

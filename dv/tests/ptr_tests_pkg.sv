@@ -1616,6 +1616,7 @@ package ptr_tests_pkg;
   `include "ptr_tests_counters.svh"
   `include "ptr_tests_slot_free.svh"
   `include "ptr_tests_way_hold.svh"
+  `include "ptr_tests_lanes.svh"
   `include "ptr_tests_counters_edges.svh"
   `include "ptr_tests_peek_edges.svh"
   `include "ptr_tests_reg_order.svh"
@@ -1757,6 +1758,8 @@ package ptr_tests_pkg;
   `PTR_TEST(slot_free_own_way_full)
   `PTR_TEST(slot_free_own_way_free_above)
   `PTR_TEST(slot_free_own_way_free_below)
+  `PTR_TEST(slot_free_refill_lanes)
+  `PTR_TEST(slot_repeat_lanes_fills)
   `PTR_TEST(counters_edges)
   `PTR_TEST(peek_edges)
   `PTR_TEST(reg_order_entries)

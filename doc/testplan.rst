@@ -492,6 +492,17 @@ slot_free_own_way_free_below            an order over its quantity) at r + 8 to 
                                         and a new key of the set right behind or two   and peek
                                         beats later, in a full set and with a free
                                         way above or below X's
+slot_free_refill_lanes                  an order fill empties a slot at r, a new buy   the slot's fields by peek against the
+                                        refills it with its entry at r + 6 to r + 9,   model and the values the specification
+                                        and the next mass quote puts the slot on       gives, headroom, egress and notices
+                                        entry 1, 2 or 3, with or without a gap beat;
+                                        the quote accepted, neutralized, or dropped
+                                        in reject mode
+slot_repeat_lanes_fills                 a mass quote repeating a key on two to four    positions, live quantities, notional,
+                                        lanes of one beat, around a fill on that slot  open orders and headroom by peek, and in
+                                        whose read meets the slot writes (r + 3 to     the large build also against values
+                                        r + 6), for a new key, a quoted slot and a     worked out from the specification
+                                        slot holding an open order
 counters_in_flight                      random traffic with framing errors, drops,     every counter, AUDIT_HEAD and AUDIT_DROPS
                                         reports, refusals, saturating fills, a session read back to back and compared exactly
                                         kill and backpressure, then bursts that move   at the edges of the specification

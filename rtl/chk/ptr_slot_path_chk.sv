@@ -306,6 +306,29 @@ module ptr_slot_path_chk
 `endif
 
 
+  // The report stage picks the last lane when two lane writes replace one
+  // slot's holding part. The write stage never gives it that case, because a
+  // quote beat writes a slot only from its last lane on it and an order beat
+  // holds one entry.
+  logic holding_shared;
+
+  always_comb begin
+    holding_shared = 1'b0;
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      for (int unsigned other = lane + 1; other < LaneCount; other++) begin
+        if (lane_write[lane].valid && lane_write[lane].parts.holding
+            && lane_write[other].valid && lane_write[other].parts.holding
+            && lane_write[lane].set == lane_write[other].set
+            && lane_write[lane].way == lane_write[other].way) begin
+          holding_shared = 1'b1;
+        end
+      end
+    end
+  end
+
+  lane_holding_once_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !holding_shared);
+
   for (genvar lane = 0; lane < LaneCount; lane++) begin : g_lane
     serial_resolve_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni) unjudged || resolve_match_s6[lane]);

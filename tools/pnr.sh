@@ -33,6 +33,7 @@ make -C "$work" -f "$FLOW_HOME/Makefile" \
   DESIGN_CONFIG="$config" WORK_HOME="$work" \
   OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="$PNR_CORES" \
   PTR_ROOT="$PNR_ROOT" PTR_NETLIST="$netlist" PTR_BUILD="$build" \
+  POST_DETAIL_ROUTE_TCL="$PNR_ROOT/tools/pnr_routed_repair.tcl" \
   -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" \
   ${PNR_TARGET:-finish} > "$log" 2>&1
 status=$?

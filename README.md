@@ -334,11 +334,6 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   out sends them again.
 - A replace within two beats of its own order, or of a report on that order,
   is rejected with UNKNOWN_ID (a conservative rule in the specification).
-- A mutant that drops the report stage's choice of the last lane, when two
-  lanes write one slot's holding part in a cycle, survives every test tried,
-  `slot_repeat_lanes_fills` among them. The specification merges the entries
-  of a beat on one slot into one write in the lane of the last of them, so
-  the case may be unreachable, but that has not been shown from the RTL.
 - Mutant M0049 is waived: the audit writer's restart clears the halt flag at
   the first edge after reset, and a record that starts at that edge already
   sees the cleared flag, so no record sees the flag's reset value. This is

@@ -115,7 +115,8 @@ too.
   forwarding across lanes and beats, CAPACITY on a full set, slot release, and
   empty slots taken over by new keys (`full_set`, `slot_set_full`,
   `slot_release`, `slot_release_requote`, `hold_write_pool`, `slot_bank_hot`,
-  `slot_free_order_fill`).
+  `slot_free_order_fill`, `slot_free_own_way_full`, `slot_free_refill_lanes`,
+  `slot_repeat_lanes_fills`).
 - The one-cycle headroom loop with per-lane corrected headroom, LONG, SHORT and
   GROSS, replaces judged with the old order taken out, and message-level
   rejects decided a stage ahead (`shared_slots_headroom_edge`,
@@ -145,8 +146,10 @@ too.
   `notices_keep_pace`, `egress_backpressure`).
 - The audit writer (one record per message into the host ring over the AXI4
   master, drops counted), the statistics counters, the AXI4-Lite register file
-  with staging registers, update queue and peek registers
-  (`audit_sustained`, `counters_edges`, `commit_queue_full`, `peek_edges`).
+  with staging registers, update queue, peek registers and direct registers
+  that reach messages in flight within a bounded window (`audit_sustained`,
+  `counters_edges`, `commit_queue_full`, `peek_edges`, `reg_order_entries`,
+  `reg_order_headers`).
 
 ## Verification
 

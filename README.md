@@ -180,7 +180,7 @@ and `doc/microarchitecture.rst`.
 | ingress stall at full load, egress ready | 0 cycles | 0, both builds, also with reports at full rate, fills on a hot slot and every message rejected | `make test TEST=latency_full_load`, `TEST=mq_hot_instrument`, `TEST=reports_full_rate`, `TEST=mq_hot_instrument_fills`, `TEST=notices_keep_pace` |
 | mass cancel after a kill, egress ready | a fixed bound | within k + 30 (session scope) and k + 282 (account scope) small, k + 48 and k + 16,416 large, as the specification's section "Kill" gives | `make test TEST=kill_all_scopes_full_load` |
 | worst setup slack at 320 MHz, slow corner, small | 0 or more | +90.4 ps by the layout estimate (the open-order report's settle into its write), −222.7 ps on the netlist as written (the framer's beat register into the slot macros' addresses) | `make synth BUILD=small`, 2 min 30 s |
-| layout, small, 320 MHz | every net routed, no DRC violation, setup and hold slack 0 or more at both corners | second attempt: all 1,006,863 nets routed, 0 DRC violations; setup −25.4 ps slow (the report path's fill multiply), +663.1 ps fast; hold −118.4 ps slow and −151.1 ps fast at the ports, +8.3 ps slow and −28.7 ps fast between registers; die 1.310 mm² at 47.6% utilization, 954,444 cells; 65 min on eight cores. First attempt, on an older design: setup −733.6 ps, hold −67.9 ps (fails, see Known issues) | `make pnr BUILD=small` |
+| layout, small, 320 MHz | every net routed, no DRC violation, setup and hold slack 0 or more at both corners | passes on the present design: all 911,200 nets routed, 0 DRC violations; setup +16.6 ps slow and +831.8 ps fast; hold +43.0 ps slow and +6.8 ps fast (+67.9 ps and +6.8 ps between registers); die 1.311 mm² at 46.9% utilization, 858,361 cells; 34 min on eight cores to the end of detailed routing, then 12 min from global routing again with the repair of routed timing added. Three earlier attempts missed (see Known issues) | `make pnr BUILD=small PNR_CORES=8` |
 | layout, large at layout size, 320 MHz | as for the small build | both attempts ran out of memory: in timing-driven global placement (24.1 GB), then, placed by wire length alone, in the repair after the clock tree (24.3 GB), 53 min into the run (see Known issues) | `make pnr BUILD=large PNR_CORES=8` |
 | worst setup slack at 320 MHz, slow corner, large | 0 or more | +29.8 ps by the layout estimate (the report path into its pending slot write; −44.3 ps before the write stage's order change moved a cycle ahead), −858.7 ps on the netlist as written (see Known issues), on the design before the slot store's split into modules | `make synth BUILD=large`, run alone: 12 min, peak 22.7 GiB |
 | registers, large | at most 300,000 | 218,058 | `make synth BUILD=large` |
@@ -227,29 +227,17 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   store's macro addresses, with the throttle's `elapsed_s3` (−335.1 ps) and
   the open-order report settle (−265.2 ps) next; only layout can tell
   whether those close.
-- `make pnr BUILD=small` misses after two attempts, with every net routed
-  and no DRC violation in both. The first, on the design before the port
-  registers, the loop restructure and the audit writer's rewrite, missed
-  setup by 733.6 ps (from `ing_tdata_i` through the framer's sequence check)
-  and hold by 67.9 ps, in 151 minutes on a shared machine. For the second
-  the framer checks only sequence equality at the port, the port delays
-  count from a virtual clock that follows the clock tree (whose insertion
-  delay is about 1 ns), and hold is repaired after the clock tree to a
-  40 ps margin. It misses setup by 25.4 ps at the slow corner, from the
-  write queue's hit register into the report path's fill multiply
-  (`u_slot.u_report.u_fill_mul`), and hold by 118.4 ps (slow) and 151.1 ps
-  (fast) at the ports, because the virtual clock takes one latency, 526 ps
-  early and 1,038 ps late, across both corners' trees, so inputs are timed
-  against the fast corner's early tree at the slow corner and outputs
-  against the slow corner's tree at the fast corner. Between registers hold
-  is +8.3 ps (slow) and −28.7 ps (fast). The hold repair stopped at its
-  buffer limit with 180,162 buffers, most of them for paths within the
-  margin. The flow took 20 minutes to placement and 45 minutes from the
-  clock tree on, on eight cores, in two runs on the same placement (the
-  hook that aligns the port clock was added before the clock tree). Closing
-  it needs a port clock latency for each corner and a smaller hold margin,
-  and the setup miss is on a path that the report path's restructure has
-  since changed.
+- `make pnr BUILD=small` passes in a run of two calls: the first laid the
+  present design out in 34 minutes and missed setup by 30.3 ps at the slow
+  corner (after global routing the worst path was the open-order report's
+  settle into its write) and hold by 16.3 ps at the fast corner, between
+  registers. The second, with the repair of routed
+  timing added after detailed routing, went on from that run's global
+  routing and passed. One call from the netlist with the repair in place has
+  not been run. Two attempts on older designs missed setup and hold, hold
+  mostly at the ports, which were then timed against a clock without each
+  corner's own tree (the microarchitecture description's Layout section has
+  their figures). No routed netlist has been compared with the RTL.
 - `make pnr BUILD=large` does not fit this machine. Its netlist at the
   layout size (`make synth BUILD=large_layout`, 1,900,121 cells) ran out of
   the machine's 24 GB twice. The first attempt stopped in timing-driven

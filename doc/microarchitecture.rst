@@ -260,22 +260,38 @@ with these settings, not a make target), the reference pins and
 a 10 ps margin took the port hold slack from −38.8 ps (WC) and −4.6 ps (BC)
 to +34.8 ps and +13.9 ps, with 1,542 hold buffers instead of 2,211.
 
-====================================== ==================== ====================
-figure (``make pnr BUILD=small``)      first attempt        second attempt
-====================================== ==================== ====================
-cells                                  874,855              954,444
-die area, utilization                  1.308 mm2, 47.1 %    1.310 mm2, 47.6 %
-worst setup slack, WC / BC             −733.6 / +531.0 ps   −25.4 / +663.1 ps
-worst hold slack, WC / BC              −43.2 / −67.9 ps     −118.4 / −151.1 ps
-hold between registers, WC / BC        not measured         +8.3 / −28.7 ps
-DRC violations, unrouted nets          0, 0                 0, 0
-====================================== ==================== ====================
+The attempts of ``make pnr BUILD=small`` gave these figures (slack in ps,
+run time on eight cores, the first on a shared machine):
+
+================================= ============ ============ ============ ============
+figure                            first        second       third        fourth
+================================= ============ ============ ============ ============
+cells                             874,855      954,444      856,999      858,361
+die area                          1.308 mm2    1.310 mm2    1.311 mm2    1.311 mm2
+utilization                       47.1 %       47.6 %       46.9 %       46.9 %
+worst setup slack, WC             −733.6       −25.4        −30.3        +16.6
+worst setup slack, BC             +531.0       +663.1       +831.8       +831.8
+worst hold slack, WC              −43.2        −118.4       +15.6        +43.0
+worst hold slack, BC              −67.9        −151.1       −16.3        +6.8
+hold between registers, WC        not measured +8.3         +52.2        +67.9
+hold between registers, BC        not measured −28.7        −16.3        +6.8
+DRC violations, unrouted nets     0, 0         0, 0         0, 0         0, 0
+run time                          151 min      65 min       34 min       12 min
+================================= ============ ============ ============ ============
 
 The first attempt ran on the design before the port registers and the loop
 restructure, with the port delays on the clock itself. Its worst setup path
 ran from ``ing_tdata_i`` through the framer's sequence subtract. The second
-attempt's worst setup path runs from the write queue's hit register into the
-report path's fill multiply, and its worst hold paths are ports.
+attempt's worst setup path ran from the write queue's hit register into the
+report path's fill multiply, and its worst hold paths were ports. The third
+ran on the present design with the port delays on each interface's register
+and a 10 ps hold margin. After its repair on global routes the worst setup
+path ran from the open-order report's settle register into its write
+(−80.6 ps), and the routed wires took the fast corner's hold between
+registers from +10.0 ps to −16.3 ps. The fourth went on from the third's
+global routing with laypnr's repair of routed timing after detailed routing,
+which met both in one round (+17.9 ps setup and +6.7 ps hold by its own
+extraction), and passes the checks.
 
 The large build is laid out at reduced table sizes, because at full size it
 holds 2.67 million cells and its synthesis alone peaks near 22 GiB. ``make pnr

@@ -244,7 +244,9 @@ which placement puts beside its ports. Each corner then times the ports
 against its own tree. Synthesis builds no tree and times the ports on a
 virtual clock. Timing repair after the clock tree fixes the worst path and
 5 % of the failing endpoints and repairs hold to a 10 ps margin, and the
-repair after global routing runs again. The large build is placed by wire
+repair after global routing runs again. After detailed routing, setup and
+hold are repaired once more on extracted wires to a 5 ps margin, and the
+changed nets are routed again. The large build is placed by wire
 length alone, because its timing-driven global placement ran out of the
 machine's memory. The checks after layout (``syn/layout/check_layout.py``)
 fail unless every net is routed, the router leaves no DRC violation, and

@@ -315,8 +315,6 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   hold the ingress most of the time, which the write-pool rule of the
   specification allows (257 beats took 1,827 cycles in the small build,
   `make test TEST=restore_bank_reports`).
-- Design-review row 15's layout finishes with its 260 macros and every net
-  routed, but misses timing, above.
 - Two mass quotes of one account in two sessions with the same sequence bits
   make a report on either quote move only the position while one is
   undecided, which the specification allows and which overstates exposure.

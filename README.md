@@ -187,13 +187,13 @@ and `doc/microarchitecture.rst`.
 | size, small | | 576,926 cells (93,039 registers, 260 macros), 0.574 mm², 0.489 mm² of it macros | `make synth BUILD=small` |
 | size, large | | 2,671,154 cells (218,058 registers, 2,942 macros), 8.47 mm², 8.11 mm² of it macros | `make synth BUILD=large` |
 | size and timing, large at layout size | | 1,900,121 cells (148,809 registers, 860 macros), 2.35 mm², 2.09 mm² of it macros; +8.6 ps by the layout estimate, −624.4 ps on the netlist as written, on the design before the slot store's split into modules | `make synth BUILD=large_layout`: 8 min 35 s |
-| line and branch coverage of `rtl/`, small | 90% each | 99.30% lines, 98.41% branches, 125 of 125 cover bins, 125 tests | `make coverage BUILD=small` |
+| line and branch coverage of `rtl/`, small | 90% each | 99.30% lines, 98.39% branches, 125 of 125 cover bins, 134 tests | `make coverage BUILD=small` |
 | line and branch coverage of `rtl/`, large | 90% each | 99.20% lines, 98.63% branches, 125 of 125 cover bins, outside CI, last run on an earlier design | `make coverage BUILD=large` |
 | Verilator coverage testbench, small, processor time on a loaded machine | | built at -O1 in 862 s, `restore_fill_window` in 64 s (at -O0 with one dispatch function: 384 s and 528 s) | `make coverage BUILD=small` |
 | top-level tests from one build, processor time on a loaded machine | | small: build 8 s, all 85 runs 296 s; large: build 20 s, all 84 runs 1,058 s (the last figures of runs that each compiled the design add up to about 1,700 s small and 3,700 s large) | `make test` |
-| mutants | every row killed, at most two waived | 68 killed, 1 waived (M0049) | `make mutants` |
+| mutants | every row killed, at most two waived | 82 killed (77 rows in the small build, 5 in the large), 1 waived (M0049) | `make mutants` |
 | CI on two cores | within 60 minutes | 2,207 s and 4,371 processor-seconds under `taskset -c 0,1` on a clean clone with an empty HOME, all stages passed: coverage small 1,882 s, test large 1,363 s, formal 347 s, test small 347 s, mutants 151 s, lint 91 s, elab 6 s, side by side on two job tokens | `bash .ci/run` |
-| CI on eight cores | about half an hour | 774 s and 4,447 processor-seconds on a clean clone with an empty HOME: coverage small 774 s (2,014 CPU s), test large 593 s (127 passed), test small 351 s (125 passed), formal 208 s, mutants 134 s, lint 94 s, elab 9 s, no known failures | `bash .ci/run` |
+| CI on eight cores | about half an hour | 892 s and 6,111 processor-seconds on a clean clone with an empty HOME: coverage small 892 s (2,423 CPU s), test large 664 s (135 passed, 1 known failure), test small 422 s (133 passed, 1 known failure), mutants 386 s, formal 280 s, lint 100 s, elab 12 s | `bash .ci/run` |
 | bounded proofs | pass | headroom selection at depth 4 (four lanes, and two lanes with values up to 7) and 6 (two lanes), slot table forwarding at depth 6 (one lane), slot path records against serial evaluation at depth 9 (one lane) and 8 (two lanes) | `make formal` |
 | equivalence, small | every unit proved | all 25 unit rows proved in one run of 970 s, one row at a time on one thread, with the slot store split into its pool entries, bank drains and copy reads (the store's own row 36 s of proof, 196 s before the split); the routed netlist is not compared | `make equiv BUILD=small EQ_JOBS=1 EQ_THREADS=1` |
 | equivalence, large at layout size | every unit proved | before the slot store's split, 21 of 22 unit rows proved and `ptr_slot_store` (1,134,377 cells) gave no answer within its 3,600 s budget; `ptr_ref` the longest proved, 340 s. The store's row now has 233,899 cells at this size, and the split rows have not been run here (see Known issues) | `make equiv BUILD=large EQ_JOBS=2 EQ_THREADS=2`, 74 min beside other work |

@@ -192,7 +192,7 @@ and `doc/microarchitecture.rst`.
 | Verilator coverage testbench, small, processor time on a loaded machine | | built at -O1 in 862 s, `restore_fill_window` in 64 s (at -O0 with one dispatch function: 384 s and 528 s) | `make coverage BUILD=small` |
 | top-level tests from one build, processor time on a loaded machine | | small: build 8 s, all 85 runs 296 s; large: build 20 s, all 84 runs 1,058 s (the last figures of runs that each compiled the design add up to about 1,700 s small and 3,700 s large) | `make test` |
 | mutants | every row killed, at most two waived | 82 killed (77 rows in the small build, 5 in the large), 1 waived (M0049) | `make mutants` |
-| CI on two cores | within 60 minutes | 2,207 s and 4,371 processor-seconds under `taskset -c 0,1` on a clean clone with an empty HOME, all stages passed: coverage small 1,882 s, test large 1,363 s, formal 347 s, test small 347 s, mutants 151 s, lint 91 s, elab 6 s, side by side on two job tokens | `bash .ci/run` |
+| CI on two cores | within 60 minutes | 2,258 s and 4,469 processor-seconds under `taskset -c 0,1` on a clean clone with an empty HOME, all stages passed: coverage small 1,755 s, test large 1,606 s (135 passed, 1 known failure), test small 376 s (133 passed, 1 known failure), formal 330 s, mutants 198 s, lint 53 s, elab 4 s, side by side on two job tokens | `bash .ci/run` |
 | CI on eight cores | about half an hour | 892 s and 6,111 processor-seconds on a clean clone with an empty HOME: coverage small 892 s (2,423 CPU s), test large 664 s (135 passed, 1 known failure), test small 422 s (133 passed, 1 known failure), mutants 386 s, formal 280 s, lint 100 s, elab 12 s | `bash .ci/run` |
 | bounded proofs | pass | headroom selection at depth 4 (four lanes, and two lanes with values up to 7) and 6 (two lanes), slot table forwarding at depth 6 (one lane), slot path records against serial evaluation at depth 9 (one lane) and 8 (two lanes) | `make formal` |
 | equivalence, small | every unit proved | all 25 unit rows proved in one run of 970 s, one row at a time on one thread, with the slot store split into its pool entries, bank drains and copy reads (the store's own row 36 s of proof, 196 s before the split); the routed netlist is not compared | `make equiv BUILD=small EQ_JOBS=1 EQ_THREADS=1` |

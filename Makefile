@@ -47,7 +47,7 @@ MUTANT_RANDOM := dv/mutants/random_source.bin
 
 .DEFAULT_GOAL := help
 .PHONY: help lint $(addprefix lint-,$(BUILDS)) lint-lib test elab $(addprefix elab-,$(BUILDS)) elab-lib
-.PHONY: coverage formal mutants mutants-draw synth pnr equiv equiv-netlist gate clean
+.PHONY: coverage formal mutants mutants-draw synth pnr equiv equiv-netlist equiv-layout gate clean
 
 help:
 	@echo "make lint | test | elab | formal | mutants | mutants-draw UNITS=\"...\" COUNT=n"
@@ -55,7 +55,7 @@ help:
 	@echo "make synth BUILD=small|large|large_layout"
 	@echo "make coverage"
 	@echo "make pnr BUILD=small|large | equiv BUILD=small|large | gate BUILD=small|large"
-	@echo "make equiv-netlist BUILD=small|large [NETLIST=synth]"
+	@echo "make equiv-netlist BUILD=small|large [NETLIST=synth] | equiv-layout BUILD=small|large"
 	@echo "  lint and elab run every build and coverage small and large unless BUILD is given"
 	@echo "  pnr, equiv and gate take BUILD=large at its layout size (large_layout)"
 
@@ -223,6 +223,12 @@ equiv:
 # Equivalence of the whole routed (or NETLIST=synth) netlist with the RTL
 equiv-netlist:
 	@$(call eq_command,$(LAYOUT_BUILD),$(CHECKED_NETLIST),build/$(LAYOUT_BUILD)/synth/stages,build/$(LAYOUT_BUILD)/equiv_$(NETLIST))
+
+# Equivalence of the routed netlist with the netlist that layout read, which
+# make equiv-netlist NETLIST=synth ties to the RTL
+LAYOUT_INPUT_NETLIST = build/$(LAYOUT_BUILD)/pnr/results/asap7/ptr_$(LAYOUT_BUILD)/base/1_2_yosys.v
+equiv-layout:
+	@$(call eq_layout_command,$(LAYOUT_BUILD),$(LAYOUT_INPUT_NETLIST),$(ROUTED_NETLIST),build/$(LAYOUT_BUILD)/equiv_layout)
 
 # Gate-level simulation of the synthesized (or NETLIST=routed) netlist from
 # unknown values: the reset check and one top-level test per GATE_TESTS

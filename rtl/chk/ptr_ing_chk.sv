@@ -118,9 +118,13 @@ module ptr_ing_chk
     ing_beat_s1_o.valid && ing_beat_s1_o.discard |-> !ing_beat_s1_o.frame_error
         && ing_beat_s1_o.entry_valid == '0);
 
+  // Only a received beat that reveals a kill abort keeps its entries with the error flag
   error_entries_a :
   assert property (@(posedge clk_i) disable iff (reset_active)
-    ing_beat_s1_o.valid && ing_beat_s1_o.frame_error |-> ing_beat_s1_o.entry_valid == '0);
+    ing_beat_s1_o.valid && ing_beat_s1_o.frame_error && ing_beat_s1_o.entry_valid != '0
+        |-> !ing_stat_frame_error_o && $past(
+      abort_open && accept
+  ));
 
   header_lane_a :
   assert property (@(posedge clk_i) disable iff (reset_active)

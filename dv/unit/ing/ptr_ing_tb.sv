@@ -97,6 +97,7 @@ module ptr_ing_tb;
   int unsigned seen_discard = 0;
   int unsigned seen_inject = 0;
   int unsigned seen_abort_beat = 0;
+  int unsigned seen_abort_entries = 0;
   int unsigned seen_abort_empty = 0;
   int unsigned seen_pop = 0;
   int unsigned seen_pop_with_first = 0;
@@ -626,7 +627,8 @@ module ptr_ing_tb;
         if (abort_take && !check_error && model_reason == RsnNone) begin
           next_beat.msg_reason = RsnKill;
         end
-        if (!next_beat.frame_error) begin
+        // A kill abort keeps the entries of the beat that reveals it, a framing error does not
+        if (!check_error) begin
           fill_entries(next_beat, model_index, model_count);
         end
         if (check_error) begin
@@ -636,6 +638,7 @@ module ptr_ing_tb;
           else seen_bad_keep++;
         end
         if (abort_take) seen_abort_beat++;
+        if (abort_take && next_beat.entry_valid != '0) seen_abort_entries++;
         model_ended = !ing_tlast && next_beat.frame_error;
       end
       model_open = !ing_tlast;
@@ -724,8 +727,8 @@ module ptr_ing_tb;
              seen_discard);
     $display("sequence: gap %0d duplicate %0d resync at header %0d", seen_seq_gap,
              seen_seq_duplicate, seen_resync_first);
-    $display("kill: injected %0d abort on beat %0d abort alone %0d", seen_inject, seen_abort_beat,
-             seen_abort_empty);
+    $display("kill: injected %0d abort on beat %0d with entries %0d abort alone %0d", seen_inject,
+             seen_abort_beat, seen_abort_entries, seen_abort_empty);
     $display("markers: %0d, with a first beat %0d, stall cycles %0d, full quotes %0d", seen_pop,
              seen_pop_with_first, seen_stall, seen_max_quote);
 
@@ -740,7 +743,7 @@ module ptr_ing_tb;
     if (seen_seq_gap == 0 || seen_seq_duplicate == 0) begin
       fail("a sequence case was never produced");
     end
-    if (seen_inject == 0 || seen_abort_beat == 0 || seen_abort_empty == 0
+    if (seen_inject == 0 || seen_abort_beat == 0 || seen_abort_entries == 0 || seen_abort_empty == 0
         || seen_inject_blocked == 0) begin
       fail("a kill case was never produced");
     end

@@ -133,6 +133,7 @@ module ptr_slot_path_fv
       lookup_s2[lane] = '{
           judge: slot_ok_s2_i[lane],
           need: 1'b0,
+          claim: slot_ok_s2_i[lane],
           slot_ok: slot_ok_s2_i[lane],
           capacity: 1'b0,
           key: key_s2[lane],

@@ -68,6 +68,7 @@ module ptr_slot
   /* verilator lint_on UNUSEDSIGNAL */
   logic                              beat_order_s1;
   logic                              beat_judged_s1;
+  logic                              beat_reveal_s1;
   slot_ingest_t [     LaneCount-1:0] ingest_s1;
   entry_quote_t [     LaneCount-1:0] entry_quote_s1;
 
@@ -77,6 +78,11 @@ module ptr_slot
   assign beat_judged_s1 = beat_s1.valid && !beat_s1.discard && !beat_s1.frame_error
       && !beat_s1.inject && (beat_s1.msg_reason == RsnNone)
       && (beat_order_s1 || beat_s1.msg.header.msg_type == MsgMassQuote);
+
+  // The message of a kill abort passed the framer, so the entries of the beat that reveals it
+  // touch their slots like any other. A framing error never leaves entries on its beat.
+  assign beat_reveal_s1 = beat_s1.valid && beat_s1.frame_error && !beat_s1.discard
+      && (beat_s1.msg_reason == RsnKill) && beat_s1.msg.header.msg_type == MsgMassQuote;
 
   always_comb begin
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
@@ -89,7 +95,8 @@ module ptr_slot
       quote = quote_entry_t'(beat_s1.data[lane*LaneWidth+:LaneWidth]);
       order = order_entry_t'(beat_s1.data[lane*LaneWidth+:LaneWidth]);
       side_ok = order.side[7:1] == '0;
-      ingest_s1[lane].candidate = beat_judged_s1 && beat_s1.entry_valid[lane];
+      ingest_s1[lane].candidate = (beat_judged_s1 || beat_reveal_s1) && beat_s1.entry_valid[lane];
+      ingest_s1[lane].touch_only = beat_reveal_s1;
       ingest_s1[lane].order = beat_order_s1;
       ingest_s1[lane].instrument_ok = quote.instrument < InstrumentCount;
       ingest_s1[lane].key.account = AccountWidth'(beat_s1.msg.header.account);

@@ -6,7 +6,8 @@
 // way, and a new key takes the lowest way that is free in the row and claimed
 // by nobody in flight. A way is free when it holds no slot, or an empty slot
 // that no report in flight on the set may still give a position. Without
-// such a way the entry fails with CAPACITY.
+// such a way the entry fails with CAPACITY. An entry of the beat that reveals
+// a kill abort claims its way all the same, but is never judged.
 module ptr_slot_lookup
   import ptr_pkg::*;
   import ptr_cfg_pkg::*;
@@ -45,6 +46,7 @@ module ptr_slot_lookup
       logic [SlotWayWidth-1:0] row_way;
       logic found_free;
       logic [SlotWayWidth-1:0] free_way;
+      logic reach;
 
       ingest = slot_lookup_ingest_s2_i[lane];
 
@@ -54,7 +56,7 @@ module ptr_slot_lookup
       taken = '0;
       for (int unsigned ahead = AheadCount; ahead > 0; ahead--) begin
         for (int unsigned other = 0; other < LaneCount; other++) begin
-          if (ahead_q[ahead-1][other].slot_ok && ahead_q[ahead-1][other].id.set == ingest.set) begin
+          if (ahead_q[ahead-1][other].claim && ahead_q[ahead-1][other].id.set == ingest.set) begin
             taken[ahead_q[ahead-1][other].id.way] = 1'b1;
             if (ahead_q[ahead-1][other].key == ingest.key) begin
               claimed = 1'b1;
@@ -64,7 +66,7 @@ module ptr_slot_lookup
         end
       end
       for (int unsigned other = 0; other < lane; other++) begin
-        if (lookup[other].slot_ok && lookup[other].id.set == ingest.set) begin
+        if (lookup[other].claim && lookup[other].id.set == ingest.set) begin
           taken[lookup[other].id.way] = 1'b1;
           if (lookup[other].key == ingest.key) begin
             claimed = 1'b1;
@@ -92,10 +94,13 @@ module ptr_slot_lookup
         end
       end
 
-      lookup[lane].judge = ingest.candidate && slot_lookup_configured_s2_i;
-      lookup[lane].need = lookup[lane].judge && ingest.instrument_ok
+      // An entry that only touches its slot claims it, but is neither judged nor short of a way
+      reach = ingest.candidate && slot_lookup_configured_s2_i && ingest.instrument_ok
           && ref_lookup_instr_valid_s2_i[lane];
-      lookup[lane].slot_ok = lookup[lane].need && (claimed || in_row || found_free);
+      lookup[lane].judge = ingest.candidate && !ingest.touch_only && slot_lookup_configured_s2_i;
+      lookup[lane].need = reach && !ingest.touch_only;
+      lookup[lane].claim = reach && (claimed || in_row || found_free);
+      lookup[lane].slot_ok = lookup[lane].claim && !ingest.touch_only;
       lookup[lane].capacity = lookup[lane].need && !(claimed || in_row || found_free);
       lookup[lane].key = ingest.key;
       lookup[lane].id.set = ingest.set;

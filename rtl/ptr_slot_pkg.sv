@@ -124,8 +124,11 @@ package ptr_slot_pkg;
     slot_key_t key;
   } slot_tag_t;
 
+  // A candidate reaches the lookup. The entries of the beat that reveals a kill abort are
+  // candidates that only touch their slots and are never judged.
   typedef struct packed {
     logic candidate;
+    logic touch_only;
     logic order;
     logic instrument_ok;
     slot_key_t key;
@@ -133,9 +136,11 @@ package ptr_slot_pkg;
     quantity_entry_t quantity;
   } slot_ingest_t;
 
+  // A claim holds the way for the lookups behind, judged or not, and slot_ok is a judged claim
   typedef struct packed {
     logic judge;
     logic need;
+    logic claim;
     logic slot_ok;
     logic capacity;
     slot_key_t key;
@@ -305,9 +310,11 @@ package ptr_slot_pkg;
     logic [SessionWidth-1:0] session;
   } entry_quote_t;
 
-  // Lane state from resolve to the write stage
+  // Lane state from resolve to the write stage. The flight flag marks a quote entry on its slot
+  // for the in-flight rule of reports, which counts the entries that are not judged too.
   typedef struct packed {
     logic touch;
+    logic flight;
     logic order;
     logic last;
     logic [LaneCount-1:0] same_slot;

@@ -71,6 +71,7 @@ module ptr_slot_resolve
   lane_write_t     [LaneCount-1:0]                write_info_s3;
   logic            [LaneCount-1:0]                judge_s3;
   logic            [LaneCount-1:0]                touch_s3;
+  logic            [LaneCount-1:0]                flight_s3;
   logic            [LaneCount-1:0]                order_slot_s3;
   logic            [LaneCount-1:0]                relate_judge_s3;
   logic            [LaneCount-1:0][SlotWidth-1:0] slot_s3;
@@ -81,6 +82,7 @@ module ptr_slot_resolve
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
       judge_s3[lane] = lookup_resolve_result_s3_i[lane].judge;
       touch_s3[lane] = lookup_resolve_result_s3_i[lane].slot_ok && !order_s3[lane];
+      flight_s3[lane] = lookup_resolve_result_s3_i[lane].claim && !order_s3[lane];
       order_slot_s3[lane] = lookup_resolve_result_s3_i[lane].slot_ok && order_s3[lane];
       relate_judge_s3[lane] = lookup_resolve_result_s3_i[lane].slot_ok;
       slot_s3[lane] = SlotWidth'(lookup_resolve_result_s3_i[lane].id);
@@ -122,6 +124,7 @@ module ptr_slot_resolve
       };
 
       write_info_s3[lane].touch = touch_s3[lane];
+      write_info_s3[lane].flight = flight_s3[lane];
       write_info_s3[lane].order = order_slot_s3[lane];
       write_info_s3[lane].last = touch_s3[lane];
       write_info_s3[lane].same_slot = '0;

@@ -235,7 +235,8 @@ module ptr_slot_write
   end
 
   // Slots touched by the beats in cycles 4 to 8, for the report in its apply
-  // cycle r + 12: those of the beats accepted at r + 8 down to r + 4
+  // cycle r + 12: those of the beats accepted at r + 8 down to r + 4. Entries
+  // that are not judged count too.
   logic     [1:0][LaneCount-1:0] touch_late_q;
   slot_id_t [1:0][LaneCount-1:0] touch_id_late_q;
 
@@ -244,7 +245,7 @@ module ptr_slot_write
       touch_late_q <= '0;
     end else begin
       for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-        touch_late_q[0][lane] <= valid_s6 && write_info_s6[lane].touch;
+        touch_late_q[0][lane] <= valid_s6 && write_info_s6[lane].flight;
       end
       touch_late_q[1] <= touch_late_q[0];
     end
@@ -259,11 +260,11 @@ module ptr_slot_write
 
   always_comb begin
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-      write_slot_touch_o[0][lane]    = slot_write_valid_s4_i && slot_write_info_s4_i[lane].touch;
+      write_slot_touch_o[0][lane]    = slot_write_valid_s4_i && slot_write_info_s4_i[lane].flight;
       write_slot_touch_id_o[0][lane] = slot_write_info_s4_i[lane].id;
-      write_slot_touch_o[1][lane]    = valid_s5 && write_info_s5[lane].touch;
+      write_slot_touch_o[1][lane]    = valid_s5 && write_info_s5[lane].flight;
       write_slot_touch_id_o[1][lane] = write_info_s5[lane].id;
-      write_slot_touch_o[2][lane]    = valid_s6 && write_info_s6[lane].touch;
+      write_slot_touch_o[2][lane]    = valid_s6 && write_info_s6[lane].flight;
       write_slot_touch_id_o[2][lane] = write_info_s6[lane].id;
       write_slot_touch_o[3][lane]    = touch_late_q[0][lane];
       write_slot_touch_id_o[3][lane] = touch_id_late_q[0][lane];

@@ -1002,6 +1002,13 @@ message when the first beat came at most ``L − 6`` edges before, and otherwise
 leaves at ``k + 8 + L`` with ``tlast`` and the abort flag. The notice and the
 fence count from that edge too.
 
+A beat of the open message that does arrive at ``k + 8`` keeps its entry flags
+and carries reason KILL with the error flag, so no unit judges its entries. The
+slot path still sends them through the lookup as entries that only touch their
+slots. They claim their ways for the beats behind and count for the in-flight
+rule of reports, while the headroom loop sees empty lanes and the write stage
+writes nothing for them. A beat with a framing error keeps no entries.
+
 Throttle
 --------
 

@@ -350,11 +350,15 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
   // Kill abort at k + 8 of a message still open after that edge. The beat taken at k + 8 reveals
   // it and leaves as received, or with no such beat the framer ends the message with a zero-keep
   // beat of its own, counted as taken at k + 8. The entries of the revealing beat are not judged,
-  // but the beat has no framing error, so its lanes still read the slot and instrument tables.
+  // but the beat has no framing error, so its lanes still read the slot and instrument tables,
+  // and its entries touch their slots for the way rule and for reports in flight. The framer's
+  // own beat carries no entry.
   function void kill_reveal(longint e, bit [DataWidth-1:0] data, bit [KeepWidth-1:0] keep,
                             bit from_ingress);
     if (from_ingress) begin
       note_pool_reads(e, current.beats_seen, data);
+      note_way_touches(e, current.beats_seen, data);
+      note_beat_touches(e, current.beats_seen, data);
       current.beats_seen++;
     end
     late_reject(e, ReasonKill, data, keep, from_ingress);

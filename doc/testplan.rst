@@ -391,6 +391,22 @@ kill_reveal_touch                       a live quote, a mass quote of its accoun
                                         whose beat at k + 8 reveals a kill abort with  the unjudged entry touches the slot, by
                                         an entry on the quote's slot, and a fill of    peek
                                         the quote at r = k + 2
+kill_reveal_touch_window                a live quote, a fill of its bid at r and a     the fill moves only the position: live
+                                        mass quote whose beat at k + 8 reveals a kill  quantities, notional, position and headroom
+                                        abort with an entry on the slot, at r + 4 and  by peek against values worked out from the
+                                        r + 8, aborted or dropped whole, in both modes specification and against the model
+                                        and in the first and last lane
+kill_reveal_touch_outside               the same with the revealing beat at r + 3 and  the fill lowers the live bid and returns
+                                        r + 9                                          its notional, by peek and against the model
+kill_reveal_touch_other_key             the same with the revealing beat at r + 4 and  the fill acts on the live quote, by peek
+                                        r + 8 and its entry on another instrument of   and against the model
+                                        the account or on the instrument of another
+                                        account
+kill_reveal_zero_keep                   the framer's zero-keep beat at k + 8 reveals   no touch from the zero-keep beat, the abort
+                                        the abort inside the fill's window, behind a   beat at k + 8 + L with tkeep zero, the slot
+                                        beat on the slot of a message killed at its    by peek and against the model
+                                        header at r + 3, and behind filler entries of
+                                        a message open at the kill
 kill_during_framing_discard             a mass quote with a bad tkeep on its third     mass cancels entered between discarded
                                         beat and a new order with no tlast on its      beats, the account's orders, a requote and
                                         position, in both modes, with an account kill  the exposure by peeks as the model has

@@ -1620,6 +1620,7 @@ package ptr_tests_pkg;
   `include "ptr_tests_counters_edges.svh"
   `include "ptr_tests_peek_edges.svh"
   `include "ptr_tests_reg_order.svh"
+  `include "ptr_tests_touch.svh"
 
   // Dispatch through a table of runners. Each test is called from a method of its own class,
   // because Verilator inlines package tasks into their caller and a single dispatch task made
@@ -1764,6 +1765,10 @@ package ptr_tests_pkg;
   `PTR_TEST(peek_edges)
   `PTR_TEST(reg_order_entries)
   `PTR_TEST(reg_order_headers)
+  `PTR_TEST(kill_reveal_touch_window)
+  `PTR_TEST(kill_reveal_touch_outside)
+  `PTR_TEST(kill_reveal_touch_other_key)
+  `PTR_TEST(kill_reveal_zero_keep)
 
   `undef PTR_TEST
 

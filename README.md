@@ -301,8 +301,8 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   specification it still touches its slot, since its message passed the
   framer's checks. The model counts it and the design does not, so a quote
   fill whose in-flight window holds that beat acts on the live quote in the
-  design and moves only the position in the model (`kill_reveal_touch`
-  fails in both builds).
+  design and moves only the position in the model (`kill_reveal_touch` and
+  `kill_reveal_touch_window` fail in both builds).
 - The specification lets a beat accepted from `w − 2` to `w + 1` see a
   direct register write at `w` or not. `reg_order_entries` and
   `reg_order_headers` accept either value there, but the soaks' model takes

@@ -297,12 +297,6 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   which the specification allows.
   In `peek_edges` the headroom took the report 14 edges before in most such
   peeks and left it out in a few, so no single edge describes it.
-- An entry in the revealing beat of a kill abort is not judged, but by the
-  specification it still touches its slot, since its message passed the
-  framer's checks. The model counts it and the design does not, so a quote
-  fill whose in-flight window holds that beat acts on the live quote in the
-  design and moves only the position in the model (`kill_reveal_touch` and
-  `kill_reveal_touch_window` fail in both builds).
 - The specification lets a beat accepted from `w − 2` to `w + 1` see a
   direct register write at `w` or not. `reg_order_entries` and
   `reg_order_headers` accept either value there, but the soaks' model takes

@@ -334,10 +334,10 @@ module ptr_slot_path_chk
     // slot writes nothing
     touch_flight_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_s4 && write_info_s4[lane].touch |-> write_info_s4[lane].flight);
+      !(valid_s4 && write_info_s4[lane].touch) || write_info_s4[lane].flight);
     flight_only_quiet_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_s6 && !info_s6[lane].touch && !info_s6[lane].order |-> !lane_write[lane].valid);
+      !valid_s6 || info_s6[lane].touch || info_s6[lane].order || !lane_write[lane].valid);
 
     serial_resolve_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni) unjudged || resolve_match_s6[lane]);

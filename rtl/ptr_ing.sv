@@ -214,7 +214,7 @@ module ptr_ing
   logic [     LaneCount-1:0][EntryIndexWidth-1:0] entry_index;
 
   // The beat that reveals a kill abort keeps its entries. They are never judged, because the beat
-  // carries the message reason, but they still touch their slots for the reports in flight.
+  // carries the message reason, but they still touch their slots.
   assign beat_index   = first ? '0 : index_q;
   assign beat_count   = first ? header.count : ctx_q.header.count;
   assign beat_entries = (first ? shape_ok : !ended_q) && !check_error;

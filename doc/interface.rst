@@ -789,7 +789,8 @@ does on a key without a slot, so the slot comes back holding no quote. The
 freed way can be taken by a new key in a beat accepted at or after edge
 ``r + 11``. A beat accepted at ``r + 9`` or ``r + 10`` still finds the way
 taken by the freed slot's key, so an entry of that key finds the way as its
-slot, although for its checks the slot holds nothing.
+slot, although for its checks the slot holds nothing. A rejected entry of that
+key changes no slot, as for a key without a slot, also in neutralize mode.
 
 Single-order reports and order messages. The open-order table is read when a
 message starts and written only once its verdict is known, so a single-order

@@ -97,10 +97,17 @@ function automatic bit own_way_gaps(ptr_msg msgs[$], int marks[$], int targets[$
   return 1'b1;
 endfunction
 
+// Whether the messages of a case fit at their edges. In the small build an order takes two beats,
+// so a rejected order and X's quote cannot have their entries one edge apart.
+function automatic bit own_way_placeable(first_e first, int first_at, int second_at);
+  return !(first == FirstRejectedOrder && LaneCount == 1 && second_at == first_at + 1);
+endfunction
+
 // An order fill at r empties X's slot. X's first entry of a kind at r + first_at, its accepted
-// quote at r + second_at and the new key Y's quote at r + new_at.
+// quote at r + second_at and the new key Y's quote at r + new_at. ran is clear when the beats
+// cannot be placed and nothing was sent.
 task automatic own_way_case(ptr_env env, ways_e layout, first_e first, int first_at, int second_at,
-                            int new_at, int unsigned set_index);
+                            int new_at, int unsigned set_index, output bit ran);
   int unsigned x_account = FreeAcceptedAccount;
   int unsigned x_session = x_account % SessionCount;
   int unsigned y_account = FreeOtherAccount;
@@ -127,6 +134,7 @@ task automatic own_way_case(ptr_env env, ways_e layout, first_e first, int first
   ptr_msg x_msg;
   ptr_msg y_msg;
   ptr_expect item;
+  ran = 1'b0;
 
   // X's entries: one mass quote for a neutralized first entry, else a message each
   case (first)
@@ -162,7 +170,11 @@ task automatic own_way_case(ptr_env env, ways_e layout, first_e first, int first
   msgs.push_back(y_msg);
   marks.push_back(own_way_beat(0));
   targets.push_back(new_at);
-  if (!own_way_gaps(msgs, marks, targets)) return;
+  if (!own_way_gaps(msgs, marks, targets)) begin
+    $display("case not placed in this build: %s", what);
+    return;
+  end
+  ran = 1'b1;
 
   $display("case: %s", what);
   own_way_layout(env, layout, set_index, x_account, x_instrument, client, version);
@@ -198,6 +210,11 @@ task automatic own_way_case(ptr_env env, ways_e layout, first_e first, int first
               targets[i]
               ));
   end
+
+  // X's accepted quote is the last entry of its message, also behind a neutralized first entry
+  env.check(
+      x_msg.last_edge - r == second_at, $sformatf(
+      "%s: X's accepted quote at r + %0d, wanted r + %0d", what, x_msg.last_edge - r, second_at));
   settle(env);
   finish_checks(env);
 
@@ -215,25 +232,42 @@ endtask
 // layout a test of its own, because every quiet point peeks every slot the accounts hold.
 task automatic own_way_cases(ptr_env env, ways_e layout, int unsigned set_index);
   int spacing = (LaneCount > 1) ? 1 : 2;
+  int ran_count = 0;
+  bit ran;
   env.bring_up();
   slot_free_accounts(env);
   env.cfg_acct(OwnWayBelowAccount, 64'd1 << 40, 32'h7fff_ffff, 32'h7fff_ffff, ModeNeutralize);
   env.cycles(16);
   for (int second_at = 9; second_at <= 11; second_at++) begin
     for (int later = 0; later <= 2; later += 2) begin
-      own_way_case(env, layout, FirstNone, 0, second_at, second_at + spacing + later, set_index++);
+      own_way_case(env, layout, FirstNone, 0, second_at, second_at + spacing + later, set_index++,
+                   ran);
+      env.check(ran, $sformatf("X at r + %0d with no first entry was not placed", second_at));
+      ran_count += ran;
     end
   end
   for (int first_at = 8; first_at <= 10; first_at++) begin
     for (int second_at = first_at + 1; second_at <= 11; second_at++) begin
       for (int later = 0; later <= 2; later += 2) begin
         own_way_case(env, layout, FirstNeutralized, first_at, second_at,
-                     second_at + spacing + later, set_index++);
+                     second_at + spacing + later, set_index++, ran);
+        env.check(ran, $sformatf(
+                  "a neutralized X at r + %0d and X at r + %0d were not placed", first_at, second_at
+                  ));
+        ran_count += ran;
         own_way_case(env, layout, FirstRejectedOrder, first_at, second_at,
-                     second_at + spacing + later, set_index++);
+                     second_at + spacing + later, set_index++, ran);
+        env.check(ran == own_way_placeable(FirstRejectedOrder, first_at, second_at), $sformatf(
+                  "a rejected order of X at r + %0d and X at r + %0d: placed %0b",
+                  first_at,
+                  second_at,
+                  ran
+                  ));
+        ran_count += ran;
       end
     end
   end
+  $display("%s: %0d cases run", layout.name(), ran_count);
   env.check_exposure();
 endtask
 

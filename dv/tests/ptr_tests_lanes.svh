@@ -148,15 +148,16 @@ typedef enum int {
   RepeatOrdered
 } repeat_e;
 
-// The slot's fields in the large build, where every repeat lies in the beat at r + offset. A new
-// key's slot is found by the report up to r + 5. The fill acts on the live quote only at r + 3,
-// before the in-flight window, and otherwise moves only the position. An order fill takes 2 of
-// the open buy of 5.
-function automatic peek_t repeat_want(repeat_e kind, int offset, int repeats,
+// The slot's fields, with the last repeat in the beat at r + offset and the first at
+// r + first_offset (the same beat in the large build, an earlier one in the small build). A new
+// key's slot is created by its first repeat and found by the report when that comes up to r + 5.
+// The fill acts on the live quote only when the last repeat is at r + 3, before the in-flight
+// window, and otherwise moves only the position. An order fill takes 2 of the open buy of 5.
+function automatic peek_t repeat_want(repeat_e kind, int offset, int first_offset, int repeats,
                                       int unsigned version);
   int unsigned bid = 3 + 2 * (repeats - 1);
   int unsigned ask = 4 + 2 * (repeats - 1);
-  bit found = kind != RepeatNew || offset <= 5;
+  bit found = kind != RepeatNew || first_offset <= 5;
   bit acts = kind != RepeatOrdered && offset <= 3;
   peek_t want;
   if (acts) bid -= 2;
@@ -176,13 +177,17 @@ task automatic repeat_case(ptr_env env, repeat_e kind, int unsigned instrument,
   int unsigned account = FreeAcceptedAccount;
   int unsigned session = account % SessionCount;
   int unsigned client = fresh_client();
+  int first = -1;
   int last = 0;
   int repeats = 0;
   longint taken;
   string what;
   report_t report;
   ptr_msg msg;
-  for (int j = 0; j < 8; j++) if (slot_entries[j]) last = j;
+  for (int j = 0; j < 8; j++) begin
+    if (slot_entries[j] && first < 0) first = j;
+    if (slot_entries[j]) last = j;
+  end
   what = $sformatf("%s, entries 0b%b, last at r + %0d", kind.name(), slot_entries, offset);
   $display("case: %s", what);
 
@@ -215,11 +220,13 @@ task automatic repeat_case(ptr_env env, repeat_e kind, int unsigned instrument,
   settle(env);
   finish_checks(env);
 
-  // The model decides in both builds, and the large build's rule is checked against it
-  if (LaneCount > 1) begin
-    check_free_outcome(env, account, instrument, repeat_want(kind, offset, repeats, version_of(
-                       msg, last)), what);
-  end else begin
+  // The fields worked out from the specification, against the model and the block, in both
+  // builds. The small build keeps its check against the model as well.
+  check_free_outcome(
+      env, account, instrument, repeat_want(
+      kind, offset, offset - (entry_beat(last) - entry_beat(first)), repeats, version_of(msg, last)
+      ), what);
+  if (LaneCount == 1) begin
     check_slot(env, account, instrument, model_slot(env, account, instrument), what);
   end
   check_fillers(env, account, last, what);

@@ -437,6 +437,15 @@ task automatic takeover_case(ptr_env env, flight_e kind, int offset, int arrival
   check_slot(env, y_account, y_instrument, model_slot(env, y_account, y_instrument), what);
   check_slot(env, x_account, x_instrument, model_slot(env, x_account, x_instrument), what);
 
+  // Both keys as the specification leaves them: the freed key as after an order fill with its
+  // entry at r + offset, the new key with its quote or without a slot
+  check_free_outcome(env, x_account, x_instrument, fill_outcome(
+                     kind, offset, version, (kind == FlightNone) ? 0 : version_of(x_msg, 0)), {
+                     what, ", the freed key"});
+  check_free_outcome(env, y_account, y_instrument, y_passes ? slot_want(
+                     1'b1, 1, 1, 0, version_of(y_msg, 0), 1'b0, 1990) : slot_want(
+                     1'b0, 0, 0, 0, 0, 1'b0, 0), {what, ", the new key"});
+
   // At a quiet point Y finds room when X is gone or holds nothing
   if (!y_passes) begin
     x_empty = kind != FlightAccepted;
@@ -453,6 +462,13 @@ task automatic takeover_case(ptr_env env, flight_e kind, int offset, int arrival
                what, ", again at a quiet point"});
     check_slot(env, x_account, x_instrument, model_slot(env, x_account, x_instrument), {
                what, ", again at a quiet point"});
+    check_free_outcome(env, y_account, y_instrument, x_empty ? slot_want(
+                       1'b1, 1, 1, 0, version_of(y_msg, 0), 1'b0, 1990) : slot_want(
+                       1'b0, 0, 0, 0, 0, 1'b0, 0), {what, ", the new key again at a quiet point"});
+    if (x_empty) begin
+      check_free_outcome(env, x_account, x_instrument, slot_want(1'b0, 0, 0, 0, 0, 1'b0, 0), {
+                         what, ", the freed key gone at a quiet point"});
+    end
   end
 endtask
 
@@ -630,6 +646,15 @@ task automatic two_lanes_case(ptr_env env, lanes_e kind, int unsigned instrument
   endcase
   check_free_outcome(env, account, instrument, want, what);
   check_slot(env, account, other, model_slot(env, account, other), {what, ", the other key"});
+
+  // The other key is new: never written under the fence, quoted when accepted, and created by the
+  // message and given an empty quote back by the take-back
+  case (kind)
+    LanesFenced: want = slot_want(1'b0, 0, 0, 0, 0, 1'b0, 0);
+    LanesZeroed: want = slot_want(1'b1, 1, 1, 0, version_of(msg, 1), 1'b0, 1990);
+    default: want = slot_want(1'b1, 0, 0, 0, 0, 1'b1, 0);
+  endcase
+  check_free_outcome(env, account, other, want, {what, ", the other key"});
   finish_checks(env);
 endtask
 
@@ -809,8 +834,8 @@ endfunction
 
 // Each kind passed the framer's checks with its account and instrument configured and was not
 // rejected with CAPACITY, so it creates a slot in the set's one free way for the next four beats.
-// A new order that fails SIDE is held to the same rule, as the model reads the rule on ways; the
-// entry checks' own sentence that such an order touches no slot would let the second key in.
+// A new order that fails SIDE is held to the same rule, because the key of a slot does not depend
+// on the side.
 function automatic bit blocked_passes(int arrival);
   return arrival >= 5;
 endfunction
@@ -983,6 +1008,7 @@ task automatic own_key_case(ptr_env env, int unsigned set_index);
   int unsigned client = fresh_client();
   int unsigned version;
   string what = $sformatf("own entries of the freed key at r + 9, set %0d", set_index);
+  int unsigned probe;
   ptr_msg msg;
   ptr_expect item;
   $display("case: %s", what);
@@ -1009,6 +1035,19 @@ task automatic own_key_case(ptr_env env, int unsigned set_index);
   finish_checks(env);
   check_free_outcome(env, account, instrument, slot_want(1'b1, 5, 5, 0, version_of(msg, 1), 1'b0,
                                                          FlightNotional), what);
+
+  // The set is full, so the good entry was accepted in the key's own way: a fifth key is refused
+  probe = instrument_in_set(FreeAcceptedAccount, set_index);
+  cfg_free_instrument(env, probe);
+  env.cycles(16);
+  msg = env.engine.mass_quote(FreeAcceptedAccount % SessionCount, FreeAcceptedAccount);
+  msg.add_quote(probe, 990, 1000, 1, 1);
+  item = send_expect(env, msg, OutNeutralized, ReasonNone);
+  item.entry_reasons = '{ReasonCapacity};
+  settle(env);
+  finish_checks(env);
+  check_free_outcome(env, FreeAcceptedAccount, probe, slot_want(1'b0, 0, 0, 0, 0, 1'b0, 0), {
+                     what, ", a fifth key of the set"});
 endtask
 
 task automatic test_slot_free_own_key(ptr_env env);

@@ -137,12 +137,15 @@ exact.
   the specification leaves its order free. Its headroom is accepted with or without the reports
   accepted 13 and 14 edges before that read, in order. Every other peek
   result, and ``PEEK_STATUS.busy``, is compared at every read.
-* A direct register written while a message is open applies in a free order
-  to that message's entries. The model applies it at edge ``w + 2`` and logs
-  the case. ``soak`` writes direct registers only between messages.
-  ``soak_wide`` writes them during messages as well and accepts only the
-  model's order, so one of its seeds can fail there with neither side at
-  fault.
+* A direct register written at edge ``w`` may reach the beats accepted from
+  ``w − 2`` to ``w + 1`` or not. The model applies it from edge ``w + 2``.
+  ``reg_order_entries`` and ``reg_order_headers`` run a case again with the
+  write applied from ``w − 2`` when the model disagrees, so they accept either
+  order. The soaks keep every beat out of that window. ``soak`` writes direct
+  registers only between messages, and ``soak_wide`` writes them inside a
+  message with its remaining beats held back until the write has answered.
+  Both fail when a beat is accepted from two edges before a write until it
+  has answered.
 
 Tests
 -----
@@ -597,6 +600,7 @@ direct register writes while messages are open, a second kill of another scope
 while the first one's mass cancels still wait, traffic that goes on through a
 kill, and account updates committed behind others in the update queue. The
 default ``soak`` draws none of them, so its seeds keep their stimulus. A
-direct register write during a message is order free by the specification, so
-a ``soak_wide`` seed can fail there without a fault on either side, and the
-known-failures list gives the case.
+direct register write inside a message is made while the rest of the message
+is held back, so that no beat is accepted from two edges before the write
+until the write has answered, because the beats next to a write may see it or
+not.

@@ -83,6 +83,9 @@ class ptr_soak;
   bit knob_open_kills;
   bit knob_queued_accounts;
 
+  // Beats taken from the engine while a direct register is written inside a message
+  beat_t held_beats[$];
+
   // Control between the processes of an epoch
   bit hold_traffic;
   bit hold_reports;
@@ -906,33 +909,64 @@ class ptr_soak;
     hold_traffic = 1'b0;
   endtask
 
-  // Direct registers written between messages, since an open message may see them in any order.
-  // The wide run's knob writes them with traffic running.
+  // A beat accepted from w - 2 to w + 1 of a direct register write at edge w may see it or not,
+  // and the model takes every write at w + 2. The wide run writes inside an open message, so
+  // it holds the ingress idle around the write instead: it stops new messages and takes every
+  // queued beat after the one the engine has loaded, lets that beat be accepted, and waits two
+  // edges more before writing. The held beats go back once the writes have answered.
+  task hold_ingress();
+    bit entered;
+    wait_mid_message(entered);
+    hold_traffic = 1'b1;
+    @(posedge env.ctrl.clk);
+    #(DriveDelay + 1);
+    while (env.engine.queue.size() > 1) held_beats.push_front(env.engine.queue.pop_back());
+    while (env.engine.queue.size() != 0) @(posedge env.ctrl.clk);
+    if (held_beats.size() > 0 && env.engine.by_id[held_beats[0].msg_id].beats_accepted > 0)
+      count("register write inside a message");
+    env.cycles(2);
+  endtask
+
+  task release_ingress();
+    foreach (held_beats[i]) env.engine.queue.push_back(held_beats[i]);
+    held_beats.delete();
+  endtask
+
+  // Direct registers written between messages, or in the wide run inside one with the ingress
+  // held around the write
   task register_event();
     bit [31:0] enable = (1 << SessionCount) - 1;
+    bit [11:0] written[$];
     if (!knob_open_registers) begin
       pause_traffic();
       env.cycles(2);
     end else begin
+      hold_ingress();
       count("register write with traffic running");
     end
     case ($urandom_range(4))
       0: begin
         env.host.set_control($urandom_range(1));
+        written.push_back(RegControl);
         count("CONTROL write");
       end
       1: begin
-        env.host.set_tick_class($urandom_range(3), 8 * $urandom_range(700), $urandom_range(3),
+        int unsigned tick_class = $urandom_range(3);
+        env.host.set_tick_class(tick_class, 8 * $urandom_range(700), $urandom_range(3),
                                 $urandom_range(4));
+        written.push_back(RegTickThreshold0 + 12'(8 * tick_class));
+        written.push_back(RegTickShift0 + 12'(8 * tick_class));
         count("tick class write");
       end
       2: begin
         if ($urandom_range(1) == 0) enable[$urandom_range(SessionCount - 1)] = 1'b0;
         env.host.enable_sessions(enable);
+        written.push_back(RegSessionEnable);
         count("SESSION_ENABLE write");
       end
       3: begin
         env.host.write(RegSeqResync, $urandom_range((1 << SessionCount) - 1));
+        written.push_back(RegSeqResync);
         count("SEQ_RESYNC write");
       end
       default: begin
@@ -948,7 +982,16 @@ class ptr_soak;
         count("refused KILL write");
       end
     endcase
+
+    // No beat may lie where the order is free, since the model takes one order only
+    foreach (written[i]) begin
+      longint w = env.model.write_edge_of[int'(written[i])];
+      env.check(env.model.last_ingress_edge < w - 2, $sformatf(
+                "register 0x%03h written at edge %0d, within two edges of a beat at %0d",
+                written[i], w, env.model.last_ingress_edge));
+    end
     env.cycles(4);
+    release_ingress();
     hold_traffic = 1'b0;
   endtask
 

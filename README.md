@@ -305,11 +305,12 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   `kill_reveal_touch_window` fail in both builds).
 - The specification lets a beat accepted from `w − 2` to `w + 1` see a
   direct register write at `w` or not. `reg_order_entries` and
-  `reg_order_headers` accept either value there, but the soaks' model takes
-  every such write at `w + 2`, while the design shows `CONTROL` from `w` and
-  `SESSION_ENABLE` from `w + 1`. A soak seed with a locked quote or a session
-  change in that window would fail with neither side at fault. None has been
-  seen. The edge of `AUDIT_CONTROL.enable` has no directed test.
+  `reg_order_headers` accept either value there. The model takes every such
+  write at `w + 2`, so the soaks keep every beat out of that window: `soak`
+  writes direct registers only between messages, and `soak_wide` writes them
+  inside a message while holding its remaining beats back until the write
+  has answered. Both fail when a beat is accepted from two edges before the
+  write until it has answered.
 - Fills at the full report rate on a bank that a 256-entry message reads
   hold the ingress most of the time, which the write-pool rule of the
   specification allows (257 beats took 1,827 cycles in the small build,

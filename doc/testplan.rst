@@ -535,6 +535,11 @@ peek_edges                              quiet peeks with the first status read a
                                         four offsets, peeks that meet a report's read  w and clear after x + 2, with x at w + 2
                                         of the report copy, and peeks back to back     and w + 3, every result beside entries,
                                         under quotes, single orders, reports and fills single orders, acks, fills and cancels
+audit_enable_edge                       AUDIT_CONTROL.enable turned off and on twice   records in the ring exactly for the
+                                        under one-beat mass cancels at full load,      messages made at w or earlier when turned
+                                        whose records are made at every edge from      off and at w + 1 or later when turned on,
+                                        eight before the write to seven after it       by sequence, and every record against the
+                                                                                       model
 
 ================================ ====== ============================================== ===========================================
 

@@ -1769,6 +1769,7 @@ package ptr_tests_pkg;
   `PTR_TEST(kill_reveal_touch_outside)
   `PTR_TEST(kill_reveal_touch_other_key)
   `PTR_TEST(kill_reveal_zero_keep)
+  `PTR_TEST(audit_enable_edge)
 
   `undef PTR_TEST
 

@@ -236,3 +236,84 @@ task automatic test_reg_order_headers(ptr_env env);
   end
   finish_checks(env);
 endtask
+
+// AUDIT_CONTROL.enable written at edge w decides for the records made at w + 1 and later. One-beat
+// mass cancels at full load make a record at every edge t + 6 around the write, first with audit
+// turned off and then on again. The records in the ring must be those of the messages made on
+// the enabled side of the write, by sequence, and the model's, byte for byte.
+localparam int AuditEdgeMessages = 16;
+localparam int AuditEdgeMiddle = 8;
+localparam longint unsigned AuditEdgeBase = 64'h0000_0002_0000_0000;
+localparam int unsigned AuditEdgeSize = 4096;
+
+task automatic audit_enable_case(ptr_env env, longint delay, bit enable);
+  ptr_msg msgs[$];
+  bit [31:0] head_before;
+  bit [31:0] head_after;
+  longint start;
+  longint planned;
+  longint w;
+  int expected[$];
+  int seen = 0;
+  string what = enable ? "audit turned on" : "audit turned off";
+  env.host.read(RegAuditHead, head_before);
+  env.engine.wait_idle();
+  wait_edge(env, env.edge_now() + 1);
+  start = env.edge_now();
+
+  // Message m is taken at start + 1 + m and its record is made at start + 7 + m
+  for (int m = 0; m < AuditEdgeMessages; m++) begin
+    ptr_msg msg = env.engine.mass_cancel(m % SessionCount, 0);
+    msg.gap_before = 0;
+    msg.gap_inside = 0;
+    env.engine.send(msg, 1);
+    msgs.push_back(msg);
+  end
+  planned = start + 7 + AuditEdgeMiddle;
+  wait_edge(env, planned - delay);
+  env.host.write(RegAuditControl, 32'(enable));
+  w = env.model.write_edge_of[int'(RegAuditControl)];
+  finish_checks(env);
+  env.check(w == planned, $sformatf("%s: AUDIT_CONTROL written at edge %0d, wanted %0d", what, w,
+                                    planned));
+  foreach (msgs[m]) begin
+    longint made = msgs[m].last_edge + 6;
+    env.check(msgs[m].first_edge == start + 1 + m && msgs[m].last_edge == msgs[m].first_edge,
+              $sformatf("%s: message %0d taken at edge %0d, wanted %0d", what, m,
+                        msgs[m].first_edge, start + 1 + m));
+    if ((made > w) == enable) expected.push_back(m);
+  end
+
+  // The records written since the burst started, one 32-byte record a message
+  env.host.read(RegAuditHead, head_after);
+  for (int unsigned offset = head_before; offset != head_after;
+       offset = (offset + 32) % AuditEdgeSize) begin
+    bit [7:0] session = env.audit.ring_byte(offset + 9);
+    bit [31:0] seq_num;
+    for (int b = 0; b < 4; b++) seq_num[8*b+:8] = env.audit.ring_byte(offset + 12 + b);
+    if (seen < expected.size()) begin
+      ptr_msg msg = msgs[expected[seen]];
+      env.check(session == msg.session && seq_num == msg.seq_num, $sformatf(
+                "%s: record %0d is session %0d sequence %0d, expected message %0d (session %0d sequence %0d, made at w %s %0d)",
+                what, seen, session, seq_num, expected[seen], msg.session, msg.seq_num,
+                (msg.last_edge + 6 < w) ? "-" : "+",
+                (msg.last_edge + 6 < w) ? w - msg.last_edge - 6 : msg.last_edge + 6 - w));
+    end
+    seen++;
+  end
+  env.check(seen == expected.size(), $sformatf("%s: %0d records written, expected %0d", what, seen,
+                                               expected.size()));
+  $display("%s at edge %0d: %0d records of %0d messages made from w - %0d to w + %0d", what, w,
+           seen, AuditEdgeMessages, w - (start + 7), start + 6 + AuditEdgeMessages - w);
+endtask
+
+task automatic test_audit_enable_edge(ptr_env env);
+  longint delay;
+  env.bring_up();
+  env.audit_ring(AuditEdgeBase, AuditEdgeSize);
+  write_delay(env, delay);
+  audit_enable_case(env, delay, 1'b0);
+  audit_enable_case(env, delay, 1'b1);
+  audit_enable_case(env, delay, 1'b0);
+  audit_enable_case(env, delay, 1'b1);
+endtask

@@ -310,7 +310,8 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   writes direct registers only between messages, and `soak_wide` writes them
   inside a message while holding its remaining beats back until the write
   has answered. Both fail when a beat is accepted from two edges before the
-  write until it has answered.
+  write until it has answered. `audit_enable_edge` checks the exact edge of
+  `AUDIT_CONTROL.enable`.
 - Fills at the full report rate on a bank that a 256-entry message reads
   hold the ingress most of the time, which the write-pool rule of the
   specification allows (257 beats took 1,827 cycles in the small build,

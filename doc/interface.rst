@@ -758,9 +758,11 @@ In-flight rule. A quote report acts on the live quote only when no quote entry
 of a beat accepted at edges ``r + 4`` to ``r + 8`` touches the same slot. An
 entry touches a slot when its message passed the framer's checks, its account
 and instrument are configured, and it was not rejected with CAPACITY, whatever
-its later outcome. When such an entry exists, the report moves only the
-position, exactly as if that entry had replaced the quote, and it neither
-closes the version nor frees the slot. This is conservative, because an entry
+its later outcome. The entries of a beat that reveals a framing error failed
+the framer's checks and touch nothing, while those of the beat that reveals a
+kill abort are not judged but do touch their slots. When such an entry exists,
+the report moves only the position, exactly as if that entry had replaced the
+quote, and it neither closes the version nor frees the slot. This is conservative, because an entry
 that is later rejected at message level leaves the old quote live with its full
 quantity until the slot is next quoted, cancelled or filled. The reference
 model applies the same rule. The window starts at ``r + 4`` because the

@@ -1770,6 +1770,7 @@ package ptr_tests_pkg;
   `PTR_TEST(kill_reveal_touch_other_key)
   `PTR_TEST(kill_reveal_zero_keep)
   `PTR_TEST(audit_enable_edge)
+  `PTR_TEST(frame_reveal_no_touch)
 
   `undef PTR_TEST
 

@@ -270,3 +270,81 @@ task automatic test_kill_reveal_zero_keep(ptr_env env);
   finish_checks(env);
   review_ingress_on = 1'b0;
 endtask
+
+// The revealing beat of a framing error beside a quote fill. Its entries failed the framer's
+// checks, so they touch nothing and the fill acts on the live quote.
+
+localparam int FrameRevealLead = 12;
+
+// A live quote on the victim's hot slot and a fill of its bid taken at r. The victim's own mass
+// quote of three beats takes its first beat at t_first and its second, which carries the probe on
+// the hot slot and shows the framing error, at t_b = t_first + span = r + offset. A short error
+// ends the message there, and after a tkeep error the framer discards the third beat.
+task automatic frame_reveal_case(ptr_env env, int offset, int span, bit reject, frame_e frame,
+                                 int probe_lane);
+  int unsigned victim = reject ? 2 : 0;
+  int unsigned hot = reveal_next_hot++;
+  bit dropped_whole = reject || span <= LatencyL - 6;
+  string mode = reject ? "reject" : "neutralize";
+  string what = $sformatf("%s on the revealing beat at r + %0d, t_first + %0d, %s mode, lane %0d",
+                          frame.name(), offset, span, mode, probe_lane);
+  int unsigned version;
+  longint start;
+  longint first;
+  longint r;
+  longint beats[$];
+  report_t report;
+  ptr_msg msg;
+  ptr_expect item;
+  $display("frame reveal case: %s", what);
+  reveal_live_quote(env, victim, hot, version);
+  msg = reveal_message(env, victim, hot, probe_lane);
+  msg.frame = frame;
+  msg.frame_beat = 1;
+  report = quote_report(env, 2, victim, hot, 0, RevealFillQty, 990, version);
+
+  env.engine.wait_idle();
+  wait_edge(env, env.edge_now() + 1);
+  start = env.edge_now();
+  first = start + FrameRevealLead;
+  msg.gap_before = FrameRevealLead - 1;
+  msg.gap_inside = span - 1;
+  env.engine.send(msg, 1);
+  report.delay = int'(first + span - offset - start) - int'(ReportBeats);
+  env.exchange.push(report);
+
+  // Only the entries of the first beat were judged, every one of them a filler that passes
+  item = expect_msg(msg, dropped_whole ? OutDropped : OutAborted, ReasonLength);
+  if (!dropped_whole) item.abort_beat = 1;
+  repeat (LaneCount - 1) item.entry_reasons.push_back(0);
+  finish_checks(env);
+
+  r = env.exchange.taken_edges[$];
+  beats_taken(msg, beats);
+  env.check(beats.size() == ((frame == FrameShort) ? 2 : 3) && beats[0] == first &&
+                beats[1] == first + span && r == beats[1] - offset, $sformatf(
+            "%s: beats at %0d and %0d, wanted %0d and %0d, fill at t_b - %0d",
+            what, (beats.size() > 0) ? beats[0] : -1, (beats.size() > 1) ? beats[1] : -1, first,
+            first + span, (beats.size() > 1) ? beats[1] - r : -1));
+  settle(env);
+  reveal_check(env, victim, hot, 1'b0, version, what);
+endtask
+
+// Framing errors revealed at both ends of the fill's window, r + 4 and r + 8, by an early tlast
+// and by a bad tkeep, with the message dropped whole or aborted, in both modes and in the first
+// and last lane
+task automatic test_frame_reveal_no_touch(ptr_env env);
+  frame_e frames[2] = '{FrameShort, FrameKeep};
+  longint delay;
+  reveal_bring_up(env, delay);
+  foreach (frames[f]) begin
+    for (int i = 0; i < 2; i++) begin
+      int offset = (i == 0) ? 4 : 8;
+      frame_reveal_case(env, offset, 1, 1'b0, frames[f], 0);
+      frame_reveal_case(env, offset, int'(LatencyL) - 5, 1'b0, frames[f], LaneCount - 1);
+      frame_reveal_case(env, offset, 1, 1'b1, frames[f], LaneCount - 1);
+    end
+  end
+  finish_checks(env);
+  review_ingress_on = 1'b0;
+endtask

@@ -197,11 +197,13 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
     end
 
     // A replace must keep its order's instrument and side and meet no report on its order,
-    // known at the order entry's beat
+    // known at the order entry's beat. Its entry passed the framer, so it still touches or
+    // creates its slot for the way rule, also when it comes a beat after the header.
     if (replace_refused(e, index, data)) begin
       if (index == 0) begin
         current.header_reason = ReasonUnknownId;
       end else begin
+        note_way_touches(e, index, data);
         late_reject(e, ReasonUnknownId, data, keep);
         return;
       end

@@ -1771,6 +1771,7 @@ package ptr_tests_pkg;
   `PTR_TEST(kill_reveal_zero_keep)
   `PTR_TEST(audit_enable_edge)
   `PTR_TEST(frame_reveal_no_touch)
+  `PTR_TEST(replace_other_instrument_way)
 
   `undef PTR_TEST
 

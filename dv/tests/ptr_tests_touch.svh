@@ -348,3 +348,100 @@ task automatic test_frame_reveal_no_touch(ptr_env env);
   finish_checks(env);
   review_ingress_on = 1'b0;
 endtask
+
+// A replace refused with UNKNOWN_ID because it names another instrument than its order's. Its
+// entry passed the framer, so it creates a slot of its own key in the one free way of a full set
+// for the next four beats, in the small build too, where it is refused on its entry beat.
+
+localparam int unsigned ReplaceWayAccount = 52;
+localparam int unsigned ReplaceHomeInstrument = 3;
+localparam int unsigned ReplaceWaySetBase = 1300;
+
+// The replace's entry at t names the set's instrument of its account, and a new key of another
+// account follows at t + arrival. Once all is quiet the new key tries again and finds the way
+// free, since the replace wrote nothing.
+task automatic replace_way_case(ptr_env env, int unsigned client, int arrival,
+                                int unsigned set_index);
+  int unsigned account = ReplaceWayAccount;
+  int unsigned session = account % SessionCount;
+  int unsigned others[3] = '{FreeFramingAccount, FreeAcceptedAccount, BlockFillAccount};
+  int unsigned new_account = FreeOtherAccount;
+  int unsigned instrument = instrument_in_set(account, set_index);
+  int unsigned new_instrument = instrument_in_set(new_account, set_index);
+  bit passes = arrival >= 5;
+  string what = $sformatf("replace naming instrument %0d at t, a new key at t + %0d", instrument,
+                          arrival);
+  ptr_msg first;
+  ptr_msg second;
+  ptr_expect item;
+  $display("case: %s", what);
+  cfg_free_instrument(env, instrument);
+  cfg_free_instrument(env, new_instrument);
+  foreach (others[k]) cfg_free_instrument(env, instrument_in_set(others[k], set_index));
+  env.cycles(16);
+  foreach (others[k]) begin
+    ptr_msg msg = env.engine.mass_quote(others[k] % SessionCount, others[k]);
+    msg.add_quote(instrument_in_set(others[k], set_index), 990, 1000, 1, 1);
+    void'(send_expect(env, msg, OutPass));
+  end
+  settle(env);
+
+  // Both entries are the last beats of their messages
+  first = env.engine.replace(session, account, client, instrument, 1000, 2, 0);
+  first.gap_before = 0;
+  first.gap_inside = 0;
+  env.engine.send(first, 1);
+  void'(expect_msg(first, OutDropped, ReasonUnknownId));
+  second = env.engine.mass_quote(new_account % SessionCount, new_account);
+  second.add_quote(new_instrument, 990, 1000, 1, 1);
+  second.gap_before = arrival - first.beat_count();
+  second.gap_inside = 0;
+  env.engine.send(second, 1);
+  item = expect_msg(second, passes ? OutPass : OutNeutralized, passes ? -1 : int'(ReasonNone));
+  item.entry_reasons.push_back(passes ? 0 : ReasonCapacity);
+  env.engine.wait_accepted(second, second.beat_count());
+  env.check(second.last_edge - first.last_edge == arrival, $sformatf(
+            "%s: new key's entry at t + %0d", what, second.last_edge - first.last_edge));
+  settle(env);
+  finish_checks(env);
+  check_free_outcome(env, account, instrument, slot_want(1'b0, 0, 0, 0, 0, 1'b0, 0), {
+                     what, ", the replace's key"});
+  check_free_outcome(env, account, ReplaceHomeInstrument, slot_want(
+                     1'b1, 0, 0, 0, 0, 1'b1, 0, 1, 0, 1000), {what, ", the order's slot"});
+  check_free_outcome(env, new_account, new_instrument, passes ? slot_want(
+                     1'b1, 1, 1, 0, version_of(second, 0), 1'b0, 1990) : slot_want(
+                     1'b0, 0, 0, 0, 0, 1'b0, 0), {what, ", the new key"});
+
+  if (!passes) begin
+    second = env.engine.mass_quote(new_account % SessionCount, new_account);
+    second.add_quote(new_instrument, 990, 1000, 1, 1);
+    void'(send_expect(env, second, OutPass));
+    settle(env);
+    finish_checks(env);
+    check_free_outcome(env, new_account, new_instrument, slot_want(
+                       1'b1, 1, 1, 0, version_of(second, 0), 1'b0, 1990), {
+                       what, ", the new key again at a quiet point"});
+  end
+endtask
+
+// An open buy of 1 at 1000 on the home instrument, and for every gap a replace of it that names
+// an instrument of a full set
+task automatic test_replace_other_instrument_way(ptr_env env);
+  int unsigned client = fresh_client();
+  int unsigned set_index = ReplaceWaySetBase;
+  env.bring_up();
+  slot_free_accounts(env);
+  env.cfg_acct(BlockFillAccount, 64'd1 << 40, 32'h7fff_ffff, 32'h7fff_ffff, ModeNeutralize);
+  env.cfg_acct(ReplaceWayAccount, 64'd1 << 40, 32'h7fff_ffff, 32'h7fff_ffff, ModeNeutralize);
+  env.cycles(16);
+  void'(send_expect(env, env.engine.new_order(ReplaceWayAccount % SessionCount, ReplaceWayAccount,
+                                              client, ReplaceHomeInstrument, 1000, 1, 0),
+                    OutPass));
+  settle(env);
+  for (int arrival = 1; arrival <= 5; arrival++) begin
+    // The new key's message starts after the replace ends
+    if (arrival < (1 + LaneCount) / LaneCount) continue;
+    replace_way_case(env, client, arrival, set_index++);
+  end
+  env.check_exposure();
+endtask

@@ -82,7 +82,10 @@ Checks made in every test
   are compared whenever they are read after the writer has been still for 8
   edges. Every counter and ``AUDIT_DROPS`` is compared exactly at every read,
   at the edges the specification gives, once the events it may count are
-  known, and ``AUDIT_DROPS`` again at the end.
+  known, and ``AUDIT_DROPS`` again at the end. At the end of the test the
+  testbench waits for the events of any read still open. A read that has
+  returned a value and still cannot be judged then, or when a reset comes,
+  fails the test.
 * ``rpt_tready_o`` is compared with the rule of the build at every edge after
   init: high in the small build, and in the large build low exactly in the
   cycle after an edge that took a report beat.

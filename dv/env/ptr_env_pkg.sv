@@ -1866,6 +1866,15 @@ package ptr_env_pkg;
                               : "");
     endtask
 
+    // Open register reads wait for the events they may count, as a read judged late does
+    task wait_reads(int limit = 2000);
+      int waited = 0;
+      while (model.reads_open() && waited < limit) begin
+        @(posedge ctrl.clk);
+        waited++;
+      end
+    endtask
+
     // Wait for the engine to finish and the outputs to go quiet
     task drain(int quiet = 64);
       int still = 0;

@@ -794,13 +794,35 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     lags_read[index] = 1'b1;
   endfunction
 
+  // Reads whose check has not been made yet
+  function bit reads_open();
+    return late_reads.size() != 0;
+  endfunction
+
+  // Judge every open read whose events are known, at the end of a test or at a reset. A read
+  // that returned a value and is still open fails, since its check can no longer be made. One
+  // that a reset cut before its data came back returned nothing to check.
+  function void end_reads(string moment);
+    check_late_reads();
+    foreach (late_reads[i]) begin
+      if (!late_reads[i].returned && moment == "reset") begin
+        reads_cut++;
+        continue;
+      end
+      read_errors++;
+      $error("[model] read of 0x%03h taken at edge %0d not judged by the %s: %s",
+             late_reads[i].addr, late_reads[i].taken, moment,
+             late_reads[i].returned ? "the events it may count were not all known" :
+                                      "its data never came back");
+    end
+    late_reads.delete();
+  endfunction
+
   // The read checks still open at the end of a test
   function void finish_reads();
-    check_late_reads();
-    reads_unchecked += late_reads.size();
-    late_reads.delete();
-    $display("[model] counted registers: %0d reads exact, %0d not checked, %0d wrong",
-             reads_exact, reads_unchecked, read_errors);
+    end_reads("end of the test");
+    $display("[model] counted registers: %0d reads exact, %0d cut by a reset, %0d wrong",
+             reads_exact, reads_cut, read_errors);
     $display("[model] peeks: %0d with results known, %0d left free", peeks_exact, peeks_free);
     foreach (peek_rooms_seen[k]) begin
       $display("[model] peek headroom with %0d of the reports near the read: %0d times", k,

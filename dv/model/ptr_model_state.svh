@@ -113,7 +113,7 @@ virtual class ptr_model_state;
   bit [LagSpan:0] lags_seen[CounterCount + 1];
   bit lags_read[CounterCount + 1];
   int reads_exact;
-  int reads_unchecked;
+  int reads_cut;
 
   // Sequence state per session
   bit sequence_known[SessionCount];
@@ -225,14 +225,17 @@ virtual class ptr_model_state;
     peeks_exact = 0;
     peek_rooms_seen.delete();
     peeks_free = 0;
-    reads_unchecked = 0;
+    reads_cut = 0;
     reset();
     reset_calls = 0;
     reset_flag = 1'b0;
     last_reset_edge = -1;
   endfunction
 
+  pure virtual function void end_reads(string moment);
+
   function void reset();
+    if (late_reads.size() != 0) end_reads("reset");
     reset_calls++;
     reset_flag = 1'b1;
     egress_q.delete();
@@ -301,8 +304,6 @@ virtual class ptr_model_state;
     peek_free_step.delete();
     peek_result_made = 1'b0;
     peek_rooms.delete();
-    reads_unchecked += late_reads.size();
-    late_reads.delete();
     last_report_edge = -1000;
     last_ingress_edge = -1000;
     orders.delete();

@@ -327,6 +327,7 @@ module ptr_tb;
     env.drain();
     env.check_exposure(env.exposure_account_limit);
     check_entry_counters();
+    env.wait_reads();
 
     scoreboard.final_check();
     env.report_figures();

@@ -510,7 +510,7 @@ virtual class ptr_model_control extends ptr_model_message_flow;
   endfunction
 
   function bit counters_quiet(longint e);
-    if (!(counters_exact && current == null && !discard_to_last && report_state == 0 &&
+    if (!(current == null && !discard_to_last && report_state == 0 &&
           ingress_buffer.size() == 0 && pending_reports.size() == 0 && egress_q.size() == 0 &&
           notice_q.size() == 0 && !cancels_waiting() && kill_join_q.size() == 0 &&
           (e - last_activity) >= QuietEdges))

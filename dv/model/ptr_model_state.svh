@@ -206,7 +206,6 @@ virtual class ptr_model_state;
   longint last_activity;
   bit init_seen;
   longint init_edge;
-  bit counters_exact;
   longint unsigned tod_at[longint];
   int unpredictable;
   int reset_calls;
@@ -380,7 +379,6 @@ virtual class ptr_model_state;
     report_first = '0;
     last_activity = input_edge;
     init_seen = 1'b0;
-    counters_exact = 1'b1;
     tod_at.delete();
   endfunction
 

@@ -250,21 +250,14 @@ module ptr_tb;
   end
   /* verilator lint_on BLKSEQ */
 
-  // Entry counters once the traffic has drained. The model gives no value after a kill or when
-  // slot sets overflow unnamed, and the check says so rather than passing quietly.
+  // Entry counters once the traffic has drained
   task automatic check_entry_counters();
     bit [11:0] addresses[4] = '{RegEntryIn, RegEntryRejected, RegReportsIn, RegReportsUnknown};
     string names[4] = '{"ENTRY_IN", "ENTRY_REJECTED", "REPORTS_IN", "REPORTS_UNKNOWN"};
     int waited = 0;
-    while (!model.counters_quiet(
-        e
-    ) && model.counters_exact && waited < CounterWaitLimit) begin
+    while (!model.counters_quiet(e) && waited < CounterWaitLimit) begin
       @(posedge clk);
       waited++;
-    end
-    if (!model.counters_exact) begin
-      $display("entry counters not checked: the model does not predict them in this test");
-      return;
     end
     if (!model.counters_quiet(e)) begin
       env.test_errors++;

@@ -138,8 +138,12 @@ exact.
 * A peek is not compared when an update comes within twelve edges of its
   read of the report copy, or a take-back is being restored then, because
   the specification leaves its order free. Its headroom is accepted with or without the reports
-  accepted 13 and 14 edges before that read, in order. Every other peek
-  result, and ``PEEK_STATUS.busy``, is compared at every read.
+  accepted 13 and 14 edges before that read, in order. A peek whose
+  ``PEEK_ACCOUNT`` or ``PEEK_INSTRUMENT`` is written at ``w + 2``, while its
+  read waits behind a report's until ``w + 3``, is not compared either,
+  because the specification does not say whether a peek takes its key at
+  the start or at that read. Every other peek result, and
+  ``PEEK_STATUS.busy``, is compared at every read.
 * A direct register written at edge ``w`` may reach the beats accepted from
   ``w − 2`` to ``w + 1`` or not. The model applies it from edge ``w + 2``.
   ``reg_order_entries`` and ``reg_order_headers`` run a case again with the

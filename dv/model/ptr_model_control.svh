@@ -593,8 +593,9 @@ virtual class ptr_model_control extends ptr_model_message_flow;
       if (!peek_free_step.exists(y) || peek_free_step[y]) peek_exact = 1'b0;
     end
 
-    // Key registers written just before the start are not in the views of the earlier steps,
-    // which only a quiet peek can do without
+    // A key register written before the start is in every view from x - 6 on, because writes
+    // come at least two edges apart. One written at w + 2, with the read at w + 3, reaches the
+    // later views only, and the specification does not say which key the peek takes then.
     if (peek_exact && (peek_after_step[x-PeekEntryLag].key != peek_key ||
                        peek_after_reports[x-PeekSlotReportLag].key != peek_key)) begin
       peek_exact = peek_quiet && peek_after_step[x].key == peek_key;

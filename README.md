@@ -297,6 +297,10 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   which the specification allows.
   In `peek_edges` the headroom took the report 14 edges before in most such
   peeks and left it out in a few, so no single edge describes it.
+- The model leaves a peek uncompared when `PEEK_ACCOUNT` or
+  `PEEK_INSTRUMENT` is written at `w + 2` while its read waits behind a
+  report's until `w + 3`, because the specification does not say whether a
+  peek takes its key at its start or at that read.
 - The specification lets a beat accepted from `w − 2` to `w + 1` see a
   direct register write at `w` or not. `reg_order_entries` and
   `reg_order_headers` accept either value there. The model takes every such

@@ -103,14 +103,15 @@ Checks made in every test
   by edge from the lane reads, the entry, report and restore writes and the
   report copy reads of reports and peeks, and ready must be low exactly when
   the pool count is above ``9 × LaneCount + 8``. The pool check runs through
-  reports, peeks and restores, and pauses only after a reset and after a
-  peek start that may have been ignored. The other holds (open-order queues,
-  mass cancels, restore, restore list, instrument store) are stepped the same
-  way. Ready must be low in a cycle where some hold is certain and high where
-  none can apply. The egress path is counted from the beats taken, the beats
-  transferred and the dropped beats at their due edges. Only the beats that
-  the framer discards have no due edge, so while they could still count,
-  the hold is allowed but not required.
+  reports, peeks and restores, and pauses only for 16 edges after a reset.
+  The model knows which peek starts are ignored, so a peek start does not
+  pause it. The other holds (open-order queues, mass cancels, restore,
+  restore list, instrument store) are stepped the same way. Ready must be
+  low in a cycle where some hold is certain and high where none can apply.
+  The egress path is counted from the beats taken, the beats transferred,
+  the dropped beats at their due edges and the beats that the framer
+  discards at ``t + L``, so the egress hold and the pause of mass-cancel
+  injection are checked to the edge.
 * A watchdog fails the test when it runs past its cycle budget.
 
 What the model does not predict
@@ -128,13 +129,6 @@ free order rather than an edge. The tests either stay clear of them or check
 them in their own way, and the log counts every prediction that was not
 exact.
 
-* The beats that the framer discards (after a type or count error, from the
-  beat that shows a framing error or a kill abort up to ``tlast``, and the
-  framer's zero-keep beat of a message dropped whole) have no due edge. We
-  take them out of the egress count anywhere from the edge they are taken
-  to 28 edges later, so the egress hold and the pause of mass-cancel
-  injection are checked one way only while such beats could still count.
-  Every other beat, dropped or sent, is counted to the edge.
 * A peek is not compared when an update comes within twelve edges of its
   read of the report copy, or a take-back is being restored then, because
   the specification leaves its order free. Its headroom is accepted with or without the reports
@@ -538,10 +532,14 @@ counters_edges                          each kind of report that REPORTS_UNKNOWN
                                         backpressure, audit error responses with       notice beat, AUDIT_DROPS at each response
                                         records in flight and while halted, and audit  and start cycle, records that leave the
                                         data ahead of its address at random readies    FIFO before their address
-peek_edges                              quiet peeks with the first status read at      PEEK_STATUS.busy at every read, set from
-                                        four offsets, peeks that meet a report's read  w and clear after x + 2, with x at w + 2
-                                        of the report copy, and peeks back to back     and w + 3, every result beside entries,
-                                        under quotes, single orders, reports and fills single orders, acks, fills and cancels
+peek_edges                              quiet peeks with the first status read at      PEEK_STATUS.busy at each read against the
+                                        four offsets, peeks that meet a report's read  start w and the read x of the report copy,
+                                        of the report copy, the same with the first    busy in the reads taken at w + 1 to x + 2
+                                        status read at every offset for every report   and clear from x + 3, with x at w + 2 and
+                                        delay, and peeks back to back under quotes,    w + 3 and reads on each of those edges,
+                                        single orders, reports and fills               every result beside entries, single
+                                                                                       orders, acks, fills and cancels, and no
+                                                                                       peek left free
 audit_enable_edge                       AUDIT_CONTROL.enable turned off and on twice   records in the ring exactly for the
                                         under one-beat mass cancels at full load,      messages made at w or earlier when turned
                                         whose records are made at every edge from      off and at w + 1 or later when turned on,

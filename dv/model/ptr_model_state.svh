@@ -742,11 +742,6 @@ virtual class ptr_model_state;
     return longint'(sum);
   endfunction
 
-  // The pool count is not known for a while, after a reset or a peek start that may be ignored
-  function void pool_inexact(longint last_edge);
-    if (last_edge > pool_inexact_until) pool_inexact_until = last_edge;
-  endfunction
-
   function bit cancels_waiting();
     if (group_sessions.size() > 0 || cancel_account.size() > 0) return 1'b1;
     foreach (cancel_session[i]) if (cancel_session[i]) return 1'b1;

@@ -545,6 +545,19 @@ audit_enable_edge                       AUDIT_CONTROL.enable turned off and on t
                                         whose records are made at every edge from      off and at w + 1 or later when turned on,
                                         eight before the write to seven after it       by sequence, and every record against the
                                                                                        model
+frame_reveal_no_touch                   a live quote, a fill of its bid at r and a     the fill lowers the live bid and returns
+                                        mass quote of the account whose second beat,   its notional, because the entries of the
+                                        at r + 4 or r + 8, carries an entry on the     revealing beat touch nothing: live
+                                        slot and shows a framing error (an early       quantities, notional, position and headroom
+                                        tlast, or a bad tkeep with the third beat      by peek against values worked out from the
+                                        discarded), dropped whole or aborted, in both  specification and against the model
+                                        modes and in the first and last lane
+replace_other_instrument_way            a set with one free way, a replace of an open  CAPACITY for the new key up to t + 4 and
+                                        order that names the set's instrument of its   the way from t + 5, because the refused
+                                        account, refused with UNKNOWN_ID (on its entry entry creates a slot in the free way, then
+                                        beat in the small build), and a new key of     the way taken at a quiet point, the
+                                        another account at t + 1 to t + 5 (from t + 2  named key never found and the order's
+                                        in the small build)                            slot unchanged, by peek
 
 ================================ ====== ============================================== ===========================================
 

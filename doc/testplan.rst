@@ -82,7 +82,10 @@ Checks made in every test
   are compared whenever they are read after the writer has been still for 8
   edges. Every counter and ``AUDIT_DROPS`` is compared exactly at every read,
   at the edges the specification gives, once the events it may count are
-  known, and ``AUDIT_DROPS`` again at the end.
+  known, and ``AUDIT_DROPS`` again at the end. At the end of the test the
+  testbench waits for the events of any read still open. A read that has
+  returned a value and still cannot be judged then, or when a reset comes,
+  fails the test.
 * ``rpt_tready_o`` is compared with the rule of the build at every edge after
   init: high in the small build, and in the large build low exactly in the
   cycle after an edge that took a report beat.
@@ -100,14 +103,15 @@ Checks made in every test
   by edge from the lane reads, the entry, report and restore writes and the
   report copy reads of reports and peeks, and ready must be low exactly when
   the pool count is above ``9 × LaneCount + 8``. The pool check runs through
-  reports, peeks and restores, and pauses only after a reset and after a
-  peek start that may have been ignored. The other holds (open-order queues,
-  mass cancels, restore, restore list, instrument store) are stepped the same
-  way. Ready must be low in a cycle where some hold is certain and high where
-  none can apply. The egress path is counted from the beats taken, the beats
-  transferred and the dropped beats at their due edges. Only the beats that
-  the framer discards have no due edge, so while they could still count,
-  the hold is allowed but not required.
+  reports, peeks and restores, and pauses only for 16 edges after a reset.
+  The model knows which peek starts are ignored, so a peek start does not
+  pause it. The other holds (open-order queues, mass cancels, restore,
+  restore list, instrument store) are stepped the same way. Ready must be
+  low in a cycle where some hold is certain and high where none can apply.
+  The egress path is counted from the beats taken, the beats transferred,
+  the dropped beats at their due edges and the beats that the framer
+  discards at ``t + L``, so the egress hold and the pause of mass-cancel
+  injection are checked to the edge.
 * A watchdog fails the test when it runs past its cycle budget.
 
 What the model does not predict
@@ -125,18 +129,15 @@ free order rather than an edge. The tests either stay clear of them or check
 them in their own way, and the log counts every prediction that was not
 exact.
 
-* The beats that the framer discards (after a type or count error, from the
-  beat that shows a framing error or a kill abort up to ``tlast``, and the
-  framer's zero-keep beat of a message dropped whole) have no due edge. We
-  take them out of the egress count anywhere from the edge they are taken
-  to 28 edges later, so the egress hold and the pause of mass-cancel
-  injection are checked one way only while such beats could still count.
-  Every other beat, dropped or sent, is counted to the edge.
 * A peek is not compared when an update comes within twelve edges of its
   read of the report copy, or a take-back is being restored then, because
   the specification leaves its order free. Its headroom is accepted with or without the reports
-  accepted 13 and 14 edges before that read, in order. Every other peek
-  result, and ``PEEK_STATUS.busy``, is compared at every read.
+  accepted 13 and 14 edges before that read, in order. A peek whose
+  ``PEEK_ACCOUNT`` or ``PEEK_INSTRUMENT`` is written at ``w + 2``, while its
+  read waits behind a report's until ``w + 3``, is not compared either,
+  because the specification does not say whether a peek takes its key at
+  the start or at that read. Every other peek result, and
+  ``PEEK_STATUS.busy``, is compared at every read.
 * A direct register written at edge ``w`` may reach the beats accepted from
   ``w − 2`` to ``w + 1`` or not. The model applies it from edge ``w + 2``.
   ``reg_order_entries`` and ``reg_order_headers`` run a case again with the
@@ -531,15 +532,32 @@ counters_edges                          each kind of report that REPORTS_UNKNOWN
                                         backpressure, audit error responses with       notice beat, AUDIT_DROPS at each response
                                         records in flight and while halted, and audit  and start cycle, records that leave the
                                         data ahead of its address at random readies    FIFO before their address
-peek_edges                              quiet peeks with the first status read at      PEEK_STATUS.busy at every read, set from
-                                        four offsets, peeks that meet a report's read  w and clear after x + 2, with x at w + 2
-                                        of the report copy, and peeks back to back     and w + 3, every result beside entries,
-                                        under quotes, single orders, reports and fills single orders, acks, fills and cancels
+peek_edges                              quiet peeks with the first status read at      PEEK_STATUS.busy at each read against the
+                                        four offsets, peeks that meet a report's read  start w and the read x of the report copy,
+                                        of the report copy, the same with the first    busy in the reads taken at w + 1 to x + 2
+                                        status read at every offset for every report   and clear from x + 3, with x at w + 2 and
+                                        delay, and peeks back to back under quotes,    w + 3 and reads on each of those edges,
+                                        single orders, reports and fills               every result beside entries, single
+                                                                                       orders, acks, fills and cancels, and no
+                                                                                       peek left free
 audit_enable_edge                       AUDIT_CONTROL.enable turned off and on twice   records in the ring exactly for the
                                         under one-beat mass cancels at full load,      messages made at w or earlier when turned
                                         whose records are made at every edge from      off and at w + 1 or later when turned on,
                                         eight before the write to seven after it       by sequence, and every record against the
                                                                                        model
+frame_reveal_no_touch                   a live quote, a fill of its bid at r and a     the fill lowers the live bid and returns
+                                        mass quote of the account whose second beat,   its notional, because the entries of the
+                                        at r + 4 or r + 8, carries an entry on the     revealing beat touch nothing: live
+                                        slot and shows a framing error (an early       quantities, notional, position and headroom
+                                        tlast, or a bad tkeep with the third beat      by peek against values worked out from the
+                                        discarded), dropped whole or aborted, in both  specification and against the model
+                                        modes and in the first and last lane
+replace_other_instrument_way            a set with one free way, a replace of an open  CAPACITY for the new key up to t + 4 and
+                                        order that names the set's instrument of its   the way from t + 5, because the refused
+                                        account, refused with UNKNOWN_ID (on its entry entry creates a slot in the free way, then
+                                        beat in the small build), and a new key of     the way taken at a quiet point, the
+                                        another account at t + 1 to t + 5 (from t + 2  named key never found and the order's
+                                        in the small build)                            slot unchanged, by peek
 
 ================================ ====== ============================================== ===========================================
 

@@ -270,3 +270,178 @@ task automatic test_kill_reveal_zero_keep(ptr_env env);
   finish_checks(env);
   review_ingress_on = 1'b0;
 endtask
+
+// The revealing beat of a framing error beside a quote fill. Its entries failed the framer's
+// checks, so they touch nothing and the fill acts on the live quote.
+
+localparam int FrameRevealLead = 12;
+
+// A live quote on the victim's hot slot and a fill of its bid taken at r. The victim's own mass
+// quote of three beats takes its first beat at t_first and its second, which carries the probe on
+// the hot slot and shows the framing error, at t_b = t_first + span = r + offset. A short error
+// ends the message there, and after a tkeep error the framer discards the third beat.
+task automatic frame_reveal_case(ptr_env env, int offset, int span, bit reject, frame_e frame,
+                                 int probe_lane);
+  int unsigned victim = reject ? 2 : 0;
+  int unsigned hot = reveal_next_hot++;
+  bit dropped_whole = reject || span <= LatencyL - 6;
+  string mode = reject ? "reject" : "neutralize";
+  string what = $sformatf("%s on the revealing beat at r + %0d, t_first + %0d, %s mode, lane %0d",
+                          frame.name(), offset, span, mode, probe_lane);
+  int unsigned version;
+  longint start;
+  longint first;
+  longint r;
+  longint beats[$];
+  report_t report;
+  ptr_msg msg;
+  ptr_expect item;
+  $display("frame reveal case: %s", what);
+  reveal_live_quote(env, victim, hot, version);
+  msg = reveal_message(env, victim, hot, probe_lane);
+  msg.frame = frame;
+  msg.frame_beat = 1;
+  report = quote_report(env, 2, victim, hot, 0, RevealFillQty, 990, version);
+
+  env.engine.wait_idle();
+  wait_edge(env, env.edge_now() + 1);
+  start = env.edge_now();
+  first = start + FrameRevealLead;
+  msg.gap_before = FrameRevealLead - 1;
+  msg.gap_inside = span - 1;
+  env.engine.send(msg, 1);
+  report.delay = int'(first + span - offset - start) - int'(ReportBeats);
+  env.exchange.push(report);
+
+  // Only the entries of the first beat were judged, every one of them a filler that passes
+  item = expect_msg(msg, dropped_whole ? OutDropped : OutAborted, ReasonLength);
+  if (!dropped_whole) item.abort_beat = 1;
+  repeat (LaneCount - 1) item.entry_reasons.push_back(0);
+  finish_checks(env);
+
+  r = env.exchange.taken_edges[$];
+  beats_taken(msg, beats);
+  env.check(beats.size() == ((frame == FrameShort) ? 2 : 3) && beats[0] == first &&
+                beats[1] == first + span && r == beats[1] - offset, $sformatf(
+            "%s: beats at %0d and %0d, wanted %0d and %0d, fill at t_b - %0d",
+            what, (beats.size() > 0) ? beats[0] : -1, (beats.size() > 1) ? beats[1] : -1, first,
+            first + span, (beats.size() > 1) ? beats[1] - r : -1));
+  settle(env);
+  reveal_check(env, victim, hot, 1'b0, version, what);
+endtask
+
+// Framing errors revealed at both ends of the fill's window, r + 4 and r + 8, by an early tlast
+// and by a bad tkeep, with the message dropped whole or aborted, in both modes and in the first
+// and last lane
+task automatic test_frame_reveal_no_touch(ptr_env env);
+  frame_e frames[2] = '{FrameShort, FrameKeep};
+  longint delay;
+  reveal_bring_up(env, delay);
+  foreach (frames[f]) begin
+    for (int i = 0; i < 2; i++) begin
+      int offset = (i == 0) ? 4 : 8;
+      frame_reveal_case(env, offset, 1, 1'b0, frames[f], 0);
+      frame_reveal_case(env, offset, int'(LatencyL) - 5, 1'b0, frames[f], LaneCount - 1);
+      frame_reveal_case(env, offset, 1, 1'b1, frames[f], LaneCount - 1);
+    end
+  end
+  finish_checks(env);
+  review_ingress_on = 1'b0;
+endtask
+
+// A replace refused with UNKNOWN_ID because it names another instrument than its order's. Its
+// entry passed the framer, so it creates a slot of its own key in the one free way of a full set
+// for the next four beats, in the small build too, where it is refused on its entry beat.
+
+localparam int unsigned ReplaceWayAccount = 52;
+localparam int unsigned ReplaceHomeInstrument = 3;
+localparam int unsigned ReplaceWaySetBase = 1300;
+
+// The replace's entry at t names the set's instrument of its account, and a new key of another
+// account follows at t + arrival. Once all is quiet the new key tries again and finds the way
+// free, since the replace wrote nothing.
+task automatic replace_way_case(ptr_env env, int unsigned client, int arrival,
+                                int unsigned set_index);
+  int unsigned account = ReplaceWayAccount;
+  int unsigned session = account % SessionCount;
+  int unsigned others[3] = '{FreeFramingAccount, FreeAcceptedAccount, BlockFillAccount};
+  int unsigned new_account = FreeOtherAccount;
+  int unsigned instrument = instrument_in_set(account, set_index);
+  int unsigned new_instrument = instrument_in_set(new_account, set_index);
+  bit passes = arrival >= 5;
+  string what = $sformatf("replace naming instrument %0d at t, a new key at t + %0d", instrument,
+                          arrival);
+  ptr_msg first;
+  ptr_msg second;
+  ptr_expect item;
+  $display("case: %s", what);
+  cfg_free_instrument(env, instrument);
+  cfg_free_instrument(env, new_instrument);
+  foreach (others[k]) cfg_free_instrument(env, instrument_in_set(others[k], set_index));
+  env.cycles(16);
+  foreach (others[k]) begin
+    ptr_msg msg = env.engine.mass_quote(others[k] % SessionCount, others[k]);
+    msg.add_quote(instrument_in_set(others[k], set_index), 990, 1000, 1, 1);
+    void'(send_expect(env, msg, OutPass));
+  end
+  settle(env);
+
+  // Both entries are the last beats of their messages
+  first = env.engine.replace(session, account, client, instrument, 1000, 2, 0);
+  first.gap_before = 0;
+  first.gap_inside = 0;
+  env.engine.send(first, 1);
+  void'(expect_msg(first, OutDropped, ReasonUnknownId));
+  second = env.engine.mass_quote(new_account % SessionCount, new_account);
+  second.add_quote(new_instrument, 990, 1000, 1, 1);
+  second.gap_before = arrival - first.beat_count();
+  second.gap_inside = 0;
+  env.engine.send(second, 1);
+  item = expect_msg(second, passes ? OutPass : OutNeutralized, passes ? -1 : int'(ReasonNone));
+  item.entry_reasons.push_back(passes ? 0 : ReasonCapacity);
+  env.engine.wait_accepted(second, second.beat_count());
+  env.check(second.last_edge - first.last_edge == arrival, $sformatf(
+            "%s: new key's entry at t + %0d", what, second.last_edge - first.last_edge));
+  settle(env);
+  finish_checks(env);
+  check_free_outcome(env, account, instrument, slot_want(1'b0, 0, 0, 0, 0, 1'b0, 0), {
+                     what, ", the replace's key"});
+  check_free_outcome(env, account, ReplaceHomeInstrument, slot_want(
+                     1'b1, 0, 0, 0, 0, 1'b1, 0, 1, 0, 1000), {what, ", the order's slot"});
+  check_free_outcome(env, new_account, new_instrument, passes ? slot_want(
+                     1'b1, 1, 1, 0, version_of(second, 0), 1'b0, 1990) : slot_want(
+                     1'b0, 0, 0, 0, 0, 1'b0, 0), {what, ", the new key"});
+
+  if (!passes) begin
+    second = env.engine.mass_quote(new_account % SessionCount, new_account);
+    second.add_quote(new_instrument, 990, 1000, 1, 1);
+    void'(send_expect(env, second, OutPass));
+    settle(env);
+    finish_checks(env);
+    check_free_outcome(env, new_account, new_instrument, slot_want(
+                       1'b1, 1, 1, 0, version_of(second, 0), 1'b0, 1990), {
+                       what, ", the new key again at a quiet point"});
+  end
+endtask
+
+// An open buy of 1 at 1000 on the home instrument, and for every gap a replace of it that names
+// an instrument of a full set
+task automatic test_replace_other_instrument_way(ptr_env env);
+  int unsigned client = fresh_client();
+  int unsigned set_index = ReplaceWaySetBase;
+  env.bring_up();
+  slot_free_accounts(env);
+  env.cfg_acct(BlockFillAccount, 64'd1 << 40, 32'h7fff_ffff, 32'h7fff_ffff, ModeNeutralize);
+  env.cfg_acct(ReplaceWayAccount, 64'd1 << 40, 32'h7fff_ffff, 32'h7fff_ffff, ModeNeutralize);
+  env.cycles(16);
+  void'(send_expect(env, env.engine.new_order(ReplaceWayAccount % SessionCount, ReplaceWayAccount,
+                                              client, ReplaceHomeInstrument, 1000, 1, 0),
+                    OutPass));
+  settle(env);
+  for (int arrival = 1; arrival <= 5; arrival++) begin
+    // The new key's message starts after the replace ends
+    if (arrival < (1 + LaneCount) / LaneCount) continue;
+    replace_way_case(env, client, arrival, set_index++);
+  end
+  env.check_exposure();
+endtask

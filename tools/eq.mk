@@ -6,13 +6,15 @@ EQ_THREADS ?= 4
 EQ_RSS ?= 14
 EQ_JOBS ?= 1
 EQ_UNIT_LIST ?= syn/equiv_units.list
+EQ_RESET ?=
+EQ_RESET_CYCLES ?= 4
 
 eq_settings = EQ_BUILD=$(1) EQ_LISTS=rtl/ptr_$(1).f EQ_MACROS='$(SYN_MACROS)' \
   EQ_LIBS='$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)' EQ_THREADS=$(EQ_THREADS) EQ_RSS=$(EQ_RSS)
 
 # $(call eq_command,build,netlist,stages,folder) proves one netlist of ptr_top
 eq_command = $(call eq_settings,$(1)) EQ_NETLIST=$(abspath $(2)) EQ_STAGES=$(abspath $(3)) \
-  EQ_WORK=$(abspath $(4)) EQ_WALL=$(EQ_WALL) sh tools/eq.sh
+  EQ_WORK=$(abspath $(4)) EQ_WALL=$(EQ_WALL) EQ_RESET='$(EQ_RESET)' EQ_RESET_CYCLES=$(EQ_RESET_CYCLES) sh tools/eq.sh
 
 # $(call eq_units_command,build,folder) synthesizes and proves each row of
 # the unit list on its own. EQ_ONLY names some rows.

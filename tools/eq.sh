@@ -95,6 +95,15 @@ else
   care=free
 fi
 
+# A reset named in EQ_RESET (name=value) is held for EQ_RESET_CYCLES ticks
+# before the designs are compared
+reset_lines=""
+if [ -n "${EQ_RESET:-}" ]; then
+  reset_lines="reset: {$(echo "$EQ_RESET" | sed 's/=/: /')}
+reset_cycles: ${EQ_RESET_CYCLES:-4}
+"
+fi
+
 lib_list=""
 for lib in $EQ_LIBS; do
   lib_list="$lib_list${lib_list:+, }'$lib'"
@@ -112,7 +121,7 @@ coarse_cells: true
 clock: ['clk_i']
 hints: ['in/stages']
 budget_wall_s: $EQ_WALL
-budget_rss_gb: $EQ_RSS
+${reset_lines}budget_rss_gb: $EQ_RSS
 threads: $EQ_THREADS
 report_json: 'report.json'
 log_file: 'eqcheck.log'

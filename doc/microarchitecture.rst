@@ -265,35 +265,37 @@ to +34.8 ps and +13.9 ps, with 1,542 hold buffers instead of 2,211.
 The attempts of ``make pnr BUILD=small`` gave these figures (slack in ps,
 run time on eight cores, the first on a shared machine):
 
-================================= ============ ============ ============ ============
-figure                            first        second       third        fourth
-================================= ============ ============ ============ ============
-cells                             874,855      954,444      856,999      858,361
-die area                          1.308 mm2    1.310 mm2    1.311 mm2    1.311 mm2
-utilization                       47.1 %       47.6 %       46.9 %       46.9 %
-worst setup slack, WC             −733.6       −25.4        −30.3        +16.6
-worst setup slack, BC             +531.0       +663.1       +831.8       +831.8
-worst hold slack, WC              −43.2        −118.4       +15.6        +43.0
-worst hold slack, BC              −67.9        −151.1       −16.3        +6.8
-hold between registers, WC        not measured +8.3         +52.2        +67.9
-hold between registers, BC        not measured −28.7        −16.3        +6.8
-DRC violations, unrouted nets     0, 0         0, 0         0, 0         0, 0
-run time                          151 min      65 min       34 min       12 min
-================================= ============ ============ ============ ============
+================================= ============ ============ ============ ============ ============
+figure                            first        second       third        fourth       fifth
+================================= ============ ============ ============ ============ ============
+cells                             874,855      954,444      856,999      858,361      874,903
+die area                          1.308 mm2    1.310 mm2    1.311 mm2    1.311 mm2    1.311 mm2
+utilization                       47.1 %       47.6 %       46.9 %       46.9 %       47.0 %
+worst setup slack, WC             −733.6       −25.4        −30.3        +16.6        +153.7
+worst setup slack, BC             +531.0       +663.1       +831.8       +831.8       +797.6
+worst hold slack, WC              −43.2        −118.4       +15.6        +43.0        +41.1
+worst hold slack, BC              −67.9        −151.1       −16.3        +6.8         +5.5
+hold between registers, WC        not measured +8.3         +52.2        +67.9        +68.5
+hold between registers, BC        not measured −28.7        −16.3        +6.8         +5.5
+DRC violations, unrouted nets     0, 0         0, 0         0, 0         0, 0         0, 0
+run time                          151 min      65 min       34 min       12 min       28 min
+================================= ============ ============ ============ ============ ============
 
 The first attempt ran on the design before the port registers and the loop
 restructure, with the port delays on the clock itself. Its worst setup path
 ran from ``ing_tdata_i`` through the framer's sequence subtract. The second
 attempt's worst setup path ran from the write queue's hit register into the
 report path's fill multiply, and its worst hold paths were ports. The third
-ran on the present design with the port delays on each interface's register
-and a 10 ps hold margin. After its repair on global routes the worst setup
+ran with the port delays on each interface's register and a 10 ps hold
+margin. After its repair on global routes the worst setup
 path ran from the open-order report's settle register into its write
 (−80.6 ps), and the routed wires took the fast corner's hold between
 registers from +10.0 ps to −16.3 ps. The fourth went on from the third's
-global routing with laypnr's repair of routed timing after detailed routing,
+global routing with the router's repair of routed timing after detailed routing,
 which met both in one round (+17.9 ps setup and +6.7 ps hold by its own
-extraction), and passes the checks.
+extraction), and passes the checks. The fifth ran on the present design, with
+the revealing beat of a kill abort touching its slots, in one call from the
+synthesized netlist with every setting above, and passes the checks.
 
 The large build is laid out at reduced table sizes, because at full size it
 holds 2.67 million cells and its synthesis alone peaks near 22 GiB. ``make pnr
@@ -352,8 +354,10 @@ copy read (``ptr_slot_store_read``), each with a row of its own, and the
 store's row boxes them. It then has 28,396 cells in the small build and
 233,899 at the layout size. One row at a time on one thread (``make equiv
 BUILD=small EQ_JOBS=1 EQ_THREADS=1``) all 25 rows proved in 970 s, the
-store's own row in 36 s. The rows have not been run at the layout size since
-the split.
+store's own row in 36 s. At the layout size the four rows of the split
+store proved in 638 s with two rows at a time on four threads (``make equiv
+BUILD=large EQ_ONLY=... EQ_JOBS=2 EQ_THREADS=4``), the store's own row in
+584 s and 7.8 GB.
 
 Each proof claims that the netlist, from any state at power-up, acts as the
 RTL does from some state at power-up, with registers free to be merged or
@@ -366,8 +370,18 @@ netlists of the same RTL built unit by unit, so an error of the flat
 synthesis alone, for example in logic it merged across a unit's border,
 would not be caught. The macros are compared at their pins only. Macros whose
 read data nothing uses (the account records' unread columns in the small
-build) are taken out of the reference with their data as x. The routed
-netlist is not proved (``make equiv-netlist`` tries the whole netlist).
+build) are taken out of the reference with their data as x.
+
+``make equiv-layout`` proves the routed netlist equal to the flat netlist
+that layout read, gate level against gate level, which takes about a minute
+for the small build. Layout deletes the registers whose output feeds only
+their own next value (32 in the small build), and the proof lets it. The
+remaining link, the flat synthesized netlist against the RTL (``make
+equiv-netlist NETLIST=synth``), gave no answer twice: within 3,600 s on an
+older design, and after 2,173 s on the design before the revealing-beat
+change, when the checker found no relation between the registers of the two
+and stopped. So the routed netlist is tied to the RTL through the flat
+synthesis, which the unit rows stand in for but do not prove.
 
 Updates
 -------

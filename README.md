@@ -179,12 +179,12 @@ and `doc/microarchitecture.rst`.
 | M, reject-message mode | at most 6, fixed | 6 in every message, both builds | `make test TEST=latency_full_load` |
 | ingress stall at full load, egress ready | 0 cycles | 0, both builds, also with reports at full rate, fills on a hot slot and every message rejected | `make test TEST=latency_full_load`, `TEST=mq_hot_instrument`, `TEST=reports_full_rate`, `TEST=mq_hot_instrument_fills`, `TEST=notices_keep_pace` |
 | mass cancel after a kill, egress ready | a fixed bound | within k + 30 (session scope) and k + 282 (account scope) small, k + 48 and k + 16,416 large, as the specification's section "Kill" gives | `make test TEST=kill_all_scopes_full_load` |
-| worst setup slack at 320 MHz, slow corner, small | 0 or more | +90.4 ps by the layout estimate (the open-order report's settle into its write), −222.7 ps on the netlist as written (the framer's beat register into the slot macros' addresses) | `make synth BUILD=small`, 2 min 30 s |
-| layout, small, 320 MHz | every net routed, no DRC violation, setup and hold slack 0 or more at both corners | passes on the present design: all 911,200 nets routed, 0 DRC violations; setup +16.6 ps slow and +831.8 ps fast; hold +43.0 ps slow and +6.8 ps fast (+67.9 ps and +6.8 ps between registers); die 1.311 mm² at 46.9% utilization, 858,361 cells; 34 min on eight cores to the end of detailed routing, then 12 min from global routing again with the repair of routed timing added. Three earlier attempts missed (see Known issues) | `make pnr BUILD=small PNR_CORES=8` |
+| worst setup slack at 320 MHz, slow corner, small | 0 or more | +46.2 ps by the layout estimate (the headroom loop's squash into its next start), −370.5 ps on the netlist as written (the lane relations into the loop's reason select) | `make synth BUILD=small`, 251 s of processor time |
+| layout, small, 320 MHz | every net routed, no DRC violation, setup and hold slack 0 or more at both corners | passes on the present design in one call from the netlist: all 927,663 nets routed, 0 DRC violations; setup +153.7 ps slow and +797.6 ps fast; hold +41.1 ps slow and +5.5 ps fast (+68.5 ps and +5.5 ps between registers); die 1.311 mm² at 47.0% utilization, 874,903 cells; 28 min 15 s on eight cores. Three earlier attempts on older designs missed (see the microarchitecture description, Layout) | `make pnr BUILD=small PNR_CORES=8` |
 | layout, large at layout size, 320 MHz | as for the small build | both attempts ran out of memory: in timing-driven global placement (24.1 GB), then, placed by wire length alone, in the repair after the clock tree (24.3 GB), 53 min into the run (see Known issues) | `make pnr BUILD=large PNR_CORES=8` |
 | worst setup slack at 320 MHz, slow corner, large | 0 or more | +29.8 ps by the layout estimate (the report path into its pending slot write; −44.3 ps before the write stage's order change moved a cycle ahead), −858.7 ps on the netlist as written (see Known issues), on the design before the slot store's split into modules | `make synth BUILD=large`, run alone: 12 min, peak 22.7 GiB |
 | registers, large | at most 300,000 | 218,058 | `make synth BUILD=large` |
-| size, small | | 576,926 cells (93,039 registers, 260 macros), 0.574 mm², 0.489 mm² of it macros | `make synth BUILD=small` |
+| size, small | | 573,781 cells (93,059 registers, 260 macros), 0.574 mm², 0.489 mm² of it macros | `make synth BUILD=small` |
 | size, large | | 2,671,154 cells (218,058 registers, 2,942 macros), 8.47 mm², 8.11 mm² of it macros | `make synth BUILD=large` |
 | size and timing, large at layout size | | 1,900,121 cells (148,809 registers, 860 macros), 2.35 mm², 2.09 mm² of it macros; +8.6 ps by the layout estimate, −624.4 ps on the netlist as written, on the design before the slot store's split into modules | `make synth BUILD=large_layout`: 8 min 35 s |
 | line and branch coverage of `rtl/`, small | 90% each | 99.30% lines, 98.39% branches, 125 of 125 cover bins, 134 tests | `make coverage BUILD=small` |
@@ -195,9 +195,10 @@ and `doc/microarchitecture.rst`.
 | CI on two cores | within 60 minutes | 2,258 s and 4,469 processor-seconds under `taskset -c 0,1` on a clean clone with an empty HOME, all stages passed: coverage small 1,755 s, test large 1,606 s (135 passed, 1 known failure), test small 376 s (133 passed, 1 known failure), formal 330 s, mutants 198 s, lint 53 s, elab 4 s, side by side on two job tokens | `bash .ci/run` |
 | CI on eight cores | about half an hour | 892 s and 6,111 processor-seconds on a clean clone with an empty HOME: coverage small 892 s (2,423 CPU s), test large 664 s (135 passed, 1 known failure), test small 422 s (133 passed, 1 known failure), mutants 386 s, formal 280 s, lint 100 s, elab 12 s | `bash .ci/run` |
 | bounded proofs | pass | headroom selection at depth 4 (four lanes, and two lanes with values up to 7) and 6 (two lanes), slot table forwarding at depth 6 (one lane), slot path records against serial evaluation at depth 9 (one lane) and 8 (two lanes) | `make formal` |
-| equivalence, small | every unit proved | all 25 unit rows proved in one run of 970 s, one row at a time on one thread, with the slot store split into its pool entries, bank drains and copy reads (the store's own row 36 s of proof, 196 s before the split); the routed netlist is not compared | `make equiv BUILD=small EQ_JOBS=1 EQ_THREADS=1` |
+| equivalence, small | every unit proved | all 25 unit rows proved in one run of 644 s, one row at a time on two threads beside the layout run (`ptr_ref` the longest, 107 s of proof) | `make equiv BUILD=small EQ_JOBS=1 EQ_THREADS=2` |
+| equivalence of the routed netlist, small | equal to the RTL | equal to the netlist that layout read, in 55 s (32 registers that fed only themselves deleted by layout); the flat synthesized netlist against the RTL gave no answer twice (see Known issues) | `make equiv-layout BUILD=small`, `make equiv-netlist BUILD=small NETLIST=synth` |
 | equivalence, large at layout size | every unit proved | before the slot store's split, 21 of 22 unit rows proved and `ptr_slot_store` (1,134,377 cells) gave no answer within its 3,600 s budget; `ptr_ref` the longest proved, 340 s. The store's row now has 233,899 cells at this size, and the split rows have not been run here (see Known issues) | `make equiv BUILD=large EQ_JOBS=2 EQ_THREADS=2`, 74 min beside other work |
-| gate level, small | control outputs known after reset from unknown values; one test with both account modes passes | both pass on the present design (reset check 16 s, `squashed_beat_long_short` 18 s) | `make gate BUILD=small` |
+| gate level, small | control outputs known after reset from unknown values; one test with both account modes passes | both pass on the present design (reset check 8 s, `squashed_beat_long_short` 12 s) | `make gate BUILD=small` |
 
 Before the valid-gated last outputs, the reset check found `egr_tlast_o`,
 `ntc_tlast_o` and `aud_wlast_o` unknown after reset, and it found
@@ -227,17 +228,9 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   store's macro addresses, with the throttle's `elapsed_s3` (−335.1 ps) and
   the open-order report settle (−265.2 ps) next; only layout can tell
   whether those close.
-- `make pnr BUILD=small` passes in a run of two calls: the first laid the
-  present design out in 34 minutes and missed setup by 30.3 ps at the slow
-  corner (after global routing the worst path was the open-order report's
-  settle into its write) and hold by 16.3 ps at the fast corner, between
-  registers. The second, with the repair of routed
-  timing added after detailed routing, went on from that run's global
-  routing and passed. One call from the netlist with the repair in place has
-  not been run. Two attempts on older designs missed setup and hold, hold
-  mostly at the ports, which were then timed against a clock without each
-  corner's own tree (the microarchitecture description's Layout section has
-  their figures). No routed netlist has been compared with the RTL.
+- The small layout's hold margin at the fast corner is small: +5.5 ps
+  between registers (`make pnr BUILD=small`), after the repair of routed
+  timing to a 5 ps margin.
 - `make pnr BUILD=large` does not fit this machine. Its netlist at the
   layout size (`make synth BUILD=large_layout`, 1,900,121 cells) ran out of
   the machine's 24 GB twice. The first attempt stopped in timing-driven
@@ -255,24 +248,20 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   verdict, which includes the headroom loop's cycle-5 result, and a late drop
   at `t_b − t_first = 6` takes away a beat due in that cycle, so a
   registered valid would need that verdict a cycle earlier or an M of 7.
-- `make equiv` proves the design unit by unit against a synthesis of each
-  unit alone, so it leaves out the flat netlist that layout uses and the
-  routed netlist, and compares macros at their pins. In the small build all
-  25 rows are proved. At the large build's layout size (`make equiv
-  BUILD=large EQ_JOBS=2 EQ_THREADS=2`) 21 of the 22 rows of that time were
-  proved and `ptr_slot_store`, 1,134,377 cells there, gave no answer within
-  its 3,600 s budget (157,046 compare points undecided), so the target
-  failed. The store has since been split into its pool entries, bank drains
-  and copy reads, with a row each (233,899 cells in the store's own row at
-  that size), and those rows have not been run at that size, as both
-  physical runs of the large build held the machine. `make equiv-netlist`, the
-  whole netlist at once, gave no answer within 3,600 s on an older design
-  and was not run again, and no routed netlist has been compared.
-- The small build meets 320 MHz by the layout estimate (+90.4 ps) but its
-  netlist as written misses by 222.7 ps, on the framer's beat register into
-  the slot macros' addresses (`make synth BUILD=small`). Runs on nearly the
-  same design gave from +5.8 ps to +108.9 ps by the estimate, so its margin
-  is small.
+- The routed netlist is not proved equal to the RTL in one chain. `make
+  equiv-layout BUILD=small` proves it equal to the flat netlist that layout
+  read, and `make equiv` proves each unit synthesized alone against its RTL
+  (all 25 rows in the small build), but the flat synthesized netlist against
+  the RTL (`make equiv-netlist BUILD=small NETLIST=synth`) gave no answer
+  twice: within 3,600 s on an older design, and after 2,173 s on the design
+  before the revealing-beat change, when the checker found no relation
+  between the registers and stopped. A third run, with the reset named as
+  the checker asked, was stopped by hand after 576 s to free the machine for
+  the layout. An error of the flat synthesis alone would not be caught. The unit rows compare macros at their pins.
+- The small build meets 320 MHz by the layout estimate (+46.2 ps) but its
+  netlist as written misses by 370.5 ps (`make synth BUILD=small`). Runs on
+  nearly the same design gave from +5.8 ps to +108.9 ps by the estimate, so
+  the estimate's margin is small. The layout itself meets setup by 153.7 ps.
 - The slot path proof's one-lane task runs at depth 9: since the resolve
   stage takes the whole row, depth 10 did not end within its 1,800 s limit.
   The checks that it is not vacuous were made at depth 10 before that change

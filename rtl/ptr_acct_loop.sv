@@ -126,8 +126,7 @@ module ptr_acct_loop
     end
   end
 
-  // Entry notional and old value. The sums take both sides as separate
-  // operands, so the side add stays off their path.
+  // Entry notional and old value
   logic [LaneCount-1:0][NotionalWidth-1:0] sum_bid_s4;
   logic [LaneCount-1:0][NotionalWidth-1:0] sum_ask_s4;
 
@@ -173,30 +172,46 @@ module ptr_acct_loop
     end
   end
 
-  // Outcome sums
-  function automatic loop_value_t prefix_sum(
-      input int unsigned upto, input vector_t outcome, input logic [LaneCount-1:0] touch,
-      input logic [LaneCount-1:0] first_touch, input logic [LaneCount-1:0] order,
-      input logic [LaneCount-1:0][LaneCount-1:0] last,
-      input logic [LaneCount-1:0][NotionalWidth-1:0] bid,
-      input logic [LaneCount-1:0][NotionalWidth-1:0] ask, input loop_value_t [LaneCount-1:0] base);
-    loop_value_t total;
-    total = '0;
-    for (int unsigned lane = 0; lane <= upto; lane++) begin
-      if (touch[lane]) begin
-        if (first_touch[lane]) begin
-          total = total - base[lane];
+  // Lane terms of the outcome sums. Each lane adds nothing, minus its base,
+  // its entry, or its entry less its base. All four come from registered
+  // values and are formed beside the relation flags, so the flags only pick
+  // one term per lane ahead of a short carry-save sum.
+  loop_value_t [LaneCount-1:0] sum_entry_s4;
+  loop_value_t [LaneCount-1:0] sum_net_s4;
+  loop_value_t [LaneCount-1:0] sum_minus_base_s4;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      sum_entry_s4[lane] = loop_value_t'(sum_new_s4[lane]);
+      sum_net_s4[lane] = loop_value_t'(sum_new_s4[lane]) - sum_base_s4[lane];
+      sum_minus_base_s4[lane] = -sum_base_s4[lane];
+    end
+  end
+
+  // sum_term_s4[upto][lane][taken]: lane's term in the sum up to upto, by its outcome bit
+  loop_value_t [LaneCount-1:0][LaneCount-1:0][1:0] sum_term_s4;
+
+  always_comb begin
+    for (int unsigned upto = 0; upto < LaneCount; upto++) begin
+      for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+        logic subtract;
+        logic add;
+        subtract = sum_lane_s4[lane].touch ? sum_first_touch_s4[lane] : sum_order_s4[lane];
+        add = sum_lane_s4[lane].touch ? sum_last_s4[upto][lane] : sum_order_s4[lane];
+        sum_term_s4[upto][lane][0] = (sum_lane_s4[lane].touch && sum_first_touch_s4[lane]) ?
+            sum_minus_base_s4[lane] : '0;
+        if (add) begin
+          sum_term_s4[upto][lane][1] = subtract ? sum_net_s4[lane] : sum_entry_s4[lane];
+        end else begin
+          sum_term_s4[upto][lane][1] = subtract ? sum_minus_base_s4[lane] : '0;
         end
-        if (last[upto][lane] && outcome[lane]) begin
-          total = total + loop_value_t'(bid[lane]) + loop_value_t'(ask[lane]);
-        end
-      end else if (order[lane] && outcome[lane]) begin
-        total = total + loop_value_t'(bid[lane]) + loop_value_t'(ask[lane]) - base[lane];
       end
     end
-    return total;
-  endfunction
+  end
 
+  // Outcome sums, per decision vector over every lane and per compare over
+  // the lanes up to the judged one. A one-lane sum is padded with a zero row
+  // to give the carry-save reduction its two rows.
   loop_value_t [CompareCount-1:0] sum_compare_s4;
   loop_value_t [ VectorCount-1:0] sum_total_s4;
   logic        [   LaneCount-1:0] sum_touch_s4;
@@ -207,34 +222,59 @@ module ptr_acct_loop
     end
   end
 
-  always_comb begin
-    for (int unsigned vector = 0; vector < VectorCount; vector++) begin
-      sum_total_s4[vector] = prefix_sum(
-        LaneCount - 1,
-        vector_t'(vector),
-        sum_touch_s4,
-        sum_first_touch_s4,
-        sum_order_s4,
-        sum_last_s4,
-        sum_bid_s4,
-        sum_ask_s4,
-        sum_base_s4
-      );
-    end
-    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-      for (int unsigned prefix = 0; prefix < (2 ** lane); prefix++) begin
-        sum_compare_s4[(2**lane)-1+prefix] = prefix_sum(
-          lane,
-          vector_t'(prefix + (2 ** lane)),
-          sum_touch_s4,
-          sum_first_touch_s4,
-          sum_order_s4,
-          sum_last_s4,
-          sum_bid_s4,
-          sum_ask_s4,
-          sum_base_s4
-        );
+  localparam int unsigned TotalRows = (LaneCount > 1) ? LaneCount : 2;
+
+  for (genvar vector = 0; vector < VectorCount; vector++) begin : g_total
+    loop_value_t [TotalRows-1:0] rows;
+    loop_value_t                 row_sum;
+    loop_value_t                 row_carry;
+
+    always_comb begin
+      rows = '0;
+      for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+        rows[lane] = sum_term_s4[LaneCount-1][lane][(vector>>lane)%2];
       end
+    end
+
+    ptr_csa #(
+        .Width(LoopWidth),
+        .Rows (TotalRows)
+    ) u_csa (
+        .rows_i (rows),
+        .sum_o  (row_sum),
+        .carry_o(row_carry)
+    );
+
+    assign sum_total_s4[vector] = row_sum + row_carry;
+  end
+
+  for (genvar lane = 0; lane < LaneCount; lane++) begin : g_compare
+    localparam int unsigned CompareRows = (lane > 0) ? lane + 1 : 2;
+
+    for (genvar prefix = 0; prefix < (2 ** lane); prefix++) begin : g_prefix
+      localparam int unsigned Vector = prefix + (2 ** lane);
+
+      loop_value_t [CompareRows-1:0] rows;
+      loop_value_t                   row_sum;
+      loop_value_t                   row_carry;
+
+      always_comb begin
+        rows = '0;
+        for (int unsigned earlier = 0; earlier <= lane; earlier++) begin
+          rows[earlier] = sum_term_s4[lane][earlier][(Vector>>earlier)%2];
+        end
+      end
+
+      ptr_csa #(
+          .Width(LoopWidth),
+          .Rows (CompareRows)
+      ) u_csa (
+          .rows_i (rows),
+          .sum_o  (row_sum),
+          .carry_o(row_carry)
+      );
+
+      assign sum_compare_s4[(2**lane)-1+prefix] = row_sum + row_carry;
     end
   end
 

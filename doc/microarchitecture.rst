@@ -466,7 +466,12 @@ a zero-quantity quote behind.
 
 The sum stage builds the outcome sums of the beat with same-slot chaining, so a
 later lane on the same slot is measured against the earlier lane's result under
-each outcome. The select stage walks the lanes in order. A lane is accepted
+each outcome. Each lane adds one of four terms to a sum: nothing, minus its old
+value, its entry notional, or its entry notional less its old value. We form
+the last three from registered values beside the relation flags, so the flags
+only pick one term per lane ahead of a four-row carry-save sum and one carry
+add. Summing the raw bid, ask and old-value operands behind the flags missed
+the large build's clock by 55 ps. The select stage walks the lanes in order. A lane is accepted
 when it passed its static checks and its own corrected headroom covers the sum
 that stops at that lane. The corrected headroom of a lane holds only the
 corrections for slots replaced by that lane or an earlier one, so a correction

@@ -179,13 +179,13 @@ and `doc/microarchitecture.rst`.
 | M, reject-message mode | at most 6, fixed | 6 in every message, both builds | `make test TEST=latency_full_load` |
 | ingress stall at full load, egress ready | 0 cycles | 0, both builds, also with reports at full rate, fills on a hot slot and every message rejected | `make test TEST=latency_full_load`, `TEST=mq_hot_instrument`, `TEST=reports_full_rate`, `TEST=mq_hot_instrument_fills`, `TEST=notices_keep_pace` |
 | mass cancel after a kill, egress ready | a fixed bound | within k + 30 (session scope) and k + 282 (account scope) small, k + 48 and k + 16,416 large, as the specification's section "Kill" gives | `make test TEST=kill_all_scopes_full_load` |
-| worst setup slack at 320 MHz, slow corner, small | 0 or more | +46.2 ps by the layout estimate (the headroom loop's squash into its next start), −370.5 ps on the netlist as written (the lane relations into the loop's reason select) | `make synth BUILD=small`, 251 s of processor time |
-| layout, small, 320 MHz | every net routed, no DRC violation, setup and hold slack 0 or more at both corners | passes on the present design in one call from the netlist: all 927,663 nets routed, 0 DRC violations; setup +153.7 ps slow and +797.6 ps fast; hold +41.1 ps slow and +5.5 ps fast (+68.5 ps and +5.5 ps between registers); die 1.311 mm² at 47.0% utilization, 874,903 cells; 28 min 15 s on eight cores. Three earlier attempts on older designs missed (see the microarchitecture description, Layout) | `make pnr BUILD=small PNR_CORES=8` |
+| worst setup slack at 320 MHz, slow corner, small | 0 or more | +41.5 ps by the layout estimate (a lane's side multiply into its result), −169.5 ps on the netlist as written (the open-order report's write into its settle); +46.2 ps and −370.5 ps on the netlist that was laid out, before the outcome sums' restructure | `make synth BUILD=small`, 221 s of processor time |
+| layout, small, 320 MHz | every net routed, no DRC violation, setup and hold slack 0 or more at both corners | passes in one call from the netlist, on the design before the outcome sums' restructure (a unit netlist of the loop from before it proves equal to the present RTL): all 927,663 nets routed, 0 DRC violations; setup +153.7 ps slow and +797.6 ps fast; hold +41.1 ps slow and +5.5 ps fast (+68.5 ps and +5.5 ps between registers); die 1.311 mm² at 47.0% utilization, 874,903 cells; 28 min 15 s on eight cores. Three earlier attempts on older designs missed (see the microarchitecture description, Layout) | `make pnr BUILD=small PNR_CORES=8` |
 | layout, large at layout size, 320 MHz | as for the small build | both attempts ran out of memory: in timing-driven global placement (24.1 GB), then, placed by wire length alone, in the repair after the clock tree (24.3 GB), 53 min into the run (see Known issues) | `make pnr BUILD=large PNR_CORES=8` |
-| worst setup slack at 320 MHz, slow corner, large | 0 or more | +29.8 ps by the layout estimate (the report path into its pending slot write; −44.3 ps before the write stage's order change moved a cycle ahead), −858.7 ps on the netlist as written (see Known issues), on the design before the slot store's split into modules | `make synth BUILD=large`, run alone: 12 min, peak 22.7 GiB |
-| registers, large | at most 300,000 | 218,058 | `make synth BUILD=large` |
-| size, small | | 573,781 cells (93,059 registers, 260 macros), 0.574 mm², 0.489 mm² of it macros | `make synth BUILD=small` |
-| size, large | | 2,671,154 cells (218,058 registers, 2,942 macros), 8.47 mm², 8.11 mm² of it macros | `make synth BUILD=large` |
+| worst setup slack at 320 MHz, slow corner, large | 0 or more | +19.5 ps by the layout estimate (the open-order notional multiply into its register; −55.1 ps before the headroom loop's outcome sums took their lane terms ahead of the relation flags), −756.1 ps on the netlist as written (see Known issues) | `make synth BUILD=large`, run alone: 1,317 s of processor time, peak 22,379 MB |
+| registers, large | at most 300,000 | 218,100 | `make synth BUILD=large` |
+| size, small | | 575,285 cells (93,059 registers, 260 macros), 0.574 mm², 0.489 mm² of it macros | `make synth BUILD=small` |
+| size, large | | 2,683,661 cells (218,100 registers, 2,942 macros), 8.48 mm², 8.11 mm² of it macros | `make synth BUILD=large` |
 | size and timing, large at layout size | | 1,900,121 cells (148,809 registers, 860 macros), 2.35 mm², 2.09 mm² of it macros; +8.6 ps by the layout estimate, −624.4 ps on the netlist as written, on the design before the slot store's split into modules | `make synth BUILD=large_layout`: 8 min 35 s |
 | line and branch coverage of `rtl/`, small | 90% each | 99.30% lines, 98.39% branches, 125 of 125 cover bins, 134 tests | `make coverage BUILD=small` |
 | line and branch coverage of `rtl/`, large | 90% each | 99.20% lines, 98.63% branches, 125 of 125 cover bins, outside CI, last run on an earlier design | `make coverage BUILD=large` |
@@ -195,10 +195,10 @@ and `doc/microarchitecture.rst`.
 | CI on two cores | within 60 minutes | 2,258 s and 4,469 processor-seconds under `taskset -c 0,1` on a clean clone with an empty HOME, all stages passed: coverage small 1,755 s, test large 1,606 s (135 passed, 1 known failure), test small 376 s (133 passed, 1 known failure), formal 330 s, mutants 198 s, lint 53 s, elab 4 s, side by side on two job tokens | `bash .ci/run` |
 | CI on eight cores | about half an hour | 892 s and 6,111 processor-seconds on a clean clone with an empty HOME: coverage small 892 s (2,423 CPU s), test large 664 s (135 passed, 1 known failure), test small 422 s (133 passed, 1 known failure), mutants 386 s, formal 280 s, lint 100 s, elab 12 s | `bash .ci/run` |
 | bounded proofs | pass | headroom selection at depth 4 (four lanes, and two lanes with values up to 7) and 6 (two lanes), slot table forwarding at depth 6 (one lane), slot path records against serial evaluation at depth 9 (one lane) and 8 (two lanes) | `make formal` |
-| equivalence, small | every unit proved | all 25 unit rows proved in one run of 644 s, one row at a time on two threads beside the layout run (`ptr_ref` the longest, 107 s of proof) | `make equiv BUILD=small EQ_JOBS=1 EQ_THREADS=2` |
+| equivalence, small | every unit proved | all 25 unit rows proved in one run of 644 s, one row at a time on two threads beside the layout run (`ptr_ref` the longest, 107 s of proof), and the `ptr_acct_loop` row again after the outcome sums' restructure, 23 s | `make equiv BUILD=small EQ_JOBS=1 EQ_THREADS=2` |
 | equivalence of the routed netlist, small | equal to the RTL | equal to the netlist that layout read, in 55 s (32 registers that fed only themselves deleted by layout); the flat synthesized netlist against the RTL gave no answer twice (see Known issues) | `make equiv-layout BUILD=small`, `make equiv-netlist BUILD=small NETLIST=synth` |
-| equivalence, large at layout size | every unit proved | before the slot store's split, 21 of 22 unit rows proved and `ptr_slot_store` (1,134,377 cells) gave no answer within its 3,600 s budget; `ptr_ref` the longest proved, 340 s. The store's row now has 233,899 cells at this size, and the split rows have not been run here (see Known issues) | `make equiv BUILD=large EQ_JOBS=2 EQ_THREADS=2`, 74 min beside other work |
-| gate level, small | control outputs known after reset from unknown values; one test with both account modes passes | both pass on the present design (reset check 8 s, `squashed_beat_long_short` 12 s) | `make gate BUILD=small` |
+| equivalence, large at layout size | every unit proved | 24 of 25 rows proved on the present design (`ptr_ref` the longest, 117 s of proof; `ptr_acct_loop` after the outcome sums' restructure). The `ptr_slot_store` row was stopped by hand after 1,860 s without an answer to free the machine for synthesis; it proved in 584 s earlier the same day, with its split rows, on the design before the revealing-beat change, and the store's files and the types it uses have not changed since | `make equiv BUILD=large EQ_JOBS=2 EQ_THREADS=3`, `EQ_THREADS=4` for the store's earlier run |
+| gate level, small | control outputs known after reset from unknown values; one test with both account modes passes | both pass on the netlist that was laid out (reset check 8 s, `squashed_beat_long_short` 12 s) | `make gate BUILD=small` |
 
 Before the valid-gated last outputs, the reset check found `egr_tlast_o`,
 `ntc_tlast_o` and `aud_wlast_o` unknown after reset, and it found
@@ -216,18 +216,20 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
 
 ## Known issues
 
-- The large build meets 320 MHz by the layout estimate (+29.8 ps, `make
-  synth BUILD=large`) only after three rounds on its paths: the throttle's
-  refill product split over two cycles (−637.2 ps before), the headroom
-  loop restructured so that everything outside its own result is summed
-  ahead of it (−107.5 ps before), and the report path's fill arithmetic run
-  for each way and lane write ahead of its overlay, with the write stage's
-  order change registered a cycle ahead (−44.3 ps before). Its margin is
-  small and its worst paths are still the report path's. On the netlist as
-  written it misses by 858.7 ps, on unbuffered wide nets into the slot
-  store's macro addresses, with the throttle's `elapsed_s3` (−335.1 ps) and
-  the open-order report settle (−265.2 ps) next; only layout can tell
-  whether those close.
+- The large build meets 320 MHz by the layout estimate by 19.5 ps (`make
+  synth BUILD=large`), after four rounds on its paths: the throttle's refill
+  product split over two cycles (−637.2 ps before), the headroom loop
+  restructured so that everything outside its own result is summed ahead of
+  it (−107.5 ps before), the report path's fill arithmetic run for each way
+  and lane write ahead of its overlay (−44.3 ps before), and the loop's
+  outcome sums given lane terms formed beside the relation flags (−55.1 ps
+  before). Runs on nearly the same design differ by tens of picoseconds, so
+  the margin is small. On the netlist as written it misses by 756.1 ps, on
+  unbuffered wide nets from the framer's beat register into the slot
+  store's macro addresses, with the throttle's `elapsed_s3` (−404.4 ps) and
+  the open-order notional multiply (−286.2 ps) next. Only a layout can tell
+  whether those close, and the large build's layout does not fit this
+  machine.
 - The small layout's hold margin at the fast corner is small: +5.5 ps
   between registers (`make pnr BUILD=small`), after the repair of routed
   timing to a 5 ps margin.
@@ -258,10 +260,13 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   between the registers and stopped. A third run, with the reset named as
   the checker asked, was stopped by hand after 576 s to free the machine for
   the layout. An error of the flat synthesis alone would not be caught. The unit rows compare macros at their pins.
-- The small build meets 320 MHz by the layout estimate (+46.2 ps) but its
-  netlist as written misses by 370.5 ps (`make synth BUILD=small`). Runs on
+  At the large build's layout size the store's row was last proved on the
+  design before the revealing-beat change (see Measured results).
+- The small build meets 320 MHz by the layout estimate (+41.5 ps) but its
+  netlist as written misses by 169.5 ps (`make synth BUILD=small`). Runs on
   nearly the same design gave from +5.8 ps to +108.9 ps by the estimate, so
-  the estimate's margin is small. The layout itself meets setup by 153.7 ps.
+  the estimate's margin is small. The layout of the design before the
+  outcome sums' restructure meets setup by 153.7 ps.
 - The slot path proof's one-lane task runs at depth 9: since the resolve
   stage takes the whole row, depth 10 did not end within its 1,800 s limit.
   The checks that it is not vacuous were made at depth 10 before that change

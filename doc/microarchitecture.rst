@@ -357,7 +357,17 @@ BUILD=small EQ_JOBS=1 EQ_THREADS=1``) all 25 rows proved in 970 s, the
 store's own row in 36 s. At the layout size the four rows of the split
 store proved in 638 s with two rows at a time on four threads (``make equiv
 BUILD=large EQ_ONLY=... EQ_JOBS=2 EQ_THREADS=4``), the store's own row in
-584 s and 7.8 GB.
+584 s and 7.8 GB. On the present design every other row proved at that size
+(24 of 25, ``ptr_ref`` the longest, 117 s), while a second run of the store's
+own row, on three threads beside other work, was stopped by hand after 1,860 s
+without an answer. The store's files and the types it uses did not change between the
+two runs.
+
+The small build's layout ran before the headroom loop's outcome sums were
+restructured. The loop's unit netlist of that design proves equal to the
+present RTL of ``ptr_acct_loop`` (17 s, with ``tools/eq.sh`` run on that
+netlist by hand), so the change keeps the loop's behaviour, and the layout
+stands for the present design as far as the unit rows can tell.
 
 Each proof claims that the netlist, from any state at power-up, acts as the
 RTL does from some state at power-up, with registers free to be merged or

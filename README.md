@@ -59,6 +59,7 @@ make pnr BUILD=small
 make pnr BUILD=large
 make test BUILD=large_layout TEST=latency_full_load
 make equiv BUILD=small
+make equiv-layout BUILD=small
 make gate BUILD=small
 ```
 
@@ -87,8 +88,8 @@ and the proofs take a further token for every further job. Each stage has a
 time limit, set for eight cores and raised on fewer, and none may run past
 110 minutes from the start. The large build's coverage (`make coverage
 BUILD=large`) runs outside CI, because on two cores CI would not end within
-the hour with it. `make pnr`, `make equiv` and `make gate` run outside CI
-too.
+the hour with it. `make pnr`, `make equiv`, `make equiv-layout` and `make
+gate` run outside CI too.
 
 ## Features that work
 
@@ -171,6 +172,26 @@ counters back to back while traffic moves them. Mutants, line
 and branch coverage and the bounded proofs are described in `doc/testplan.rst`
 and `doc/microarchitecture.rst`.
 
+## Release 1.0
+
+This is release 1.0. Every feature of the requirements is in the RTL and
+tested at the top level, no data corruption or hang is known, and CI passes.
+The sign-off checks pass, with two misses that are recorded with their best
+figures after two attempts each (see Known issues):
+
+- The large build's layout does not fit this machine's 24 GB, so its timing
+  is known from synthesis only (+19.5 ps by the layout estimate).
+- The flat synthesized netlist gave no answer against the RTL. The routed
+  small netlist is proved equal to the netlist that layout read, and every
+  unit is proved against its own RTL, so an error of the flat synthesis
+  alone would not be caught.
+
+The small build's layout ran on the design before the headroom loop's
+outcome sums were restructured, a change whose unit netlist from before
+proves equal to the present RTL. At the large build's layout size the slot
+store's own equivalence row was last proved on the design before the
+revealing-beat change, which left the store's files and types as they were.
+
 ## Measured results
 
 | figure | target | measured | make target |
@@ -187,13 +208,13 @@ and `doc/microarchitecture.rst`.
 | size, small | | 575,285 cells (93,059 registers, 260 macros), 0.574 mm², 0.489 mm² of it macros | `make synth BUILD=small` |
 | size, large | | 2,683,661 cells (218,100 registers, 2,942 macros), 8.48 mm², 8.11 mm² of it macros | `make synth BUILD=large` |
 | size and timing, large at layout size | | 1,900,121 cells (148,809 registers, 860 macros), 2.35 mm², 2.09 mm² of it macros; +8.6 ps by the layout estimate, −624.4 ps on the netlist as written, on the design before the slot store's split into modules | `make synth BUILD=large_layout`: 8 min 35 s |
-| line and branch coverage of `rtl/`, small | 90% each | 99.30% lines, 98.39% branches, 125 of 125 cover bins, 134 tests | `make coverage BUILD=small` |
+| line and branch coverage of `rtl/`, small | 90% each | 99.30% lines, 98.36% branches, 125 of 125 cover bins, 141 tests | `make coverage BUILD=small` |
 | line and branch coverage of `rtl/`, large | 90% each | 99.20% lines, 98.63% branches, 125 of 125 cover bins, outside CI, last run on an earlier design | `make coverage BUILD=large` |
 | Verilator coverage testbench, small, processor time on a loaded machine | | built at -O1 in 862 s, `restore_fill_window` in 64 s (at -O0 with one dispatch function: 384 s and 528 s) | `make coverage BUILD=small` |
 | top-level tests from one build, processor time on a loaded machine | | small: build 8 s, all 85 runs 296 s; large: build 20 s, all 84 runs 1,058 s (the last figures of runs that each compiled the design add up to about 1,700 s small and 3,700 s large) | `make test` |
 | mutants | every row killed, at most two waived | 82 killed (77 rows in the small build, 5 in the large), 1 waived (M0049) | `make mutants` |
-| CI on two cores | within 60 minutes | 2,258 s and 4,469 processor-seconds under `taskset -c 0,1` on a clean clone with an empty HOME, all stages passed: coverage small 1,755 s, test large 1,606 s (135 passed, 1 known failure), test small 376 s (133 passed, 1 known failure), formal 330 s, mutants 198 s, lint 53 s, elab 4 s, side by side on two job tokens | `bash .ci/run` |
-| CI on eight cores | about half an hour | 892 s and 6,111 processor-seconds on a clean clone with an empty HOME: coverage small 892 s (2,423 CPU s), test large 664 s (135 passed, 1 known failure), test small 422 s (133 passed, 1 known failure), mutants 386 s, formal 280 s, lint 100 s, elab 12 s | `bash .ci/run` |
+| CI on two cores | within 60 minutes | 2,258 s and 4,469 processor-seconds under `taskset -c 0,1` on a clean clone with an empty HOME, on an earlier design with 133 small and 135 large top-level tests (not run again since), all stages passed: coverage small 1,755 s, test large 1,606 s (135 passed, 1 known failure), test small 376 s (133 passed, 1 known failure), formal 330 s, mutants 198 s, lint 53 s, elab 4 s, side by side on two job tokens | `bash .ci/run` |
+| CI on eight cores | about half an hour | 617 s and 4,624 processor-seconds on a clean clone with an empty HOME, all stages passed: coverage small 617 s (1,803 CPU s), test large 610 s (143 passed), test small 365 s (141 passed), mutants 268 s (82 killed, 1 waived), formal 207 s, lint 67 s, elab 7 s | `bash .ci/run` |
 | bounded proofs | pass | headroom selection at depth 4 (four lanes, and two lanes with values up to 7) and 6 (two lanes), slot table forwarding at depth 6 (one lane), slot path records against serial evaluation at depth 9 (one lane) and 8 (two lanes) | `make formal` |
 | equivalence, small | every unit proved | all 25 unit rows proved in one run of 644 s, one row at a time on two threads beside the layout run (`ptr_ref` the longest, 107 s of proof), and the `ptr_acct_loop` row again after the outcome sums' restructure, 23 s | `make equiv BUILD=small EQ_JOBS=1 EQ_THREADS=2` |
 | equivalence of the routed netlist, small | equal to the RTL | equal to the netlist that layout read, in 55 s (32 registers that fed only themselves deleted by layout); the flat synthesized netlist against the RTL gave no answer twice (see Known issues) | `make equiv-layout BUILD=small`, `make equiv-netlist BUILD=small NETLIST=synth` |

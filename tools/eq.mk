@@ -27,7 +27,6 @@ eq_units_command = $(call eq_settings,$(1)) EQ_WORK=$(abspath $(2)) EQ_UNIT_LIST
   SYN_THREADS=$(EQ_THREADS) SYN_EFFORT=$(SYNTH_EFFORT) EQ_JOBS=$(EQ_JOBS) sh tools/eq_units.sh
 
 # $(call eq_layout_command,build,netlist layout read,routed netlist,folder)
-# proves the routed netlist equal to the one layout read, register by register
-eq_layout_command = EQ_BUILD=$(1) EQ_GOLDEN=$(abspath $(2)) EQ_NETLIST=$(abspath $(3)) \
-  EQ_LIBS='$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)' EQ_THREADS=$(EQ_THREADS) EQ_RSS=$(EQ_RSS) \
+# proves the routed netlist equal to the one layout read
+eq_layout_command = $(call eq_settings,$(1)) EQ_GOLDEN=$(abspath $(2)) EQ_NETLIST=$(abspath $(3)) \
   EQ_WORK=$(abspath $(4)) EQ_WALL=$(EQ_WALL) sh tools/eq_layout.sh

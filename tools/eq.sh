@@ -15,6 +15,7 @@ fail() {
   echo "equivalence $build: FAILED, $1"
   exit 1
 }
+. "$(dirname "$0")/eq_run.sh"
 
 command -v eqcheck > /dev/null 2>&1 || fail "eqcheck is not on PATH"
 command -v gatesyn > /dev/null 2>&1 || fail "gatesyn is not on PATH"
@@ -104,10 +105,7 @@ reset_cycles: ${EQ_RESET_CYCLES:-4}
 "
 fi
 
-lib_list=""
-for lib in $EQ_LIBS; do
-  lib_list="$lib_list${lib_list:+, }'$lib'"
-done
+lib_list=$(eq_libs)
 cat > "$work/job.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
@@ -128,15 +126,4 @@ log_file: 'eqcheck.log'
 JOB
 
 echo "equivalence $build: proving $EQ_NETLIST, at most $EQ_WALL s"
-start=$(date +%s)
-(cd "$work" && eqcheck --config job.yaml) > "$work/eqcheck.out" 2>&1
-status=$?
-end=$(date +%s)
-tail -n 15 "$work/eqcheck.out"
-echo "equivalence $build: eqcheck ran $((end - start)) s and ended with $status"
-case $status in
-  0) echo "equivalence $build: equivalent" ;;
-  1) fail "the netlist differs from the RTL (report in $work)" ;;
-  2) fail "no answer within the budget, which does not count as a pass (report in $work)" ;;
-  *) fail "eqcheck refused the job or could not run (status $status, log in $work)" ;;
-esac
+eq_run "equivalence $build" "$work" "the netlist differs from the RTL"

@@ -15,6 +15,7 @@ fail() {
   echo "layout equivalence $build: FAILED, $1"
   exit 1
 }
+. "$(dirname "$0")/eq_run.sh"
 
 command -v eqcheck > /dev/null 2>&1 || fail "eqcheck is not on PATH"
 [ -s "$EQ_GOLDEN" ] || fail "$EQ_GOLDEN is missing, run make pnr first"
@@ -43,10 +44,7 @@ LC_ALL=C comm -23 "$work/golden_state.txt" "$work/routed_state.txt" > "$work/rem
 echo "layout equivalence $build: $(wc -l < "$work/routed_state.txt") registers and macros in both netlists," \
   "$(wc -l < "$work/removed.txt") of the golden removed by layout (see $work/removed.txt)"
 
-lib_list=""
-for lib in $EQ_LIBS; do
-  lib_list="$lib_list${lib_list:+, }'$lib'"
-done
+lib_list=$(eq_libs)
 cat > "$work/job.yaml" <<JOB
 input_paths: ['in/layout_in.v', 'in/routed.v']
 verilog_design1_top: 'ptr_top'
@@ -62,15 +60,4 @@ log_file: 'eqcheck.log'
 JOB
 
 echo "layout equivalence $build: proving $EQ_NETLIST against $EQ_GOLDEN, at most $EQ_WALL s"
-start=$(date +%s)
-(cd "$work" && eqcheck --config job.yaml) > "$work/eqcheck.out" 2>&1
-status=$?
-end=$(date +%s)
-tail -n 15 "$work/eqcheck.out"
-echo "layout equivalence $build: eqcheck ran $((end - start)) s and ended with $status"
-case $status in
-  0) echo "layout equivalence $build: equivalent" ;;
-  1) fail "the routed netlist differs from the netlist that layout read (report in $work)" ;;
-  2) fail "no answer within the budget, which does not count as a pass (report in $work)" ;;
-  *) fail "eqcheck refused the job or could not run (status $status, log in $work)" ;;
-esac
+eq_run "layout equivalence $build" "$work" "the routed netlist differs from the netlist that layout read"

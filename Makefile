@@ -205,7 +205,8 @@ pnr:
 # Netlists of one build: synthesized, and routed by make pnr
 NETLIST ?= routed
 SYNTH_NETLIST = build/$(LAYOUT_BUILD)/synth/ptr_top.v
-ROUTED_NETLIST = build/$(LAYOUT_BUILD)/pnr/results/asap7/ptr_$(LAYOUT_BUILD)/base/6_final.v
+PNR_RESULTS = build/$(LAYOUT_BUILD)/pnr/results/asap7/ptr_$(LAYOUT_BUILD)/base
+ROUTED_NETLIST = $(PNR_RESULTS)/6_final.v
 ifeq ($(NETLIST),synth)
   CHECKED_NETLIST = $(SYNTH_NETLIST)
 else ifeq ($(NETLIST),routed)
@@ -226,7 +227,7 @@ equiv-netlist:
 
 # Equivalence of the routed netlist with the netlist that layout read, which
 # make equiv-netlist NETLIST=synth ties to the RTL
-LAYOUT_INPUT_NETLIST = build/$(LAYOUT_BUILD)/pnr/results/asap7/ptr_$(LAYOUT_BUILD)/base/1_2_yosys.v
+LAYOUT_INPUT_NETLIST = $(PNR_RESULTS)/1_2_yosys.v
 equiv-layout:
 	@$(call eq_layout_command,$(LAYOUT_BUILD),$(LAYOUT_INPUT_NETLIST),$(ROUTED_NETLIST),build/$(LAYOUT_BUILD)/equiv_layout)
 

@@ -44,13 +44,14 @@ reset always resets the whole block.
 
 While the internal reset is asserted every output valid (``egr_tvalid_o``,
 ``ntc_tvalid_o``, ``aud_awvalid_o``, ``aud_wvalid_o``, ``csr_bvalid_o``,
-``csr_rvalid_o``) is low and every ready (``ing_tready_o``, ``rpt_tready_o``,
+``csr_rvalid_o``) is low and every ready (``ing_tready_o``, ``rpt_tready_o``, ``md_tready_o``,
 ``csr_awready_o``, ``csr_wready_o``, ``csr_arready_o``) is low. Reset returns
 every register to the reset value in the register map, clears every session's
 sequence state, every kill and every counter, and empties the update queue.
 
 After the internal reset ends, an init engine clears every table row
-(instruments, accounts, quote slots, open orders and buckets). ``STATUS.init_done``
+(instruments, accounts, quote slots, open orders and buckets). The market-data
+table is swept on its own, as Market-data reference prices describes. ``STATUS.init_done``
 rises when it has finished, at most 20,000 cycles after the internal reset ends
 in the large build and 5,000 in the small build. Until then ``ing_tready_o``
 and ``rpt_tready_o`` stay low. The register file answers from the first edge
@@ -96,6 +97,9 @@ csr_b*, csr_ar*,             32-bit data
 csr_r*
 aud_aw*, aud_w*,      both   64-bit address,   audit records, AXI4 write master, 128-bit data
 aud_b*                       128-bit data
+md_tvalid_i           in     1                 market-data records, AXI4-Stream slave
+md_tready_o           out    1
+md_tdata_i            in     64
 tod_ns_i              in     64                time of day in nanoseconds
 kill_i                in     1                 kill pin, asynchronous, active high
 ===================== ====== ================= ===============================================
@@ -234,6 +238,8 @@ code   name         condition
 0x13   LOCKED       both sides present, bid price equal to ask price and
                     ``CONTROL.reject_locked`` set
 0x14   QUANTITY     a side's quantity above the instrument's maximum quantity
+0x1d   REFERENCE    collar-source bit set and the market-data word not fresh
+                    (see Market-data reference prices)
 0x15   COLLAR       a side's \|price − reference\| above the band
 0x16   TICK         a side's price not aligned to its tick
 0x17   NOTIONAL     a side's notional above the instrument's maximum notional
@@ -261,6 +267,136 @@ the threshold must be a multiple of ``2^low_shift``, and a price whose
 magnitude is at or above it a multiple of ``2^high_shift``. For example, class
 0 with threshold 300, low shift 0 and high shift 1 allows any price below 300
 and only even prices from 300 up.
+
+Market-data reference prices
+----------------------------
+
+A market-data handler beside the gate streams reference prices into the
+market-data port. Each instrument chooses, by the collar-source bit of its
+instrument update, whether its collar is measured from the host's reference
+price or from the market-data price. The gate keeps one word per instrument:
+the price, a valid bit and the stamp of the record that wrote it.
+
+The port carries one record per beat on ``md_tdata_i``, with no ``tkeep`` and
+no ``tlast``:
+
+====== ===== ============ ===========================================================
+offset bytes field        meaning
+====== ===== ============ ===========================================================
+0      3     instrument   instrument id
+3      1     flags        [0] clear, the other bits are ignored
+4      4     price        reference price, signed, in minimum increments as in quote
+                          entries
+====== ===== ============ ===========================================================
+
+A record whose instrument is not below the instrument count is dropped and
+counted in ``MD_DROPS``. Every other record is taken and counted in
+``MD_RECORDS``. A taken record replaces its instrument's word: the word
+becomes valid with the record's price, or invalid when the clear flag is set,
+and its stamp is the age counter at the edge that accepted the record.
+
+``md_tready_o`` is low only while the internal reset is asserted and while the
+table is swept. Nothing else lowers it, so market data never waits on orders,
+reports or the host, and the order ingress never waits on market data.
+
+Age
+~~~
+
+Ages are counted on the gate's clock, not on ``tod_ns_i``, so a step of the
+time input never changes an age. The age counter ``C`` counts units of 16,384
+cycles (51.2 µs at 320 MHz). It is 0 at edge ``e + 1`` after a clear applied at
+edge ``e`` (see Sweeps), rises by one at every edge ``e + 1 + 16,384·k``
+(``k`` = 1, 2, ...) and stops at ``2^31 − 1``, which it reaches about 30.5 hours
+after the last clear. While the counter is saturated every price counts as
+stale, so a table that the host forgets to clear fails safe. A record accepted
+at edge ``m`` is stamped with ``C(m)``, and its age for a beat accepted at edge
+``t`` is ``C(t)`` minus its stamp, which is never negative.
+
+The unit and the saturation value are parameters of ``ptr_top``
+(``MdUnitLog2`` = 14 and ``MdStampLimit`` = ``2^31 − 1``). Every build uses
+these values. The testbench also builds the small build with a short counter
+(a unit of 16 cycles, saturation at 63) to reach saturation in a test.
+
+Check
+~~~~~
+
+An entry of a beat accepted at edge ``t`` sees its instrument's word as the
+records accepted at or before edge ``t − 1`` left it, less those that a clear
+applied at or before edge ``t`` erased. It never sees a record accepted at
+``t`` or later. Records are not held back to message boundaries, because they
+are market state rather than host configuration, so two entries of one
+message on one instrument can be judged against different prices.
+
+The word is fresh for that entry when it is valid, ``C(t)`` is below the
+saturation value and the age is at most the maximum age. For an instrument
+whose collar-source bit is set, the collar of Entry checks is measured from the
+word's price when the word is fresh. When it is not, every present side fails
+with REFERENCE. The check is made only on present sides, like the collar, so an
+entry with both quantities 0 (the pull of a quote on a stale instrument) is
+never rejected with REFERENCE. Single orders and replaces follow the same
+rule. For an instrument whose bit is clear the word plays no part in the
+verdict.
+
+For example, with a maximum age of 2, a record for instrument 7 accepted at
+edge 1,000 when ``C`` is 40 is seen by entries of beats accepted from edge
+1,001. It is fresh for every such beat while ``C(t)`` is 42 or less, and an
+entry with a present side is rejected with REFERENCE once ``C(t)`` reaches 43.
+A record for instrument 7 accepted at edge 1,500 is not seen by a beat accepted
+at edge 1,500, and is seen by one accepted at edge 1,501.
+
+The maximum age is a queued update (kind 4, staged word 0 bits [30:0], 0 after
+reset). Like every update it applies at its marker, to every entry of the
+message whose first beat is accepted at the marker edge and of every later
+message, and to no entry of an earlier message.
+
+Sweeps
+~~~~~~
+
+A sweep writes every word invalid in 128 cycles. The host clears the whole
+table with a queued update (kind 5, the staged index and data are ignored). A
+clear applied at edge ``e`` erases every record accepted at or before edge
+``e + 1``. ``md_tready_o`` is low in the cycles that end at edges ``e + 2`` to
+``e + 129`` and high again from the cycle that ends at edge ``e + 130``. The
+clear counts in ``MD_CLEARS`` at edge ``e + 1`` and restarts the age counter,
+as Age says. Since the clear is applied at a marker, the entries of every
+message whose first beat is accepted at or after ``e`` see every word invalid
+until new records arrive, and no entry of an earlier message sees the clear.
+
+Reset acts as a clear applied at edge ``r − 1``, where ``r`` is the edge at
+which the internal reset ends. The table is swept, ``md_tready_o`` is high from
+the cycle that ends at edge ``r + 129``, and ``C(r)`` is 0. The maximum age
+returns to 0 and the counters to 0. The market-data port does not wait for
+``STATUS.init_done``, so records taken before init has finished are kept and
+seen by the first messages. A clear committed during init is held with every
+other commit until init completes, so it never overlaps the reset sweep.
+
+Peek
+~~~~
+
+A peek reads one instrument's word as the lanes would see it. A write of
+``MD_PEEK_START`` with its W handshake at edge ``w`` sets
+``MD_PEEK_STATUS.busy`` at ``w``. The peek reads lane 0's copy in the cycle
+that ends at edge ``x``, the first edge at or after ``w + 2`` at which lane 0
+reads nothing. Lane 0 reads in the cycle that ends at edge ``n`` when the beat
+accepted at edge ``n − 1`` carries in lane 0 an entry position that the framer
+did not discard, with an instrument id below the instrument count, the same
+rule as the instrument table's reads in Updates. At edge ``x + 2`` the block
+loads the ``MD_PEEK_*`` results and clears busy. A write of ``MD_PEEK_START``
+at or before the edge at which busy clears is ignored and changes nothing.
+
+The result is the word that an entry of a beat accepted at edge ``x − 1``
+would see for instrument ``MD_PEEK_INSTRUMENT`` (its value at edge ``w``), so
+it follows the same visibility and sweep rules: ``MD_PEEK_STATUS.valid``, the
+price in ``MD_PEEK_PRICE`` and ``C(x − 1)`` minus the stamp in
+``MD_PEEK_AGE``. ``MD_PEEK_STATUS.saturated`` is set when ``C(x − 1)`` is the
+saturation value. When the word is invalid, or the instrument is not below the
+instrument count, valid is clear and the price and age read 0. Lane 0 reads
+nothing in the header beat of every message (the header takes lane 0 in the
+large build and a beat of its own in the small build) and in every cycle
+without an ingress beat, so busy clears within one message length of the
+write. For example, a peek started at edge 100 with the ingress idle reads at
+edge 102, shows the records accepted up to edge 100, and reads busy clear from
+edge 105.
 
 Exposure
 --------
@@ -966,7 +1102,7 @@ Updates
 
 Table updates are staged in ``STAGE_INDEX`` and ``STAGE_DATA0`` to
 ``STAGE_DATA7`` and queued by a write to ``COMMIT``. The queue holds 8 updates.
-A commit that finds it full, or names kind 0, gets SLVERR and queues nothing.
+A commit that finds it full, or names kind 0, 6 or 7, gets SLVERR and queues nothing.
 So does an account commit whose long or short limit (staged words 2 and 3) is
 ``2^31`` or more, because positions are signed 32-bit values and a larger limit
 would let fills wrap them. Every such account commit counts in
@@ -1012,13 +1148,16 @@ kind       index       data
 ========== =========== ==================================================================
 1 instr    instrument  0 reference price (signed), 1 band, 2 [15:0] multiplier and
                        [31:16] maximum quantity, 3 and 4 maximum notional (low, high),
-                       5 [1:0] tick class, [8] restricted, [16] configured
+                       5 [1:0] tick class, [8] restricted, [16] configured,
+                       [24] collar source (0 host price, 1 market data)
 2 account  account     0 and 1 gross limit (low, high), 2 long limit, 3 short limit,
                        4 [0] mode (0 neutralize, 1 reject-message), [16] configured
 3 throttle bit 15 0    0 message rate, 1 entry rate, 2 [0] enabled
            session,
            1 account;
            [14:0] id
+4 max age  ignored     0 [30:0] market-data maximum age, in units of the age counter
+5 clear    ignored     none, the market-data table is swept
 ========== =========== ==================================================================
 
 ``CONTROL``, ``SESSION_ENABLE``, ``SEQ_RESYNC`` and the tick class registers
@@ -1144,7 +1283,7 @@ offset  name               access reset        fields
                                                to 3 at 0x04c, 0x054, 0x05c
 0x080   STAGE_INDEX        RW     0            [15:0] table index
 0x084   STAGE_DATA0..7     RW     0            staged words at 0x084 to 0x0a0
-0x0a4   COMMIT             WO     0            [1:0] kind, SLVERR when the queue is full
+0x0a4   COMMIT             WO     0            [2:0] kind, SLVERR when the queue is full
 0x0a8   UPDATES_APPLIED    RO     0            updates applied, wraps
 0x100   AUDIT_CONTROL      RW     0            [0] enable, [1] error (read only, any
                                                write of the register clears it)
@@ -1186,6 +1325,16 @@ offset  name               access reset        fields
 0x334   PEEK_OPEN_SELL     RO     0            open sell quantity
 0x338   PEEK_VERSION       RO     0            live version
 0x33c   PEEK_FLAGS         RO     0            [0] version closed
+0x400   MD_RECORDS         RO     0            market-data records taken
+0x404   MD_DROPS           RO     0            market-data records dropped for their
+                                               instrument
+0x408   MD_CLEARS          RO     0            host clears applied
+0x40c   MD_REFERENCE       RO     0            entries rejected with REFERENCE
+0x410   MD_PEEK_INSTRUMENT RW     0            instrument id
+0x414   MD_PEEK_START      WO     0            any write starts a market-data peek
+0x418   MD_PEEK_STATUS     RO     0            [0] busy, [1] valid, [2] saturated
+0x41c   MD_PEEK_PRICE      RO     0            price, signed
+0x420   MD_PEEK_AGE        RO     0            [30:0] age
 ======= ================== ====== ============ ==================================================
 
 The counters are 32 bits and wrap.
@@ -1284,6 +1433,14 @@ field                               changes at
                                     ignored, and edge ``x + 2`` when it clears, as the peek
                                     paragraphs above define them
 ``PEEK_*`` results                  edge ``x + 2``, with the values the peek paragraphs give
+``MD_RECORDS``, ``MD_DROPS``        edge ``m + 1`` for a record accepted at edge ``m``
+``MD_CLEARS``                       edge ``e + 1`` for a clear applied at edge ``e``
+``MD_REFERENCE``                    edge ``t + 6``, with ``ENTRY_REJECTED``, for those of its
+                                    entries whose reason is REFERENCE
+``MD_PEEK_STATUS`` [0]              the W handshake ``w`` of an ``MD_PEEK_START`` write that is
+                                    not ignored, and edge ``x + 2`` when it clears, as
+                                    Market-data reference prices defines them
+``MD_PEEK_*`` results               edge ``x + 2``
 =================================== ===========================================================
 
 For example, a ``KILL`` write taken at edge 100 shows in ``KILL_STATE`` to a
@@ -1329,4 +1486,9 @@ in flight                          stays, by the rules in Audit
 instrument update and reads of its the update applies at its marker, the write waits
 bank                               by the store rule in Updates
 notice backlog                     ingress ready drops, by the rule in Ingress ready
+market-data record and an entry    by the visibility rule in Market-data reference prices, so
+on one instrument                  the record is seen from the beat after the one at its edge
+market-data clear and records in   records accepted up to edge ``e + 1`` are erased
+flight
+market-data peek and a lane read   the peek waits for a cycle in which lane 0 reads nothing
 ================================== ===============================================================

@@ -28,6 +28,18 @@ package ptr_pkg;
   localparam int unsigned TickClassCount = 4;
   localparam int unsigned ShiftWidth = 5;
 
+  // Market-data port and reference-price table. The age unit and the saturation value are
+  // defaults of ptr_top parameters, which a test build may shorten.
+  localparam int unsigned MdDataWidth = 64;
+  localparam int unsigned MdInstrumentWidth = 24;
+  localparam int unsigned MdTableRows = 128;
+  localparam int unsigned MdRowWidth = $clog2(MdTableRows);
+  localparam int unsigned MdSweepCycles = MdTableRows;
+  localparam int unsigned MdAgeWidth = 31;
+  localparam int unsigned MdAgeUnitLog2 = 14;
+  localparam logic [MdAgeWidth-1:0] MdAgeLimit = '1;
+  localparam int unsigned MdFlagClear = 0;
+
   // Fixed latencies in clock cycles
   localparam int unsigned LatencyNeutralize = 12;
   localparam int unsigned LatencyRelease = 6;
@@ -106,7 +118,8 @@ package ptr_pkg;
     RsnLong       = 8'h19,
     RsnShort      = 8'h1a,
     RsnGross      = 8'h1b,
-    RsnSide       = 8'h1c
+    RsnSide       = 8'h1c,
+    RsnReference  = 8'h1d
   } reason_e;
 
   typedef enum logic {
@@ -122,11 +135,13 @@ package ptr_pkg;
     RptReject = 8'h04
   } report_type_e;
 
-  typedef enum logic [1:0] {
-    UpdNone       = 2'd0,
-    UpdInstrument = 2'd1,
-    UpdAccount    = 2'd2,
-    UpdThrottle   = 2'd3
+  typedef enum logic [2:0] {
+    UpdNone       = 3'd0,
+    UpdInstrument = 3'd1,
+    UpdAccount    = 3'd2,
+    UpdThrottle   = 3'd3,
+    UpdMdMaxAge   = 3'd4,
+    UpdMdClear    = 3'd5
   } update_kind_e;
 
   // Wire formats, little-endian, so the first byte sits in the low bits
@@ -186,9 +201,32 @@ package ptr_pkg;
   localparam int unsigned NoticeFlagAborted = 2;
   localparam logic [15:0] HeaderFlagInjected = 16'h8000;
 
+  // Market-data record, one per beat
+  typedef struct packed {
+    logic signed [PriceWidth-1:0] price;
+    logic [7:0] flags;
+    logic [MdInstrumentWidth-1:0] instrument;
+  } md_record_t;
+
+  // Reference-price word of one instrument, one RAM word
+  typedef struct packed {
+    logic valid;
+    logic [MdAgeWidth-1:0] stamp;
+    logic signed [PriceWidth-1:0] price;
+  } md_word_t;
+
+  // Market-data peek result
+  typedef struct packed {
+    logic valid;
+    logic saturated;
+    logic signed [PriceWidth-1:0] price;
+    logic [MdAgeWidth-1:0] age;
+  } md_peek_result_t;
+
   // Table records
   typedef struct packed {
     logic valid;
+    logic md_collar;
     logic restricted;
     logic [1:0] tick_class;
     logic [NotionalWidth-1:0] max_notional;
@@ -308,6 +346,15 @@ package ptr_pkg;
   localparam logic [CsrAddrWidth-1:0] RegPeekStatus = 12'h30c;
   localparam logic [CsrAddrWidth-1:0] RegPeekResult = 12'h310;
   localparam int unsigned PeekResultWords = 12;
+  localparam logic [CsrAddrWidth-1:0] RegMdRecords = 12'h400;
+  localparam logic [CsrAddrWidth-1:0] RegMdDrops = 12'h404;
+  localparam logic [CsrAddrWidth-1:0] RegMdClears = 12'h408;
+  localparam logic [CsrAddrWidth-1:0] RegMdReference = 12'h40c;
+  localparam logic [CsrAddrWidth-1:0] RegMdPeekInstrument = 12'h410;
+  localparam logic [CsrAddrWidth-1:0] RegMdPeekStart = 12'h414;
+  localparam logic [CsrAddrWidth-1:0] RegMdPeekStatus = 12'h418;
+  localparam logic [CsrAddrWidth-1:0] RegMdPeekPrice = 12'h41c;
+  localparam logic [CsrAddrWidth-1:0] RegMdPeekAge = 12'h420;
   localparam int unsigned PeekAccountWidth = 16;
 
   localparam logic [31:0] IdValue = 32'h5054_5231;
@@ -329,6 +376,16 @@ package ptr_pkg;
   localparam int unsigned StatCount = 11;
   localparam int unsigned StatStepWidth = $clog2(LaneCount + 1);
 
+  // Market-data counters, at RegMdRecords onwards
+  typedef enum int unsigned {
+    MdStatRecords   = 0,
+    MdStatDrops     = 1,
+    MdStatClears    = 2,
+    MdStatReference = 3
+  } md_stat_index_e;
+
+  localparam int unsigned MdStatCount = 4;
+
   // Staged record decoding
   function automatic instr_rec_t decode_instr(input update_t update);
     instr_rec_t rec;
@@ -340,6 +397,7 @@ package ptr_pkg;
     rec.tick_class = update.data[5][1:0];
     rec.restricted = update.data[5][8];
     rec.valid = update.data[5][16];
+    rec.md_collar = update.data[5][24];
     return rec;
   endfunction
 

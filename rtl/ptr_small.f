@@ -13,6 +13,7 @@ rtl/lib/ptr_ram_1r1w.sv
 rtl/ptr_ing.sv
 rtl/ptr_ref.sv
 rtl/ptr_lane.sv
+rtl/ptr_mdp.sv
 rtl/ptr_fence.sv
 rtl/ptr_acct.sv
 rtl/ptr_dec.sv

@@ -3,7 +3,12 @@ module ptr_top
   import ptr_pkg::*;
   import ptr_cfg_pkg::*;
   import ptr_slot_pkg::*;
-(
+#(
+    // Market-data age unit and saturation value. Every build keeps the defaults; the
+    // testbench shortens them to reach saturation.
+    parameter int unsigned           MdUnitLog2   = MdAgeUnitLog2,
+    parameter logic [MdAgeWidth-1:0] MdStampLimit = MdAgeLimit
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -74,6 +79,11 @@ module ptr_top
     input  logic                        aud_bvalid_i,
     output logic                        aud_bready_o,
     input  logic [                 1:0] aud_bresp_i,
+
+    // Market-data records
+    input  logic                   md_tvalid_i,
+    output logic                   md_tready_o,
+    input  logic [MdDataWidth-1:0] md_tdata_i,
 
     // Time of day in nanoseconds, synchronous to clk_i
     input logic [TimeWidth-1:0] tod_ns_i,

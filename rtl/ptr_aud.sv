@@ -37,6 +37,8 @@ module ptr_aud
     input  logic                                    xrp_aud_reports_unknown_i,
     input  logic                                    slot_aud_report_unknown_i,
     output logic [StatCount-1:0][ CsrDataWidth-1:0] aud_csr_stat_o,
+    input  logic [MdStatCount-1:0][StatStepWidth-1:0] mdp_aud_stat_i,
+    output logic [MdStatCount-1:0][ CsrDataWidth-1:0] aud_csr_md_stat_o,
 
     // AXI4 write master
     output logic                        aud_awvalid_o,
@@ -55,6 +57,8 @@ module ptr_aud
     input  logic                        aud_bvalid_i,
     input  logic [                 1:0] aud_bresp_i
 );
+
+  assign aud_csr_md_stat_o = '0;
 
   localparam int unsigned BeatBytes = AuditDataWidth / 8;
   localparam int unsigned BeatShift = $clog2(BeatBytes);

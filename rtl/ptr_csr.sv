@@ -76,8 +76,19 @@ module ptr_csr
     output logic          csr_slot_peek_valid_o,
     output peek_request_t csr_slot_peek_o,
     input  logic          slot_csr_peek_done_i,
-    input  peek_result_t  slot_csr_peek_i
+    input  peek_result_t  slot_csr_peek_i,
+
+    // Market-data peek and counters
+    output logic                                        csr_mdp_peek_valid_o,
+    output logic            [                     31:0] csr_mdp_peek_instrument_o,
+    input  logic                                        mdp_csr_peek_done_i,
+    input  md_peek_result_t                             mdp_csr_peek_i,
+    input  logic            [MdStatCount-1:0][CsrDataWidth-1:0] aud_csr_md_stat_i
 );
+
+  assign csr_mdp_peek_valid_o = 1'b0;
+  assign csr_mdp_peek_instrument_o = '0;
+
 
   localparam int unsigned WordShift = 2;
   localparam int unsigned WordWidth = CsrAddrWidth - WordShift;

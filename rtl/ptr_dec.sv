@@ -37,8 +37,12 @@ module ptr_dec
 
     output logic                                                          dec_aud_valid_o,
     output logic [AuditRecordBeats*AuditDataWidth-1:0]                    dec_aud_record_o,
-    output logic [                      StatCount-1:0][StatStepWidth-1:0] dec_aud_stat_o
+    output logic [                      StatCount-1:0][StatStepWidth-1:0] dec_aud_stat_o,
+    output logic [                  StatStepWidth-1:0]                    dec_aud_reference_o
 );
+
+  assign dec_aud_reference_o = '0;
+
 
   localparam int unsigned DueStages = LatencyNeutralize - (StageSelect + 1);
   localparam int unsigned LateDropAge = LatencyNeutralize - (StageSelect + 1);

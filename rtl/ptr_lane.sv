@@ -18,6 +18,11 @@ module ptr_lane
     input logic       [LaneWidth-1:0] ing_lane_entry_s1_i,
     input instr_rec_t                 ref_lane_instr_s2_i,
 
+    input md_word_t                  mdp_lane_word_s2_i,
+    input logic     [MdAgeWidth-1:0] mdp_lane_now_s2_i,
+    input logic                      mdp_lane_saturated_s2_i,
+    input logic     [MdAgeWidth-1:0] mdp_lane_max_age_s2_i,
+
     input logic                             csr_lane_reject_locked_i,
     input tick_class_t [TickClassCount-1:0] csr_lane_tick_i,
 

@@ -41,9 +41,6 @@ module ptr_dec
     output logic [                  StatStepWidth-1:0]                    dec_aud_reference_o
 );
 
-  assign dec_aud_reference_o = '0;
-
-
   localparam int unsigned DueStages = LatencyNeutralize - (StageSelect + 1);
   localparam int unsigned LateDropAge = LatencyNeutralize - (StageSelect + 1);
   localparam int unsigned AgeWidth = $clog2(LateDropAge + 2);
@@ -562,13 +559,17 @@ module ptr_dec
   // Statistics
   logic [StatStepWidth-1:0] entries_judged;
   logic [StatStepWidth-1:0] entries_rejected;
+  logic [StatStepWidth-1:0] entries_referenced;
 
   always_comb begin
-    entries_judged   = '0;
+    entries_judged = '0;
     entries_rejected = '0;
+    entries_referenced = '0;
     for (int lane = 0; lane < LaneCount; lane++) begin
       entries_judged += StatStepWidth'(judged && beat.entry_valid[lane]);
       entries_rejected += StatStepWidth'(judged && lane_reject[lane]);
+      entries_referenced += StatStepWidth'(judged && lane_reject[lane]
+          && verdict.entry_reason[lane] == RsnReference);
     end
   end
 
@@ -582,6 +583,8 @@ module ptr_dec
     dec_aud_stat_o[StatEntryReject] = entries_rejected;
     dec_aud_stat_o[StatNotices] = StatStepWidth'(notice_done);
   end
+
+  assign dec_aud_reference_o = entries_referenced;
 
   // Audit record of every message, laid out byte for byte as it goes to the host
   always_comb begin

@@ -1,7 +1,7 @@
 // Reject notice builder, queue and beat formatter
 //
 // The reasons of the open message are kept as one nibble per entry, since entry reasons are
-// the thirteen codes 0x10 to 0x1c. When the message ends its header word, its nibbles and the
+// the fourteen codes 0x10 to 0x1d. When the message ends its header word, its nibbles and the
 // number of entries judged go into a notice buffer that puts a pushed notice at its head in
 // the next cycle, so a notice can leave at t_last + 7. The formatter cuts the head notice into
 // beats a cycle ahead, into the port registers. After the header word comes one byte string,

@@ -73,7 +73,7 @@ module ptr_dec_chk
     entry_reason_code_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         beat.valid && verdict.entry_reject[lane] && beat.entry_valid[lane]
-        |-> verdict.entry_reason[lane] inside {[RsnInstrument : RsnGross], RsnSide});
+        |-> verdict.entry_reason[lane] inside {[RsnInstrument : RsnGross], RsnSide, RsnReference});
   end
 
   // Egress stream

@@ -23,6 +23,7 @@ module ptr_dec_tb;
   localparam int unsigned SideCycles = 60000;
   localparam int unsigned SideChunk = 400;
   localparam int NoticeHoldLevel = 24;
+  localparam longint DecisionDelay = longint'(StageSelect + 1);
 
   // Corner counters, every one must be hit
   typedef enum int unsigned {
@@ -55,6 +56,7 @@ module ptr_dec_tb;
     CornerInjectOpen,
     CornerInjectTail,
     CornerShapeNotHeld,
+    CornerReference,
     CornerCount
   } corner_e;
 
@@ -93,6 +95,7 @@ module ptr_dec_tb;
   logic hold;
   logic egress_full;
   logic [StatCount-1:0][StatStepWidth-1:0] stat;
+  logic [StatStepWidth-1:0] reference;
   logic aud_valid;
   logic [AuditRecordBeats*AuditDataWidth-1:0] aud_record;
 
@@ -120,7 +123,8 @@ module ptr_dec_tb;
       .dec_ing_egress_full_o(egress_full),
       .dec_aud_valid_o      (aud_valid),
       .dec_aud_record_o     (aud_record),
-      .dec_aud_stat_o       (stat)
+      .dec_aud_stat_o       (stat),
+      .dec_aud_reference_o  (reference)
   );
 
   initial clk = 1'b0;
@@ -203,8 +207,14 @@ module ptr_dec_tb;
   int exp_msg_aborted;
   int exp_entry_in;
   int exp_entry_reject;
+  int exp_entry_reference;
   int exp_notices;
   int got_stat[StatCount];
+  int got_reference;
+
+  // Entry steps by the edge that must show them, the decision edge t + 6 of their beat
+  int reject_step_at[longint];
+  int reference_step_at[longint];
 
   // Model state of the open message
   bit m_open;
@@ -391,6 +401,11 @@ module ptr_dec_tb;
         end
         if (rejected[lane]) begin
           exp_entry_reject++;
+          reject_step_at[edge_now+DecisionDelay]++;
+          if (verdict.entry_reason[lane] == RsnReference) begin
+            exp_entry_reference++;
+            reference_step_at[edge_now+DecisionDelay]++;
+          end
           m_reasons[beat.entry_index[lane]] = verdict.entry_reason[lane];
           m_any_reject = 1;
         end
@@ -566,6 +581,12 @@ module ptr_dec_tb;
   int next_seq;
   int phase;
 
+  // An entry reason, REFERENCE a quarter of the time so that beats carry it in several lanes
+  function automatic logic [7:0] entry_reason();
+    if ($urandom_range(0, 3) == 0) return RsnReference;
+    return 8'($urandom_range(RsnInstrument, RsnReference));
+  endfunction
+
   function automatic offer_t blank_offer(input msg_header_t header, input acct_mode_e mode);
     offer_t offer;
     offer.beat = '0;
@@ -734,7 +755,7 @@ module ptr_dec_tb;
                     0, 99
                 ) < reject_odds || (late && header.msg_type == MsgNewOrder)) begin
               offer.verdict.entry_reject[lane] = 1'b1;
-              offer.verdict.entry_reason[lane] = 8'($urandom_range(RsnInstrument, RsnSide));
+              offer.verdict.entry_reason[lane] = entry_reason();
             end
           end
         end
@@ -825,7 +846,7 @@ module ptr_dec_tb;
           offer.beat.entry_valid[lane] = 1'b1;
           offer.beat.entry_index[lane] = EntryIndexWidth'(position - 1);
           offer.verdict.entry_reject[lane] = 1'b1;
-          offer.verdict.entry_reason[lane] = 8'($urandom_range(8'h10, 8'h1c));
+          offer.verdict.entry_reason[lane] = entry_reason();
         end
       end
       offers.push_back(offer);
@@ -980,6 +1001,24 @@ module ptr_dec_tb;
 
       for (int index = 0; index < StatCount; index++) begin
         got_stat[index] += int'(stat[index]);
+      end
+      got_reference += int'(reference);
+
+      // ENTRY_REJECTED and MD_REFERENCE move together at the decision edge
+      begin
+        int expect_reject;
+        int expect_reference;
+        expect_reject = reject_step_at.exists(edge_now) ? reject_step_at[edge_now] : 0;
+        expect_reference = reference_step_at.exists(edge_now) ? reference_step_at[edge_now] : 0;
+        if (int'(stat[StatEntryReject]) != expect_reject || int'(reference) != expect_reference)
+        begin
+          $error("edge %0d: entry reject step %0d, reference step %0d, model %0d and %0d",
+                 edge_now, stat[StatEntryReject], reference, expect_reject, expect_reference);
+          errors++;
+        end
+        if (expect_reference != 0) corners[CornerReference]++;
+        reject_step_at.delete(edge_now);
+        reference_step_at.delete(edge_now);
       end
 
       // Buffer paths, looked up inside the design for coverage only
@@ -1277,10 +1316,10 @@ module ptr_dec_tb;
       errors++;
     end
     if (got_stat[StatEntryIn] != exp_entry_in || got_stat[StatEntryReject] != exp_entry_reject
-        || got_stat[StatNotices] != exp_notices) begin
-      $error("entry and notice statistics %0d/%0d/%0d, expected %0d/%0d/%0d",
-             got_stat[StatEntryIn], got_stat[StatEntryReject], got_stat[StatNotices], exp_entry_in,
-             exp_entry_reject, exp_notices);
+        || got_stat[StatNotices] != exp_notices || got_reference != exp_entry_reference) begin
+      $error("entry, reference and notice statistics %0d/%0d/%0d/%0d, expected %0d/%0d/%0d/%0d",
+             got_stat[StatEntryIn], got_stat[StatEntryReject], got_reference, got_stat[StatNotices],
+             exp_entry_in, exp_entry_reject, exp_entry_reference, exp_notices);
       errors++;
     end
     if (aud_queue.size() != 0 || records_checked != exp_msg_in) begin

@@ -77,9 +77,14 @@ The beat travels as one packed struct (``beat_t``) that holds the message
 context, per-lane entry flags and the raw data. The top level delays it with a
 plain register chain, and each unit adds what it computes in its own stage.
 
-M is 6 with no spare cycle. The decision unit therefore drives the egress
-from the cycle-6 registers, or from a first beat read ahead from the buffer,
-and never adds a register between the select stage and the egress port.
+M is 6 with no spare cycle. A held message that passed leaves at edge
+``t_last + 6`` on the verdict that the select stage registers at edge
+``t_last + 5``, so no register can stand between that verdict and the egress
+port. The decision unit therefore works out the egress valid in cycle 5 for
+every outcome the verdict can have and lets the verdict pick one in cycle 6
+(see Port registers). The payload comes from registers loaded in cycle 5 from
+the buffer or, for a message released into an empty buffer, from the beat
+itself.
 
 L is 12. That leaves room behind the select stage for every message-level
 verdict, including a small-build single order whose entry arrives in the beat
@@ -1195,8 +1200,9 @@ Port registers
 --------------
 
 Every output port of the stream and audit interfaces is driven by a register,
-with the one exception of ``egr_tvalid_o``, and synthesis may only add buffers
-between them. Each register is loaded with what the next cycle offers, worked
+and synthesis may only add buffers between them. The one exception is
+``egr_tvalid_o``, which a multiplexer picks from registers, as described
+below. Each register is loaded with what the next cycle offers, worked
 out a cycle ahead from the state that feeds the port. The only departure is the
 end of init, where both readies take ``top_init_done`` a cycle late, so
 ``rpt_tready_o`` rises at the same edge as ``ing_tready_o``. The register
@@ -1207,6 +1213,8 @@ port                              register                                  rese
 ================================= ========================================= =====================
 ``ing_tready_o``                  ``u_ing.ready_q``                         pin, held by internal
 ``rpt_tready_o``                  ``u_xrp.ready_q``                         pin, held by internal
+``egr_tvalid_o``                  ``u_dec.valid_by_outcome_q``, picked by   pin, held by internal
+                                  the verdict of cycle 6
 ``egr_tdata_o``, ``egr_tkeep_o``  ``u_dec.out_data_q``, ``out_keep_q``      none
 ``egr_tlast_o``, ``egr_tuser_o``  ``u_dec.out_last_q``, ``out_user_q``      internal
 ``ntc_tvalid_o``, ``ntc_tlast_o`` ``u_dec.u_ntc.valid_q``, ``last_q``       pin, held by internal
@@ -1232,12 +1240,41 @@ egress payload register takes the beat in cycle 5 when the egress buffer will
 be empty after the edge, because only a released one-beat message can leave
 then, and else the head kept or the entry behind the one popped.
 
-``egr_tvalid_o`` stays logic after the decision registers, gated with the
-internal reset. A held reject-mode message is released at ``t_last + 6`` on the
-verdict of its last beat, which includes the headroom loop's result of cycle 5,
-and a late drop at ``t_b − t_first = 6`` removes a beat that is due in that
-cycle. A registered valid would need that verdict a cycle earlier or an M of 7,
-and the latency rules of the specification allow neither.
+The egress valid depends on the verdict of the beat in cycle 6. A held
+reject-mode message is released at ``t_last + 6`` on the verdict of its last
+beat, which includes the headroom loop's result of cycle 5, and a late drop at
+``t_b − t_first = 6`` removes a beat that is due in that cycle. The valid
+cannot wait for that verdict, so we work it out a cycle ahead for each outcome
+the verdict can have and register all eight results in
+``valid_by_outcome_q``. An outcome is three bits: whether the verdict has a
+message reason, whether it rejects an entry that the beat carries, and the
+account's mode, which only a first beat reads.
+
+In cycle 5 the unit makes the decision of the arriving beat once for each
+outcome, from that beat's own flags and the state after the edge (the open
+message with its mode, age and reason, the held flag). That gives the beat's
+release and its cut for the outcome. The rest is worked out once from the
+same next state: whether the buffer is empty, whether it has a head, the
+head's held bit (taken from the next payload entry), whether the head is the
+first beat of the open held message, and the two pointer subtracts that say
+whether the due boundary has passed the head, with and without the last beat
+of the due line, which a cut can hold back. Each result is then the valid
+that the decision rules give: the bypass of a release into an empty buffer,
+or a head that is due and not cut. For example, when a one-beat message of a
+reject-mode account arrives at an empty buffer, only the outcome with no
+reason, no rejected entry and reject mode holds a 1, and in cycle 6 its verdict
+selects it.
+
+In cycle 6 the port is the eight-way multiplexer of these registers. Its
+select is the OR of the eight bits of the verdict's message reason, the OR of
+each lane's entry reject ANDed with the beat's entry flag, and the mode bit,
+all straight from the verdict and beat registers, so the multiplexer is the
+last gate of the unit. The top level ANDs its output with the internal reset.
+The registers are cleared by the reset pin and held clear by the internal
+reset like the other handshake registers, so that AND changes nothing. The
+buffer's pop and the bypass are taken from the port valid. ``ptr_dec_chk``
+works the valid out again in cycle 6 from the head, the due boundary and the
+decision of the beat, and asserts that it equals the port in every cycle.
 
 
 Open orders and reports

@@ -218,39 +218,40 @@ module ptr_dec
   logic                      buf_push;
   logic                      buf_pop;
   logic                      bypass_valid;
-  logic                      head_due;
-  logic                      head_cut;
-  logic                      head_send;
+  logic                      head_valid_next;
+  logic       [PosWidth-1:0] head_pos_next;
 
   ptr_dec_buf #(
       .Width($bits(egr_entry_t)),
       .Depth(EgressDepth)
   ) u_egress_buf (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .push_i          (buf_push),
-      .push_data_i     (beat_entry),
-      .cut_i           (cut_now),
-      .cut_pos_i       (start_pos_q),
-      .head_valid_o    (head_valid),
-      .head_data_o     (head_entry),
-      .head_pos_o      (head_pos),
-      .pop_i           (buf_pop),
-      .next_valid_o    (unused_next_valid),
-      .next_from_push_o(next_from_push),
-      .next_data_o     (next_entry),
-      .tail_pos_o      (tail_pos),
-      .empty_o         (buf_empty),
-      .empty_next_o    (buf_empty_next)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .push_i           (buf_push),
+      .push_data_i      (beat_entry),
+      .cut_i            (cut_now),
+      .cut_pos_i        (start_pos_q),
+      .head_valid_o     (head_valid),
+      .head_data_o      (head_entry),
+      .head_pos_o       (head_pos),
+      .pop_i            (buf_pop),
+      .head_valid_next_o(head_valid_next),
+      .head_pos_next_o  (head_pos_next),
+      .next_valid_o     (unused_next_valid),
+      .next_from_push_o (next_from_push),
+      .next_data_o      (next_entry),
+      .tail_pos_o       (tail_pos),
+      .empty_o          (buf_empty),
+      .empty_next_o     (buf_empty_next)
   );
 
   // Due boundary, every neutralize beat below due_pos has reached its due edge
   due_entry_t [DueStages-1:0] due_q;
+  due_entry_t [DueStages-1:0] due_next;
   due_entry_t                 due_in;
   logic       [ PosWidth-1:0] due_pos_q;
   logic       [ PosWidth-1:0] due_pos;
   logic       [ PosWidth-1:0] due_pos_d;
-  logic       [ PosWidth-1:0] head_ahead;
   logic       [ PosWidth-1:0] due_over_cut;
   logic                       last_push;
   logic                       last_discard;
@@ -272,42 +273,35 @@ module ptr_dec
     due_in.current = message_beat && !ends;
   end
 
+  always_comb begin
+    due_next[0] = due_in;
+    for (int stage = 1; stage < DueStages; stage++) begin
+      due_next[stage] = due_q[stage-1];
+      if (state_beat && beat.first) begin
+        due_next[stage].current = 1'b0;
+      end else if (cut_now && due_q[stage-1].current) begin
+        due_next[stage].push = 1'b0;
+        due_next[stage].drop = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       due_q <= '0;
       due_pos_q <= '0;
     end else begin
       due_pos_q <= due_pos_d;
-      due_q[0]  <= due_in;
-      for (int stage = 1; stage < DueStages; stage++) begin
-        due_q[stage] <= due_q[stage-1];
-        if (state_beat && beat.first) begin
-          due_q[stage].current <= 1'b0;
-        end else if (cut_now && due_q[stage-1].current) begin
-          due_q[stage].push <= 1'b0;
-          due_q[stage].drop <= 1'b1;
-        end
-      end
+      due_q <= due_next;
     end
   end
 
-  // Head and bypass. A held head waits for its message's release, and a single-beat held
-  // message released into an empty buffer leaves straight from cycle 6, as M allows no register.
-  assign head_ahead = due_pos - head_pos;
-  assign head_due = head_entry.held
-      ? !(held_open_q && head_pos == start_pos_q && !release_now)
-      : (!head_ahead[PosWidth-1] && head_ahead != '0);
-  assign head_cut = cut_now && head_pos == start_pos_q;
-  assign head_send = head_valid && head_due && !head_cut;
-  assign bypass_valid = release_now && buf_empty;
-
-  assign buf_pop = head_send && egr_tready_i;
+  // Head and bypass. The valid comes from registers (see Egress valid below). With the buffer
+  // empty it can only be a single-beat held message released straight from cycle 6, as M
+  // allows no register, and else it is the head's.
+  assign bypass_valid = egr_tvalid_o && buf_empty;
+  assign buf_pop = egr_tvalid_o && egr_tready_i && !buf_empty;
   assign buf_push = push_now && !(bypass_valid && egr_tready_i);
-
-  // The valid is decided in cycle 6 from the verdict and stays logic. A held message is released
-  // at t_last + 6 and a late drop can take a beat due in the same cycle, so a registered valid
-  // would need the verdict a cycle earlier.
-  assign egr_tvalid_o = bypass_valid || head_send;
 
   // Payload port registers, loaded with what the next cycle offers. When the buffer is empty
   // after this edge only the bypass can send, and it sends the beat now in cycle 5, whose
@@ -369,11 +363,40 @@ module ptr_dec
   assign egr_tuser_o = out_user_q;
 
   // Message state update
-  logic entry_rejected_d;
-  logic neutralized_d;
+  logic                      entry_rejected_d;
+  logic                      neutralized_d;
+  logic                      open_next;
+  acct_mode_e                mode_next;
+  logic                      dead_next;
+  reason_e                   msg_reason_next;
+  logic       [AgeWidth-1:0] age_next;
+  logic       [PosWidth-1:0] start_pos_next;
+  logic                      held_open_next;
 
   assign entry_rejected_d = (beat.first ? 1'b0 : entry_rejected_q) || entry_reject;
   assign neutralized_d = (beat.first ? 1'b0 : neutralized_q) || rewrite_any;
+
+  // State after this edge, which the egress valid of the next cycle is worked out from
+  assign open_next = state_beat ? !ends : open_q;
+  assign mode_next = state_beat ? mode : mode_q;
+  assign dead_next = state_beat ? dead_d : dead_q;
+  assign msg_reason_next = state_beat ? msg_reason_d : msg_reason_q;
+
+  always_comb begin
+    age_next = age_q;
+    if (state_beat && beat.first) begin
+      age_next = AgeWidth'(1);
+    end else if (age_q <= AgeWidth'(LateDropAge)) begin
+      age_next = age_q + AgeWidth'(1);
+    end
+    start_pos_next = (state_beat && beat.first) ? tail_pos : start_pos_q;
+    held_open_next = held_open_q;
+    if (release_now || cut_now) begin
+      held_open_next = 1'b0;
+    end else if (push_now && beat.first && reject_mode) begin
+      held_open_next = 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -387,29 +410,150 @@ module ptr_dec
       start_pos_q <= '0;
       held_open_q <= 1'b0;
     end else begin
+      open_q <= open_next;
+      mode_q <= mode_next;
+      dead_q <= dead_next;
+      msg_reason_q <= msg_reason_next;
+      age_q <= age_next;
+      start_pos_q <= start_pos_next;
+      held_open_q <= held_open_next;
       if (state_beat) begin
-        open_q <= !ends;
-        mode_q <= mode;
-        dead_q <= dead_d;
-        msg_reason_q <= msg_reason_d;
         entry_rejected_q <= entry_rejected_d;
         neutralized_q <= neutralized_d;
       end
-      if (state_beat && beat.first) begin
-        age_q <= AgeWidth'(1);
-      end else if (age_q <= AgeWidth'(LateDropAge)) begin
-        age_q <= age_q + AgeWidth'(1);
-      end
-      if (state_beat && beat.first) begin
-        start_pos_q <= tail_pos;
-      end
-      if (release_now || cut_now) begin
-        held_open_q <= 1'b0;
-      end else if (push_now && beat.first && reject_mode) begin
-        held_open_q <= 1'b1;
-      end
     end
   end
+
+  // Egress valid. We keep one register for each outcome the verdict of the beat in cycle 6 can
+  // have, loaded in cycle 5 from the state after the edge and the beat then in cycle 5, and the
+  // verdict picks one. A release or a late drop acts on the valid of its own cycle 6, so the
+  // valid cannot wait for the verdict. An outcome is whether the verdict has a message reason,
+  // whether it rejects an entry of the beat, and the account's mode, which only a first beat reads.
+  localparam int unsigned OutcomeReject = 0;
+  localparam int unsigned OutcomeEntry = 1;
+  localparam int unsigned OutcomeReason = 2;
+  localparam int unsigned OutcomeWidth = 3;
+  localparam int unsigned OutcomeCount = 2 ** OutcomeWidth;
+
+  // The beat in cycle 5, as far as it decides without its verdict
+  typedef struct packed {
+    logic message;
+    logic first;
+    logic ends;
+    logic discard;
+    logic reason;
+    logic shape_error;
+    logic is_order;
+    logic late_ok;
+    logic judgeable;
+    logic dead;
+    logic reject_open;
+  } ahead_t;
+
+  typedef struct packed {
+    logic releases;
+    logic cuts;
+  } ahead_step_t;
+
+  // Release and cut of that beat for one outcome, as the decision above makes them
+  function automatic ahead_step_t ahead_decide(input ahead_t ahead,
+                                               input logic [OutcomeWidth-1:0] outcome);
+    ahead_step_t step;
+    logic reject;
+    logic reason;
+    logic entry;
+    logic fail;
+    logic dead;
+    logic abort;
+    logic closes;
+    reject = ahead.first ? (!ahead.shape_error && outcome[OutcomeReject]) : ahead.reject_open;
+    reason = ahead.reason || outcome[OutcomeReason];
+    entry = ahead.message && !reason && ahead.judgeable && outcome[OutcomeEntry];
+    fail = reason || (entry && ahead.is_order);
+    dead = ahead.dead
+        || (ahead.message && ((fail && (reject || ahead.late_ok)) || (reject && entry)));
+    abort = ahead.message && !ahead.dead && fail && !reject && !ahead.late_ok;
+    closes = ahead.message && (ahead.ends || abort);
+    step.releases = ahead.message && !dead && !ahead.discard && closes && reject;
+    step.cuts = ahead.message && !ahead.first && !ahead.dead && dead;
+    return step;
+  endfunction
+
+  beat_t                          ahead_beat;
+  ahead_t                         ahead;
+  ahead_step_t [OutcomeCount-1:0] ahead_step;
+  logic                           head_held_next;
+  logic                           head_at_start_next;
+  logic                           head_waits_next;
+  logic        [    PosWidth-1:0] due_kept_ahead;
+  logic        [    PosWidth-1:0] due_cut_ahead;
+  logic                           head_due_next;
+  logic                           head_due_cut_next;
+  logic                           due_current_next;
+  logic        [OutcomeCount-1:0] valid_by_outcome_d;
+  logic        [OutcomeCount-1:0] valid_by_outcome_q;
+  logic        [OutcomeWidth-1:0] outcome;
+
+  assign ahead_beat = top_dec_beat_s5_i;
+
+  always_comb begin
+    ahead.message = ahead_beat.valid && (ahead_beat.first || open_next);
+    ahead.first = ahead_beat.first;
+    ahead.ends = ahead_beat.last || ahead_beat.frame_error;
+    ahead.discard = ahead_beat.discard;
+    ahead.reason = (ahead_beat.msg_reason != RsnNone) || ahead_beat.frame_error;
+    ahead.shape_error = (ahead_beat.msg_reason == RsnType)
+        || (ahead_beat.msg_reason == RsnLength && !ahead_beat.frame_error);
+    ahead.is_order = (ahead_beat.msg.header.msg_type == MsgNewOrder)
+        || (ahead_beat.msg.header.msg_type == MsgReplace);
+    ahead.late_ok = ahead_beat.first || age_next <= AgeWidth'(LateDropAge);
+    ahead.judgeable = ahead_beat.first || msg_reason_next == RsnNone;
+    ahead.dead = !ahead_beat.first && dead_next;
+    ahead.reject_open = mode_next == ModeRejectMessage;
+  end
+
+  // Head of the next cycle. A held head waits while it is the first beat of the open held
+  // message, and a neutralize head is due once the due boundary has passed it, which a cut in
+  // that cycle may hold back by the last beat of the due line.
+  assign head_held_next = out_next.held;
+  assign head_at_start_next = head_pos_next == start_pos_next;
+  assign head_waits_next = held_open_next && head_at_start_next;
+  assign due_current_next = due_next[DueStages-1].current;
+  assign due_cut_ahead = due_pos_d - head_pos_next;
+  assign due_kept_ahead = (due_next[DueStages-1].push
+      ? due_next[DueStages-1].pos + PosWidth'(1) : due_pos_d) - head_pos_next;
+  assign head_due_cut_next = !due_cut_ahead[PosWidth-1] && due_cut_ahead != '0;
+  assign head_due_next = !due_kept_ahead[PosWidth-1] && due_kept_ahead != '0;
+
+  always_comb begin
+    for (int index = 0; index < OutcomeCount; index++) begin
+      ahead_step[index] = ahead_decide(ahead, OutcomeWidth'(index));
+      valid_by_outcome_d[index] = (ahead_step[index].releases && buf_empty_next)
+          || (head_valid_next && !(ahead_step[index].cuts && head_at_start_next)
+          && (head_held_next ? !(head_waits_next && !ahead_step[index].releases)
+          : ((ahead_step[index].cuts && due_current_next) ? head_due_cut_next : head_due_next)));
+    end
+  end
+
+  // Handshake register, cleared by the pin and held clear by the internal reset
+  always_ff @(posedge clk_i or negedge rst_pin_ni) begin
+    if (!rst_pin_ni) begin
+      valid_by_outcome_q <= '0;
+    end else if (!rst_ni) begin
+      valid_by_outcome_q <= '0;
+    end else begin
+      valid_by_outcome_q <= valid_by_outcome_d;
+    end
+  end
+
+  always_comb begin
+    outcome = '0;
+    outcome[OutcomeReject] = verdict.mode == ModeRejectMessage;
+    outcome[OutcomeEntry] = lane_reject != '0;
+    outcome[OutcomeReason] = verdict.msg_reason != RsnNone;
+  end
+
+  assign egr_tvalid_o = valid_by_outcome_q[outcome];
 
   // Held beats of the open reject-mode message, discarded together at t_last + 6 on a drop
   logic [CreditWidth-1:0] held_beats_d;
@@ -604,7 +748,8 @@ module ptr_dec
 
   assign dec_aud_valid_o = ends;
 
-  // The tag and beat index serve other units, and the verdict valid mirrors the beat's
+  // The tag and beat index serve other units, the verdict valid mirrors the beat's, and the beat
+  // in cycle 5 gives only its flags and, to the bypass, its payload
   logic unused_fields;
   assign unused_fields = ^{
     verdict.valid,
@@ -613,8 +758,8 @@ module ptr_dec
     unused_next_valid,
     next_entry.held,
     head_entry.held,
-    out_next.held,
-    top_dec_beat_s5_i
+    top_dec_beat_s5_i,
+    ahead_beat
   };
 
 endmodule

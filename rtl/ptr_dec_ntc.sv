@@ -87,6 +87,8 @@ module ptr_dec_ntc
   logic        [$clog2(Depth):0] unused_tail_pos;
   logic                          unused_empty;
   logic                          unused_empty_next;
+  logic                          unused_head_valid_next;
+  logic        [$clog2(Depth):0] unused_head_pos_next;
   logic                          next_valid;
   logic                          next_from_push;
   notice_rec_t                   next_stored;
@@ -101,22 +103,24 @@ module ptr_dec_ntc
       .Width($bits(notice_rec_t)),
       .Depth(Depth)
   ) u_notice_buf (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .push_i          (dec_ntc_push_i),
-      .push_data_i     (push_rec),
-      .cut_i           (1'b0),
-      .cut_pos_i       ('0),
-      .head_valid_o    (head_valid),
-      .head_data_o     (head_rec),
-      .head_pos_o      (unused_head_pos),
-      .pop_i           (head_pop),
-      .next_valid_o    (next_valid),
-      .next_from_push_o(next_from_push),
-      .next_data_o     (next_stored),
-      .tail_pos_o      (unused_tail_pos),
-      .empty_o         (unused_empty),
-      .empty_next_o    (unused_empty_next)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .push_i           (dec_ntc_push_i),
+      .push_data_i      (push_rec),
+      .cut_i            (1'b0),
+      .cut_pos_i        ('0),
+      .head_valid_o     (head_valid),
+      .head_data_o      (head_rec),
+      .head_pos_o       (unused_head_pos),
+      .pop_i            (head_pop),
+      .head_valid_next_o(unused_head_valid_next),
+      .head_pos_next_o  (unused_head_pos_next),
+      .next_valid_o     (next_valid),
+      .next_from_push_o (next_from_push),
+      .next_data_o      (next_stored),
+      .tail_pos_o       (unused_tail_pos),
+      .empty_o          (unused_empty),
+      .empty_next_o     (unused_empty_next)
   );
 
   // One word of the byte string. Byte s is bitmap byte s below the bitmap length and reason
@@ -265,7 +269,13 @@ module ptr_dec_ntc
   logic unused_reason_high;
   always_comb begin
     unused_reason_high = ^{
-      unused_head_pos, unused_tail_pos, unused_empty, unused_empty_next, head_valid
+      unused_head_pos,
+      unused_tail_pos,
+      unused_empty,
+      unused_empty_next,
+      unused_head_valid_next,
+      unused_head_pos_next,
+      head_valid
     };
     for (int lane = 0; lane < LaneCount; lane++) begin
       unused_reason_high ^= ^dec_ntc_reason_i[lane][7:4];

@@ -4,6 +4,7 @@ module ptr_dec_chk
   import ptr_cfg_pkg::*;
 #(
     localparam int unsigned CreditWidth = $clog2(EgressDepth) + 2,
+    localparam int unsigned PosWidth = $clog2(EgressDepth) + 1,
     parameter int unsigned NoticeQueueDepth = 32,
     localparam int unsigned NoticeCountWidth = $clog2(NoticeQueueDepth + 1)
 ) (
@@ -31,6 +32,12 @@ module ptr_dec_chk
     input logic                                               release_now,
     input logic                                               bypass_valid,
     input logic                                               held_open_q,
+    input logic                                               buf_empty,
+    input logic                                               head_valid,
+    input logic                                               head_held,
+    input logic     [        PosWidth-1:0]                    head_pos,
+    input logic     [        PosWidth-1:0]                    start_pos_q,
+    input logic     [        PosWidth-1:0]                    due_pos,
     input logic     [     CreditWidth-1:0]                    credit_q,
     input logic     [NoticeCountWidth-1:0]                    notice_count_q
 );
@@ -93,6 +100,22 @@ module ptr_dec_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) egr_tvalid_o |-> !$isunknown(
       {egr_tdata_o, egr_tkeep_o, egr_tlast_o, egr_tuser_o}
   ));
+
+  // The registered valid must be the one the decision gives from the present state. A held
+  // head waits while it is the first beat of the open held message, a neutralize head once the
+  // due boundary has passed it, and a cut takes the head at the dropped message's start.
+  logic [PosWidth-1:0] head_ahead;
+  logic                head_due;
+  logic                egr_valid_expected;
+
+  assign head_ahead = due_pos - head_pos;
+  assign head_due = head_held ? !(held_open_q && head_pos == start_pos_q && !release_now)
+      : (!head_ahead[PosWidth-1] && head_ahead != '0);
+  assign egr_valid_expected = (release_now && buf_empty)
+      || (head_valid && head_due && !(cut_now && head_pos == start_pos_q));
+
+  egr_valid_decided_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) egr_tvalid_o == egr_valid_expected);
 
   // Notice stream
   ntc_valid_held_a :
@@ -163,6 +186,12 @@ bind ptr_dec ptr_dec_chk #(
     .release_now          (release_now),
     .bypass_valid         (bypass_valid),
     .held_open_q          (held_open_q),
+    .buf_empty            (buf_empty),
+    .head_valid           (head_valid),
+    .head_held            (head_entry.held),
+    .head_pos             (head_pos),
+    .start_pos_q          (start_pos_q),
+    .due_pos              (due_pos),
     .credit_q             (credit_q),
     .notice_count_q       (notice_count_q)
 );

@@ -1256,11 +1256,18 @@ message with its mode, age and reason, the held flag). That gives the beat's
 release and its cut for the outcome. The rest is worked out once from the
 same next state: whether the buffer is empty, whether it has a head, the
 head's held bit (taken from the next payload entry), whether the head is the
-first beat of the open held message, and the two pointer subtracts that say
-whether the due boundary has passed the head, with and without the last beat
-of the due line, which a cut can hold back. Each result is then the valid
-that the decision rules give: the bypass of a release into an empty buffer,
-or a head that is due and not cut. For example, when a one-beat message of a
+first beat of the open held message, and whether the due boundary has passed
+the head, with and without the last beat of the due line, which a cut can
+hold back. Each result is then the valid that the decision rules give: the
+bypass of a release into an empty buffer, or a head that is due and not cut.
+
+The pointer subtracts stay off the late signals of cycle 5. The boundary
+after the edge is one of four positions held in registers: the present one,
+the one after the last beat of the due line, the one after the beat behind
+it, and the start of the message that a cut drops. Each is compared with the
+head pointer and with the head pointer plus one, and the cut, the due line
+and the pop of cycle 5 then only select a result. The compare of the head
+with the start of the open message is made the same way. For example, when a one-beat message of a
 reject-mode account arrives at an empty buffer, only the outcome with no
 reason, no rejected entry and reject mode holds a 1, and in cycle 6 its verdict
 selects it.

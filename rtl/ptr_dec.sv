@@ -219,7 +219,6 @@ module ptr_dec
   logic                      buf_pop;
   logic                      bypass_valid;
   logic                      head_valid_next;
-  logic       [PosWidth-1:0] head_pos_next;
 
   ptr_dec_buf #(
       .Width($bits(egr_entry_t)),
@@ -236,7 +235,6 @@ module ptr_dec
       .head_pos_o       (head_pos),
       .pop_i            (buf_pop),
       .head_valid_next_o(head_valid_next),
-      .head_pos_next_o  (head_pos_next),
       .next_valid_o     (unused_next_valid),
       .next_from_push_o (next_from_push),
       .next_data_o      (next_entry),
@@ -245,24 +243,37 @@ module ptr_dec
       .empty_next_o     (buf_empty_next)
   );
 
-  // Due boundary, every neutralize beat below due_pos has reached its due edge
+  // Due boundary, every neutralize beat below due_pos has reached its due edge. A cut brings it
+  // back to the dropped message's start. The compares are made on flops and the cut selects.
   due_entry_t [DueStages-1:0] due_q;
   due_entry_t [DueStages-1:0] due_next;
   due_entry_t                 due_in;
   logic       [ PosWidth-1:0] due_pos_q;
   logic       [ PosWidth-1:0] due_pos;
   logic       [ PosWidth-1:0] due_pos_d;
-  logic       [ PosWidth-1:0] due_over_cut;
+  logic       [ PosWidth-1:0] last_bound;
+  logic                       due_cut_back;
   logic                       last_push;
   logic                       last_discard;
+
+  // A boundary has passed a position when it lies up to half the position range above it
+  function automatic logic passes(input logic [PosWidth-1:0] bound, input logic [PosWidth-1:0] pos);
+    logic [PosWidth-1:0] distance;
+    distance = bound - pos;
+    return !distance[PosWidth-1] && distance != '0;
+  endfunction
 
   assign last_push = due_q[DueStages-1].push && !(cut_now && due_q[DueStages-1].current);
   assign last_discard = due_q[DueStages-1].valid && due_q[DueStages-1].neutral
       && (due_q[DueStages-1].drop || (cut_now && due_q[DueStages-1].current));
-  assign due_pos = last_push ? due_q[DueStages-1].pos + PosWidth'(1) : due_pos_q;
-  assign due_over_cut = due_pos - start_pos_q;
-  assign due_pos_d = (cut_now && !due_over_cut[PosWidth-1] && due_over_cut != '0)
-      ? start_pos_q : due_pos;
+  assign last_bound = due_q[DueStages-1].pos + PosWidth'(1);
+  assign due_pos = last_push ? last_bound : due_pos_q;
+  assign due_cut_back = cut_now && (last_push ? passes(
+      last_bound, start_pos_q
+  ) : passes(
+      due_pos_q, start_pos_q
+  ));
+  assign due_pos_d = due_cut_back ? start_pos_q : due_pos;
 
   always_comb begin
     due_in.valid = beat.valid;
@@ -485,8 +496,6 @@ module ptr_dec
   logic                           head_held_next;
   logic                           head_at_start_next;
   logic                           head_waits_next;
-  logic        [    PosWidth-1:0] due_kept_ahead;
-  logic        [    PosWidth-1:0] due_cut_ahead;
   logic                           head_due_next;
   logic                           head_due_cut_next;
   logic                           due_current_next;
@@ -514,16 +523,41 @@ module ptr_dec
 
   // Head of the next cycle. A held head waits while it is the first beat of the open held
   // message, and a neutralize head is due once the due boundary has passed it, which a cut in
-  // that cycle may hold back by the last beat of the due line.
+  // that cycle may hold back by the last beat of the due line. The head pointer is compared
+  // with every candidate for both values of this cycle's pop, so that the pop and the cut of
+  // this cycle only select.
+  logic [PosWidth-1:0] line_bound;
+  logic [1:0][PosWidth-1:0] head_by_pop;
+  logic [1:0] head_at_start_by_pop;
+  logic [1:0] head_at_tail_by_pop;
+  logic [1:0] line_passes_by_pop;
+  logic [1:0] last_passes_by_pop;
+  logic [1:0] due_passes_by_pop;
+  logic [1:0] start_passes_by_pop;
+
+  assign line_bound = due_q[DueStages-2].pos + PosWidth'(1);
+
+  always_comb begin
+    for (int pop = 0; pop < 2; pop++) begin
+      head_by_pop[pop] = head_pos + PosWidth'(pop);
+      head_at_start_by_pop[pop] = head_by_pop[pop] == start_pos_q;
+      head_at_tail_by_pop[pop] = head_by_pop[pop] == tail_pos;
+      line_passes_by_pop[pop] = passes(line_bound, head_by_pop[pop]);
+      last_passes_by_pop[pop] = passes(last_bound, head_by_pop[pop]);
+      due_passes_by_pop[pop] = passes(due_pos_q, head_by_pop[pop]);
+      start_passes_by_pop[pop] = passes(start_pos_q, head_by_pop[pop]);
+    end
+  end
+
   assign head_held_next = out_next.held;
-  assign head_at_start_next = head_pos_next == start_pos_next;
+  assign head_at_start_next = (state_beat && beat.first)
+      ? head_at_tail_by_pop[buf_pop] : head_at_start_by_pop[buf_pop];
   assign head_waits_next = held_open_next && head_at_start_next;
   assign due_current_next = due_next[DueStages-1].current;
-  assign due_cut_ahead = due_pos_d - head_pos_next;
-  assign due_kept_ahead = (due_next[DueStages-1].push
-      ? due_next[DueStages-1].pos + PosWidth'(1) : due_pos_d) - head_pos_next;
-  assign head_due_cut_next = !due_cut_ahead[PosWidth-1] && due_cut_ahead != '0;
-  assign head_due_next = !due_kept_ahead[PosWidth-1] && due_kept_ahead != '0;
+  assign head_due_cut_next = due_cut_back ? start_passes_by_pop[buf_pop]
+      : (last_push ? last_passes_by_pop[buf_pop] : due_passes_by_pop[buf_pop]);
+  assign head_due_next = due_next[DueStages-1].push
+      ? line_passes_by_pop[buf_pop] : head_due_cut_next;
 
   always_comb begin
     for (int index = 0; index < OutcomeCount; index++) begin

@@ -27,8 +27,7 @@ module ptr_dec_buf #(
     input  logic                pop_i,
 
     // Head after this edge, for a user that registers what the next cycle offers
-    output logic                head_valid_next_o,
-    output logic [PosWidth-1:0] head_pos_next_o,
+    output logic head_valid_next_o,
 
     // The entry that will follow the head after this edge, or be the head of an empty front,
     // leaving out a cut in the same cycle
@@ -250,7 +249,6 @@ module ptr_dec_buf #(
   assign head_data_o = front_data_q[front_first_q];
   assign head_pos_o = head_pos_q;
   assign head_valid_next_o = front_count_d != '0;
-  assign head_pos_next_o = head_pos_d;
   assign tail_pos_o = tail_pos_q;
   assign empty_o = tail_pos_q == head_pos_q;
 

@@ -88,7 +88,6 @@ module ptr_dec_ntc
   logic                          unused_empty;
   logic                          unused_empty_next;
   logic                          unused_head_valid_next;
-  logic        [$clog2(Depth):0] unused_head_pos_next;
   logic                          next_valid;
   logic                          next_from_push;
   notice_rec_t                   next_stored;
@@ -114,7 +113,6 @@ module ptr_dec_ntc
       .head_pos_o       (unused_head_pos),
       .pop_i            (head_pop),
       .head_valid_next_o(unused_head_valid_next),
-      .head_pos_next_o  (unused_head_pos_next),
       .next_valid_o     (next_valid),
       .next_from_push_o (next_from_push),
       .next_data_o      (next_stored),
@@ -274,7 +272,6 @@ module ptr_dec_ntc
       unused_empty,
       unused_empty_next,
       unused_head_valid_next,
-      unused_head_pos_next,
       head_valid
     };
     for (int lane = 0; lane < LaneCount; lane++) begin

@@ -117,6 +117,7 @@ module ptr_ref_tb;
     rec.tick_class = item.data[5][1:0];
     rec.restricted = item.data[5][8];
     rec.valid = item.data[5][16];
+    rec.md_collar = item.data[5][24];
     return rec;
   endfunction
 

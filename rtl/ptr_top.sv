@@ -204,9 +204,24 @@ module ptr_top
   logic                                                                   top_init_done;
   logic                                                                   slot_csr_fill_saturated;
   logic                                                                   egr_tvalid;
+  md_word_t      [                      LaneCount-1:0]                    mdp_lane_word_s2;
+  logic          [                     MdAgeWidth-1:0]                    mdp_lane_now_s2;
+  logic                                                                   mdp_lane_saturated_s2;
+  logic          [                     MdAgeWidth-1:0]                    mdp_lane_max_age_s2;
+  logic                                                                   csr_mdp_peek_valid;
+  logic          [                               31:0]                    csr_mdp_peek_instrument;
+  logic                                                                   mdp_csr_peek_done;
+  md_peek_result_t                                                        mdp_csr_peek;
+  logic                                                                   mdp_aud_record;
+  logic                                                                   mdp_aud_drop;
+  logic                                                                   mdp_aud_clear;
+  logic                                                                   mdp_init_done;
+  logic          [                  StatStepWidth-1:0]                    dec_aud_reference;
+  logic          [                    MdStatCount-1:0][StatStepWidth-1:0] mdp_aud_stat;
+  logic          [                    MdStatCount-1:0][ CsrDataWidth-1:0] aud_csr_md_stat;
 
   assign top_init_done = ref_init_done && acct_init_done && ord_init_done && slot_init_done
-      && thr_init_done;
+      && thr_init_done && mdp_init_done;
   assign top_ing_hold = dec_ing_hold || ord_ing_hold || slot_ing_hold || ref_ing_hold;
 
   // Register file
@@ -261,7 +276,12 @@ module ptr_top
       .csr_slot_peek_valid_o     (csr_slot_peek_valid),
       .csr_slot_peek_o           (csr_slot_peek),
       .slot_csr_peek_done_i      (slot_csr_peek_done),
-      .slot_csr_peek_i           (slot_csr_peek)
+      .slot_csr_peek_i           (slot_csr_peek),
+      .csr_mdp_peek_valid_o      (csr_mdp_peek_valid),
+      .csr_mdp_peek_instrument_o (csr_mdp_peek_instrument),
+      .mdp_csr_peek_done_i       (mdp_csr_peek_done),
+      .mdp_csr_peek_i            (mdp_csr_peek),
+      .aud_csr_md_stat_i         (aud_csr_md_stat)
   );
 
   // Framer
@@ -345,6 +365,32 @@ module ptr_top
       .ref_init_done_o       (ref_init_done)
   );
 
+  // Market-data reference prices
+  ptr_mdp #(
+      .AgeUnitLog2(MdUnitLog2),
+      .AgeLimit   (MdStampLimit)
+  ) u_mdp (
+      .clk_i                    (clk_i),
+      .rst_ni                   (rst_n),
+      .md_tvalid_i              (md_tvalid_i),
+      .md_tready_o              (md_tready_o),
+      .md_tdata_i               (md_tdata_i),
+      .ing_mdp_beat_s1_i        (ing_beat_s1),
+      .ing_mdp_update_s1_i      (ing_update_s1),
+      .mdp_lane_word_s2_o       (mdp_lane_word_s2),
+      .mdp_lane_now_s2_o        (mdp_lane_now_s2),
+      .mdp_lane_saturated_s2_o  (mdp_lane_saturated_s2),
+      .mdp_lane_max_age_s2_o    (mdp_lane_max_age_s2),
+      .csr_mdp_peek_valid_i     (csr_mdp_peek_valid),
+      .csr_mdp_peek_instrument_i(csr_mdp_peek_instrument),
+      .mdp_csr_peek_done_o      (mdp_csr_peek_done),
+      .mdp_csr_peek_o           (mdp_csr_peek),
+      .mdp_aud_record_o         (mdp_aud_record),
+      .mdp_aud_drop_o           (mdp_aud_drop),
+      .mdp_aud_clear_o          (mdp_aud_clear),
+      .mdp_init_done_o          (mdp_init_done)
+  );
+
   // Check lanes
   logic ing_beat_is_order_s1;
 
@@ -360,6 +406,10 @@ module ptr_top
         .ing_lane_new_order_s1_i (ing_beat_s1.msg.header.msg_type == MsgNewOrder),
         .ing_lane_entry_s1_i     (ing_beat_s1.data[lane*LaneWidth+:LaneWidth]),
         .ref_lane_instr_s2_i     (ref_lane_instr_s2[lane]),
+        .mdp_lane_word_s2_i      (mdp_lane_word_s2[lane]),
+        .mdp_lane_now_s2_i       (mdp_lane_now_s2),
+        .mdp_lane_saturated_s2_i (mdp_lane_saturated_s2),
+        .mdp_lane_max_age_s2_i   (mdp_lane_max_age_s2),
         .csr_lane_reject_locked_i(csr_lane_reject_locked),
         .csr_lane_tick_i         (csr_lane_tick),
         .lane_acct_result_s4_o   (lane_acct_result_s4[lane])
@@ -515,10 +565,18 @@ module ptr_top
       .dec_ing_egress_full_o(dec_ing_egress_full),
       .dec_aud_valid_o      (dec_aud_valid),
       .dec_aud_record_o     (dec_aud_record),
-      .dec_aud_stat_o       (dec_aud_stat)
+      .dec_aud_stat_o       (dec_aud_stat),
+      .dec_aud_reference_o  (dec_aud_reference)
   );
 
+  // Market-data counter steps
+  assign mdp_aud_stat[MdStatRecords]   = StatStepWidth'(mdp_aud_record);
+  assign mdp_aud_stat[MdStatDrops]     = StatStepWidth'(mdp_aud_drop);
+  assign mdp_aud_stat[MdStatClears]    = StatStepWidth'(mdp_aud_clear);
+  assign mdp_aud_stat[MdStatReference] = dec_aud_reference;
+
   // Audit records and statistics
+
   ptr_aud u_aud (
       .clk_i                    (clk_i),
       .rst_ni                   (rst_n),
@@ -541,6 +599,8 @@ module ptr_top
       .xrp_aud_reports_unknown_i(xrp_stat_reports_unknown),
       .slot_aud_report_unknown_i(slot_stat_report_unknown),
       .aud_csr_stat_o           (aud_csr_stat),
+      .mdp_aud_stat_i           (mdp_aud_stat),
+      .aud_csr_md_stat_o        (aud_csr_md_stat),
       .aud_awvalid_o            (aud_awvalid_o),
       .aud_awready_i            (aud_awready_i),
       .aud_awaddr_o             (aud_awaddr_o),

@@ -10,6 +10,7 @@ module ptr_top_chk
     input logic ref_ing_update_ready,
     input logic acct_ing_update_ready,
     input logic slot_ing_update_ready,
+    input update_kind_e ing_update_kind_s1,
 
     input logic                 ing_tvalid_i,
     input logic                 ing_tready_o,
@@ -71,14 +72,16 @@ module ptr_top_chk
     input logic                        aud_wlast_o,
     input logic                        aud_bvalid_i,
     input logic                        aud_bready_o,
-    input logic [                 1:0] aud_bresp_i
+    input logic [                 1:0] aud_bresp_i,
+
+    input logic md_tready_o
 );
 
   // Reset, every output valid and ready low while the internal reset is asserted
   reset_quiet_a :
   assert property (@(posedge clk_i) !rst_n |-> !egr_tvalid_o && !ntc_tvalid_o && !aud_awvalid_o
       && !aud_wvalid_o && !csr_bvalid_o && !csr_rvalid_o && !ing_tready_o && !rpt_tready_o
-      && !csr_awready_o && !csr_wready_o && !csr_arready_o);
+      && !csr_awready_o && !csr_wready_o && !csr_arready_o && !md_tready_o);
 
   // Order ingress
   ing_valid_held_a :
@@ -190,6 +193,29 @@ module ptr_top_chk
       aud_bresp_i
   ));
 
+  // Market-data ready, low only in a sweep. A clear in the update stage at edge e + 1 was applied
+  // at e and may hold the ready low up to edge e + 129. The reset sweep ends one edge earlier,
+  // at r + 128, so both start the window at its full length.
+  localparam int unsigned SweepWidth = $clog2(MdSweepCycles + 1);
+
+  logic [SweepWidth-1:0] md_sweep_left_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      md_sweep_left_q <= SweepWidth'(MdSweepCycles);
+    end else if (ing_update_kind_s1 == UpdMdClear) begin
+      md_sweep_left_q <= SweepWidth'(MdSweepCycles);
+    end else if (md_sweep_left_q != '0) begin
+      md_sweep_left_q <= md_sweep_left_q - SweepWidth'(1);
+    end
+  end
+
+  md_ready_known_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n) !$isunknown(md_tready_o));
+
+  md_ready_only_in_sweep_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n) !md_tready_o |-> md_sweep_left_q != '0);
+
   // Ingress ready follows init and the decision hold
   ing_ready_after_init_a :
   assert property (@(posedge clk_i) disable iff (!rst_n) ing_tready_o |-> top_init_done);
@@ -218,6 +244,7 @@ bind ptr_top ptr_top_chk u_ptr_top_chk (
     .ref_ing_update_ready (ref_ing_update_ready),
     .acct_ing_update_ready(acct_ing_update_ready),
     .slot_ing_update_ready(slot_ing_update_ready),
+    .ing_update_kind_s1   (ing_update_s1.kind),
     .ing_tvalid_i (ing_tvalid_i),
     .ing_tready_o (ing_tready_o),
     .ing_tdata_i  (ing_tdata_i),
@@ -273,5 +300,6 @@ bind ptr_top ptr_top_chk u_ptr_top_chk (
     .aud_wlast_o  (aud_wlast_o),
     .aud_bvalid_i (aud_bvalid_i),
     .aud_bready_o (aud_bready_o),
-    .aud_bresp_i  (aud_bresp_i)
+    .aud_bresp_i  (aud_bresp_i),
+    .md_tready_o  (md_tready_o)
 );

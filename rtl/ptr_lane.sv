@@ -1,10 +1,11 @@
 // Static checks and notional of one lane
 //
 // Cycle 1 splits the entry into a bid and an ask side and starts one multiplier per
-// side on the signed price x quantity. Cycle 2 brings the instrument record, finishes the
-// multiply with the contract multiplier and runs the quantity and tick checks. Cycle 3
-// adds up the carry-save notional, compares collar and notional, picks the first failing
-// check in specification order and registers the result at edge 3.
+// side on the signed price x quantity. Cycle 2 brings the instrument record and the
+// market-data word, picks the collar reference, finishes the multiply with the contract
+// multiplier and runs the quantity and tick checks. Cycle 3 makes the age and collar
+// compares and adds up the carry-save notional into its limit compare, then picks the
+// first failing check in specification order and registers the result at edge 3.
 module ptr_lane
   import ptr_pkg::*;
   import ptr_cfg_pkg::*;
@@ -32,8 +33,9 @@ module ptr_lane
   localparam int unsigned SideCount = 2;
   localparam int unsigned SideBid = 0;
   localparam int unsigned SideAsk = 1;
-  localparam int unsigned DiffWidth = PriceWidth + 1;
+  // Signed widths of price - reference -/+ band and of now - stamp - max age
   localparam int unsigned BoundWidth = PriceWidth + 2;
+  localparam int unsigned AgeMarginWidth = MdAgeWidth + 2;
 
   typedef struct packed {
     logic present;
@@ -146,12 +148,16 @@ module ptr_lane
   end
 
   // Lookup, cycle 2
-  tick_class_t                                tick_s2;
-  logic        [SideCount-1:0]                qty_error_s2;
-  logic        [SideCount-1:0]                tick_error_s2;
-  logic        [SideCount-1:0][DiffWidth-1:0] collar_diff_s2;
+  tick_class_t                  tick_s2;
+  logic        [ SideCount-1:0] qty_error_s2;
+  logic        [ SideCount-1:0] tick_error_s2;
+  logic signed [PriceWidth-1:0] reference_s2;
 
   assign tick_s2 = csr_lane_tick_i[instr_s2.tick_class];
+
+  // Collar reference. Only a mux follows the record read here, and both subtracts of the
+  // collar wait for cycle 3 beside the age compare.
+  assign reference_s2 = instr_s2.md_collar ? mdp_lane_word_s2_i.price : instr_s2.ref_px;
 
   always_comb begin
     for (int unsigned side = 0; side < SideCount; side++) begin
@@ -160,9 +166,6 @@ module ptr_lane
 
       qty_error_s2[side] = side_s2[side].present && (side_s2[side].qty > instr_s2.max_qty);
 
-      collar_diff_s2[side] = DiffWidth'(signed'(side_s2[side].price)) -
-          DiffWidth'(signed'(instr_s2.ref_px));
-
       shift = (magnitude_s2[side] >= tick_s2.threshold) ? tick_s2.high_shift : tick_s2.low_shift;
       tick_mask = ~({PriceWidth{1'b1}} << shift);
       tick_error_s2[side] = side_s2[side].present && ((magnitude_s2[side] & tick_mask) != '0);
@@ -170,18 +173,25 @@ module ptr_lane
   end
 
   // Lookup registers
-  logic                                    valid_s3;
-  logic [    SideCount-1:0]                present_s3;
-  logic                                    instr_error_s3;
-  logic                                    restricted_s3;
-  logic                                    side_error_s3;
-  logic                                    crossed_s3;
-  logic                                    locked_s3;
-  logic [    SideCount-1:0]                qty_error_s3;
-  logic [    SideCount-1:0]                tick_error_s3;
-  logic [    SideCount-1:0][DiffWidth-1:0] collar_diff_s3;
-  logic [   PriceWidth-1:0]                band_s3;
-  logic [NotionalWidth-1:0]                max_notional_s3;
+  logic                                            valid_s3;
+  logic        [    SideCount-1:0]                 present_s3;
+  logic        [    SideCount-1:0][PriceWidth-1:0] price_s3;
+  logic                                            instr_error_s3;
+  logic                                            restricted_s3;
+  logic                                            side_error_s3;
+  logic                                            crossed_s3;
+  logic                                            locked_s3;
+  logic        [    SideCount-1:0]                 qty_error_s3;
+  logic        [    SideCount-1:0]                 tick_error_s3;
+  logic signed [   PriceWidth-1:0]                 reference_s3;
+  logic        [   PriceWidth-1:0]                 band_s3;
+  logic        [NotionalWidth-1:0]                 max_notional_s3;
+  logic                                            md_collar_s3;
+  logic                                            md_valid_s3;
+  logic        [   MdAgeWidth-1:0]                 md_stamp_s3;
+  logic        [   MdAgeWidth-1:0]                 md_now_s3;
+  logic                                            md_saturated_s3;
+  logic        [   MdAgeWidth-1:0]                 md_max_age_s3;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -195,6 +205,7 @@ module ptr_lane
     if (valid_s2) begin
       for (int unsigned side = 0; side < SideCount; side++) begin
         present_s3[side] <= side_s2[side].present;
+        price_s3[side]   <= side_s2[side].price;
       end
       instr_error_s3  <= instr_range_error_s2 || !instr_s2.valid;
       restricted_s3   <= instr_s2.restricted;
@@ -203,30 +214,52 @@ module ptr_lane
       locked_s3       <= locked_s2;
       qty_error_s3    <= qty_error_s2;
       tick_error_s3   <= tick_error_s2;
-      collar_diff_s3  <= collar_diff_s2;
+      reference_s3    <= reference_s2;
       band_s3         <= instr_s2.band;
       max_notional_s3 <= instr_s2.max_notional;
+      md_collar_s3    <= instr_s2.md_collar;
+      md_valid_s3     <= mdp_lane_word_s2_i.valid;
+      md_stamp_s3     <= mdp_lane_word_s2_i.stamp;
+      md_now_s3       <= mdp_lane_now_s2_i;
+      md_saturated_s3 <= mdp_lane_saturated_s2_i;
+      md_max_age_s3   <= mdp_lane_max_age_s2_i;
     end
   end
 
   // Resolve, cycle 3
-  logic    [SideCount-1:0][NotionalWidth-1:0] notional_s3;
-  logic    [SideCount-1:0]                    collar_error_s3;
-  logic    [SideCount-1:0]                    notional_error_s3;
-  reason_e                                    reason_s3;
+  logic    [     SideCount-1:0][NotionalWidth-1:0] notional_s3;
+  logic    [AgeMarginWidth-1:0]                    age_margin_s3;
+  logic                                            md_fresh_s3;
+  logic                                            reference_error_s3;
+  logic    [     SideCount-1:0]                    collar_error_s3;
+  logic    [     SideCount-1:0]                    notional_error_s3;
+  reason_e                                         reason_s3;
+
+  // Age. now - stamp - max_age - 1 is negative exactly when the age is at most the maximum, and
+  // the three terms go into one adder.
+  assign age_margin_s3 = AgeMarginWidth'(md_now_s3) + ~AgeMarginWidth'(md_stamp_s3)
+      + ~AgeMarginWidth'(md_max_age_s3) + AgeMarginWidth'(1);
+  assign md_fresh_s3 = md_valid_s3 && !md_saturated_s3 && age_margin_s3[AgeMarginWidth-1];
+  assign reference_error_s3 = md_collar_s3 && !md_fresh_s3 && (|present_s3);
 
   always_comb begin
     for (int unsigned side = 0; side < SideCount; side++) begin
-      logic signed [BoundWidth-1:0] diff;
+      logic signed [BoundWidth-1:0] price;
+      logic signed [BoundWidth-1:0] reference;
       logic signed [BoundWidth-1:0] band;
-      logic signed [BoundWidth-1:0] diff_plus_band;
+      logic signed [BoundWidth-1:0] above_band;
+      logic signed [BoundWidth-1:0] below_band;
       logic [NotionalWidth:0] over_limit;
 
-      // |diff| > band, split into diff > band and diff + band < 0
-      diff = BoundWidth'(signed'(collar_diff_s3[side]));
+      // |price - reference| > band, split into price - reference - band - 1 >= 0 and
+      // price - reference + band < 0. Each is one three-term add and a sign bit.
+      price = BoundWidth'(signed'(price_s3[side]));
+      reference = BoundWidth'(signed'(reference_s3));
       band = signed'(BoundWidth'(band_s3));
-      diff_plus_band = diff + band;
-      collar_error_s3[side] = present_s3[side] && ((diff > band) || diff_plus_band[BoundWidth-1]);
+      above_band = price - reference - band - BoundWidth'(1);
+      below_band = price - reference + band;
+      collar_error_s3[side] = present_s3[side]
+          && (!above_band[BoundWidth-1] || below_band[BoundWidth-1]);
 
       // The limit check runs beside the add rather than after it. The notional exceeds
       // the limit exactly when sum + carry + ~limit carries out of the notional width.
@@ -250,6 +283,8 @@ module ptr_lane
       reason_s3 = RsnLocked;
     end else if (|qty_error_s3) begin
       reason_s3 = RsnQuantity;
+    end else if (reference_error_s3) begin
+      reason_s3 = RsnReference;
     end else if (|collar_error_s3) begin
       reason_s3 = RsnCollar;
     end else if (|tick_error_s3) begin

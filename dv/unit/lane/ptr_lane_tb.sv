@@ -36,6 +36,22 @@ module ptr_lane_tb;
     CornerOrderBuy,
     CornerSideInvalid,
     CornerReplaceSideInvalid,
+    CornerMdFresh,
+    CornerMdAgeAtMax,
+    CornerMdAgeOverMax,
+    CornerMdAgeLargest,
+    CornerMdSaturated,
+    CornerMdInvalid,
+    CornerMdCollarEdgePass,
+    CornerMdCollarEdgeFail,
+    CornerMdStaleInBand,
+    CornerMdStaleOutOfBand,
+    CornerMdStaleQuantity,
+    CornerMdStalePull,
+    CornerMdStaleOrderNoSide,
+    CornerHostStaleWord,
+    CornerHostCollarEdgeStaleWord,
+    CornerHostFarFromWord,
     CornerCount
   } corner_e;
 
@@ -47,6 +63,10 @@ module ptr_lane_tb;
     instr_rec_t instr;
     logic reject_locked;
     tick_class_t [TickClassCount-1:0] tick;
+    md_word_t md;
+    logic [MdAgeWidth-1:0] now;
+    logic saturated;
+    logic [MdAgeWidth-1:0] max_age;
   } stim_t;
 
   typedef struct packed {
@@ -80,6 +100,10 @@ module ptr_lane_tb;
       .ing_lane_new_order_s1_i (stim_s1.new_order),
       .ing_lane_entry_s1_i     (stim_s1.entry),
       .ref_lane_instr_s2_i     (stim_s2.instr),
+      .mdp_lane_word_s2_i      (stim_s2.md),
+      .mdp_lane_now_s2_i       (stim_s2.now),
+      .mdp_lane_saturated_s2_i (stim_s2.saturated),
+      .mdp_lane_max_age_s2_i   (stim_s2.max_age),
       .csr_lane_reject_locked_i(stim_s1.reject_locked),
       .csr_lane_tick_i         (stim_s1.tick),
       .lane_acct_result_s4_o   (result_s4)
@@ -109,6 +133,11 @@ module ptr_lane_tb;
     bit tick_error;
     bit notional_error;
     bit side_error;
+    bit fresh;
+    bit reference_error;
+    longint reference_price;
+    longint host_distance;
+    longint unsigned age;
 
     side_error = 0;
     instrument = longint'(stim.entry[31:0]);
@@ -145,6 +174,15 @@ module ptr_lane_tb;
     notional_error = 0;
     tick = stim.tick[stim.instr.tick_class];
 
+    // Market-data word, fresh when valid, the counter below saturation and the age at most the
+    // maximum. Only an instrument with the collar-source bit measures its collar from it.
+    age = longint'(stim.now) - longint'(stim.md.stamp);
+    fresh = stim.md.valid && !stim.saturated && stim.md.stamp <= stim.now
+        && age <= longint'(stim.max_age);
+    reference_price = stim.instr.md_collar ? longint'(signed'(stim.md.price)) :
+        longint'(signed'(stim.instr.ref_px));
+    reference_error = 0;
+
     for (int side = 0; side < 2; side++) begin
       longint distance;
       longint size;
@@ -161,10 +199,28 @@ module ptr_lane_tb;
       if (qty[side] == longint'(stim.instr.max_qty)) corner_hits[CornerQtyAtMax]++;
       if (qty[side] == longint'(stim.instr.max_qty) + 1) corner_hits[CornerQtyAboveMax]++;
 
-      distance = magnitude(price[side] - longint'(signed'(stim.instr.ref_px)));
+      distance = magnitude(price[side] - reference_price);
       if (distance > longint'(stim.instr.band)) collar_error = 1;
       if (distance == longint'(stim.instr.band)) corner_hits[CornerCollarEdgePass]++;
       if (distance == longint'(stim.instr.band) + 1) corner_hits[CornerCollarEdgeFail]++;
+      if (stim.instr.md_collar) begin
+        if (!fresh) reference_error = 1;
+        if (fresh && distance == longint'(stim.instr.band)) corner_hits[CornerMdCollarEdgePass]++;
+        if (fresh && distance == longint'(stim.instr.band) + 1) begin
+          corner_hits[CornerMdCollarEdgeFail]++;
+        end
+        if (!fresh && distance <= longint'(stim.instr.band)) corner_hits[CornerMdStaleInBand]++;
+        if (!fresh && distance > longint'(stim.instr.band)) corner_hits[CornerMdStaleOutOfBand]++;
+      end else begin
+        host_distance = magnitude(price[side] - longint'(signed'(stim.md.price)));
+        if (!fresh) corner_hits[CornerHostStaleWord]++;
+        if (!fresh && distance == longint'(stim.instr.band)) begin
+          corner_hits[CornerHostCollarEdgeStaleWord]++;
+        end
+        if (distance <= longint'(stim.instr.band) && host_distance > longint'(stim.instr.band)) begin
+          corner_hits[CornerHostFarFromWord]++;
+        end
+      end
 
       size  = magnitude(price[side]);
       shift = (size >= longint'(tick.threshold)) ? int'(tick.high_shift) : int'(tick.low_shift);
@@ -179,6 +235,25 @@ module ptr_lane_tb;
       if (notional[side] == 128'(stim.instr.max_notional) + 1) begin
         corner_hits[CornerNotionalAboveMax]++;
       end
+    end
+
+    if (stim.instr.md_collar && stim.instr.valid && instrument < 64'(InstrumentCount)) begin
+      bit any_present;
+      any_present = present[0] || present[1];
+      if (fresh) corner_hits[CornerMdFresh]++;
+      if (any_present && stim.md.valid && !stim.saturated && stim.md.stamp <= stim.now) begin
+        if (age == longint'(stim.max_age)) corner_hits[CornerMdAgeAtMax]++;
+        if (age == longint'(stim.max_age) + 1) corner_hits[CornerMdAgeOverMax]++;
+        if (fresh && age == longint'(MdAgeLimit) - 1) corner_hits[CornerMdAgeLargest]++;
+      end
+      if (any_present && stim.md.valid && stim.saturated && stim.md.stamp <= stim.now
+          && age <= longint'(stim.max_age)) begin
+        corner_hits[CornerMdSaturated]++;
+      end
+      if (any_present && !stim.md.valid) corner_hits[CornerMdInvalid]++;
+      if (!fresh && qty_error) corner_hits[CornerMdStaleQuantity]++;
+      if (!fresh && !any_present && !stim.is_order) corner_hits[CornerMdStalePull]++;
+      if (!fresh && !any_present && stim.is_order) corner_hits[CornerMdStaleOrderNoSide]++;
     end
 
     if (present[0] && present[1]) begin
@@ -196,6 +271,7 @@ module ptr_lane_tb;
     else if (crossed) result.reason = RsnCrossed;
     else if (locked) result.reason = RsnLocked;
     else if (qty_error) result.reason = RsnQuantity;
+    else if (reference_error) result.reason = RsnReference;
     else if (collar_error) result.reason = RsnCollar;
     else if (tick_error) result.reason = RsnTick;
     else if (notional_error) result.reason = RsnNotional;
@@ -225,12 +301,18 @@ module ptr_lane_tb;
     return value[31:0];
   endfunction
 
-  function automatic logic [31:0] pick_price(input instr_rec_t instr, input tick_class_t tick);
+  function automatic logic [31:0] pick_price(input instr_rec_t instr, input md_word_t md,
+                                             input tick_class_t tick);
     longint reference_price;
     longint band;
     longint price;
     int unsigned choice;
-    reference_price = longint'(signed'(instr.ref_px));
+    // Aim at the reference the instrument uses, now and then at the other one
+    if (instr.md_collar != ($urandom_range(0, 7) == 0)) begin
+      reference_price = longint'(signed'(md.price));
+    end else begin
+      reference_price = longint'(signed'(instr.ref_px));
+    end
     band = longint'(instr.band);
     choice = $urandom_range(0, 12);
     case (choice)
@@ -280,8 +362,52 @@ module ptr_lane_tb;
     return ticks;
   endfunction
 
+  // Age of a word around the maximum, on a counter that saturates at the given limit. The word
+  // itself may be invalid, and then its stamp need not be behind the counter.
+  function automatic void pick_md(inout stim_t stim, input logic [MdAgeWidth-1:0] limit);
+    longint unsigned age;
+    longint unsigned now;
+    longint unsigned top;
+
+    top = longint'(limit);
+    case ($urandom_range(0, 7))
+      0: stim.max_age = '0;
+      1: stim.max_age = MdAgeLimit;
+      2: stim.max_age = MdAgeLimit - 1;
+      3: stim.max_age = MdAgeWidth'($urandom);
+      default: stim.max_age = MdAgeWidth'($urandom_range(0, 20));
+    endcase
+
+    case ($urandom_range(0, 9))
+      0, 1: age = longint'(stim.max_age);
+      2, 3: age = longint'(stim.max_age) + 1;
+      4: age = (stim.max_age == '0) ? 0 : longint'(stim.max_age) - 1;
+      5: age = 0;
+      6: age = top - 1;
+      7: age = top;
+      default: age = longint'($urandom_range(0, 40));
+    endcase
+    if (age > top) age = longint'($urandom_range(0, 40)) % (top + 1);
+
+    case ($urandom_range(0, 7))
+      0, 1: now = age;
+      2: now = top;
+      3: now = top - 1;
+      default: now = age + (longint'($urandom) % (top - age + 1));
+    endcase
+    if (now < age) now = age;
+
+    stim.now = MdAgeWidth'(now);
+    stim.saturated = now == top;
+    stim.md.valid = $urandom_range(0, 9) != 0;
+    stim.md.stamp = stim.md.valid ? MdAgeWidth'(now - age) : MdAgeWidth'($urandom);
+    if ($urandom_range(0, 3) == 0) stim.md.price = random_word($urandom);
+    else stim.md.price = signed'(stim.instr.ref_px) + 32'($urandom_range(0, 200)) - 32'd100;
+  endfunction
+
   function automatic stim_t pick_stim(input logic reject_locked,
-                                      input tick_class_t [TickClassCount-1:0] ticks);
+                                      input tick_class_t [TickClassCount-1:0] ticks,
+                                      input logic [MdAgeWidth-1:0] md_limit);
     stim_t stim;
     logic [31:0] instrument;
     logic [31:0] bid_price;
@@ -305,6 +431,8 @@ module ptr_lane_tb;
     stim.instr.max_qty = ($urandom_range(0, 7) == 0) ? 16'hffff : 16'($urandom_range(0, 500));
     stim.instr.multiplier = ($urandom_range(0, 7) == 0) ? 16'hffff : 16'($urandom_range(0, 100));
     stim.instr.max_notional = {$urandom, $urandom};
+    stim.instr.md_collar = $urandom_range(0, 2) == 0;
+    pick_md(stim, md_limit);
 
     case ($urandom_range(
         0, 9
@@ -315,8 +443,8 @@ module ptr_lane_tb;
       default: instrument = $urandom_range(0, InstrumentCount - 1);
     endcase
 
-    bid_price = pick_price(stim.instr, ticks[stim.instr.tick_class]);
-    ask_price = pick_price(stim.instr, ticks[stim.instr.tick_class]);
+    bid_price = pick_price(stim.instr, stim.md, ticks[stim.instr.tick_class]);
+    ask_price = pick_price(stim.instr, stim.md, ticks[stim.instr.tick_class]);
     case ($urandom_range(
         0, 5
     ))
@@ -326,6 +454,11 @@ module ptr_lane_tb;
     endcase
     bid_qty = pick_qty(stim.instr);
     ask_qty = pick_qty(stim.instr);
+    // A pull, both quantities 0
+    if ($urandom_range(0, 29) == 0) begin
+      bid_qty = '0;
+      ask_qty = '0;
+    end
 
     // Aim the notional limit at the product of one side
     side_notional = 128'(magnitude(longint'(signed'(bid_price)))) * 128'(bid_qty) *
@@ -408,11 +541,13 @@ module ptr_lane_tb;
   initial begin
     logic reject_locked;
     tick_class_t [TickClassCount-1:0] ticks;
+    logic [MdAgeWidth-1:0] md_limit;
     stim_t idle;
 
 
     reject_locked = 1'b0;
     ticks = pick_ticks();
+    md_limit = MdAgeLimit;
     for (int unsigned index = 0; index < EntryCount; index++) begin
       // Settings change only once the entries before have left the unit
       if (index % PhaseLength == 0) begin
@@ -422,6 +557,8 @@ module ptr_lane_tb;
         for (int unsigned gap = 0; gap < DrainCycles; gap++) stim_queue.push_back(idle);
         reject_locked = $urandom_range(0, 1) == 1;
         ticks = pick_ticks();
+        // The full counter, or the short one of the saturation test build
+        md_limit = ($urandom_range(0, 1) == 1) ? MdAgeLimit : MdAgeWidth'(63);
       end
       if ($urandom_range(0, 4) == 0) begin
         idle = '0;
@@ -429,7 +566,7 @@ module ptr_lane_tb;
         idle.tick = ticks;
         stim_queue.push_back(idle);
       end
-      stim_queue.push_back(pick_stim(reject_locked, ticks));
+      stim_queue.push_back(pick_stim(reject_locked, ticks, md_limit));
     end
 
     repeat (3) @(posedge clk_i);
@@ -447,6 +584,8 @@ module ptr_lane_tb;
       else $display("reason %h expected %0d times", code, reason_hits[code]);
     end
     if (reason_hits[RsnSide] == 0) $error("reason %h never expected", RsnSide);
+    if (reason_hits[RsnReference] == 0) $error("reason %h never expected", RsnReference);
+    else $display("reason %h expected %0d times", RsnReference, reason_hits[RsnReference]);
     if (reason_hits[RsnNone] == 0) $error("no entry passed");
     if (checked != EntryCount) $error("checked %0d entries, expected %0d", checked, EntryCount);
     if (errors != 0) $error("%0d mismatches", errors);

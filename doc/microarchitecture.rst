@@ -19,8 +19,8 @@ ptr_ing     Framer. Checks type, length, session and sequence at the header,
             finds framing errors, stamps the start-of-frame time, cuts beats
             into lanes, attaches update markers, injects kill mass cancels.
 ptr_ref     Instrument table, one read per lane per cycle.
-ptr_lane    Static entry checks and the two-stage notional multiply, one per
-            lane.
+ptr_lane    Static entry checks, the market-data reference check and the
+            two-stage notional multiply, one per lane.
 ptr_slot    Quote-slot hash table, forwarding, write queues and undo log.
 ptr_acct    Account records, the headroom loop and the select stage.
 ptr_dec     Verdicts, egress buffer, in-place rewrite, drops and notices.
@@ -97,6 +97,60 @@ at once at ``t_last + 6``, from a count of its beats. We read a message with a
 type or count error as neutralize whatever its account's mode, because its
 header cannot be trusted and a user sizing backpressure should not need the
 account to know when its beats stop counting.
+
+Lane checks
+-----------
+
+Each lane judges one entry in cycles 1 to 3 and registers its reason and both
+side notionals at edge 3. Cycle 1 splits the entry into a bid and an ask side
+and makes the crossed and locked compares, which need only the entry. In cycle
+2 the lane receives the instrument record and, from ``ptr_mdp``, the
+market-data word of the same instrument with the beat's age counter ``C(t)``,
+the saturation flag and the maximum age. The record read and its output mux
+fill most of cycle 2, so there we run only the quantity and tick checks and
+pick the collar reference with one mux: the word's price when the
+instrument's collar-source bit is set, and the host reference price when it
+is clear. The word's valid bit and stamp, the three age terms, the collar bit
+and both side prices go into registers at edge 2.
+
+Beside the notional compare, cycle 3 makes three compares, each a three-term
+add read at its sign bit, and then walks the reasons in the order of the
+specification:
+
+============ ================================== ===================================
+compare      sum                                fails when
+============ ================================== ===================================
+age          ``C − stamp − max_age − 1``        sign clear, the age is above the
+                                                maximum
+collar above ``price − reference − band − 1``   sign clear
+collar below ``price − reference + band``       sign set
+============ ================================== ===================================
+
+The word is fresh when it is valid, the counter is not saturated and the age
+compare passes. For an instrument with the collar-source bit, a word that is
+not fresh fails the entry with REFERENCE when either side is present. The
+check sits after QUANTITY and ahead of COLLAR, and an entry with no present
+side (the pull of a quote) never fails it. For example, with a maximum age of
+2, a word stamped at 40 is fresh for a beat with ``C(t)`` = 42, where the age
+sum is −1, and stale at 43, where it is 0. An instrument with the bit clear
+measures its collar from the host reference price and ignores the word.
+
+The host collar used to subtract its reference in cycle 2. It now shares the
+cycle-3 adders with the market-data path, so cycle 2 has a mux where it had a
+33-bit subtract, and the cycle-3 collar compare has one carry-save level more
+than before. Each lane gains 126 registers (the prices, the reference and the
+market-data terms, less the two collar differences it held before). The
+result edge, L, M and the ingress are unchanged. Synthesized alone under the
+unit constraints, the lane's worst cycle-3 path is still the notional compare
+into the reason, and the market-data compares have more than 1.5 ns to spare.
+
+At the top, ``ptr_mdp`` takes the same cycle-1 beat and update marker as the
+instrument table and answers every lane in cycle 2, with one age counter,
+saturation flag and maximum age shared by all lanes. Its init flag joins the
+others in ``top_init_done``. Its record, drop and clear steps and the decision
+unit's count of REFERENCE entries reach the audit unit as one step vector in
+the order of the ``MD_*`` counters, and its peek goes through the register
+file beside the slot peek. The market-data port itself reaches no other unit.
 
 Tables and memories
 -------------------

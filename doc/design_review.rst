@@ -309,3 +309,51 @@ the present design. Unit tests are named after their unit
      - The quote part keeps the session of the message that wrote it, and the
        undecided check compares it too.
      - ptr_slot_report
+   * - MD-1
+     - Ages were taken from the time input. With a maximum age of 16 units, a
+       price stamped at 1000 rejects an entry at 1100 (age 100), and after the
+       time input steps back to 1010 the next entry sees age 10 and passes on
+       a price 100 units old.
+     - serious
+     - Ages come from a coarse counter of clock cycles that time steps cannot
+       move. It restarts at every clear and saturates, and a saturated
+       counter makes every price stale.
+     - md_time_step, md_age_edge, ptr_mdp
+   * - MD-2
+     - The host clear took effect at its command's edge. A clear at cycle 30
+       of a 65-beat reject-mode quote passes beats 0 to 29 and dooms the
+       message on beat 30.
+     - serious
+     - The clear is a queued update and takes effect at its marker, between
+       two messages.
+     - md_clear_during_long, md_clear_after_init
+   * - MD-3
+     - A peek read lane 0's copy with no forwarding and no sweep rule, so a
+       peek of an instrument written at the same edge returned unknown data
+       and a peek during a sweep returned a row not yet cleared.
+     - minor
+     - The peek goes through the lanes' forwarding and sweep rules and shows
+       the word as a beat accepted at the edge before its read would see it.
+     - md_peek_edges, ptr_mdp
+   * - MD-4
+     - The stamp wrapped after about 39 hours, and a clear once a trading day
+       allows 48 hours between clears, so a 39-hour-old price looked fresh.
+     - minor
+     - The counter saturates instead of wrapping, and every price is stale
+       while it is saturated.
+     - md_saturation (short-counter build), ptr_mdp
+   * - MD-5
+     - A pull (both quantities zero) on an instrument with a stale price was
+       rejected with REFERENCE, which dooms a reject-mode message and leaves
+       the stale quote live at the exchange.
+     - minor
+     - REFERENCE applies to present sides only, like the collar.
+     - md_pull_stale, ptr_lane
+   * - MD-6
+     - The age compare and the collar against a run-time reference are each
+       an add and a compare (about 2.2 ns) after the register-file read and a
+       128-way output mux, which does not fit the lookup cycle.
+     - minor
+     - The word is registered at the end of the lookup cycle and both
+       compares are made in the resolve cycle. No stage is added.
+     - *make synth* in both builds

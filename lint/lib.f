@@ -6,4 +6,5 @@ rtl/lib/ptr_mul.sv
 rtl/lib/ptr_ram_1p.sv
 rtl/lib/ptr_ram_nr1w.sv
 rtl/lib/ptr_ram_1r1w.sv
+rtl/lib/ptr_ram_rf.sv
 rtl/lib/ptr_csa.sv

@@ -10,6 +10,7 @@ rtl/lib/ptr_mul.sv
 rtl/lib/ptr_ram_1p.sv
 rtl/lib/ptr_ram_nr1w.sv
 rtl/lib/ptr_ram_1r1w.sv
+rtl/lib/ptr_ram_rf.sv
 rtl/ptr_ing.sv
 rtl/ptr_ref.sv
 rtl/ptr_lane.sv

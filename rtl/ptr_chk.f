@@ -29,3 +29,4 @@ rtl/chk/ptr_thr_chk.sv
 rtl/chk/ptr_aud_chk.sv
 rtl/chk/ptr_slot_forward_chk.sv
 rtl/chk/ptr_slot_path_chk.sv
+rtl/chk/ptr_mdp_chk.sv

@@ -652,7 +652,12 @@ module ptr_mdp_tb;
 
   // Reset asserted at a random time within a cycle, held for a few cycles
   task automatic reset_pulse(int unsigned cycles);
-    @(negedge clk);
+    int unsigned keep;
+    // Traffic continues into the reset, with no peek start in its last cycle
+    keep   = p_peek;
+    p_peek = 0;
+    random_cycle();
+    p_peek = keep;
     #($urandom_range(4, 1));
     if ($urandom_range(1)) #5;
     rst_n = 1'b0;

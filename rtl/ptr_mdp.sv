@@ -248,7 +248,8 @@ module ptr_mdp
 
   // Forwarding, decided in the cycle of the read. A read at the edge that writes its word takes
   // the written word. A read in the cycle of a clear or during a sweep sees the word invalid,
-  // and a port that reads nothing shows a zero word.
+  // and a port that reads nothing shows a zero word. The forwarded word does not wait for the
+  // address compare, which only picks it.
   logic                     read_forced;
   logic     [LaneCount-1:0] fwd_d;
   md_word_t [LaneCount-1:0] fwd_word_d;
@@ -262,7 +263,7 @@ module ptr_mdp
     for (int lane = 0; lane < LaneCount; lane++) begin
       write_hit[lane] = port_read[lane] && wr_one_q && wr_addr_q == port_addr[lane];
       fwd_d[lane] = !port_read[lane] || read_forced || write_hit[lane];
-      fwd_word_d[lane] = (write_hit[lane] && !read_forced) ? wr_word_q : '0;
+      fwd_word_d[lane] = (port_read[lane] && !read_forced) ? wr_word_q : '0;
     end
   end
 
@@ -319,33 +320,37 @@ module ptr_mdp
   assign mdp_lane_saturated_s2_o = saturated_q;
   assign mdp_lane_max_age_s2_o = max_age_q;
 
-  // Peek result from lane 0's word in the cycle after the read (x to x + 1), out from x + 1 to
-  // x + 2 with C(x - 1)
-  logic            peek_read_q;
-  logic            peek_done_q;
-  md_peek_result_t peek_result_q;
-  md_word_t        peek_word;
-
-  assign peek_word = mdp_lane_word_s2_o[0];
+  // Peek result. Lane 0's word of the cycle after the read (x to x + 1) is registered with
+  // C(x - 1) at x + 1, and the age is formed from those registers from x + 1 to x + 2, so the
+  // subtraction does not follow the register-file read in one cycle.
+  logic                  peek_read_q;
+  logic                  peek_done_q;
+  md_word_t              peek_word_q;
+  logic [MdAgeWidth-1:0] peek_now_q;
+  logic                  peek_saturated_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      peek_read_q   <= 1'b0;
-      peek_done_q   <= 1'b0;
-      peek_result_q <= '0;
+      peek_read_q      <= 1'b0;
+      peek_done_q      <= 1'b0;
+      peek_word_q      <= '0;
+      peek_now_q       <= '0;
+      peek_saturated_q <= 1'b0;
     end else begin
       peek_read_q <= peek_go;
       peek_done_q <= peek_read_q;
       if (peek_read_q) begin
-        peek_result_q.valid     <= peek_word.valid;
-        peek_result_q.saturated <= saturated_q;
-        peek_result_q.price     <= peek_word.valid ? peek_word.price : '0;
-        peek_result_q.age       <= peek_word.valid ? now_q - peek_word.stamp : '0;
+        peek_word_q      <= mdp_lane_word_s2_o[0];
+        peek_now_q       <= now_q;
+        peek_saturated_q <= saturated_q;
       end
     end
   end
 
   assign mdp_csr_peek_done_o = peek_done_q;
-  assign mdp_csr_peek_o = peek_result_q;
+  assign mdp_csr_peek_o.valid = peek_word_q.valid;
+  assign mdp_csr_peek_o.saturated = peek_saturated_q;
+  assign mdp_csr_peek_o.price = peek_word_q.valid ? peek_word_q.price : '0;
+  assign mdp_csr_peek_o.age = peek_word_q.valid ? peek_now_q - peek_word_q.stamp : '0;
 
 endmodule

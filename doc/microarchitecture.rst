@@ -1284,6 +1284,202 @@ four more in those cycles while their reads leave the report copy three drains,
 and after that a report's write can meet the next report's read, which is one
 more. That is 9 entries above the hold level, so 16 in all.
 
+Market-data reference prices
+----------------------------
+
+``ptr_mdp`` keeps one word per instrument, ``{valid, stamp, price}``
+(``md_word_t``, 64 bits), takes the market-data records, runs the age counter
+and answers the market-data peek. The lanes get the word of their entry in the
+lookup cycle and register it, and ``ptr_lane`` makes the age and collar
+compares in the cycle after, so the read path in ``ptr_mdp`` is only the
+register-file read, the macro select and the forwarding mux.
+
+Organisation
+~~~~~~~~~~~~
+
+Every lane has its own copy of the table, and each copy is a ``ptr_ram_rf``
+of ``InstrumentCount`` words: ``InstrumentCount/128`` of the kit's 128x64
+two-port register files (``fakeregfile_128x64``) side by side in depth. The
+low seven bits of the instrument give the row and the high bits the macro. A
+read enables only its macro and registers the high bits, which pick the read
+data in the next cycle. The word is exactly one macro wide, and a record is
+written into every copy on the write ports while the lanes read on the read
+ports, so the copies need no banks, no store and no arbitration, and the
+ingress is never held. The register file is the one place in the design where
+the kit's two-port register files pay: the table is 64 bits wide and only a
+few thousand words deep a copy, and every copy takes every record.
+
+The simulation model ``rtl/lib/asap7/fakeregfile_128x64.sv`` is our own,
+written from the macro's Liberty and LEF views (the kit's Verilog of that name
+describes a single-port macro with other pins). The read data comes after the
+rising edge of ``rclk``, the write port samples at the rising edge of
+``wclk`` and a set bit of ``wmask_in`` writes its bit (we drive the mask with
+ones). Where the views say nothing the model returns unknown data: after a
+read-clock edge without a read, and after a read of a word that is written at
+the same instant. An unknown write enable or address corrupts every word. The
+elaboration check and synthesis take the macro as a black box like the SRAM
+models, since it is listed in ``rtl/ptr_macros.f``.
+
+Pipeline
+~~~~~~~~
+
+Edges are those of the specification. A record is accepted at edge ``m`` and a
+beat at edge ``t``, and a queued update is applied at edge ``e``, held from
+``e`` to ``e + 1``.
+
+============== ==================================================================
+edge           work
+============== ==================================================================
+``m``          The record goes into ``rec_q``.
+``m`` to       The instrument is compared with the instrument count, the record
+``m + 1``      is counted as taken or dropped (``mdp_aud_record_o``,
+               ``mdp_aud_drop_o``) and stamped with the counter, ``C(m)``.
+``m + 1``      A taken record goes into the write register: its instrument and
+               the word ``{!clear flag, C(m), price}`` (price 0 with the
+               clear flag).
+``m + 2``      The write register writes the word into every copy.
+``t`` to       The beat's lane ``l`` reads its copy when its entry is valid and
+``t + 1``      its instrument is below the instrument count. The address goes
+               to the read port and the forwarding is decided.
+``t + 1``      The register files read. The forwarding register, the counter
+               ``C(t)``, its saturation flag and the maximum age are registered.
+``t + 1`` to   Lookup cycle: the word is the forwarded word or the read data of
+``t + 2``      the macro picked by the registered high address bits.
+============== ==================================================================
+
+A beat accepted at ``t`` must see the records accepted up to ``t − 1``. Those
+up to ``t − 2`` are written at or before edge ``t``, one edge before the read,
+and are in the register file. The record of ``t − 1`` is written at ``t + 1``,
+the edge of the read, and is forwarded. The record of ``t`` is written at
+``t + 2`` and is not seen. Writing two edges after the handshake is what makes
+a single forward enough: a write at ``m + 1`` would meet the read of the beat
+accepted at ``m``, which must not see it, and the register file would have
+lost the word it had before.
+
+The counter ``C`` is a 31-bit register behind a prescaler of ``AgeUnitLog2``
+bits. A clear held from ``e`` to ``e + 1`` sets both to 0 at ``e + 1``, so
+``C(e + 1)`` is 0, and the counter rises when the prescaler wraps and stops at
+``AgeLimit``. Reset leaves both at 0, which is ``C(r) = 0`` for a clear at
+``r − 1``. The maximum age is a register loaded from staged word 0 bits
+[30:0] by an update of kind 4 at ``e + 1``, so the lookup cycle of the beat
+accepted at ``e`` shows it, and no beat accepted before ``e``.
+
+Forwarding
+~~~~~~~~~~
+
+In the ingest cycle each read port compares its address with the write
+register. A match means that the read meets the write of its word at one edge,
+where the register file returns unknown data, so the read takes the written
+word instead. The decision and the word are registered at the read edge
+(``fwd_q``, ``fwd_word_q``) and pick between the word and the read data in the
+lookup cycle, which is the only logic after the macro select. The forwarded
+word is the write register's word whenever the port reads, whatever the
+compare, so the compare drives one flop a port. The same register gives an
+invalid word in the two other cases: a read in the cycle of a clear or during
+a sweep (see below), and a port that reads nothing, which shows a zero word.
+
+The write register holds the record of ``t − 1`` in the ingest cycle of the
+beat accepted at ``t``, and the record of ``t − 2`` has been written at edge
+``t``, so the write of the read's edge and the one of the edge before are both
+covered: the first by the forward, the second by the register file itself.
+Every read still goes to the register file, forwarded or not. The peek uses
+lane 0's port, its compare and its forwarding register.
+
+Sweep
+~~~~~
+
+A clear held from ``e`` to ``e + 1`` (a host update of kind 5) loads the write
+register at ``e + 1`` with row 0, an invalid word and a flag that writes that
+row into every macro of every copy at once (``wr_all_i`` of ``ptr_ram_rf``).
+The row counts up at each edge, rows 0 to 127 are written at edges ``e + 2`` to
+``e + 129``, and the flag falls at ``e + 129``. ``md_tready_o`` is a register
+loaded with the inverse of the next flag, so it is low in the cycles that end
+at ``e + 2`` to ``e + 129``, high from the one that ends at ``e + 130``, and
+low during reset. ``mdp_aud_clear_o`` is the decoded update, high from ``e``
+to ``e + 1``.
+
+The records accepted at ``e`` and ``e + 1`` are in flight when the sweep
+starts and are never written: the write register takes the sweep instead of
+them. The record of ``e − 1`` is written at ``e + 1`` and the sweep writes its
+row later. Every read from the clear's read edge ``e + 1`` (the beat accepted
+at ``e``, the first of its message) to ``e + 129`` is forced invalid through
+the forwarding register, which also covers the rows the sweep has not reached
+yet and a read that meets the sweep's write. From ``e + 130`` the register file
+holds an invalid word in every row, and the next record can be accepted at
+``e + 130`` at the earliest, so it is forwarded to the beat of ``e + 131``.
+A second clear during a sweep restarts it at row 0.
+
+Reset leaves the write register as a clear at ``r − 1`` would: the sweep flag
+set and row 0. The first row is written at ``r + 1``, the last at ``r + 128``,
+and ``md_tready_o`` and ``mdp_init_done_o`` rise at ``r + 128``, high in the
+cycle that ends at ``r + 129``. The init-done flag stays high until the next
+reset, host sweeps do not lower it. The market-data port does not wait for the
+other tables' init engines.
+
+Peek
+~~~~
+
+``csr_mdp_peek_valid_i`` is high from the W handshake ``w`` to ``w + 1``. At
+``w + 1`` the unit registers the instrument, whether it is below the
+instrument count and a pending flag. From ``w + 1`` on, the first cycle in
+which lane 0 has no read gives its port to the peek, which reads at the end of
+that cycle, edge ``x``, with lane 0's forwarding and sweep rules, so the
+result is what a beat accepted at ``x − 1`` would see. An instrument out of
+range does not read, and its word is the zero word of a port without a read.
+At ``x + 1`` lane 0's word, ``C(x − 1)`` and its saturation flag are
+registered, and from ``x + 1`` to ``x + 2`` the done pulse and the result are
+formed from those registers: valid, the price or 0, and ``C(x − 1)`` minus
+the stamp or 0. The register file loads them at ``x + 2``. The subtraction is
+in the cycle after the register-file read rather than behind it, because it
+did not fit behind the 128-way select of the large build.
+
+Checks
+~~~~~~
+
+``ptr_mdp_chk`` is bound to the unit. It checks that ready is the inverse of
+the sweep flag, that only a clear starts a sweep and that a sweep writes rows
+0 to 127 in turn, that no record is accepted during a sweep but the one at its
+first edge, that a read meeting a write of its word (a record or a sweep row)
+is always forwarded, that a read during a sweep is invalid, that a word read
+is known and never stamped later than the counter, that the counter moves by
+at most one step outside a clear and stays within its limit, and the peek's
+timing and zero fields. It also checks two rules of its neighbours: no host
+clear before the reset sweep has ended, and no peek start while one is open.
+
+The unit bench ``dv/unit/mdp`` checks every output in every cycle against a
+reference written from the specification, with a unit of 8 cycles and
+saturation at 40, in both builds.
+
+Macros and area
+~~~~~~~~~~~~~~~
+
+The ``fakeregfile_128x64`` macro is 8.36 x 33.6 um in its LEF, with an area of
+275.2 um2 in its Liberty view, 464.7 um2 with a 2 um keep-out on every side.
+The table figures below are those of ``make synth TOP=ptr_mdp`` under the
+generic unit constraints (the large build's layout size is computed from its
+instrument count).
+
+===================== ============= ============= ===================
+figure                small         large         large, layout size
+===================== ============= ============= ===================
+copies x macros       1 x 32        4 x 128       4 x 32
+macros                32            512           128
+macro area            0.0088 mm2    0.141 mm2     0.035 mm2
+with keep-out         0.015 mm2     0.238 mm2     0.059 mm2
+cell area             390 um2       2,721 um2
+registers             428           650
+===================== ============= ============= ===================
+
+Under the unit constraints both builds meet the clock in the layout estimate,
+the small build by 40.8 ps and the large one by 13.7 ps, both on the peek's
+age output, a 31-bit subtraction that synthesis builds as a ripple chain
+against an output budget of 1,000 ps. In ``ptr_top`` that output goes straight
+into the register file's result registers. In the netlist as written the lane
+words leave through the macro select and the forwarding mux with 657 ps to
+spare in the large build (1,291 ps small) against the same output budget, and
+``ptr_lane`` registers them directly, and the address path from the beat to
+the read enables has over 1.1 ns to spare.
+
 Formal proofs
 -------------
 

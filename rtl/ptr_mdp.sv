@@ -190,14 +190,13 @@ module ptr_mdp
   logic [LaneCount-1:0]                lane_read;
   logic [LaneCount-1:0][AddrWidth-1:0] lane_addr;
 
-  always_comb begin
-    for (int lane = 0; lane < LaneCount; lane++) begin
-      logic [31:0] instrument;
-      instrument = ing_mdp_beat_s1_i.data[lane*LaneWidth+:32];
-      lane_read[lane] = ing_mdp_beat_s1_i.valid && ing_mdp_beat_s1_i.entry_valid[lane]
-          && instrument < 32'(InstrumentCount);
-      lane_addr[lane] = instrument[AddrWidth-1:0];
-    end
+  for (genvar lane = 0; lane < LaneCount; lane++) begin : g_lane_read
+    logic [31:0] instrument;
+
+    assign instrument = ing_mdp_beat_s1_i.data[lane*LaneWidth+:32];
+    assign lane_read[lane] = ing_mdp_beat_s1_i.valid && ing_mdp_beat_s1_i.entry_valid[lane]
+        && instrument < 32'(InstrumentCount);
+    assign lane_addr[lane] = instrument[AddrWidth-1:0];
   end
 
   // The rest of the beat and of the update is for other units
@@ -323,11 +322,11 @@ module ptr_mdp
   // Peek result. Lane 0's word of the cycle after the read (x to x + 1) is registered with
   // C(x - 1) at x + 1, and the age is formed from those registers from x + 1 to x + 2, so the
   // subtraction does not follow the register-file read in one cycle.
-  logic                  peek_read_q;
-  logic                  peek_done_q;
-  md_word_t              peek_word_q;
-  logic [MdAgeWidth-1:0] peek_now_q;
-  logic                  peek_saturated_q;
+  logic                      peek_read_q;
+  logic                      peek_done_q;
+  md_word_t                  peek_word_q;
+  logic     [MdAgeWidth-1:0] peek_now_q;
+  logic                      peek_saturated_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -30,10 +30,8 @@ module fakeregfile_128x64 (
   // Write port
   always_ff @(posedge wclk) begin
     if ($isunknown(wen_in) || (wen_in && $isunknown(waddr_in))) begin
-      for (int unsigned word = 0; word < Words; word++) begin
-        mem_q[word] <= 'x;
-        write_time_q[word] <= $realtime;
-      end
+      mem_q <= '{default: 'x};
+      write_time_q <= '{default: $realtime};
     end else if (wen_in) begin
       mem_q[waddr_in] <= (mem_q[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
       write_time_q[waddr_in] <= $realtime;

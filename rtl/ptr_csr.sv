@@ -4,7 +4,8 @@
 // keeps in registers. A write answers on B from the cycle after it is taken, and a read
 // answers on R from the cycle after AR with the value the register held before that edge.
 // A COMMIT write pushes the staging registers into an eight-entry queue whose head goes to
-// the framer once it is UpdateDelay edges old and init has finished.
+// the framer once it is UpdateDelay edges old and init has finished. The slot and market-data
+// peeks run in ptr_csr_peek, and a start while one is busy is dropped here.
 module ptr_csr
   import ptr_pkg::*;
   import ptr_cfg_pkg::*;
@@ -79,16 +80,12 @@ module ptr_csr
     input  peek_result_t  slot_csr_peek_i,
 
     // Market-data peek and counters
-    output logic                                        csr_mdp_peek_valid_o,
-    output logic            [                     31:0] csr_mdp_peek_instrument_o,
-    input  logic                                        mdp_csr_peek_done_i,
-    input  md_peek_result_t                             mdp_csr_peek_i,
+    output logic                                                csr_mdp_peek_valid_o,
+    output logic            [           31:0]                   csr_mdp_peek_instrument_o,
+    input  logic                                                mdp_csr_peek_done_i,
+    input  md_peek_result_t                                     mdp_csr_peek_i,
     input  logic            [MdStatCount-1:0][CsrDataWidth-1:0] aud_csr_md_stat_i
 );
-
-  assign csr_mdp_peek_valid_o = 1'b0;
-  assign csr_mdp_peek_instrument_o = '0;
-
 
   localparam int unsigned WordShift = 2;
   localparam int unsigned WordWidth = CsrAddrWidth - WordShift;
@@ -120,6 +117,8 @@ module ptr_csr
   localparam int unsigned AuditControlError = 1;
   localparam int unsigned PeekStatusBusy = 0;
   localparam int unsigned PeekStatusFound = 1;
+  localparam int unsigned MdPeekStatusValid = 1;
+  localparam int unsigned MdPeekStatusSaturated = 2;
 
   localparam logic [CsrDataWidth-1:0] BuildValue = {
     16'(DataWidth), 8'(SessionCount), 8'(LaneCount)
@@ -132,6 +131,7 @@ module ptr_csr
   localparam logic [CsrAddrWidth-1:0] RegStageLast = RegStageData + 12'((StageWordCount - 1) * 4);
   localparam logic [CsrAddrWidth-1:0] RegStatLast = RegStatBase + 12'((StatCount - 1) * 4);
   localparam logic [CsrAddrWidth-1:0] RegPeekLast = RegPeekResult + 12'((PeekResultWords - 1) * 4);
+  localparam logic [CsrAddrWidth-1:0] RegMdStatLast = RegMdRecords + 12'((MdStatCount - 1) * 4);
 
   // Address decode, shared by both channels
   typedef enum logic [5:0] {
@@ -171,7 +171,13 @@ module ptr_csr
     SelPeekInstrument,
     SelPeekStart,
     SelPeekStatus,
-    SelPeekResult
+    SelPeekResult,
+    SelMdStat,
+    SelMdPeekInstrument,
+    SelMdPeekStart,
+    SelMdPeekStatus,
+    SelMdPeekPrice,
+    SelMdPeekAge
   } select_e;
 
   localparam int unsigned OffsetWidth = $clog2(
@@ -191,12 +197,14 @@ module ptr_csr
     logic [OffsetWidth-1:0] stage_distance;
     logic [OffsetWidth-1:0] stat_distance;
     logic [OffsetWidth-1:0] peek_distance;
+    logic [OffsetWidth-1:0] md_stat_distance;
 
     word = addr[CsrAddrWidth-1:WordShift];
     tick_distance = OffsetWidth'((word - RegTickBase[CsrAddrWidth-1:WordShift]) >> 1);
     stage_distance = OffsetWidth'(word - RegStageData[CsrAddrWidth-1:WordShift]);
     stat_distance = OffsetWidth'(word - RegStatBase[CsrAddrWidth-1:WordShift]);
     peek_distance = OffsetWidth'(word - RegPeekResult[CsrAddrWidth-1:WordShift]);
+    md_stat_distance = OffsetWidth'(word - RegMdRecords[CsrAddrWidth-1:WordShift]);
     result.offset = '0;
     unique case (addr)
       RegId: result.select = SelId;
@@ -230,6 +238,11 @@ module ptr_csr
       RegPeekInstrument: result.select = SelPeekInstrument;
       RegPeekStart: result.select = SelPeekStart;
       RegPeekStatus: result.select = SelPeekStatus;
+      RegMdPeekInstrument: result.select = SelMdPeekInstrument;
+      RegMdPeekStart: result.select = SelMdPeekStart;
+      RegMdPeekStatus: result.select = SelMdPeekStatus;
+      RegMdPeekPrice: result.select = SelMdPeekPrice;
+      RegMdPeekAge: result.select = SelMdPeekAge;
       default: result.select = SelNone;
     endcase
 
@@ -250,6 +263,10 @@ module ptr_csr
         result.select = SelPeekResult;
         result.offset = peek_distance;
       end
+      if (addr >= RegMdRecords && addr <= RegMdStatLast) begin
+        result.select = SelMdStat;
+        result.offset = md_stat_distance;
+      end
     end
     return result;
   endfunction
@@ -258,6 +275,7 @@ module ptr_csr
   decode_t                                              write_decoded;
   logic                                                 write_fire;
   logic                                                 write_error;
+  logic                                                 commit_kind_known;
   logic         [   CsrAddrWidth-1:0]                   write_address;
   logic         [   CsrDataWidth-1:0]                   write_data;
   logic                                                 commit_fire;
@@ -306,7 +324,15 @@ module ptr_csr
   );
 
   assign write_decoded = decode(write_address);
-  assign commit_kind = update_kind_e'(write_data[UpdateKindWidth-1:0]);
+  assign commit_kind   = update_kind_e'(write_data[UpdateKindWidth-1:0]);
+
+  // Kinds 0, 6 and 7 are refused
+  always_comb begin
+    unique case (commit_kind)
+      UpdInstrument, UpdAccount, UpdThrottle, UpdMdMaxAge, UpdMdClear: commit_kind_known = 1'b1;
+      default: commit_kind_known = 1'b0;
+    endcase
+  end
 
   // An account commit whose long or short limit has bit 31 set is refused, because the
   // position is a signed 32-bit value that such a limit would let fills wrap
@@ -330,7 +356,7 @@ module ptr_csr
     if (write_decoded.select == SelNone) begin
       write_error = 1'b1;
     end else if (write_decoded.select == SelCommit) begin
-      write_error = queue_full || (commit_kind == UpdNone) || limits_refused;
+      write_error = queue_full || !commit_kind_known || limits_refused;
     end else if (write_decoded.select == SelKill) begin
       write_error = kill_refused;
     end
@@ -358,27 +384,31 @@ module ptr_csr
   logic write_peek_account;
   logic write_peek_instrument;
   logic write_peek_start;
+  logic write_md_peek_instrument;
+  logic write_md_peek_start;
   logic [TickClassCount-1:0] write_tick_threshold;
   logic [TickClassCount-1:0] write_tick_shift;
   logic [StageWordCount-1:0] write_stage_data;
 
   always_comb begin
-    write_control         = write_fire && (write_decoded.select == SelControl);
-    write_session_enable  = write_fire && (write_decoded.select == SelSessionEnable);
-    write_seq_resync      = write_fire && (write_decoded.select == SelSeqResync);
-    write_kill            = write_fire && (write_decoded.select == SelKill) && !kill_refused;
-    write_watchdog_period = write_fire && (write_decoded.select == SelWatchdogPeriod);
-    write_heartbeat       = write_fire && (write_decoded.select == SelHeartbeat);
-    write_kill_query      = write_fire && (write_decoded.select == SelKillQuery);
-    write_stage_index     = write_fire && (write_decoded.select == SelStageIndex);
-    write_audit_control   = write_fire && (write_decoded.select == SelAuditControl);
-    write_audit_base_low  = write_fire && (write_decoded.select == SelAuditBaseLow);
-    write_audit_base_high = write_fire && (write_decoded.select == SelAuditBaseHigh);
-    write_audit_size      = write_fire && (write_decoded.select == SelAuditSize);
-    write_audit_tail      = write_fire && (write_decoded.select == SelAuditTail);
-    write_peek_account    = write_fire && (write_decoded.select == SelPeekAccount);
-    write_peek_instrument = write_fire && (write_decoded.select == SelPeekInstrument);
-    write_peek_start      = write_fire && (write_decoded.select == SelPeekStart);
+    write_control            = write_fire && (write_decoded.select == SelControl);
+    write_session_enable     = write_fire && (write_decoded.select == SelSessionEnable);
+    write_seq_resync         = write_fire && (write_decoded.select == SelSeqResync);
+    write_kill               = write_fire && (write_decoded.select == SelKill) && !kill_refused;
+    write_watchdog_period    = write_fire && (write_decoded.select == SelWatchdogPeriod);
+    write_heartbeat          = write_fire && (write_decoded.select == SelHeartbeat);
+    write_kill_query         = write_fire && (write_decoded.select == SelKillQuery);
+    write_stage_index        = write_fire && (write_decoded.select == SelStageIndex);
+    write_audit_control      = write_fire && (write_decoded.select == SelAuditControl);
+    write_audit_base_low     = write_fire && (write_decoded.select == SelAuditBaseLow);
+    write_audit_base_high    = write_fire && (write_decoded.select == SelAuditBaseHigh);
+    write_audit_size         = write_fire && (write_decoded.select == SelAuditSize);
+    write_audit_tail         = write_fire && (write_decoded.select == SelAuditTail);
+    write_peek_account       = write_fire && (write_decoded.select == SelPeekAccount);
+    write_peek_instrument    = write_fire && (write_decoded.select == SelPeekInstrument);
+    write_peek_start         = write_fire && (write_decoded.select == SelPeekStart);
+    write_md_peek_instrument = write_fire && (write_decoded.select == SelMdPeekInstrument);
+    write_md_peek_start      = write_fire && (write_decoded.select == SelMdPeekStart);
     for (int unsigned index = 0; index < TickClassCount; index++) begin
       write_tick_threshold[index] = write_fire && (write_decoded.select == SelTickThreshold) &&
           (write_decoded.offset == OffsetWidth'(index));
@@ -576,32 +606,47 @@ module ptr_csr
   assign csr_aud_size_write_o = write_audit_size;
   assign csr_aud_control_write_o = write_audit_control;
 
-  // Peek registers. A PEEK_START write while busy is ignored.
-  logic [PeekAccountWidth-1:0]                   peek_account;
-  logic [    CsrDataWidth-1:0]                   peek_instrument;
-  logic                                          peek_busy;
-  logic                                          peek_found;
-  logic [ PeekResultWords-1:0][CsrDataWidth-1:0] peek_words;
-  logic                                          peek_start;
+  // Peek registers. A start while that peek is busy is ignored, also at the edge that clears
+  // busy.
+  logic            [PeekAccountWidth-1:0]                   peek_account;
+  logic            [    CsrDataWidth-1:0]                   peek_instrument;
+  logic                                                     peek_busy;
+  logic                                                     peek_found;
+  logic            [ PeekResultWords-1:0][CsrDataWidth-1:0] peek_words;
+  logic                                                     peek_start;
+  logic            [    CsrDataWidth-1:0]                   md_peek_instrument;
+  logic                                                     md_peek_busy;
+  md_peek_result_t                                          md_peek_result;
+  logic                                                     md_peek_start;
 
   assign peek_start = write_peek_start && !peek_busy;
+  assign md_peek_start = write_md_peek_start && !md_peek_busy;
 
   ptr_csr_peek u_peek (
-      .clk_i                      (clk_i),
-      .rst_ni                     (rst_ni),
-      .csr_peek_account_write_i   (write_peek_account),
-      .csr_peek_instrument_write_i(write_peek_instrument),
-      .csr_peek_start_i           (peek_start),
-      .csr_wdata_i                (write_data),
-      .csr_slot_peek_valid_o      (csr_slot_peek_valid_o),
-      .csr_slot_peek_o            (csr_slot_peek_o),
-      .slot_csr_peek_done_i       (slot_csr_peek_done_i),
-      .slot_csr_peek_i            (slot_csr_peek_i),
-      .peek_csr_account_o         (peek_account),
-      .peek_csr_instrument_o      (peek_instrument),
-      .peek_csr_busy_o            (peek_busy),
-      .peek_csr_found_o           (peek_found),
-      .peek_csr_words_o           (peek_words)
+      .clk_i                         (clk_i),
+      .rst_ni                        (rst_ni),
+      .csr_peek_account_write_i      (write_peek_account),
+      .csr_peek_instrument_write_i   (write_peek_instrument),
+      .csr_peek_start_i              (peek_start),
+      .csr_md_peek_instrument_write_i(write_md_peek_instrument),
+      .csr_md_peek_start_i           (md_peek_start),
+      .csr_wdata_i                   (write_data),
+      .csr_slot_peek_valid_o         (csr_slot_peek_valid_o),
+      .csr_slot_peek_o               (csr_slot_peek_o),
+      .slot_csr_peek_done_i          (slot_csr_peek_done_i),
+      .slot_csr_peek_i               (slot_csr_peek_i),
+      .csr_mdp_peek_valid_o          (csr_mdp_peek_valid_o),
+      .csr_mdp_peek_instrument_o     (csr_mdp_peek_instrument_o),
+      .mdp_csr_peek_done_i           (mdp_csr_peek_done_i),
+      .mdp_csr_peek_i                (mdp_csr_peek_i),
+      .peek_csr_account_o            (peek_account),
+      .peek_csr_instrument_o         (peek_instrument),
+      .peek_csr_busy_o               (peek_busy),
+      .peek_csr_found_o              (peek_found),
+      .peek_csr_words_o              (peek_words),
+      .peek_csr_md_instrument_o      (md_peek_instrument),
+      .peek_csr_md_busy_o            (md_peek_busy),
+      .peek_csr_md_result_o          (md_peek_result)
   );
 
   // Staging registers and update queue
@@ -694,7 +739,20 @@ module ptr_csr
           read_data = peek_words[read_decoded.offset];
         end
       end
-      SelSeqResync, SelKill, SelHeartbeat, SelCommit, SelPeekStart: read_data = '0;
+      SelMdStat: begin
+        if (32'(read_decoded.offset) < MdStatCount) begin
+          read_data = aud_csr_md_stat_i[read_decoded.offset];
+        end
+      end
+      SelMdPeekInstrument: read_data = md_peek_instrument;
+      SelMdPeekStatus: begin
+        read_data[PeekStatusBusy]        = md_peek_busy;
+        read_data[MdPeekStatusValid]     = md_peek_result.valid;
+        read_data[MdPeekStatusSaturated] = md_peek_result.saturated;
+      end
+      SelMdPeekPrice: read_data = md_peek_result.price;
+      SelMdPeekAge: read_data[MdAgeWidth-1:0] = md_peek_result.age;
+      SelSeqResync, SelKill, SelHeartbeat, SelCommit, SelPeekStart, SelMdPeekStart: read_data = '0;
       default: read_error = 1'b1;
     endcase
   end

@@ -72,6 +72,11 @@ module ptr_csr_tb;
   peek_request_t                    peek_request;
   logic                             peek_done = 1'b0;
   peek_result_t                     peek_result = '0;
+  logic                             md_peek_valid;
+  logic        [              31:0] md_peek_instrument;
+  logic                             md_peek_done = 1'b0;
+  md_peek_result_t                  md_peek_result = '0;
+  logic [MdStatCount-1:0][31:0]     md_stat_value = '0;
 
   logic                             pop_random = 1'b0;
 
@@ -128,7 +133,12 @@ module ptr_csr_tb;
       .csr_slot_peek_valid_o     (peek_valid),
       .csr_slot_peek_o           (peek_request),
       .slot_csr_peek_done_i      (peek_done),
-      .slot_csr_peek_i           (peek_result)
+      .slot_csr_peek_i           (peek_result),
+      .csr_mdp_peek_valid_o      (md_peek_valid),
+      .csr_mdp_peek_instrument_o (md_peek_instrument),
+      .mdp_csr_peek_done_i       (md_peek_done),
+      .mdp_csr_peek_i            (md_peek_result),
+      .aud_csr_md_stat_i         (md_stat_value)
   );
 
   // Register map of the specification
@@ -172,26 +182,37 @@ module ptr_csr_tb;
   localparam logic [11:0] AddrPeekStatus = 12'h30c;
   localparam logic [11:0] AddrPeekFirst = 12'h310;
   localparam logic [11:0] AddrPeekLast = 12'h33c;
+  localparam logic [11:0] AddrMdRecords = 12'h400;
+  localparam logic [11:0] AddrMdReference = 12'h40c;
+  localparam logic [11:0] AddrMdPeekInstrument = 12'h410;
+  localparam logic [11:0] AddrMdPeekStart = 12'h414;
+  localparam logic [11:0] AddrMdPeekStatus = 12'h418;
+  localparam logic [11:0] AddrMdPeekPrice = 12'h41c;
+  localparam logic [11:0] AddrMdPeekAge = 12'h420;
+  localparam logic [11:0] AddrLast = AddrMdPeekAge;
 
   function automatic access_e access (input logic [11:0] addr);
     if (addr inside {AddrId, AddrBuild, AddrSize0, AddrSize1, AddrStatus, AddrKillState,
                      AddrKillQueryResult, AddrUpdatesApplied, AddrAuditHead,
                      AddrAuditDrops, AddrPeekStatus, AddrKillsRefused, AddrLimitsRefused,
-                     AddrFillsSaturated}) begin
+                     AddrFillsSaturated, AddrMdPeekStatus, AddrMdPeekPrice, AddrMdPeekAge}) begin
       return AccessRead;
     end
-    if (addr inside {AddrSeqResync, AddrKill, AddrHeartbeat, AddrCommit, AddrPeekStart}) begin
+    if (addr inside {AddrSeqResync, AddrKill, AddrHeartbeat, AddrCommit, AddrPeekStart,
+                     AddrMdPeekStart}) begin
       return AccessWrite;
     end
     if (addr inside {AddrControl, AddrSessionEnable, AddrWatchdogPeriod, AddrKillQuery,
                      AddrStageIndex, AddrAuditControl, AddrAuditBaseLow, AddrAuditBaseHigh,
-                     AddrAuditSize, AddrAuditTail, AddrPeekAccount, AddrPeekInstrument}) begin
+                     AddrAuditSize, AddrAuditTail, AddrPeekAccount, AddrPeekInstrument,
+                     AddrMdPeekInstrument}) begin
       return AccessReadWrite;
     end
     if (addr >= 12'h040 && addr <= 12'h05c && addr[1:0] == 2'b00) return AccessReadWrite;
     if (addr >= 12'h084 && addr <= 12'h0a0 && addr[1:0] == 2'b00) return AccessReadWrite;
     if (addr >= 12'h200 && addr <= 12'h228 && addr[1:0] == 2'b00) return AccessRead;
     if (addr >= AddrPeekFirst && addr <= AddrPeekLast && addr[1:0] == 2'b00) return AccessRead;
+    if (addr >= AddrMdRecords && addr <= AddrMdReference && addr[1:0] == 2'b00) return AccessRead;
     return AccessNone;
   endfunction
 
@@ -216,6 +237,17 @@ module ptr_csr_tb;
   bit model_peek_found;
   logic [31:0] model_peek_words[12];
   bit expected_peek_valid;
+  bit model_md_busy;
+  bit expected_md_valid;
+  logic [31:0] model_md_request;
+  md_peek_result_t model_md_result;
+  int unsigned md_peeks_started;
+  int unsigned md_peeks_done;
+  int unsigned md_peeks_ignored;
+  int unsigned md_requests_seen;
+  int unsigned md_kinds_queued;
+  int unsigned write_seen_edge;
+  int unsigned read_seen_edge;
   bit expected_size_write;
   bit expected_control_write;
   int unsigned peeks_started;
@@ -278,6 +310,10 @@ module ptr_csr_tb;
     model_peek_found = 0;
     for (int index = 0; index < 12; index++) model_peek_words[index] = '0;
     expected_peek_valid = 0;
+    model_md_busy = 0;
+    expected_md_valid = 0;
+    model_md_request = '0;
+    model_md_result = '0;
     model_applied = '0;
     model_kills_refused = '0;
     model_limits_refused = '0;
@@ -303,7 +339,7 @@ module ptr_csr_tb;
 
   // Account commit whose long or short limit (staged words 2 and 3) is 2^31 or more
   function automatic bit limits_refused(input logic [31:0] data);
-    return data[1:0] == 2'd2 && (model_reg[12'h084+12'(4*2)] >= 32'h8000_0000 ||
+    return data[2:0] == 3'd2 && (model_reg[12'h084+12'(4*2)] >= 32'h8000_0000 ||
                                  model_reg[12'h084+12'(4*3)] >= 32'h8000_0000);
   endfunction
 
@@ -336,11 +372,17 @@ module ptr_csr_tb;
           AddrAuditHead: value = audit_head;
           AddrAuditDrops: value = audit_drops;
           AddrPeekStatus: value = {30'd0, model_peek_found, model_peek_busy};
+          AddrMdPeekStatus: begin
+            value = {29'd0, model_md_result.saturated, model_md_result.valid, model_md_busy};
+          end
+          AddrMdPeekPrice: value = model_md_result.price;
+          AddrMdPeekAge: value = {1'b0, model_md_result.age};
           AddrKillsRefused: value = model_kills_refused;
           AddrLimitsRefused: value = model_limits_refused;
           AddrFillsSaturated: value = model_fills_saturated;
           default: begin
-            if (addr >= AddrPeekFirst) value = model_peek_words[(addr-AddrPeekFirst)>>2];
+            if (addr >= AddrMdRecords) value = md_stat_value[2'((addr-AddrMdRecords)>>2)];
+            else if (addr >= AddrPeekFirst) value = model_peek_words[(addr-AddrPeekFirst)>>2];
             else value = stat_value[4'((addr-12'h200)>>2)];
           end
         endcase
@@ -407,7 +449,14 @@ module ptr_csr_tb;
           || peek_request.instrument !== model_reg[AddrPeekInstrument])) begin
         fail("peek request differs");
       end
+      if (md_peek_valid !== expected_md_valid) fail("market-data peek request pulse differs");
+      if (md_peek_valid) md_requests_seen++;
+      if (model_md_busy && md_peek_instrument !== model_md_request) begin
+        fail("market-data peek instrument differs");
+      end
+      if (md_peek_done && !model_md_busy) fail("market-data peek answered while not busy");
       expected_peek_valid = 0;
+      expected_md_valid = 0;
       expected_resync = '0;
       expected_kill_valid = 1'b0;
       expected_heartbeat = 1'b0;
@@ -415,6 +464,7 @@ module ptr_csr_tb;
       // Read handshake sees the registers before this edge
       if (arvalid && arready) begin
         response_t response;
+        read_seen_edge = now;
         response.resp = (access (araddr) == AccessNone) ? AxiRespSlverr : AxiRespOkay;
         response.check_data = access (araddr) != AccessNone;
         response.data = model_read(araddr);
@@ -456,6 +506,16 @@ module ptr_csr_tb;
         peeks_done++;
       end
 
+      // Market-data peek results at the done edge, price and age 0 for an invalid word
+      if (md_peek_done && model_md_busy) begin
+        model_md_result = md_peek_result;
+        if (!md_peek_result.valid) begin
+          model_md_result.price = '0;
+          model_md_result.age = '0;
+        end
+        md_peeks_done++;
+      end
+
       // A write takes effect once both its address and its data have been taken
       address_take = awvalid && awready;
       data_take = wvalid && wready;
@@ -487,6 +547,7 @@ module ptr_csr_tb;
       // Write
       if (write_now) begin
         response_t response;
+        write_seen_edge = now;
         response.check_data = 1'b0;
         response.data = '0;
         response.resp = AxiRespOkay;
@@ -517,18 +578,28 @@ module ptr_csr_tb;
                   peeks_ignored++;
                 end
               end
+              AddrMdPeekStart: begin
+                if (!model_md_busy) begin
+                  expected_md_valid = 1;
+                  model_md_request = model_reg[AddrMdPeekInstrument];
+                  md_peeks_started++;
+                end else begin
+                  md_peeks_ignored++;
+                end
+              end
               AddrCommit: begin
                 if (limits_refused(write_data)) begin
                   model_limits_refused++;
                   limits_refused_seen++;
                 end
-                if (write_data[1:0] == 2'd0 || model_queue.size() == UpdateQueueDepth ||
-                    limits_refused(write_data)) begin
+                if (!(write_data[2:0] inside {[3'd1 : 3'd5]}) ||
+                    model_queue.size() == UpdateQueueDepth || limits_refused(write_data)) begin
                   response.resp = AxiRespSlverr;
                   commits_refused++;
                 end else begin
                   queued_t entry;
-                  entry.update.kind  = update_kind_e'(write_data[1:0]);
+                  if (write_data[2:0] inside {3'd4, 3'd5}) md_kinds_queued++;
+                  entry.update.kind  = update_kind_e'(write_data[2:0]);
                   entry.update.index = model_reg[AddrStageIndex][15:0];
                   for (int word = 0; word < 8; word++) begin
                     entry.update.data[word] = model_reg[12'h084+12'(4*word)];
@@ -554,6 +625,8 @@ module ptr_csr_tb;
       // Busy as it stands after this edge
       if (expected_peek_valid) model_peek_busy = 1;
       else if (peek_done) model_peek_busy = 0;
+      if (expected_md_valid) model_md_busy = 1;
+      else if (md_peek_done) model_md_busy = 0;
 
       // Responses
       if (bvalid && bready) begin
@@ -630,7 +703,7 @@ module ptr_csr_tb;
 
   function automatic logic [11:0] random_listed_addr();
     logic [11:0] addr;
-    do addr = 12'($urandom_range(0, 12'h33c / 4) * 4); while (access (addr) == AccessNone);
+    do addr = 12'($urandom_range(0, AddrLast / 4) * 4); while (access (addr) == AccessNone);
     return addr;
   endfunction
 
@@ -639,7 +712,7 @@ module ptr_csr_tb;
         0, 3
     ))
       0: return 12'($urandom);
-      1: return 12'($urandom_range(0, 12'h340));
+      1: return 12'($urandom_range(0, AddrLast + 4));
       default: return random_listed_addr();
     endcase
   endfunction
@@ -660,6 +733,9 @@ module ptr_csr_tb;
       if ($urandom_range(0, 7) == 0) kill_query_result <= !kill_query_result;
       if ($urandom_range(0, 7) == 0) audit_head <= $urandom;
       if ($urandom_range(0, 7) == 0) audit_drops <= $urandom;
+      for (int index = 0; index < MdStatCount; index++) begin
+        if ($urandom_range(0, 3) == 0) md_stat_value[index] <= $urandom;
+      end
     end
   end
 
@@ -707,6 +783,40 @@ module ptr_csr_tb;
     end
   endtask
 
+  // Market-data side of a peek. It answers every request, from the fourth edge after the start
+  // on, with a one-cycle done. A fixed delay lets a test place the done edge.
+  int md_peek_delay = -1;
+  int md_fixed_delay = -1;
+  md_peek_result_t md_answer;
+
+  function automatic md_peek_result_t random_md_peek();
+    md_peek_result_t result;
+    result = md_peek_result_t'({$urandom, $urandom, $urandom});
+    result.valid = $urandom_range(0, 3) != 0;
+    result.saturated = $urandom_range(0, 3) == 0;
+    return result;
+  endfunction
+
+  always @(posedge clk_i) begin
+    md_peek_done <= 1'b0;
+    if (!rst_ni) begin
+      md_peek_delay = -1;
+    end else begin
+      if (md_peek_valid) begin
+        md_peek_delay = (md_fixed_delay >= 0) ? md_fixed_delay : $urandom_range(2, 14);
+      end
+      if (md_peek_delay == 0) begin
+        md_answer = random_md_peek();
+        md_peek_done <= 1'b1;
+        md_peek_result <= md_answer;
+      end else if ($urandom_range(0, 1) == 0) begin
+        // Between answers the result lines carry anything
+        md_peek_result <= random_md_peek();
+      end
+      if (md_peek_delay >= 0) md_peek_delay--;
+    end
+  end
+
   always @(posedge clk_i) begin
     pop_random <= random_pops && ($urandom_range(0, 2) == 0);
   end
@@ -746,13 +856,13 @@ module ptr_csr_tb;
   task automatic every_register();
     // Write each register with random data and with all ones, then read all back
     for (int pass = 0; pass < 3; pass++) begin
-      for (int unsigned addr = 0; addr < 12'h340; addr += 4) begin
+      for (int unsigned addr = 0; addr <= AddrLast; addr += 4) begin
         if (access (12'(addr)) inside {AccessReadWrite, AccessRead}) begin
           axi_write(12'(addr), (pass == 1) ? 32'hffff_ffff : $urandom);
           if (last_bresp !== AxiRespOkay) fail($sformatf("write %h refused", addr));
         end
       end
-      for (int unsigned addr = 0; addr < 12'h340; addr += 4) begin
+      for (int unsigned addr = 0; addr <= AddrLast; addr += 4) begin
         if (access (12'(addr)) != AccessNone) axi_read(12'(addr));
       end
     end
@@ -760,11 +870,13 @@ module ptr_csr_tb;
     axi_write(AddrSeqResync, (32'h1 << SessionCount) - 1);
     axi_write(AddrKill, 32'h0102_0301);
     axi_write(AddrHeartbeat, 32'h1);
+    axi_write(AddrMdPeekStart, 32'hffff_ffff);
     foreach (model_reg[addr]) axi_read(addr);
     axi_read(AddrSeqResync);
     axi_read(AddrKill);
     axi_read(AddrHeartbeat);
     axi_read(AddrCommit);
+    axi_read(AddrMdPeekStart);
   endtask
 
   task automatic unlisted_addresses();
@@ -780,7 +892,11 @@ module ptr_csr_tb;
         12'h238,
         12'h2fc,
         12'h340,
+        12'h3fc,
+        12'h424,
+        12'h4fc,
         12'h30a,
+        12'h416,
         12'hffc,
         12'h001,
         12'h042,
@@ -854,7 +970,7 @@ module ptr_csr_tb;
     for (int index = 0; index < UpdateQueueDepth; index++) begin
       axi_write(AddrStageIndex, $urandom);
       axi_write(12'h084 + 12'(4 * (index % 8)), (index % 8 inside {2, 3}) ? $urandom >> 1 : $urandom);
-      axi_write(AddrCommit, 32'($urandom_range(1, 3)));
+      axi_write(AddrCommit, 32'($urandom_range(1, 5)));
       if (last_bresp !== AxiRespOkay) fail($sformatf("commit %0d refused", index));
     end
     expect_status(32'h0000_1800, 32'h0000_1f00);
@@ -883,7 +999,7 @@ module ptr_csr_tb;
       int unsigned presented_before;
       presented_before = presented_on_time;
       axi_write(AddrStageIndex, $urandom);
-      axi_write(AddrCommit, 32'($urandom_range(1, 3)));
+      axi_write(AddrCommit, 32'($urandom_range(1, 5)));
       repeat (3) @(posedge clk_i);
       if (presented_on_time == presented_before)
         fail("update not presented UpdateDelay edges after commit");
@@ -998,7 +1114,7 @@ module ptr_csr_tb;
     init_done <= 1'b0;
     for (int index = 0; index < 3; index++) begin
       axi_write(AddrStageIndex, $urandom);
-      axi_write(AddrCommit, 32'($urandom_range(1, 3)));
+      axi_write(AddrCommit, 32'($urandom_range(1, 5)));
     end
     pop_wanted <= 1'b1;
     repeat (10) @(posedge clk_i);
@@ -1006,6 +1122,216 @@ module ptr_csr_tb;
     init_done <= 1'b1;
     repeat (6) @(posedge clk_i);
     pop_wanted <= 1'b0;
+  endtask
+
+  // Handshakes at a chosen edge, numbered as the scoreboard numbers them. The request is
+  // presented at the falling edge before, where the scoreboard has counted every rising edge,
+  // and the channel must be idle so that it is taken at once.
+  task automatic write_at(input int unsigned edge_number, input logic [11:0] addr,
+                          input logic [31:0] data);
+    @(negedge clk_i);
+    if (now > edge_number) fail($sformatf("write at edge %0d planned too late", edge_number));
+    while (now < edge_number) @(negedge clk_i);
+    axi_write(addr, data);
+    if (write_seen_edge != edge_number) begin
+      fail($sformatf("write taken at edge %0d, planned for %0d", write_seen_edge, edge_number));
+    end
+  endtask
+
+  task automatic read_at(input int unsigned edge_number, input logic [11:0] addr);
+    @(negedge clk_i);
+    if (now > edge_number) fail($sformatf("read at edge %0d planned too late", edge_number));
+    while (now < edge_number) @(negedge clk_i);
+    axi_read(addr);
+    if (read_seen_edge != edge_number) begin
+      fail($sformatf("read taken at edge %0d, planned for %0d", read_seen_edge, edge_number));
+    end
+  endtask
+
+  task automatic md_peek_wait();
+    while (model_md_busy || md_peek_delay >= 0) @(posedge clk_i);
+    @(posedge clk_i);
+  endtask
+
+  // Status, price and age as a read after the done edge must return them
+  task automatic expect_md_result(input md_peek_result_t result, input bit busy);
+    logic [31:0] price;
+    logic [31:0] age;
+    price = result.valid ? result.price : '0;
+    age = result.valid ? {1'b0, result.age} : '0;
+    axi_read(AddrMdPeekStatus);
+    if (last_rdata !== {29'd0, result.saturated, result.valid, busy}) begin
+      fail($sformatf("MD_PEEK_STATUS %h, expected valid %b, saturated %b, busy %b", last_rdata,
+                     result.valid, result.saturated, busy));
+    end
+    axi_read(AddrMdPeekPrice);
+    if (last_rdata !== price) fail($sformatf("MD_PEEK_PRICE %h, expected %h", last_rdata, price));
+    axi_read(AddrMdPeekAge);
+    if (last_rdata !== age) fail($sformatf("MD_PEEK_AGE %h, expected %h", last_rdata, age));
+  endtask
+
+  // The edges of one market-data peek with its done at edge w + delay + 2: busy from w, the
+  // results and busy clear at the done edge, and every start up to that edge ignored
+  task automatic md_peek_edges();
+    localparam int unsigned Delay = 10;
+    int unsigned start_edge;
+    int unsigned done_edge;
+    int unsigned requests_before;
+    logic [31:0] instrument;
+    md_peek_result_t answer;
+    md_fixed_delay = Delay;
+    md_peek_wait();
+
+    // A read in the cycle of the start returns busy clear, one an edge later busy set
+    instrument = $urandom;
+    axi_write(AddrMdPeekInstrument, instrument);
+    fork
+      axi_write(AddrMdPeekStart, $urandom);
+      axi_read(AddrMdPeekStatus);
+    join
+    if (read_seen_edge != write_seen_edge || last_rdata[0] !== 1'b0) begin
+      fail("MD_PEEK_STATUS busy set before the edge of the start");
+    end
+    md_peek_wait();
+    start_edge = now + 3;
+    fork
+      write_at(start_edge, AddrMdPeekStart, $urandom);
+      read_at(start_edge + 1, AddrMdPeekStatus);
+    join
+    if (last_rdata[0] !== 1'b1) fail("MD_PEEK_STATUS busy clear at the edge after the start");
+    md_peek_wait();
+
+    // Request instrument as of the start, held while the register is written again
+    instrument = $urandom;
+    axi_write(AddrMdPeekInstrument, instrument);
+    requests_before = md_requests_seen;
+    write_at(now + 2, AddrMdPeekStart, $urandom);
+    start_edge = write_seen_edge;
+    done_edge = start_edge + Delay + 2;
+    @(posedge clk_i);
+    if (md_peek_instrument !== instrument) fail("market-data peek sent another instrument");
+    axi_write(AddrMdPeekInstrument, ~instrument);
+    axi_read(AddrMdPeekInstrument);
+    if (last_rdata !== ~instrument) fail("MD_PEEK_INSTRUMENT write while busy lost");
+    if (md_peek_instrument !== instrument) fail("market-data peek instrument not held");
+
+    // Starts while busy and at the done edge are ignored
+    axi_write(AddrMdPeekStart, $urandom);
+    write_at(done_edge, AddrMdPeekStart, $urandom);
+    answer = md_answer;
+    if (md_requests_seen != requests_before + 1) fail("market-data peek start taken while busy");
+    expect_md_result(answer, 1'b0);
+    md_peek_wait();
+
+    // A read at the done edge shows the old results and busy, one after it the new ones
+    for (int offset = 0; offset < 2; offset++) begin
+      md_peek_result_t previous;
+      previous = model_md_result;
+      write_at(now + 2, AddrMdPeekStart, $urandom);
+      start_edge = write_seen_edge;
+      done_edge = start_edge + Delay + 2;
+      read_at(done_edge + offset, AddrMdPeekStatus);
+      answer = md_answer;
+      if (offset == 0) begin
+        if (last_rdata !== {29'd0, previous.saturated, previous.valid, 1'b1}) begin
+          fail($sformatf("MD_PEEK_STATUS %h at the done edge", last_rdata));
+        end
+      end else if (last_rdata !== {29'd0, answer.saturated, answer.valid, 1'b0}) begin
+        fail($sformatf("MD_PEEK_STATUS %h after the done edge", last_rdata));
+      end
+      md_peek_wait();
+    end
+
+    // A start at the edge after the done edge is taken
+    requests_before = md_requests_seen;
+    write_at(now + 2, AddrMdPeekStart, $urandom);
+    done_edge = write_seen_edge + Delay + 2;
+    write_at(done_edge + 1, AddrMdPeekStart, $urandom);
+    repeat (2) @(posedge clk_i);
+    if (md_requests_seen != requests_before + 2) fail("start after the done edge not taken");
+    md_peek_wait();
+    md_fixed_delay = -1;
+  endtask
+
+  // Random starts, instruments and answer delays
+  task automatic md_peeks();
+    for (int round = 0; round < 60; round++) begin
+      axi_write(AddrMdPeekInstrument, $urandom);
+      axi_write(AddrMdPeekStart, $urandom);
+      if ($urandom_range(0, 1) == 0) axi_write(AddrMdPeekStart, $urandom);
+      if ($urandom_range(0, 1) == 0) axi_write(AddrMdPeekInstrument, $urandom);
+      axi_read(AddrMdPeekStatus);
+      repeat ($urandom_range(0, 16)) @(posedge clk_i);
+      for (int unsigned addr = AddrMdPeekInstrument; addr <= AddrMdPeekAge; addr += 4) begin
+        axi_read(12'(addr));
+      end
+    end
+    md_peek_wait();
+  endtask
+
+  // A start presented in the first cycle after the reset is held and taken as any write
+  task automatic md_peek_after_reset();
+    int unsigned release_edge;
+    int unsigned requests_before;
+    md_peek_result_t answer;
+    md_fixed_delay = 8;
+    requests_before = md_requests_seen;
+    @(posedge clk_i);
+    rst_ni <= 1'b1;
+    release_edge = now;
+    axi_write(AddrMdPeekStart, $urandom);
+    if (last_write_edge != release_edge + 2) begin
+      fail($sformatf("MD_PEEK_START taken %0d edges after reset release, expected 2",
+                     last_write_edge - release_edge));
+    end
+    axi_read(AddrMdPeekStatus);
+    if (last_rdata !== 32'h1) fail($sformatf("MD_PEEK_STATUS %h after the first start", last_rdata));
+    if (md_requests_seen != requests_before + 1 || md_peek_instrument !== '0) begin
+      fail("market-data peek after reset without its request");
+    end
+    md_peek_wait();
+    answer = md_answer;
+    expect_md_result(answer, 1'b0);
+    md_fixed_delay = -1;
+  endtask
+
+  // Kinds 4 and 5 are queued like the others, whatever the staged limits. Kinds 0, 6 and 7 are
+  // refused and queue nothing.
+  task automatic commit_kinds();
+    drain_queue();
+    axi_write(12'h084 + 12'(4 * 2), 32'hffff_ffff);
+    axi_write(12'h084 + 12'(4 * 3), 32'h8000_0000);
+    for (int round = 0; round < 4; round++) begin
+      for (int kind = 0; kind < 8; kind++) begin
+        int unsigned level;
+        bit expect_queued;
+        level = model_queue.size();
+        expect_queued = kind inside {1, 3, 4, 5} && level < UpdateQueueDepth;
+        axi_write(AddrStageIndex, $urandom);
+        axi_write(12'h084, $urandom);
+        axi_write(AddrCommit, 32'(kind));
+        if ((last_bresp === AxiRespOkay) != expect_queued) begin
+          fail($sformatf("commit of kind %0d at level %0d answered %0d", kind, level, last_bresp));
+        end
+        expect_status((level + 32'(expect_queued)) << 8, 32'h0000_0f00);
+      end
+      // Present and pop the head, which the scoreboard compares with the staged words
+      while (model_queue.size() != 0) begin
+        pop_wanted <= 1'b1;
+        @(posedge clk_i);
+      end
+      pop_wanted <= 1'b0;
+      // A full queue refuses kinds 4 and 5 as well
+      if (round == 3) begin
+        while (model_queue.size() < UpdateQueueDepth) axi_write(AddrCommit, 32'd4);
+        axi_write(AddrCommit, 32'd5);
+        if (last_bresp !== AxiRespSlverr) fail("clear commit into a full queue accepted");
+        axi_write(AddrCommit, 32'd4);
+        if (last_bresp !== AxiRespSlverr) fail("maximum-age commit into a full queue accepted");
+        drain_queue();
+      end
+    end
+    limits_in_range();
   endtask
 
   task automatic random_traffic();
@@ -1016,7 +1342,7 @@ module ptr_csr_tb;
       case ($urandom_range(
           0, 9
       ))
-        0, 1: axi_write(AddrCommit, 32'($urandom_range(0, 3)));
+        0, 1: axi_write(AddrCommit, 32'($urandom_range(0, 7)));
         2, 3, 4: axi_write(random_any_addr(), $urandom);
         5: begin
           addr = random_listed_addr();
@@ -1035,6 +1361,7 @@ module ptr_csr_tb;
     repeat (4) @(posedge clk_i);
     for (int unsigned addr = 32'h200; addr <= 32'h22c; addr += 4) axi_read(12'(addr));
     for (int unsigned addr = 32'h300; addr <= 32'h33c; addr += 4) axi_read(12'(addr));
+    for (int unsigned addr = AddrMdRecords; addr <= AddrLast; addr += 4) axi_read(12'(addr));
     axi_read(AddrUpdatesApplied);
     axi_read(AddrStatus);
   endtask
@@ -1084,7 +1411,12 @@ module ptr_csr_tb;
     split_writes();
     init_gate();
     peeks();
+    commit_kinds();
+    md_peek_edges();
+    md_peeks();
     random_traffic();
+    reset_again();
+    md_peek_after_reset();
     reset_again();
     commit_after_reset();
     reset_values();
@@ -1098,10 +1430,14 @@ module ptr_csr_tb;
     if (fills_saturated_seen == 0) fail("no saturated fill counted");
     if (addresses_held == 0 || data_held == 0) fail("no write address or data held alone");
     if (peeks_done < 20 || peeks_ignored == 0) fail("peek corners not reached");
+    if (md_peeks_done < 20 || md_peeks_ignored < 3) fail("market-data peek corners not reached");
+    if (md_kinds_queued < 8) fail("too few commits of kinds 4 and 5 queued");
     $display("csr %s: %0d reads, %0d writes, %0d pops, %0d refused commits, %0d peeks", BuildName,
              reads_checked, writes_checked, pops, commits_refused, peeks_done);
     $display("  %0d refused limits, %0d saturated fills, %0d addresses and %0d data held alone",
              limits_refused_seen, fills_saturated_seen, addresses_held, data_held);
+    $display("  %0d market-data peeks, %0d ignored, %0d commits of kinds 4 and 5", md_peeks_done,
+             md_peeks_ignored, md_kinds_queued);
     if (errors != 0) $error("%0d errors", errors);
     else $display("TEST PASSED");
     $finish;

@@ -30,13 +30,13 @@ module ptr_aud
     output logic                      aud_csr_error_o,
 
     // Statistics events
-    input  logic [StatCount-1:0][StatStepWidth-1:0] dec_aud_stat_i,
-    input  logic                                    ing_aud_frame_error_i,
-    input  logic                                    ing_aud_stall_i,
-    input  logic                                    xrp_aud_reports_in_i,
-    input  logic                                    xrp_aud_reports_unknown_i,
-    input  logic                                    slot_aud_report_unknown_i,
-    output logic [StatCount-1:0][ CsrDataWidth-1:0] aud_csr_stat_o,
+    input  logic [  StatCount-1:0][StatStepWidth-1:0] dec_aud_stat_i,
+    input  logic                                      ing_aud_frame_error_i,
+    input  logic                                      ing_aud_stall_i,
+    input  logic                                      xrp_aud_reports_in_i,
+    input  logic                                      xrp_aud_reports_unknown_i,
+    input  logic                                      slot_aud_report_unknown_i,
+    output logic [  StatCount-1:0][ CsrDataWidth-1:0] aud_csr_stat_o,
     input  logic [MdStatCount-1:0][StatStepWidth-1:0] mdp_aud_stat_i,
     output logic [MdStatCount-1:0][ CsrDataWidth-1:0] aud_csr_md_stat_o,
 
@@ -57,8 +57,6 @@ module ptr_aud
     input  logic                        aud_bvalid_i,
     input  logic [                 1:0] aud_bresp_i
 );
-
-  assign aud_csr_md_stat_o = '0;
 
   localparam int unsigned BeatBytes = AuditDataWidth / 8;
   localparam int unsigned BeatShift = $clog2(BeatBytes);
@@ -537,6 +535,21 @@ module ptr_aud
   end
 
   assign aud_csr_stat_o = stat_q;
+
+  // Market-data counters
+  logic [MdStatCount-1:0][CsrDataWidth-1:0] md_stat_q;
+
+  for (genvar index = 0; index < MdStatCount; index++) begin : g_md_stat
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        md_stat_q[index] <= '0;
+      end else if (mdp_aud_stat_i[index] != '0) begin
+        md_stat_q[index] <= md_stat_q[index] + CsrDataWidth'(mdp_aud_stat_i[index]);
+      end
+    end
+  end
+
+  assign aud_csr_md_stat_o = md_stat_q;
 
   // The base is 16-byte aligned, only the upper response bit tells an error, and the level serves
   // the checker

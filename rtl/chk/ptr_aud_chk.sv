@@ -36,7 +36,11 @@ module ptr_aud_chk
     input logic                               waiting_ready,
     input logic [  $clog2(RecordDepth+1)-1:0] record_level,
     input logic [$clog2(ResponseDepth+1)-1:0] outstanding_q,
-    input logic [$clog2(ResponseDepth+2)-1:0] response_level
+    input logic [$clog2(ResponseDepth+2)-1:0] response_level,
+
+    input logic [StatStepWidth-1:0]                    dec_aud_rejected_i,
+    input logic [  MdStatCount-1:0][StatStepWidth-1:0] mdp_aud_stat_i,
+    input logic [  MdStatCount-1:0][ CsrDataWidth-1:0] aud_csr_md_stat_o
 );
 
   localparam int unsigned PageBytes = 4096;
@@ -144,6 +148,31 @@ module ptr_aud_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       restart |-> halted_q && outstanding_q <= 1);
 
+  // Market-data steps. One record a cycle, taken or dropped, at most one clear, and a REFERENCE
+  // entry is always one of the rejected entries of its cycle. A one-bit step needs no bound.
+  md_record_step_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(mdp_aud_stat_i[MdStatRecords]) + 32'(mdp_aud_stat_i[MdStatDrops]) <= 1);
+
+  if (StatStepWidth > 1) begin : g_wide_step
+    md_clear_step_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(mdp_aud_stat_i[MdStatClears]) <= 1);
+  end
+
+  md_reference_step_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mdp_aud_stat_i[MdStatReference] <= dec_aud_rejected_i);
+
+  // Each market-data counter moves by its step at the edge that ends the step's cycle. The
+  // antecedent samples the reset, because the edge that releases it still finds the flops held.
+  for (genvar index = 0; index < MdStatCount; index++) begin : g_md_stat
+    md_stat_step_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rst_ni |=> aud_csr_md_stat_o[index] == $past(
+        aud_csr_md_stat_o[index] + CsrDataWidth'(mdp_aud_stat_i[index])
+    ));
+  end
+
 endmodule
 
 bind ptr_aud ptr_aud_chk #(
@@ -180,5 +209,8 @@ bind ptr_aud ptr_aud_chk #(
     .waiting_ready       (waiting_ready),
     .record_level        (record_level),
     .outstanding_q       (outstanding_q),
-    .response_level      (response_level)
+    .response_level      (response_level),
+    .dec_aud_rejected_i  (dec_aud_stat_i[ptr_pkg::StatEntryReject]),
+    .mdp_aud_stat_i      (mdp_aud_stat_i),
+    .aud_csr_md_stat_o   (aud_csr_md_stat_o)
 );

@@ -40,6 +40,8 @@ module ptr_aud_tb;
   logic                                    reports_unknown = 1'b0;
   logic                                    slot_unknown = 1'b0;
   logic [StatCount-1:0][31:0]              stat;
+  logic [MdStatCount-1:0][StatStepWidth-1:0] md_step = '0;
+  logic [MdStatCount-1:0][31:0]            md_stat;
   logic                                    awvalid;
   logic                                    awready = 1'b0;
   logic [AuditAddrWidth-1:0]               awaddr;
@@ -82,6 +84,8 @@ module ptr_aud_tb;
       .xrp_aud_reports_unknown_i(reports_unknown),
       .slot_aud_report_unknown_i(slot_unknown),
       .aud_csr_stat_o           (stat),
+      .mdp_aud_stat_i           (md_step),
+      .aud_csr_md_stat_o        (md_stat),
       .aud_awvalid_o            (awvalid),
       .aud_awready_i            (awready),
       .aud_awaddr_o             (awaddr),
@@ -225,6 +229,42 @@ module ptr_aud_tb;
     end
   end
 
+  // Market-data counters. A step in the cycle that ends at an edge counts at that edge, and the
+  // counters wrap at 32 bits.
+  logic [31:0] model_md_stat[MdStatCount];
+  bit md_directed = 0;
+  int md_steps_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (model_md_stat[index]) model_md_stat[index] = '0;
+    end else begin
+      for (int index = 0; index < MdStatCount; index++) begin
+        if (md_stat[index] !== model_md_stat[index]) begin
+          fail($sformatf("market-data counter %0d is %h, expected %h", index, md_stat[index],
+                         model_md_stat[index]));
+        end
+        model_md_stat[index] += 32'(md_step[index]);
+        if (md_step[index] != 0) md_steps_seen++;
+      end
+    end
+  end
+
+  // One record a cycle, taken or dropped, and REFERENCE entries among the rejected ones
+  function automatic logic [MdStatCount-1:0][StatStepWidth-1:0] random_md_step(
+      input logic [StatStepWidth-1:0] rejected);
+    logic [MdStatCount-1:0][StatStepWidth-1:0] step;
+    step = '0;
+    case ($urandom_range(0, 2))
+      0: step[MdStatRecords] = 1;
+      1: step[MdStatDrops] = 1;
+      default: ;
+    endcase
+    step[MdStatClears] = StatStepWidth'($urandom_range(0, 5) == 0);
+    step[MdStatReference] = StatStepWidth'($urandom_range(0, int'(rejected)));
+    return step;
+  endfunction
+
   // Statistics, one counter per event
   logic [31:0] model_stat[StatCount];
   bit drive_stats = 0;
@@ -252,15 +292,21 @@ module ptr_aud_tb;
 
   always @(negedge clk) begin
     if (drive_stats) begin
-      dec_stat <= (StatCount * StatStepWidth)'({$urandom, $urandom, $urandom});
+      logic [StatCount-1:0][StatStepWidth-1:0] dec_random;
+      dec_random = (StatCount * StatStepWidth)'({$urandom, $urandom, $urandom});
+      dec_stat <= dec_random;
+      md_step <= random_md_step(dec_random[StatEntryReject]);
       frame_error <= $urandom_range(0, 1);
       stall <= $urandom_range(0, 1);
       reports_in <= $urandom_range(0, 1);
       reports_unknown <= $urandom_range(0, 1);
       slot_unknown <= $urandom_range(0, 1);
     end else begin
-      dec_stat <= '0;
       {frame_error, stall, reports_in, reports_unknown, slot_unknown} <= '0;
+      if (!md_directed) begin
+        dec_stat <= '0;
+        md_step  <= '0;
+      end
     end
   end
 
@@ -583,6 +629,120 @@ module ptr_aud_tb;
     account("disabled");
   endtask
 
+  // One step of each market-data counter on its own, seen unchanged before its edge and moved
+  // after it
+  task automatic md_counter_edges();
+    md_directed = 1;
+    for (int index = 0; index < MdStatCount; index++) begin
+      logic [StatStepWidth-1:0] size;
+      logic [31:0] old_value;
+      size = (index == MdStatReference) ? StatStepWidth'(LaneCount) : StatStepWidth'(1);
+      @(negedge clk);
+      old_value = md_stat[index];
+      md_step <= '0;
+      md_step[index] <= size;
+      dec_stat[StatEntryReject] <= size;
+      @(posedge clk);
+      if (md_stat[index] !== old_value) fail($sformatf("market-data counter %0d moved early", index));
+      @(negedge clk);
+      md_step <= '0;
+      dec_stat <= '0;
+      if (md_stat[index] !== old_value + 32'(size)) begin
+        fail($sformatf("market-data counter %0d is %h after its edge, expected %h", index,
+                       md_stat[index], old_value + 32'(size)));
+      end
+      for (int other = 0; other < MdStatCount; other++) begin
+        if (other != index && md_stat[other] !== model_md_stat[other]) begin
+          fail($sformatf("market-data counter %0d moved with counter %0d", other, index));
+        end
+      end
+      @(posedge clk);
+      @(negedge clk);
+      if (md_stat[index] !== old_value + 32'(size)) begin
+        fail($sformatf("market-data counter %0d moved without a step", index));
+      end
+    end
+    md_directed = 0;
+  endtask
+
+  // Counters loaded just below 2^32 wrap through zero. The checker's step assertion would see the
+  // load as a jump, so it is killed for the cycle of the load.
+  task automatic md_counter_wrap();
+    logic [31:0] start_value[MdStatCount];
+    int total;
+    md_directed = 1;
+    @(negedge clk);
+    md_step <= '0;
+    dec_stat <= '0;
+    @(negedge clk);
+    $assertkill(0, u_dut.u_ptr_aud_chk);
+    for (int index = 0; index < MdStatCount; index++) begin
+      start_value[index] = 32'hffff_fffe - 32'(index);
+      u_dut.md_stat_q[index] = start_value[index];
+      model_md_stat[index] = start_value[index];
+    end
+    @(posedge clk);
+    @(negedge clk);
+    $asserton(0, u_dut.u_ptr_aud_chk);
+    total = 0;
+    repeat (6) begin
+      md_step <= '0;
+      md_step[MdStatRecords] <= 1;
+      md_step[MdStatClears] <= 1;
+      md_step[MdStatReference] <= StatStepWidth'(LaneCount);
+      dec_stat[StatEntryReject] <= StatStepWidth'(LaneCount);
+      @(negedge clk);
+      total++;
+    end
+    md_step <= '0;
+    dec_stat <= '0;
+    @(negedge clk);
+    if (md_stat[MdStatRecords] !== start_value[MdStatRecords] + 32'(total) ||
+        md_stat[MdStatRecords] !== 32'd4) begin
+      fail($sformatf("MD_RECORDS %h after the wrap, expected 4", md_stat[MdStatRecords]));
+    end
+    if (md_stat[MdStatDrops] !== start_value[MdStatDrops]) fail("MD_DROPS moved without a step");
+    if (md_stat[MdStatClears] !== 32'd2) begin
+      fail($sformatf("MD_CLEARS %h after the wrap, expected 2", md_stat[MdStatClears]));
+    end
+    if (md_stat[MdStatReference] !== 32'(6 * LaneCount) - 32'd5) begin
+      fail($sformatf("MD_REFERENCE %h after the wrap, expected %h", md_stat[MdStatReference],
+                     32'(6 * LaneCount) - 32'd5));
+    end
+    md_directed = 0;
+  endtask
+
+  // Reset clears every counter, also with steps held high through it
+  task automatic md_counter_reset();
+    logic [31:0] drops_value;
+    md_directed = 1;
+    @(negedge clk);
+    drops_value = md_stat[MdStatDrops];
+    md_step <= '0;
+    md_step[MdStatDrops] <= 1;
+    md_step[MdStatClears] <= 1;
+    md_step[MdStatReference] <= 1;
+    dec_stat[StatEntryReject] <= 1;
+    repeat (3) @(negedge clk);
+    if (md_stat[MdStatDrops] !== drops_value + 32'd3) fail("MD_DROPS not counting before the reset");
+    rst_n <= 1'b0;
+    repeat (3) begin
+      @(negedge clk);
+      if (md_stat !== '0) fail("market-data counters not cleared in reset");
+    end
+    rst_n <= 1'b1;
+    md_step <= '0;
+    dec_stat <= '0;
+    @(negedge clk);
+    if (md_stat !== '0) fail("market-data counters not zero after the reset");
+    md_step[MdStatRecords] <= 1;
+    @(negedge clk);
+    md_step <= '0;
+    if (md_stat[MdStatRecords] !== 32'd1) fail("MD_RECORDS not counting after the reset");
+    repeat (2) @(negedge clk);
+    md_directed = 0;
+  endtask
+
   initial begin
     errors = 0;
     drops_expected = 0;
@@ -599,9 +759,14 @@ module ptr_aud_tb;
     disabled();
     reset_with_burst();
     drive_stats = 0;
+    md_counter_edges();
+    md_counter_wrap();
+    md_counter_reset();
     repeat (4) @(posedge clk);
+    if (md_steps_seen < 1000) fail("too few market-data counter steps");
     $display("aud %s: %0d records read, %0d bursts, %0d page splits, %0d ring splits", BuildName,
              records_read, bursts_seen, page_splits, ring_splits);
+    $display("  %0d market-data counter steps", md_steps_seen);
     if (errors != 0) $error("%0d errors", errors);
     else $display("TEST PASSED");
     $finish;

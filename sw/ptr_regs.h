@@ -74,13 +74,15 @@
 #define PTR_STAGE_DATA_COUNT           8
 #define PTR_STAGE_DATA(n)              (0x084u + 4u * (n))
 #define PTR_COMMIT                     0x0a4u /* write only */
-#define PTR_COMMIT_KIND_MASK           0x00000003u
+#define PTR_COMMIT_KIND_MASK           0x00000007u
 #define PTR_UPDATES_APPLIED            0x0a8u
 #define PTR_UPDATE_QUEUE_DEPTH         8
 
 #define PTR_UPDATE_INSTRUMENT          1u
 #define PTR_UPDATE_ACCOUNT             2u
 #define PTR_UPDATE_THROTTLE            3u
+#define PTR_UPDATE_MD_MAX_AGE          4u
+#define PTR_UPDATE_MD_CLEAR            5u /* index and data ignored */
 
 /* Instrument update, index is the instrument id */
 #define PTR_INSTR_WORD_REF_PRICE       0 /* signed */
@@ -97,6 +99,7 @@
 #define PTR_INSTR_TICK_CLASS_MASK      0x00000003u
 #define PTR_INSTR_RESTRICTED           0x00000100u
 #define PTR_INSTR_CONFIGURED           0x00010000u
+#define PTR_INSTR_MD_COLLAR            0x01000000u /* collar from the market-data price */
 
 /* Account update, index is the account id */
 #define PTR_ACCT_WORD_GROSS_LOW        0
@@ -115,6 +118,10 @@
 #define PTR_THR_WORD_ENTRY_RATE        1
 #define PTR_THR_WORD_FLAGS             2
 #define PTR_THR_ENABLED                0x00000001u
+
+/* Market-data maximum age update, in units of the age counter */
+#define PTR_MD_WORD_MAX_AGE            0
+#define PTR_MD_MAX_AGE_MASK            0x7fffffffu
 
 /* Audit ring */
 #define PTR_AUDIT_CONTROL              0x100u
@@ -166,6 +173,23 @@
 #define PTR_PEEK_FLAGS                 0x33cu
 #define PTR_PEEK_FLAGS_CLOSED          0x00000001u
 
+/* Market-data counters, 32 bits, wrapping */
+#define PTR_MD_RECORDS                 0x400u
+#define PTR_MD_DROPS                   0x404u /* records for an instrument past the table */
+#define PTR_MD_CLEARS                  0x408u
+#define PTR_MD_REFERENCE               0x40cu /* entries rejected with REFERENCE */
+
+/* Peek at one instrument's market-data word */
+#define PTR_MD_PEEK_INSTRUMENT         0x410u
+#define PTR_MD_PEEK_START              0x414u /* write only */
+#define PTR_MD_PEEK_STATUS             0x418u
+#define PTR_MD_PEEK_STATUS_BUSY        0x00000001u
+#define PTR_MD_PEEK_STATUS_VALID       0x00000002u
+#define PTR_MD_PEEK_STATUS_SATURATED   0x00000004u
+#define PTR_MD_PEEK_PRICE              0x41cu /* signed */
+#define PTR_MD_PEEK_AGE                0x420u
+#define PTR_MD_PEEK_AGE_MASK           0x7fffffffu
+
 /* Reason codes, message level */
 #define PTR_REASON_NONE                0x00u
 #define PTR_REASON_TYPE                0x01u
@@ -194,6 +218,7 @@
 #define PTR_REASON_SHORT               0x1au
 #define PTR_REASON_GROSS               0x1bu
 #define PTR_REASON_SIDE                0x1cu
+#define PTR_REASON_REFERENCE           0x1du
 
 /* Reject notice word 0, flags byte */
 #define PTR_NOTICE_NEUTRALIZED         0x01u

@@ -24,13 +24,15 @@ ptr_lane    Static entry checks and the two-stage notional multiply, one per
 ptr_slot    Quote-slot hash table, forwarding, write queues and undo log.
 ptr_acct    Account records, the headroom loop and the select stage.
 ptr_dec     Verdicts, egress buffer, in-place rewrite, drops and notices.
-ptr_csr     AXI4-Lite register file, staging registers and the update queue.
+ptr_csr     AXI4-Lite register file, staging registers, the update queue and
+            the handshakes of both peeks.
 ptr_kill    Kill state by scope, watchdog and mass-cancel requests.
 ptr_thr     Session and account token buckets.
 ptr_ord     Open single-order table, its report lookups and the replace
             hand-over.
 ptr_xrp     Execution-report framing and parsing.
-ptr_aud     Audit records, host ring writer and statistics counters.
+ptr_aud     Audit records, host ring writer and statistics counters, the
+            market-data counters included.
 =========== ====================================================================
 
 The library in ``rtl/lib`` holds the RAM wrappers, the synchronizers, the FIFO,
@@ -1188,7 +1190,49 @@ in flight at an error response              the response of its last burst
 =========================================== ======================================
 
 The statistics counters sit in the audit writer, one per event, and the
-register file reads them.
+register file reads them. Every source sends its step in the cycle that ends
+at the edge where the specification has the counter change, and the counter
+adds it at that edge, so a counter never needs a stage of its own. The four
+market-data counters follow the same rule. ptr_mdp steps ``MD_RECORDS`` or
+``MD_DROPS`` in the cycle after it accepts a record and ``MD_CLEARS`` in the
+cycle after it applies a clear. The top level takes the ``MD_REFERENCE`` step
+from the decision unit in the same cycle as its ``ENTRY_REJECTED`` step, and
+the checker asserts that the first never exceeds the second.
+
+Register file
+-------------
+
+The register file (ptr_csr) takes one AXI4-Lite write and one read at a time
+and keeps the registers it owns in flops. The counters and the kill state are
+read from the units that keep them. A ``COMMIT`` pushes the staging registers
+into the eight-entry update queue. Kinds 0, 6 and 7 are refused, and so is an
+account commit with a limit of ``2^31`` or more. The market-data kinds (4, the
+maximum age, and 5, the clear) are queued like the table updates, because
+ptr_mdp applies them at their marker as the tables do.
+
+Both peeks share one handshake in ptr_csr_peek. A start that finds its peek
+idle sets busy at the W handshake and sends a one-cycle request from that edge.
+The unit answers with a one-cycle done, which loads the results and clears
+busy at the edge that ends it. A start at that edge still finds busy set and is
+ignored, as the specification asks. The market-data request carries a copy of
+``MD_PEEK_INSTRUMENT`` taken at the start, so the host may write the register
+while the peek runs. Price and age are loaded as 0 when the answer is not
+valid.
+
+=========== ====================================================================
+edge        market-data peek
+=========== ====================================================================
+``w``       W handshake of ``MD_PEEK_START``, busy set, request valid until
+            ``w + 1``
+``x``       ptr_mdp reads lane 0's copy, at the first edge from ``w + 2`` on at
+            which lane 0 reads nothing
+``x + 2``   done ends, results loaded, busy cleared, a start at this edge
+            ignored
+=========== ====================================================================
+
+The checker asserts that the request lasts one cycle, that no start is taken
+while busy, that the instrument holds until the answer, and that ptr_mdp
+answers only while busy and not before the fourth edge after the start.
 
 
 Port registers

@@ -384,31 +384,31 @@ module ptr_csr
   logic write_peek_account;
   logic write_peek_instrument;
   logic write_peek_start;
-  logic write_md_peek_instrument;
-  logic write_md_peek_start;
+  logic write_md_instrument;
+  logic write_md_start;
   logic [TickClassCount-1:0] write_tick_threshold;
   logic [TickClassCount-1:0] write_tick_shift;
   logic [StageWordCount-1:0] write_stage_data;
 
   always_comb begin
-    write_control            = write_fire && (write_decoded.select == SelControl);
-    write_session_enable     = write_fire && (write_decoded.select == SelSessionEnable);
-    write_seq_resync         = write_fire && (write_decoded.select == SelSeqResync);
-    write_kill               = write_fire && (write_decoded.select == SelKill) && !kill_refused;
-    write_watchdog_period    = write_fire && (write_decoded.select == SelWatchdogPeriod);
-    write_heartbeat          = write_fire && (write_decoded.select == SelHeartbeat);
-    write_kill_query         = write_fire && (write_decoded.select == SelKillQuery);
-    write_stage_index        = write_fire && (write_decoded.select == SelStageIndex);
-    write_audit_control      = write_fire && (write_decoded.select == SelAuditControl);
-    write_audit_base_low     = write_fire && (write_decoded.select == SelAuditBaseLow);
-    write_audit_base_high    = write_fire && (write_decoded.select == SelAuditBaseHigh);
-    write_audit_size         = write_fire && (write_decoded.select == SelAuditSize);
-    write_audit_tail         = write_fire && (write_decoded.select == SelAuditTail);
-    write_peek_account       = write_fire && (write_decoded.select == SelPeekAccount);
-    write_peek_instrument    = write_fire && (write_decoded.select == SelPeekInstrument);
-    write_peek_start         = write_fire && (write_decoded.select == SelPeekStart);
-    write_md_peek_instrument = write_fire && (write_decoded.select == SelMdPeekInstrument);
-    write_md_peek_start      = write_fire && (write_decoded.select == SelMdPeekStart);
+    write_control         = write_fire && (write_decoded.select == SelControl);
+    write_session_enable  = write_fire && (write_decoded.select == SelSessionEnable);
+    write_seq_resync      = write_fire && (write_decoded.select == SelSeqResync);
+    write_kill            = write_fire && (write_decoded.select == SelKill) && !kill_refused;
+    write_watchdog_period = write_fire && (write_decoded.select == SelWatchdogPeriod);
+    write_heartbeat       = write_fire && (write_decoded.select == SelHeartbeat);
+    write_kill_query      = write_fire && (write_decoded.select == SelKillQuery);
+    write_stage_index     = write_fire && (write_decoded.select == SelStageIndex);
+    write_audit_control   = write_fire && (write_decoded.select == SelAuditControl);
+    write_audit_base_low  = write_fire && (write_decoded.select == SelAuditBaseLow);
+    write_audit_base_high = write_fire && (write_decoded.select == SelAuditBaseHigh);
+    write_audit_size      = write_fire && (write_decoded.select == SelAuditSize);
+    write_audit_tail      = write_fire && (write_decoded.select == SelAuditTail);
+    write_peek_account    = write_fire && (write_decoded.select == SelPeekAccount);
+    write_peek_instrument = write_fire && (write_decoded.select == SelPeekInstrument);
+    write_peek_start      = write_fire && (write_decoded.select == SelPeekStart);
+    write_md_instrument   = write_fire && (write_decoded.select == SelMdPeekInstrument);
+    write_md_start        = write_fire && (write_decoded.select == SelMdPeekStart);
     for (int unsigned index = 0; index < TickClassCount; index++) begin
       write_tick_threshold[index] = write_fire && (write_decoded.select == SelTickThreshold) &&
           (write_decoded.offset == OffsetWidth'(index));
@@ -620,7 +620,7 @@ module ptr_csr
   logic                                                     md_peek_start;
 
   assign peek_start = write_peek_start && !peek_busy;
-  assign md_peek_start = write_md_peek_start && !md_peek_busy;
+  assign md_peek_start = write_md_start && !md_peek_busy;
 
   ptr_csr_peek u_peek (
       .clk_i                         (clk_i),
@@ -628,7 +628,7 @@ module ptr_csr
       .csr_peek_account_write_i      (write_peek_account),
       .csr_peek_instrument_write_i   (write_peek_instrument),
       .csr_peek_start_i              (peek_start),
-      .csr_md_peek_instrument_write_i(write_md_peek_instrument),
+      .csr_md_peek_instrument_write_i(write_md_instrument),
       .csr_md_peek_start_i           (md_peek_start),
       .csr_wdata_i                   (write_data),
       .csr_slot_peek_valid_o         (csr_slot_peek_valid_o),

@@ -23,6 +23,9 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     if (reset_flag) begin
       last_reset_edge = e;
       stepped_edge = e - JudgeLag;
+
+      // The internal reset ends two edges after the last one that saw rst_ni low
+      md.reset_at(e + 1);
     end
     reset_flag = 1'b0;
     if (ing_tready && !init_seen) init_edge = e - 1;
@@ -64,6 +67,10 @@ virtual class ptr_model_control extends ptr_model_message_flow;
       updates_applied++;
       if (update.kind == KindInstrument && int'(update.index) < InstrumentCount) begin
         instrument_store.add_update(int'(update.index) % 4, e + 1);
+      end
+      if (update.kind == KindMdClear) begin
+        md.clear_at(e);
+        count(CountMdClears, e + MdClearCountDelay);
       end
       if (verbose) begin
         $display("[model] update kind %0d index %0d committed at edge %0d applied at edge %0d",
@@ -143,6 +150,9 @@ virtual class ptr_model_control extends ptr_model_message_flow;
       process_ingress(beat.edge_taken, beat.data, beat.keep, beat.last, beat.tod);
     end
     if (kill_abort_edge == x && message_open()) kill_reveal(x, '0, '0, 1'b0);
+    md_lanes_known = x + 1;
+    md_peek_resolve();
+    if (md_lane0_read.exists(x - MdLaneHistory)) md_lane0_read.delete(x - MdLaneHistory);
 
     restore_step(x);
     predict_ready(x);
@@ -324,6 +334,7 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     if (addr >= RegAuditControl && addr <= RegAuditDrops) return 1'b1;
     if (addr >= RegMsgIn && addr <= RegFillsSaturated) return 1'b1;
     if (addr >= RegPeekAccount && addr <= RegPeekFlags) return 1'b1;
+    if (addr >= RegMdRecords && addr <= RegMdPeekAge) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -341,6 +352,7 @@ virtual class ptr_model_control extends ptr_model_message_flow;
       RegAuditTail: return 32'hffff_ffff;
       RegPeekAccount: return 32'h0000_ffff;
       RegPeekInstrument: return 32'hffff_ffff;
+      RegMdPeekInstrument: return 32'hffff_ffff;
       default: begin
         if (addr >= RegTickThreshold0 && addr <= RegTickShift3) begin
           return addr[2] ? 32'h0000_1f1f : 32'hffff_ffff;
@@ -365,6 +377,7 @@ virtual class ptr_model_control extends ptr_model_message_flow;
       RegAuditTail: return reg_audit_tail;
       RegPeekAccount: return reg_peek_account;
       RegPeekInstrument: return reg_peek_instrument;
+      RegMdPeekInstrument: return reg_md_peek_instrument;
       default: begin
         if (addr >= RegTickThreshold0 && addr <= RegTickShift3) begin
           int index;
@@ -395,6 +408,7 @@ virtual class ptr_model_control extends ptr_model_message_flow;
       RegAuditTail: reg_audit_tail = data;
       RegPeekAccount: reg_peek_account = data;
       RegPeekInstrument: reg_peek_instrument = data;
+      RegMdPeekInstrument: reg_md_peek_instrument = data;
       default: begin
         if (addr >= RegTickThreshold0 && addr <= RegTickShift3) begin
           int index;
@@ -470,6 +484,7 @@ virtual class ptr_model_control extends ptr_model_message_flow;
       end
       RegHeartbeat: watchdog_start = e;
       RegPeekStart: start_peek(e);
+      RegMdPeekStart: start_md_peek(e);
       RegAuditControl: begin
         store(e, addr, data);
         audit.control_written(e);
@@ -480,13 +495,15 @@ virtual class ptr_model_control extends ptr_model_message_flow;
       end
       RegCommit: begin
         update_t update;
-        if (data[1:0] == KindAccount && (reg_stage_data[2][31] || reg_stage_data[3][31])) begin
+        if (data[2:0] == KindAccount && (reg_stage_data[2][31] || reg_stage_data[3][31])) begin
           count(CountLimitsRefused, e);
           return RespSlverr;
         end
-        if (data[1:0] == 2'd0 || update_level_edge >= UpdateQueueDepth) return RespSlverr;
+        if (!(data[2:0] inside {KindInstrument, KindAccount, KindThrottle, KindMdMaxAge,
+                                KindMdClear}) || update_level_edge >= UpdateQueueDepth)
+          return RespSlverr;
         update.commit_edge = e;
-        update.kind = data[1:0];
+        update.kind = data[2:0];
         update.index = reg_stage_index[15:0];
         foreach (update.data[i]) update.data[i] = reg_stage_data[i];
         update_q.push_back(update);
@@ -680,7 +697,17 @@ virtual class ptr_model_control extends ptr_model_message_flow;
   static function int counted(bit [11:0] addr);
     if (addr == RegAuditDrops) return CounterCount;
     if (addr >= RegMsgIn && addr <= RegFillsSaturated) return (int'(addr) - int'(RegMsgIn)) >> 2;
+    if (addr >= RegMdRecords && addr <= RegMdReference) begin
+      return CountMdRecords + ((int'(addr) - int'(RegMdRecords)) >> 2);
+    end
     return -1;
+  endfunction
+
+  // Register of a counted index
+  static function bit [11:0] counted_register(int index);
+    if (index == CounterCount) return RegAuditDrops;
+    if (index >= CountMdRecords) return 12'(int'(RegMdRecords) + 4 * (index - CountMdRecords));
+    return 12'(int'(RegMsgIn) + 4 * index);
   endfunction
 
   // Events of a counted register counted after edge x
@@ -693,6 +720,9 @@ virtual class ptr_model_control extends ptr_model_message_flow;
   // refused writes are logged at their own edge, the rest once judging has passed a - 1.
   function bit read_settled(longint a, bit [11:0] addr);
     if (addr == RegAuditDrops || addr == RegKillsRefused || addr == RegLimitsRefused) return 1'b1;
+
+    // Records and clears are logged at the port edge, before any read that counts them
+    if (addr == RegMdRecords || addr == RegMdDrops || addr == RegMdClears) return 1'b1;
     if (current != null && current.t_first <= a - 1) return 1'b0;
     foreach (pending_reports[i]) if (pending_reports[i].r <= a - 1) return 1'b0;
     if (stepped_edge >= a - 1) return 1'b1;
@@ -825,6 +855,7 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     $display("[model] counted registers: %0d reads exact, %0d cut by a reset, %0d wrong",
              reads_exact, reads_cut, read_errors);
     $display("[model] peeks: %0d with results known, %0d left free", peeks_exact, peeks_free);
+    $display("[model] market-data peeks: %0d started", md_peeks);
     foreach (peek_rooms_seen[k]) begin
       $display("[model] peek headroom with %0d of the reports near the read: %0d times", k,
                peek_rooms_seen[k]);
@@ -837,8 +868,7 @@ virtual class ptr_model_control extends ptr_model_message_flow;
         if (lags_seen[c][step]) lags = {lags, $sformatf(" %0d", LagFirst + step)};
       end
       $display("[model] register 0x%03h read while its events were in flight: agrees with its edges moved by%s",
-               (c == CounterCount) ? RegAuditDrops : 12'(int'(RegMsgIn) + 4 * c),
-               (lags == "") ? " no fixed offset" : lags);
+               counted_register(c), (lags == "") ? " no fixed offset" : lags);
     end
   endfunction
 
@@ -929,7 +959,21 @@ virtual class ptr_model_control extends ptr_model_message_flow;
         data = 32'(applied_read_at(e));
         mask = '1;
       end
-      RegSeqResync, RegKill, RegHeartbeat, RegCommit, RegPeekStart: mask = '1;
+      RegSeqResync, RegKill, RegHeartbeat, RegCommit, RegPeekStart, RegMdPeekStart: mask = '1;
+      RegMdPeekStatus: begin
+        md_peek_view_t view;
+        view = md_peek_loaded(e);
+        data = {29'd0, view.saturated, view.valid, md_peek_busy(e)};
+        mask = '1;
+      end
+      RegMdPeekPrice: begin
+        data = md_peek_loaded(e).price;
+        mask = '1;
+      end
+      RegMdPeekAge: begin
+        data = {1'b0, md_peek_loaded(e).age};
+        mask = '1;
+      end
       RegPeekStatus: begin
         data[0] = e > peek_start_edge && e - 1 < peek_clear_edge;
         mask[0] = 1'b1;
@@ -984,6 +1028,7 @@ virtual class ptr_model_control extends ptr_model_message_flow;
           row.tick_class = update.data[5][1:0];
           row.restricted = update.data[5][8];
           row.configured = update.data[5][16];
+          row.md_collar = update.data[5][24];
           instruments[int'(update.index)] = row;
         end
       end
@@ -1031,6 +1076,7 @@ virtual class ptr_model_control extends ptr_model_message_flow;
           session_entry_buckets[id]   = entry_bucket;
         end
       end
+      KindMdMaxAge: md_max_age = longint'(update.data[0][30:0]);
       default: ;
     endcase
   endfunction
@@ -1148,6 +1194,103 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     if (record.time_known) record.data[63:0] = tod_at[x];
     record.number = audit.make(x + LatencyM, 32);
     exp_audit_q.push_back(record);
+  endfunction
+
+  // Market-data port at edge e. A record past the instrument count is dropped, and every other
+  // one replaces its instrument's word, stamped with the counter at e.
+  function void md_port(longint e, bit valid, bit ready, bit [63:0] data);
+    if (!(valid && ready)) return;
+    if (longint'(data[23:0]) >= longint'(InstrumentCount)) begin
+      count(CountMdDrops, e + MdRecordCountDelay);
+      return;
+    end
+    md.take(e, int'(data[23:0]), !data[24], data[63:32]);
+    count(CountMdRecords, e + MdRecordCountDelay);
+  endfunction
+
+  // Age unit and saturation value of the build
+  function void md_counter(int unsigned unit_log2, longint stamp_limit);
+    md.unit_log2   = unit_log2;
+    md.stamp_limit = stamp_limit;
+  endfunction
+
+  // md_tready_o is predicted from the first reset on
+  function bit md_ready_known();
+    return md.known;
+  endfunction
+
+  function bit md_ready_expected(longint n);
+    return md.ready(n);
+  endfunction
+
+  // A start at or before the edge at which the last peek clears busy is ignored. One whose read
+  // is not decided yet reads at w - 1 or later, so it still holds busy at w.
+  function void start_md_peek(longint w);
+    if (md_peek_active) begin
+      md_peek_resolve();
+      if (md_peek_x < 0 || w <= md_peek_x + MdPeekReadDelay) return;
+      md_peek_previous = md_peek_current;
+    end
+    md_peek_active = 1'b1;
+    md_peek_w = w;
+    md_peek_x = -1;
+    md_peek_next = w + 2;
+    md_peek_instrument = reg_md_peek_instrument;
+    md_peeks++;
+    md_peek_resolve();
+  endfunction
+
+  // The read ends at the first edge from w + 2 at which lane 0 reads nothing, as far as the
+  // judged beats tell
+  function void md_peek_resolve();
+    if (!md_peek_active || md_peek_x >= 0) return;
+    while (md_peek_next <= md_lanes_known) begin
+      if (!md_lane0_read.exists(md_peek_next)) begin
+        md_peek_x = md_peek_next;
+        md_peek_current = md_peek_result(md_peek_instrument, md_peek_x - 1);
+        if (verbose) begin
+          $display("[model] market-data peek of instrument %0d started at %0d reads at %0d: valid %0b price %0d age %0d saturated %0b",
+                   md_peek_instrument, md_peek_w, md_peek_x, md_peek_current.valid,
+                   $signed(md_peek_current.price), md_peek_current.age,
+                   md_peek_current.saturated);
+        end
+        return;
+      end
+      md_peek_next++;
+    end
+  endfunction
+
+  // The word as an entry of a beat accepted at t sees it
+  function md_peek_view_t md_peek_result(bit [31:0] instrument, longint t);
+    md_peek_view_t view;
+    longint stamp;
+    longint now_count;
+    bit signed [31:0] price;
+    view = '{default: '0};
+    now_count = md.counter(t);
+    view.saturated = now_count == md.stamp_limit;
+    if (longint'(instrument) < longint'(InstrumentCount) &&
+        md.view(int'(instrument), t, price, stamp)) begin
+      view.valid = 1'b1;
+      view.price = price;
+      view.age = 31'(now_count - stamp);
+    end
+    return view;
+  endfunction
+
+  // Busy and the results after edge a - 1, for a read taken at a
+  function bit md_peek_busy(longint a);
+    md_peek_resolve();
+    if (!md_peek_active || a - 1 < md_peek_w) return 1'b0;
+    return md_peek_x < 0 || a - 1 < md_peek_x + MdPeekReadDelay;
+  endfunction
+
+  function md_peek_view_t md_peek_loaded(longint a);
+    md_peek_resolve();
+    if (md_peek_active && md_peek_x >= 0 && md_peek_x + MdPeekReadDelay <= a - 1) begin
+      return md_peek_current;
+    end
+    return md_peek_previous;
   endfunction
 
 endclass

@@ -47,6 +47,14 @@ localparam longint PeekHistory = 24;
 localparam longint QuietEdges = 32;
 localparam longint SaturatedDelay = 13;
 
+// Market data: the sweep of a clear, the counter edges of records and clears, and the window in
+// which a peek's lane reads are kept
+localparam longint MdSweepEdges = 128;
+localparam longint MdRecordCountDelay = 1;
+localparam longint MdClearCountDelay = 1;
+localparam longint MdPeekReadDelay = 2;
+localparam longint MdLaneHistory = 1024;
+
 // Counter edges after their events
 localparam longint MessageCountDelay = 6;
 localparam longint EntryCountDelay = 6;
@@ -101,6 +109,7 @@ localparam bit [7:0] ReasonLong = 8'h19;
 localparam bit [7:0] ReasonShort = 8'h1a;
 localparam bit [7:0] ReasonGross = 8'h1b;
 localparam bit [7:0] ReasonSide = 8'h1c;
+localparam bit [7:0] ReasonReference = 8'h1d;
 
 // Notice flags
 localparam bit [7:0] FlagNeutralized = 8'h01;
@@ -165,6 +174,15 @@ localparam bit [11:0] RegPeekOpenBuy = 12'h330;
 localparam bit [11:0] RegPeekOpenSell = 12'h334;
 localparam bit [11:0] RegPeekVersion = 12'h338;
 localparam bit [11:0] RegPeekFlags = 12'h33c;
+localparam bit [11:0] RegMdRecords = 12'h400;
+localparam bit [11:0] RegMdDrops = 12'h404;
+localparam bit [11:0] RegMdClears = 12'h408;
+localparam bit [11:0] RegMdReference = 12'h40c;
+localparam bit [11:0] RegMdPeekInstrument = 12'h410;
+localparam bit [11:0] RegMdPeekStart = 12'h414;
+localparam bit [11:0] RegMdPeekStatus = 12'h418;
+localparam bit [11:0] RegMdPeekPrice = 12'h41c;
+localparam bit [11:0] RegMdPeekAge = 12'h420;
 localparam bit [31:0] IdValue = 32'h5054_5231;
 
 // Counter indices, one per word from MSG_IN
@@ -182,12 +200,18 @@ localparam int CountStallCycles = 10;
 localparam int CountKillsRefused = 11;
 localparam int CountLimitsRefused = 12;
 localparam int CountFillsSaturated = 13;
-localparam int CounterCount = 14;
+localparam int CountMdRecords = 14;
+localparam int CountMdDrops = 15;
+localparam int CountMdClears = 16;
+localparam int CountMdReference = 17;
+localparam int CounterCount = 18;
 
 // Update kinds
-localparam bit [1:0] KindInstrument = 2'd1;
-localparam bit [1:0] KindAccount = 2'd2;
-localparam bit [1:0] KindThrottle = 2'd3;
+localparam bit [2:0] KindInstrument = 3'd1;
+localparam bit [2:0] KindAccount = 3'd2;
+localparam bit [2:0] KindThrottle = 3'd3;
+localparam bit [2:0] KindMdMaxAge = 3'd4;
+localparam bit [2:0] KindMdClear = 3'd5;
 
 // Report fields
 localparam bit [7:0] ReportAck = 8'd1;
@@ -236,6 +260,7 @@ typedef struct {
   bit [15:0] max_quantity;
   bit [63:0] max_notional;
   bit [1:0] tick_class;
+  bit md_collar;
 } instrument_t;
 
 // Account row
@@ -330,10 +355,18 @@ typedef struct {
 // Queued table update
 typedef struct {
   longint commit_edge;
-  bit [1:0] kind;
+  bit [2:0] kind;
   bit [15:0] index;
   bit [31:0] data[8];
 } update_t;
+
+// Market-data peek result as the registers hold it
+typedef struct {
+  bit valid;
+  bit saturated;
+  bit [31:0] price;
+  bit [30:0] age;
+} md_peek_view_t;
 
 // Direct register write waiting for its effect edge
 typedef struct {

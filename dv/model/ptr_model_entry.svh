@@ -53,6 +53,9 @@ virtual class ptr_model_entry extends ptr_model_state;
     order_t old_order;
     wide_t change;
     int chosen;
+    instrument_t collar_row;
+    bit md_fresh;
+    bit signed [31:0] md_price;
 
     is_order   = current.single_order;
     instrument = entry[31:0];
@@ -78,6 +81,15 @@ virtual class ptr_model_entry extends ptr_model_state;
     acct = account_row(current.account);
     row = '{default: '0};
     if (instrument_valid(instrument)) row = instruments[int'(instrument)];
+
+    // An instrument with its collar source set measures the collar from a fresh market-data price
+    collar_row = row;
+    md_fresh = 1'b0;
+    md_price = '0;
+    if (row.md_collar) begin
+      md_fresh = md.fresh(int'(instrument), now, md_max_age, md_price);
+      collar_row.reference_price = md_price;
+    end
     new_notional = '0;
     if (bid_present) new_notional += side_notional(bid_price, bid_quantity, row.multiplier);
     if (ask_present) new_notional += side_notional(ask_price, ask_quantity, row.multiplier);
@@ -103,10 +115,12 @@ virtual class ptr_model_entry extends ptr_model_state;
     end else if ((bid_present && bid_quantity > row.max_quantity) ||
                  (ask_present && ask_quantity > row.max_quantity)) begin
       reason = ReasonQuantity;
+    end else if (row.md_collar && (bid_present || ask_present) && !md_fresh) begin
+      reason = ReasonReference;
     end else if ((bid_present && collar_fails(
-            bid_price, row
+            bid_price, collar_row
         )) || (ask_present && collar_fails(
-            ask_price, row
+            ask_price, collar_row
         ))) begin
       reason = ReasonCollar;
     end else if ((bid_present && tick_fails(
@@ -146,6 +160,7 @@ virtual class ptr_model_entry extends ptr_model_state;
 
     count(CountEntryIn, now + EntryCountDelay);
     if (reason != ReasonNone) count(CountEntryRejected, now + EntryCountDelay);
+    if (reason == ReasonReference) count(CountMdReference, now + EntryCountDelay);
     current.entry_reason[j] = reason;
     current.entry_judged[j] = 1'b1;
 

@@ -311,6 +311,7 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
     end
     pool.beat_reads(e, banks);
     instrument_store.beat_reads(e, instruments);
+    if (instruments[0] >= 0) md_lane0_read[e+1] = 1'b1;
   endfunction
 
   // Entries not judged still touch their slots' ways when they passed the framer
@@ -649,7 +650,7 @@ virtual class ptr_model_message_flow extends ptr_model_entry;
     record.data[159:152] = flags;
     record.data[191:160] = msg.client;
     for (int j = 0; j < entries; j++) begin
-      if (msg.entry_reason[j] >= ReasonInstrument && msg.entry_reason[j] <= ReasonSide) begin
+      if (msg.entry_reason[j] >= ReasonInstrument && msg.entry_reason[j] <= ReasonReference) begin
         reason_set[int'(msg.entry_reason[j])-int'(ReasonInstrument)] = 1'b1;
       end
       if (msg.entry_judged[j] && msg.entry_reason[j] == ReasonNone) record.data[208+j] = 1'b1;

@@ -17,6 +17,7 @@ package ptr_model_pkg;
   `include "ptr_model_framer.svh"
   `include "ptr_model_order_banks.svh"
   `include "ptr_model_instrument_store.svh"
+  `include "ptr_model_md.svh"
   `include "ptr_model_state.svh"
   `include "ptr_model_entry.svh"
   `include "ptr_model_message_flow.svh"

@@ -55,6 +55,25 @@ virtual class ptr_model_state;
   // Holds of ingress ready worked out per cycle, certain and possible
   ptr_model_order_banks order_banks;
   ptr_model_instrument_store instrument_store;
+
+  // Market-data table, the maximum age seen by new messages, and the peek: its W handshake, the
+  // edge its read ends (-1 until the lane reads decide it), the instrument it reads, and the
+  // results before and after it loads them. Lane 0 reads in the cycles that end at the edges kept
+  // here, known through md_lanes_known.
+  ptr_model_md md;
+  longint md_max_age;
+  bit [31:0] reg_md_peek_instrument;
+  bit md_peek_active;
+  longint md_peek_w;
+  longint md_peek_x;
+  longint md_peek_next;
+  bit [31:0] md_peek_instrument;
+  md_peek_view_t md_peek_current;
+  md_peek_view_t md_peek_previous;
+  bit md_lane0_read[longint];
+  longint md_lanes_known;
+  int md_peeks;
+
   bit hold_certain_at[longint];
   bit hold_possible_at[longint];
   string hold_reason_at[longint];
@@ -265,6 +284,19 @@ virtual class ptr_model_state;
     order_banks.clear();
     if (instrument_store == null) instrument_store = new();
     instrument_store.clear();
+    if (md == null) md = new();
+    md.clear();
+    md_max_age = 0;
+    reg_md_peek_instrument = '0;
+    md_peek_active = 1'b0;
+    md_peek_w = -1000;
+    md_peek_x = -1;
+    md_peek_next = -1;
+    md_peek_instrument = '0;
+    md_peek_current = '{default: '0};
+    md_peek_previous = '{default: '0};
+    md_lane0_read.delete();
+    md_lanes_known = input_edge;
     stepped_edge = input_edge;
     ingress_buffer.delete();
     ready_at.delete();

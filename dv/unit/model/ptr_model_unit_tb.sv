@@ -222,7 +222,7 @@ module ptr_model_unit_tb;
     for (int i = 0; i < 8; i++) csr(12'h084 + 12'(4 * i), data[i], 2'b00, ready);
   endfunction
 
-  function automatic void update(bit [1:0] kind, bit [15:0] index, bit [31:0] data[8]);
+  function automatic void update(bit [2:0] kind, bit [15:0] index, bit [31:0] data[8]);
     stage(index, data);
     csr(12'h0a4, 32'(kind));
     idle(3);

@@ -7,6 +7,7 @@ dv/env/ptr_tb_stream_if.sv
 dv/env/ptr_tb_report_if.sv
 dv/env/ptr_tb_csr_if.sv
 dv/env/ptr_tb_audit_if.sv
+dv/env/ptr_tb_md_if.sv
 dv/env/ptr_env_pkg.sv
 dv/tests/ptr_tests_pkg.sv
 dv/tb/ptr_tb.sv

@@ -25,16 +25,26 @@ SECONDS_LIST = Path("dv/test_seconds.list")
 SECONDS_FILE = "seconds.list"
 # A test or build missing from the seconds list is taken to be this long
 DEFAULT_SECONDS = 30.0
+# Build tags of tests.list that name a further top-level build of a build: the tag, the build
+# it belongs to, the variant's name and the defines of its testbench. The short-counter build
+# has an age unit of 16 cycles and saturates at 63, so a test can reach saturation.
+VARIANTS = {
+    "small_short": ("small", "short",
+                    ["+define+PTR_TB_MD_UNIT_LOG2=4", "+define+PTR_TB_MD_STAMP_LIMIT=63"]),
+}
 
 
 class Test:
-    def __init__(self, name, lists, top, top_level, files=(), seed=None):
+    def __init__(self, name, lists, top, top_level, files=(), seed=None, variant=None,
+                 defines=()):
         self.name = name
         self.lists = lists
         self.files = list(files)
         self.top = top
         self.top_level = top_level
         self.seed = seed
+        self.variant = variant
+        self.defines = list(defines)
         self.status = "not run"
         self.detail = ""
         self.seconds = 0.0
@@ -42,16 +52,20 @@ class Test:
 
     @property
     def label(self):
-        return self.name if self.seed is None else f"{self.name} seed {self.seed}"
+        name = self.name if self.variant is None else f"{self.name} ({self.variant})"
+        return name if self.seed is None else f"{name} seed {self.seed}"
 
     @property
     def log_name(self):
-        return self.name if self.seed is None else f"{self.name}.seed{self.seed}"
+        name = self.name if self.variant is None else f"{self.name}.{self.variant}"
+        return name if self.seed is None else f"{name}.seed{self.seed}"
 
     @property
     def key(self):
-        """Name in the seconds list and the known-failure lists: name, or name@seed."""
-        return self.name if self.seed is None else f"{self.name}@{self.seed}"
+        """Name in the seconds list: name, or name@seed, with .variant after the name for a test
+        of a variant build."""
+        name = self.name if self.variant is None else f"{self.name}.{self.variant}"
+        return name if self.seed is None else f"{name}@{self.seed}"
 
     def known_reason(self, known, run_seed):
         """Reason of the known-failures row for this seed (name@seed) or for every seed (name)."""
@@ -87,7 +101,9 @@ def listed_seeds(words):
     return None
 
 
-def load_tests(root, build, unit_problems, top_problems, selected=False):
+def load_tests(root, build, unit_problems, top_problems, selected=False, variants=False):
+    """The tests of a build. With variants, the rows tagged for a further top-level build of
+    this build (VARIANTS) come too, as tests of that variant."""
     tests = []
 
     units = root / UNITS_LIST
@@ -118,20 +134,25 @@ def load_tests(root, build, unit_problems, top_problems, selected=False):
         return tests
     lists = [name.format(build=build) for name in TOP_FILE_LISTS]
     for number, words in table_rows(tests_list):
-        builds = build_names(words[1:])
-        if builds and build not in builds:
-            continue
+        tags = build_names(words[1:])
+        plain = {tag for tag in tags if tag not in VARIANTS}
+        kinds = []
+        if (plain and build in plain) or not tags:
+            kinds.append((None, []))
+        for tag in sorted(tags - plain):
+            variant_build, variant, defines = VARIANTS[tag]
+            if variants and variant_build == build:
+                kinds.append((variant, defines))
         try:
             seeds = listed_seeds(words[1:])
         except ValueError:
             top_problems.append(f"{TESTS_LIST}:{number}: seeds must be integers")
             continue
         # A row with its own seeds runs once per seed, unless the test is named alone
-        if seeds and not selected:
-            for seed in seeds:
-                tests.append(Test(words[0], lists, TOP_MODULE, top_level=True, seed=seed))
-        else:
-            tests.append(Test(words[0], lists, TOP_MODULE, top_level=True))
+        for variant, defines in kinds:
+            for seed in (seeds if seeds and not selected else [None]):
+                tests.append(Test(words[0], lists, TOP_MODULE, top_level=True, seed=seed,
+                                  variant=variant, defines=defines))
     return tests
 
 
@@ -308,7 +329,8 @@ def command_for(test, args, template, folder=None):
     if test.top_level and args.soak:
         plusargs += f" +SOAK={shlex.quote(args.soak)}"
     fields = {
-        "lists": " ".join([shlex.quote(name) for name in test.files] +
+        "lists": " ".join([shlex.quote(name) for name in test.defines] +
+                          [shlex.quote(name) for name in test.files] +
                           [f"-f {shlex.quote(name)}" for name in test.lists]),
         "top": test.top,
         "seed": str(seed),
@@ -483,7 +505,8 @@ def main():
     problems = []
     unit_problems = []
     top_problems = []
-    tests = load_tests(root, args.build, unit_problems, top_problems, selected=bool(args.test))
+    tests = load_tests(root, args.build, unit_problems, top_problems, selected=bool(args.test),
+                       variants=True)
     known = load_known(root, args.build, problems)
 
     # A single named unit test does not need the top-level testbench
@@ -514,8 +537,9 @@ def main():
             print(f"{label:12} {test.label}{detail} [{test.seconds:.0f} s, {test.cpu:.0f} s CPU]",
                   flush=True)
 
-    # With a separate build and run, the top-level testbench is built once and every top-level
-    # test and seed runs from that build as soon as it is ready
+    # With a separate build and run, the top-level testbench is built once, and once more for
+    # each variant that has tests, and every top-level test and seed runs from its build as soon
+    # as that is ready
     pool = Pool(args.jobs)
     separate = bool(args.top_build and args.top_run)
     top_tests = [test for test in tests if test.top_level] if separate else []
@@ -524,14 +548,13 @@ def main():
             pool.add(seconds.get(test.key, DEFAULT_SECONDS), 1,
                      lambda test=test: run_test(test, args, root, out_dir), report)
 
-    def built(outcome):
+    def built(outcome, members, folder, name):
         ok, took, cpu = outcome
-        folder = out_dir / "top_build"
-        seconds_measured["build:ptr_tb"] = cpu
+        seconds_measured[f"build:{name}"] = cpu
         with print_lock:
-            print(f"{'built' if ok else 'NOT BUILT':12} {TOP_MODULE} "
+            print(f"{'built' if ok else 'NOT BUILT':12} {name} "
                   f"[{took:.0f} s, {cpu:.0f} s CPU]", flush=True)
-        for test in top_tests:
+        for test in members:
             if not ok:
                 test.status, test.detail = "error", f"no build, see {folder / 'build.log'}"
                 report(test)
@@ -540,10 +563,18 @@ def main():
                      lambda test=test: run_test(test, args, root, out_dir, folder), report)
 
     seconds_measured = {}
-    if top_tests:
-        chain = max(seconds.get(test.key, DEFAULT_SECONDS) for test in top_tests)
-        pool.add(seconds.get("build:ptr_tb", DEFAULT_SECONDS) + chain, 1,
-                 lambda: build_top(top_tests[0], args, root, out_dir / "top_build"), built)
+    groups = {}
+    for test in top_tests:
+        groups.setdefault(test.variant, []).append(test)
+    for variant, members in groups.items():
+        suffix = "" if variant is None else f"_{variant}"
+        name = TOP_MODULE + suffix
+        folder = out_dir / f"top_build{suffix}"
+        chain = max(seconds.get(test.key, DEFAULT_SECONDS) for test in members)
+        pool.add(seconds.get(f"build:{name}", DEFAULT_SECONDS) + chain, 1,
+                 lambda members=members, folder=folder: build_top(members[0], args, root, folder),
+                 lambda outcome, members=members, folder=folder, name=name:
+                 built(outcome, members, folder, name))
     problems += pool.run()
     if not args.test:
         seconds_measured.update({test.key: test.cpu for test in tests

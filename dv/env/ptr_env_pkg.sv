@@ -63,6 +63,7 @@ package ptr_env_pkg;
   localparam int unsigned ReasonShort = 'h1a;
   localparam int unsigned ReasonGross = 'h1b;
   localparam int unsigned ReasonSide = 'h1c;
+  localparam int unsigned ReasonReference = 'h1d;
 
   // Notice flags
   localparam int unsigned NoticeNeutralized = 1;
@@ -120,7 +121,19 @@ package ptr_env_pkg;
   localparam bit [11:0] RegPeekOpenSell = 12'h334;
   localparam bit [11:0] RegPeekVersion = 12'h338;
   localparam bit [11:0] RegPeekFlags = 12'h33c;
+  localparam bit [11:0] RegMdRecords = 12'h400;
+  localparam bit [11:0] RegMdDrops = 12'h404;
+  localparam bit [11:0] RegMdClears = 12'h408;
+  localparam bit [11:0] RegMdReference = 12'h40c;
+  localparam bit [11:0] RegMdPeekInstrument = 12'h410;
+  localparam bit [11:0] RegMdPeekStart = 12'h414;
+  localparam bit [11:0] RegMdPeekStatus = 12'h418;
+  localparam bit [11:0] RegMdPeekPrice = 12'h41c;
+  localparam bit [11:0] RegMdPeekAge = 12'h420;
   localparam int unsigned PeekPollLimit = 40;
+  // A market-data peek waits for a cycle in which lane 0 reads nothing, which can take a whole
+  // mass quote of 257 beats
+  localparam int unsigned MdPeekPollLimit = 400;
   // Up to this many keys every slot field is peeked, and the testbench compares each with the model
   localparam int FullPeekLimit = 200;
 
@@ -130,6 +143,15 @@ package ptr_env_pkg;
   localparam int unsigned KindInstrument = 1;
   localparam int unsigned KindAccount = 2;
   localparam int unsigned KindThrottle = 3;
+  localparam int unsigned KindMdMaxAge = 4;
+  localparam int unsigned KindMdClear = 5;
+
+  // Market-data records: 24-bit instrument, flags with the clear in bit 0, signed price
+  localparam int unsigned MdInstrumentLimit = 1 << 24;
+  localparam int unsigned MdFlagClear = 0;
+  localparam longint MdSweepEdges = 128;
+  localparam int unsigned MdUnitLog2Default = 14;
+  localparam longint MdStampLimitDefault = 64'h7fff_ffff;
 
   // Kill scopes
   localparam int unsigned ScopeAll = 0;
@@ -885,6 +907,248 @@ package ptr_env_pkg;
     endtask
   endclass
 
+  // Market-data handler: records sent as ready allows, records placed at an exact edge, and
+  // random traffic
+  typedef struct {
+    int unsigned instrument;
+    int price;
+    bit clear;
+    bit [6:0] other_flags;
+    longint accept_edge;
+    int id;
+  } md_send_t;
+
+  typedef struct {
+    longint taken_at;
+    int unsigned instrument;
+    int price;
+    bit clear;
+  } md_taken_t;
+
+  class ptr_md_source;
+    virtual ptr_tb_md_if vif;
+    virtual ptr_tb_ctrl_if ctrl;
+    md_send_t queue[$];
+    md_send_t timed[$];
+    md_taken_t taken[$];
+    longint taken_count;
+    longint last_taken;
+    int errors;
+    int next_id;
+
+    // Random traffic: bursts at one record per cycle, prices drawn from a range
+    bit random_on;
+    int unsigned valid_percent;
+    int unsigned burst_max;
+    int unsigned clear_percent;
+    int unsigned unknown_percent;
+    int unsigned random_instruments[$];
+    int price_low;
+    int price_high;
+    int burst_left;
+
+    // The record on the port, and the edge the port is driven for
+    bit on_port;
+    bit port_timed;
+    md_send_t port;
+    longint driven_for;
+    bit timed_done[int];
+    bit timed_taken[int];
+
+    function new(virtual ptr_tb_md_if vif, virtual ptr_tb_ctrl_if ctrl);
+      this.vif = vif;
+      this.ctrl = ctrl;
+      last_taken = -1;
+      driven_for = -1;
+      price_low = 800;
+      price_high = 1200;
+    endfunction
+
+    static function bit [63:0] record_data(md_send_t record);
+      return {record.price, record.other_flags, record.clear, record.instrument[23:0]};
+    endfunction
+
+    function md_send_t make(int unsigned instrument, int price, bit clear, longint accept_edge);
+      md_send_t record;
+      record.instrument = instrument;
+      record.price = price;
+      record.clear = clear;
+      record.other_flags = '0;
+      record.accept_edge = accept_edge;
+      record.id = next_id++;
+      return record;
+    endfunction
+
+    // Queue a record, sent back to back with the others as ready allows
+    function void push(int unsigned instrument, int price, bit clear = 0);
+      queue.push_back(make(instrument, price, clear, -1));
+    endfunction
+
+    // Present a record so that it is accepted at exactly accept_edge, which must lie after the
+    // edge the port is already driven for (edge_now() + 2 always does). The test fails when
+    // md_tready_o is low there. Returns after that edge.
+    task send_at(longint accept_edge, int unsigned instrument, int price, bit clear = 0);
+      md_send_t record;
+      int at;
+      if (accept_edge <= driven_for) begin
+        errors++;
+        $error("[market data] a record for edge %0d asked for when the port is driven for edge %0d",
+               accept_edge, driven_for);
+        return;
+      end
+      foreach (timed[i]) begin
+        if (timed[i].accept_edge == accept_edge) begin
+          errors++;
+          $error("[market data] two records asked for edge %0d", accept_edge);
+          return;
+        end
+      end
+      record = make(instrument, price, clear, accept_edge);
+      at = timed.size();
+      foreach (timed[i]) begin
+        if (timed[i].accept_edge > accept_edge) begin
+          at = i;
+          break;
+        end
+      end
+      timed.insert(at, record);
+      wait (timed_done.exists(record.id));
+      timed_done.delete(record.id);
+    endtask
+
+    // Random traffic until stop_random. An empty instrument list draws from the whole table.
+    function void set_random(int unsigned valid_percent, int unsigned burst_max,
+                             int unsigned clear_percent, int unsigned unknown_percent,
+                             int unsigned instruments[$]);
+      this.valid_percent = valid_percent;
+      this.burst_max = (burst_max == 0) ? 1 : burst_max;
+      this.clear_percent = clear_percent;
+      this.unknown_percent = unknown_percent;
+      random_instruments = instruments;
+      burst_left = 0;
+      random_on = 1'b1;
+    endfunction
+
+    function void stop_random();
+      random_on  = 1'b0;
+      burst_left = 0;
+    endfunction
+
+    function md_send_t random_record();
+      md_send_t record;
+      int unsigned instrument;
+      if ($urandom_range(99) < unknown_percent) begin
+        instrument = $urandom_range(MdInstrumentLimit - 1, InstrumentCount);
+      end else if (random_instruments.size() > 0) begin
+        instrument = random_instruments[$urandom_range(random_instruments.size()-1)];
+      end else begin
+        instrument = $urandom_range(InstrumentCount - 1);
+      end
+      record = make(instrument, $urandom_range(price_high - price_low) + price_low,
+                    $urandom_range(99) < clear_percent, -1);
+      record.other_flags = 7'($urandom);
+      return record;
+    endfunction
+
+    // A burst starts in an idle cycle with the valid chance and lasts 1 to burst_max records
+    function void random_step();
+      if (!random_on || queue.size() != 0) return;
+      if (burst_left == 0) begin
+        if ($urandom_range(99) >= valid_percent) return;
+        burst_left = $urandom_range(burst_max, 1);
+      end
+      queue.push_back(random_record());
+      burst_left--;
+    endfunction
+
+    function bit idle();
+      return queue.size() == 0 && timed.size() == 0 && !on_port;
+    endfunction
+
+    // Wait until every queued and timed record is taken. Random traffic keeps the source busy,
+    // so stop it first.
+    task wait_idle();
+      while (!idle()) @(posedge vif.clk);
+      @(posedge vif.clk);
+    endtask
+
+    function longint last_accept_edge();
+      return last_taken;
+    endfunction
+
+    function void flush();
+      queue.delete();
+      foreach (timed[i]) timed_done[timed[i].id] = 1'b1;
+      timed.delete();
+      on_port = 1'b0;
+      burst_left = 0;
+    endfunction
+
+    task run();
+      vif.tvalid <= 1'b0;
+      vif.tdata  <= '0;
+      forever begin
+        bit accepted;
+        longint n;
+        @(posedge vif.clk);
+        accepted = vif.tvalid === 1'b1 && vif.tready === 1'b1;
+        #(DriveDelay);
+        n = ctrl.edge_count;
+
+        // The record presented in the cycle that ended at edge n
+        if (on_port) begin
+          if (accepted) begin
+            md_taken_t record;
+            record = '{
+                taken_at: n,
+                instrument: port.instrument,
+                price: port.price,
+                clear: port.clear
+            };
+            taken.push_back(record);
+            if (taken.size() > 4096) void'(taken.pop_front());
+            taken_count++;
+            last_taken = n;
+            if (port_timed) timed_done[port.id] = 1'b1;
+            else void'(queue.pop_front());
+          end else if (port_timed) begin
+            errors++;
+            $error("[market data] record for instrument %0d not accepted at edge %0d",
+                   port.instrument, n);
+            timed_done[port.id] = 1'b1;
+          end
+        end
+        on_port = 1'b0;
+        while (timed.size() > 0 && timed[0].accept_edge <= n + 1 &&
+               !(timed[0].accept_edge == n + 1 && ctrl.rst_n === 1'b1)) begin
+          errors++;
+          $error("[market data] record for edge %0d could not be presented", timed[0].accept_edge);
+          timed_done[timed[0].id] = 1'b1;
+          void'(timed.pop_front());
+        end
+        driven_for = n + 1;
+        if (ctrl.rst_n !== 1'b1) begin
+          vif.tvalid = 1'b0;
+          continue;
+        end
+
+        // A timed record takes its cycle, ahead of the queue
+        random_step();
+        if (timed.size() > 0 && timed[0].accept_edge == n + 1) begin
+          port = timed.pop_front();
+          port_timed = 1'b1;
+          on_port = 1'b1;
+        end else if (queue.size() > 0) begin
+          port = queue[0];
+          port_timed = 1'b0;
+          on_port = 1'b1;
+        end
+        vif.tvalid = on_port;
+        vif.tdata  = on_port ? record_data(port) : '0;
+      end
+    endtask
+  endclass
+
   // One peek as read from the block
   typedef struct {
     bit answered;
@@ -900,6 +1164,15 @@ package ptr_env_pkg;
     int unsigned version;
     bit closed;
   } peek_t;
+
+  // One market-data peek as read from the block
+  typedef struct {
+    bit answered;
+    bit valid;
+    bit saturated;
+    int price;
+    int unsigned age;
+  } md_peek_t;
 
   // Host: AXI4-Lite master with independent read and write channels
   class ptr_host;
@@ -1022,22 +1295,70 @@ package ptr_env_pkg;
     function void instr_words(ref bit [31:0] words[8], input int ref_price, int unsigned band,
                               int unsigned multiplier, int unsigned max_qty,
                               longint unsigned max_notional, int unsigned tick_class,
-                              bit restricted, bit configured);
+                              bit restricted, bit configured, bit md_collar = 0);
       words[0] = ref_price;
       words[1] = band;
       words[2] = {max_qty[15:0], multiplier[15:0]};
       words[3] = max_notional[31:0];
       words[4] = max_notional[63:32];
-      words[5] = {15'b0, configured, 7'b0, restricted, 6'b0, tick_class[1:0]};
+      words[5] = {7'b0, md_collar, 7'b0, configured, 7'b0, restricted, 6'b0, tick_class[1:0]};
     endfunction
 
+    // With md_collar set the collar is measured from the market-data price
     task cfg_instr(int unsigned id, int ref_price, int unsigned band, int unsigned multiplier,
                    int unsigned max_qty, longint unsigned max_notional, int unsigned tick_class,
-                   bit restricted, bit configured = 1);
+                   bit restricted, bit configured = 1, bit md_collar = 0);
       bit [31:0] words[8];
       instr_words(words, ref_price, band, multiplier, max_qty, max_notional, tick_class, restricted,
-                  configured);
+                  configured, md_collar);
       commit(KindInstrument, id, words, 6);
+    endtask
+
+    // Maximum age of a market-data price, in units of the age counter
+    task cfg_md_max_age(int unsigned age);
+      bit [31:0] words[8];
+      words[0] = {1'b0, age[30:0]};
+      commit(KindMdMaxAge, 0, words, 1);
+    endtask
+
+    // Sweep of the market-data table, which takes no staged index or data
+    task md_clear();
+      commit_staged(KindMdClear);
+    endtask
+
+    // Market-data peek of one instrument. The scoreboard compares every read with the model.
+    task md_peek(int unsigned instrument, output md_peek_t result);
+      bit [31:0] value;
+      bit [1:0] resp;
+      result = '{default: 0};
+      reg_write(RegMdPeekInstrument, instrument, resp);
+      if (resp != 2'b00) return;
+      reg_write(RegMdPeekStart, 1, resp);
+      if (resp != 2'b00) return;
+      for (int poll = 0; poll < MdPeekPollLimit; poll++) begin
+        reg_read(RegMdPeekStatus, value, resp);
+        if (resp != 2'b00) return;
+        if (!value[0]) break;
+        if (poll == MdPeekPollLimit - 1) return;
+      end
+      result.valid = value[1];
+      result.saturated = value[2];
+      reg_read(RegMdPeekPrice, value, resp);
+      if (resp != 2'b00) return;
+      result.price = value;
+      reg_read(RegMdPeekAge, value, resp);
+      if (resp != 2'b00) return;
+      result.age = value;
+      result.answered = 1'b1;
+    endtask
+
+    // Market-data counters, each read through the register path
+    task md_counters(output bit [31:0] records, output bit [31:0] drops, output bit [31:0] clears,
+                     output bit [31:0] reference);
+      read(RegMdRecords, records);
+      read(RegMdDrops, drops);
+      read(RegMdClears, clears);
+      read(RegMdReference, reference);
     endtask
 
     task cfg_acct(int unsigned id, longint unsigned gross_limit, int unsigned long_limit,
@@ -1498,10 +1819,15 @@ package ptr_env_pkg;
     ptr_stream_sink egress;
     ptr_stream_sink notices;
     ptr_exchange exchange;
+    ptr_md_source md;
     ptr_host host;
     ptr_dma_mem dma;
     ptr_audit_ring audit;
     ptr_time_source clock;
+
+    // Age counter of the build: unit of 2^md_unit_log2 cycles, saturation at md_stamp_limit
+    int unsigned md_unit_log2;
+    longint md_stamp_limit;
 
     ptr_model_pkg::ptr_model model;
     bit mode_of[int];
@@ -1546,12 +1872,15 @@ package ptr_env_pkg;
     function new(virtual ptr_tb_ctrl_if ctrl, virtual ptr_tb_stream_if ingress_vif,
                  virtual ptr_tb_stream_if egress_vif, virtual ptr_tb_stream_if notice_vif,
                  virtual ptr_tb_report_if report_vif, virtual ptr_tb_csr_if csr_vif,
-                 virtual ptr_tb_audit_if audit_vif);
+                 virtual ptr_tb_audit_if audit_vif, virtual ptr_tb_md_if md_vif);
       this.ctrl = ctrl;
       engine = new(ingress_vif);
       egress = new(egress_vif, ctrl, 1'b1);
       notices = new(notice_vif, ctrl, 1'b0);
       exchange = new(report_vif, ctrl);
+      md = new(md_vif, ctrl);
+      md_unit_log2 = MdUnitLog2Default;
+      md_stamp_limit = MdStampLimitDefault;
       host = new(csr_vif);
       dma = new(audit_vif, ctrl);
       audit = new(host, dma);
@@ -1711,6 +2040,8 @@ package ptr_env_pkg;
       exchange.queue.delete();
       exchange.loaded = 1'b0;
       exchange.vif.tvalid = 1'b0;
+      md.flush();
+      md.vif.tvalid = 1'b0;
       repeat (hold) @(posedge ctrl.clk);
       #(ReleaseDelay);
       ctrl.rst_n  = 1'b1;

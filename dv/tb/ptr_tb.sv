@@ -1,4 +1,13 @@
 // Top-level testbench of the risk gate
+
+// Age counter of the market-data table. A test build shortens it to reach saturation.
+`ifndef PTR_TB_MD_UNIT_LOG2
+`define PTR_TB_MD_UNIT_LOG2 14
+`endif
+`ifndef PTR_TB_MD_STAMP_LIMIT
+`define PTR_TB_MD_STAMP_LIMIT 2147483647
+`endif
+
 module ptr_tb;
   timeunit 1ps; timeprecision 1ps;
 
@@ -10,6 +19,9 @@ module ptr_tb;
   localparam int ClockLow = 1563;
   localparam int ReportErrorLimit = 20;
   localparam int CounterWaitLimit = 256;
+  localparam int unsigned MdAgeUnitDefault = 14;
+  localparam int unsigned MdUnitLog2 = `PTR_TB_MD_UNIT_LOG2;
+  localparam logic [30:0] MdStampLimit = 31'(`PTR_TB_MD_STAMP_LIMIT);
 
   logic clk;
 
@@ -20,8 +32,12 @@ module ptr_tb;
   ptr_tb_report_if rpt (.clk(clk));
   ptr_tb_csr_if csr (.clk(clk));
   ptr_tb_audit_if aud (.clk(clk));
+  ptr_tb_md_if md (.clk(clk));
 
-  ptr_top dut (
+  ptr_top #(
+      .MdUnitLog2  (MdUnitLog2),
+      .MdStampLimit(MdStampLimit)
+  ) dut (
       .clk_i        (clk),
       .rst_ni       (ctrl.rst_n),
       .ing_tvalid_i (ing.tvalid),
@@ -80,6 +96,9 @@ module ptr_tb;
       .aud_bvalid_i (aud.bvalid),
       .aud_bready_o (aud.bready),
       .aud_bresp_i  (aud.bresp),
+      .md_tvalid_i  (md.tvalid),
+      .md_tready_o  (md.tready),
+      .md_tdata_i   (md.tdata),
       .tod_ns_i     (ctrl.tod_ns),
       .kill_i       (ctrl.kill)
   );
@@ -114,6 +133,9 @@ module ptr_tb;
   int quiet_reports;
   int x_reports;
   int ready_reports;
+  int md_ready_reports;
+  bit md_ready_seen;
+  bit md_ready_ever;
   bit report_taken_before;
 
   function automatic bit is_high(logic value);
@@ -130,6 +152,7 @@ module ptr_tb;
     automatic bit ar_hs = is_high(csr.arvalid) && is_high(csr.arready);
     automatic bit ing_hs = is_high(ing.tvalid) && is_high(ing.tready);
     automatic bit rpt_hs = is_high(rpt.tvalid) && is_high(rpt.tready);
+    automatic bit md_hs = is_high(md.tvalid) && is_high(md.tready);
     e++;
     ctrl.edge_count = e;
 
@@ -137,6 +160,24 @@ module ptr_tb;
     model.tick(e, is_high(ing.tready));
     model.kill_pin(e, is_high(ctrl.kill));
     model.time_of_day(e, ctrl.tod_ns);
+
+    // Market-data records reach the table before any later edge is judged, and md_tready_o
+    // follows the reset and the clears exactly. The port is tied low until the market-data unit
+    // lands, so a low ready is judged only once the port has raised it since the reset, and the
+    // end of the test says when it never did.
+    model.md_port(e, md_hs, 1'b1, md.tdata);
+    if (!rst_n) md_ready_seen = 1'b0;
+    if (is_high(md.tready)) begin
+      md_ready_seen = 1'b1;
+      md_ready_ever = 1'b1;
+    end
+    if (model.md_ready_known() && is_high(md.tready) != model.md_ready_expected(e) &&
+        (is_high(md.tready) || md_ready_seen)) begin
+      env.test_errors++;
+      if (md_ready_reports++ < ReportErrorLimit)
+        $error("md_tready_o is %0b at edge %0d, expected %0b", is_high(md.tready), e,
+               model.md_ready_expected(e));
+    end
 
     if (ar_hs) begin
       csr_expect_t expect_read;
@@ -214,8 +255,8 @@ module ptr_tb;
     // Outputs quiet while the internal reset is asserted, through the second edge after release
     if (!rst_n) quiet_edges = 2;
     if (!rst_n || quiet_edges > 0) begin
-      if ({ing.tready, rpt.tready, csr.awready, csr.wready, csr.arready, egr.tvalid, ntc.tvalid,
-           aud.awvalid, aud.wvalid, csr.bvalid, csr.rvalid} !== '0) begin
+      if ({ing.tready, rpt.tready, md.tready, csr.awready, csr.wready, csr.arready, egr.tvalid,
+           ntc.tvalid, aud.awvalid, aud.wvalid, csr.bvalid, csr.rvalid} !== '0) begin
         env.test_errors++;
         if (quiet_reports++ < ReportErrorLimit)
           $error("a valid or ready output is not low during reset at edge %0d", e);
@@ -227,6 +268,7 @@ module ptr_tb;
               {
                 ing.tready,
                 rpt.tready,
+                md.tready,
                 csr.awready,
                 csr.wready,
                 csr.arready,
@@ -298,14 +340,21 @@ module ptr_tb;
     ctrl.kill = 1'b0;
     ctrl.edge_count = 0;
     rpt.tvalid = 1'b0;
+    md.tvalid = 1'b0;
     model = new();
+    model.md_counter(MdUnitLog2, longint'(MdStampLimit));
     scoreboard = new(model);
-    env = new(ctrl, ing, egr, ntc, rpt, csr, aud);
+    env = new(ctrl, ing, egr, ntc, rpt, csr, aud, md);
     env.model = model;
+    env.md_unit_log2 = MdUnitLog2;
+    env.md_stamp_limit = longint'(MdStampLimit);
     env.host.idle_bus();
     #100 ctrl.rst_n = 1'b0;
     if (!$value$plusargs("TEST=%s", name)) $fatal(1, "no test named, use +TEST=<name>");
     $display("test %s in the %s build", name, BuildName);
+    if (MdUnitLog2 != MdAgeUnitDefault || MdStampLimit != '1)
+      $display("market-data age unit of %0d cycles, saturating at %0d", 1 << MdUnitLog2,
+               MdStampLimit);
 
     fork
       env.engine.run(ctrl);
@@ -314,6 +363,7 @@ module ptr_tb;
       env.exchange.run();
       env.dma.run();
       env.clock.run();
+      env.md.run();
     join_none
 
     ptr_tests_pkg::run_test(name, env);
@@ -324,7 +374,10 @@ module ptr_tb;
 
     scoreboard.final_check();
     env.report_figures();
+    if (!md_ready_ever)
+      $display("md_tready_o never rose, so its edges after the reset were not checked");
     if (env.dma.errors != 0) env.test_errors++;
+    if (env.md.errors != 0) env.test_errors++;
     if (env.l_wrong != 0 || env.m_wrong != 0) env.test_errors++;
     if (scoreboard.errors != 0 || env.test_errors != 0 || env.csr_errors != 0)
       $fatal(

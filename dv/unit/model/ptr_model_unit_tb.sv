@@ -101,9 +101,18 @@ module ptr_model_unit_tb;
     if (follow_now) model.catch_up(edge_now - 1);
   endfunction
 
+  // Market-data records presented at chosen edges, taken at every edge the helpers tick
+  bit [63:0] md_at[longint];
+
+  function automatic void md_edge();
+    model.md_port(edge_now, md_at.exists(edge_now), 1'b1,
+                  md_at.exists(edge_now) ? md_at[edge_now] : 64'd0);
+  endfunction
+
   function automatic void idle(int edges, bit ready = 1'b1);
     repeat (edges) begin
       model.tick(edge_now, ready);
+      md_edge();
       audit_edge();
       edge_now++;
       tod_now += 3;
@@ -115,6 +124,7 @@ module ptr_model_unit_tb;
                               bit ready = 1'b1);
     bit [1:0] seen;
     model.tick(edge_now, ready);
+    md_edge();
     seen = model.csr_write(edge_now, addr, data);
     check(seen == resp, $sformatf("write %h resp %0d, expected %0d", addr, seen, resp));
     audit_edge();
@@ -136,6 +146,7 @@ module ptr_model_unit_tb;
       if (b == stall_at) idle(stall_edges);
       last = (early_last >= 0) ? (b == early_last) : (b == beats.size() - 1);
       model.tick(edge_now, 1'b1);
+      md_edge();
       model.ingress(edge_now, beats[b], keeps[b], last, 64'(tod_now));
       audit_edge();
       edge_now++;
@@ -304,6 +315,97 @@ module ptr_model_unit_tb;
   function automatic void clear_notice_fields();
     bitmap = '0;
     foreach (reasons[i]) reasons[i] = 8'h00;
+  endfunction
+
+  // Market-data record words and probes
+  function automatic bit [63:0] md_record(int unsigned instrument, int price, bit clear = 1'b0);
+    return {32'(price), 7'd0, clear, 24'(instrument)};
+  endfunction
+
+  // Idle until the next edge is target
+  function automatic void idle_to(longint target, string what);
+    check(edge_now <= target, $sformatf("%s: edge %0d already passed, now %0d", what, target,
+                                        edge_now));
+    if (edge_now < target) idle(int'(target - edge_now));
+  endfunction
+
+  // Word of the notice queue, counted from word 0 of its first notice
+  function automatic word_t notice_word(int index);
+    if (model.notice_q.size() <= index / LaneCount) return '0;
+    return model.notice_q[index/LaneCount].data[128*(index%LaneCount)+:128];
+  endfunction
+
+  // Reason of the one entry of a message whose entry beat is accepted at t, 0 when it passed
+  function automatic bit [7:0] md_probe(longint t, word_t entry, string what,
+                                        bit [7:0] kind = 8'd4);
+    word_t probe_words[$];
+    word_t reason_word;
+    probe_words = {header(kind, 0, 1, seq, 3, 32'h3d00 + 32'(seq)), entry};
+    seq++;
+    model.egress_q.delete();
+    model.notice_q.delete();
+    model.exp_audit_q.delete();
+    idle_to(t - ((LaneCount > 1) ? 0 : 1), what);
+    void'(send(probe_words));
+    if (model.notice_q.size() == 0) return 8'h00;
+    reason_word = notice_word(1);
+    return reason_word[15:8];
+  endfunction
+
+  function automatic void md_expect(longint t, word_t entry, bit [7:0] reason, string what,
+                                    bit [7:0] kind = 8'd4);
+    bit [7:0] seen;
+    seen = md_probe(t, entry, what, kind);
+    check(seen == reason, $sformatf("%s: entry of the beat at edge %0d has reason %h, expected %h",
+                                    what, t, seen, reason));
+  endfunction
+
+  // Reasons of the entries of one mass quote whose first entry beat is accepted at t. Entry j
+  // travels in the beat accepted at t + (j + 1) / LaneCount in the large build and t + j in the
+  // small build.
+  function automatic void md_probe_all(longint t, word_t entries[$], string what,
+                                       output bit [7:0] reasons[$]);
+    word_t probe_words[$];
+    probe_words = {header(4, 0, 16'(entries.size()), seq, 3, 32'h3d00 + 32'(seq))};
+    foreach (entries[j]) probe_words.push_back(entries[j]);
+    seq++;
+    model.egress_q.delete();
+    model.notice_q.delete();
+    model.exp_audit_q.delete();
+    idle_to(t - ((LaneCount > 1) ? 0 : 1), what);
+    void'(send(probe_words));
+    reasons.delete();
+    foreach (entries[j]) begin
+      word_t reason_word;
+      int at;
+      at = 1 + j;
+      reason_word = notice_word(1 + at / 16);
+      reasons.push_back((model.notice_q.size() == 0) ? 8'h00 : reason_word[8*(at%16)+:8]);
+    end
+  endfunction
+
+  // Entries judged at t and at t + 1: early is put in every lane of the first entry beat, late
+  // alone in the next beat
+  function automatic void md_expect_pair(longint t, word_t early, word_t late, bit [7:0] early_reason,
+                                         bit [7:0] late_reason, string what);
+    word_t entries[$];
+    bit [7:0] reasons[$];
+    int first_beat;
+    first_beat = (LaneCount > 1) ? LaneCount - 1 : 1;
+    repeat (first_beat) entries.push_back(early);
+    entries.push_back(late);
+    md_probe_all(t, entries, what, reasons);
+    check(reasons[0] == early_reason && reasons[first_beat] == late_reason, $sformatf(
+          "%s: entries of the beats at %0d and %0d have reasons %h and %h, expected %h and %h",
+          what, t, t + 1, reasons[0], reasons[first_beat], early_reason, late_reason));
+  endfunction
+
+  // A register as a read taken at edge a returns it
+  function automatic bit [31:0] read_at(longint a, bit [11:0] addr, output bit [31:0] mask);
+    bit [31:0] data;
+    bit [1:0] resp;
+    void'(model.csr_read(a, addr, data, mask, resp));
+    return data;
   endfunction
 
   initial begin
@@ -2481,6 +2583,213 @@ module ptr_model_unit_tb;
             model.count_after(CountMsgIn, t_last + 5), model.count_after(CountEntryIn, t_last + 5),
             messages, entries));
       idle(12);
+    end
+
+    // Market data with the short counter of the test build, a unit of 16 cycles saturating at
+    // 63, from a reset, which acts as a clear at r - 1
+    begin
+      localparam bit [7:0] Reference = 8'h1d;
+      localparam bit [7:0] Collar = 8'h15;
+      localparam bit [7:0] Quantity = 8'h14;
+      longint r;
+      longint m;
+      longint e;
+      longint w;
+      longint count_before;
+      longint drops_before;
+      bit [31:0] data;
+      bit [31:0] mask;
+      bit [31:0] words_md[8];
+      bit [7:0] reasons_seen[$];
+      word_t entries_md[$];
+
+      model.md_counter(4, 63);
+      model.reset();
+      idle(1);
+      r = model.md.reset_clear + 1;
+      check(r == edge_now + 1, $sformatf("internal reset ends at %0d, two edges after %0d", r,
+                                         edge_now - 1));
+      check(!model.md_ready_expected(r) && !model.md_ready_expected(r + 128) &&
+              model.md_ready_expected(r + 129), "md_tready_o high from r + 129 after a reset");
+      check(model.md.counter(r) == 0 && model.md.counter(r + 15) == 0 &&
+              model.md.counter(r + 16) == 1, "the age counter is 0 at r and 1 after one unit");
+
+      csr(12'h018, 32'h3);
+      csr(12'h040, 32'h7fff_ffff);
+      csr(12'h044, 32'h0);
+      instrument_data(2000, 100, 10, 1000, 64'd1_000_000_000, 0, words_md);
+      words_md[5][24] = 1'b1;
+      update(3'd1, 7, words_md);
+      instrument(8, 2000, 100, 10, 1000, 64'd1_000_000_000, 0);
+      account(3, 64'd1_000_000_000, 10000, 10000, 1'b0);
+      words_md = '{default: 0};
+      words_md[0] = 32'd2;
+      update(3'd4, 0, words_md);
+      idle(4);
+
+      // No record since the reset: a present side fails REFERENCE, after QUANTITY and only on
+      // present sides, and an instrument with its bit clear ignores the word
+      count_before = model.count_after(CountMdReference, edge_now + 1000);
+      t = edge_now + 2;
+      md_expect(t, quote(7, 2000, 2004, 1, 1), Reference, "no record since the reset");
+      check(model.count_after(CountMdReference, t + 5) == count_before &&
+              model.count_after(CountMdReference, t + 6) == count_before + 1,
+            "MD_REFERENCE counts at t + 6");
+      check(model.exp_audit_q.size() == 1 && model.exp_audit_q[0].data[192+13],
+            "the audit reason set has bit 13 for REFERENCE");
+      md_expect(edge_now + 2, quote(7, 2000, 2004, 0, 0), 8'h00, "a pull on a stale instrument");
+      md_expect(edge_now + 2, quote(7, 2000, 2004, 1001, 1), Quantity,
+                "QUANTITY comes before REFERENCE");
+      md_expect(edge_now + 2, quote(8, 2000, 2004, 1, 1), 8'h00, "collar source bit clear");
+      md_expect(edge_now + 2, order(7, 2000, 5, 1'b0), Reference, "a new order on a stale price",
+                8'd1);
+
+      // The example of the specification: a record accepted at m with C = 40 is seen from the
+      // beat at m + 1, fresh while C is 42 or less with a maximum age of 2
+      m = r + 40 * 16 + 3;
+      md_at[m] = md_record(7, 5000);
+      count_before = model.count_after(CountMdRecords, m + 1000);
+      md_expect_pair(m, quote(7, 5050, 5060, 1, 1), quote(7, 5050, 5060, 1, 1), Reference, 8'h00,
+                     "a record is seen from the beat after the one at its edge");
+      check(model.count_after(CountMdRecords, m) == count_before &&
+              model.count_after(CountMdRecords, m + 1) == count_before + 1,
+            "MD_RECORDS counts at m + 1");
+      md_expect_pair(r + 43 * 16 - 1, quote(7, 5050, 5060, 1, 1), quote(7, 5050, 5060, 1, 1),
+                     8'h00, Reference, "fresh up to C = 42, stale at 43");
+
+      // A later record is not seen by the beat at its own edge
+      words_md = '{default: 0};
+      words_md[0] = 32'd100;
+      update(3'd4, 0, words_md);
+      m = edge_now + 6;
+      md_at[m] = md_record(7, 6000);
+      md_expect_pair(m, quote(7, 6050, 6060, 1, 1), quote(7, 6050, 6060, 1, 1), Collar, 8'h00,
+                     "the beat at the record's edge sees the older price");
+
+      // A record with the clear flag makes the word invalid, and records past the table are
+      // dropped and counted apart
+      drops_before = model.count_after(CountMdDrops, edge_now + 1000);
+      m = edge_now + 6;
+      md_at[m] = md_record(7, 6000, 1'b1);
+      md_at[m+1] = md_record(InstrumentCount, 6000);
+      md_at[m+2] = md_record(32'hff_ffff, 6000);
+      md_expect_pair(m, quote(7, 6050, 6060, 1, 1), quote(7, 6050, 6060, 1, 1), 8'h00, Reference,
+                     "a record with the clear flag");
+      idle(2);
+      check(model.count_after(CountMdDrops, m + 2) == drops_before + 1 &&
+              model.count_after(CountMdDrops, m + 3) == drops_before + 2,
+            "records past the instrument count are dropped and counted at m + 1");
+      md_at[edge_now + 1] = md_record(7, 6000);
+      idle(4);
+
+      // Peek with the ingress idle reads at w + 2, shows the records up to w and clears busy
+      // at w + 5
+      csr(12'h410, 32'd7);
+      w = edge_now;
+      md_at[w] = md_record(7, 6100);
+      md_at[w+1] = md_record(7, 6200);
+      csr(12'h414, 32'd1);
+      for (longint a = w + 1; a <= w + 5; a++) begin
+        idle_to(a, "peek reads");
+        data = read_at(a, 12'h418, mask);
+        check(data[0] == (a <= w + 4) && mask[0], $sformatf(
+              "market-data peek started at %0d: busy %0b at %0d", w, data[0], a));
+      end
+      data = read_at(edge_now, 12'h418, mask);
+      check(data[2:1] == 2'b01, $sformatf("peek valid and not saturated, status %h", data));
+      data = read_at(edge_now, 12'h41c, mask);
+      check(data == 32'd6100, $sformatf("peek price %0d, expected the record at w", data));
+      data = read_at(edge_now, 12'h420, mask);
+      check(data == 32'(model.md.counter(w + 1) - model.md.counter(w)), $sformatf(
+            "peek age %0d", data));
+
+      // A peek that waits for lane 0: a mass quote whose entry beats keep lane 0 reading from
+      // w + 1 to w + 4 moves its read to w + 5. Starts at or before w + 7 are ignored.
+      idle(4);
+      entries_md.delete();
+      repeat (4 * LaneCount) entries_md.push_back(quote(8, 2000, 2004, 1, 1));
+      words = {header(4, 0, 16'(entries_md.size()), seq, 3, 32'h3e00)};
+      foreach (entries_md[j]) words.push_back(entries_md[j]);
+      seq++;
+      pack(words, beats, keeps);
+      w = edge_now + 1;
+      md_at[w+3] = md_record(7, 6300);
+      md_at[w+4] = md_record(7, 6400);
+      foreach (beats[b]) begin
+        model.tick(edge_now, 1'b1);
+        md_edge();
+        model.ingress(edge_now, beats[b], keeps[b], b == beats.size() - 1, 64'(tod_now));
+        if (edge_now == w || edge_now == w + 3) void'(model.csr_write(edge_now, 12'h414, 32'd1));
+        edge_now++;
+        tod_now += 3;
+        settle();
+      end
+      idle_to(w + 7, "second peek");
+      data = read_at(edge_now, 12'h418, mask);
+      check(data[0], "peek held by lane 0 still busy at w + 7");
+      csr(12'h414, 32'd1);
+      data = read_at(edge_now, 12'h418, mask);
+      check(!data[0], $sformatf("peek held by lane 0 clear at w + 8, status %h", data));
+      data = read_at(edge_now, 12'h41c, mask);
+      check(data == 32'd6300, $sformatf("peek price %0d, expected the record at x - 2", data));
+      csr(12'h414, 32'd1);
+      data = read_at(edge_now, 12'h418, mask);
+      check(data[0], "a start after busy cleared is taken");
+      model.egress_q.delete();
+      model.notice_q.delete();
+      model.exp_audit_q.delete();
+      idle(8);
+
+      // Clear applied at e: records up to e + 1 erased, md_tready_o low from e + 2 to e + 129,
+      // MD_CLEARS at e + 1, and the counter restarts
+      count_before = model.count_after(CountMdClears, edge_now + 1000);
+      e = edge_now + 2;
+      md_at[e] = md_record(7, 7100);
+      md_at[e+1] = md_record(7, 7000);
+      csr(12'h0a4, 32'd5);
+      idle(2);
+      check(model.md.clear_edges[$] == e, $sformatf("clear applied at %0d, expected %0d",
+                                                    model.md.clear_edges[$], e));
+      check(model.md_ready_expected(e + 1) && !model.md_ready_expected(e + 2) &&
+              !model.md_ready_expected(e + 129) && model.md_ready_expected(e + 130),
+            "md_tready_o low from e + 2 to e + 129");
+      check(model.count_after(CountMdClears, e) == count_before &&
+              model.count_after(CountMdClears, e + 1) == count_before + 1,
+            "MD_CLEARS counts at e + 1");
+      check(model.md.counter(e + 1) == 0, "the counter restarts at e + 1");
+      md_expect_pair(e + 2, quote(7, 7050, 7060, 1, 1), quote(7, 7050, 7060, 1, 1), Reference,
+                     Reference, "records up to e + 1 are erased");
+      md_at[e+130] = md_record(7, 7000);
+      md_expect_pair(e + 131, quote(7, 7050, 7060, 1, 1), quote(7, 7050, 7060, 1, 1), 8'h00,
+                     8'h00, "a record after the sweep");
+
+      // Saturation at C = 63: every price is stale, and the peek says so
+      m = e + 1 + 62 * 16;
+      md_at[m] = md_record(7, 7000);
+      md_expect_pair(e + 1 + 63 * 16 - 1, quote(7, 7050, 7060, 1, 1), quote(7, 7050, 7060, 1, 1),
+                     8'h00, Reference, "a fresh price is stale once the counter saturates");
+      csr(12'h414, 32'd1);
+      idle(6);
+      data = read_at(edge_now, 12'h418, mask);
+      check(data[2:0] == 3'b110, $sformatf("saturated peek status %h", data));
+      data = read_at(edge_now, 12'h420, mask);
+      check(data == 32'd1, $sformatf("saturated peek age %0d", data));
+      csr(12'h410, 32'(InstrumentCount));
+      csr(12'h414, 32'd1);
+      idle(6);
+      data = read_at(edge_now, 12'h418, mask);
+      check(data[2:0] == 3'b100, $sformatf("peek past the table, status %h", data));
+      data = read_at(edge_now, 12'h41c, mask);
+      check(data == 0, "peek past the table reads price 0");
+      model.egress_q.delete();
+      model.notice_q.delete();
+      model.exp_audit_q.delete();
+
+      // The build's own counter: a unit of 16,384 cycles up to 2^31 - 1
+      model.md_counter(14, 64'h7fff_ffff);
+      check(model.md.counter(e + 16384) == 0 && model.md.counter(e + 1 + 16384) == 1,
+            "the age unit is 16,384 cycles");
+      model.md_counter(4, 63);
     end
 
     $display("model unit: %0d checks, %0d failures", checks, failures);

@@ -23,10 +23,6 @@ module ptr_tb;
   localparam int unsigned MdUnitLog2 = `PTR_TB_MD_UNIT_LOG2;
   localparam logic [30:0] MdStampLimit = 31'(`PTR_TB_MD_STAMP_LIMIT);
 
-  // md_tready_o is left undriven by the design until the market-data unit is connected, so it
-  // holds a value drawn from the seed. Its checks are made once the unit drives it.
-  localparam bit MdReadyDriven = 1'b0;
-
   logic clk;
 
   ptr_tb_ctrl_if ctrl (.clk(clk));
@@ -37,9 +33,6 @@ module ptr_tb;
   ptr_tb_csr_if csr (.clk(clk));
   ptr_tb_audit_if aud (.clk(clk));
   ptr_tb_md_if md (.clk(clk));
-  logic md_ready_checked;
-
-  assign md_ready_checked = MdReadyDriven ? md.tready : 1'b0;
 
   ptr_top #(
       .MdUnitLog2  (MdUnitLog2),
@@ -169,8 +162,7 @@ module ptr_tb;
     // Market-data records reach the table before any later edge is judged, and md_tready_o
     // follows the reset and the clears exactly
     model.md_port(e, md_hs, 1'b1, md.tdata);
-    if (MdReadyDriven && model.md_ready_known() &&
-        is_high(md.tready) != model.md_ready_expected(e)) begin
+    if (model.md_ready_known() && is_high(md.tready) != model.md_ready_expected(e)) begin
       env.test_errors++;
       if (md_ready_reports++ < ReportErrorLimit)
         $error("md_tready_o is %0b at edge %0d, expected %0b", is_high(md.tready), e,
@@ -253,7 +245,7 @@ module ptr_tb;
     // Outputs quiet while the internal reset is asserted, through the second edge after release
     if (!rst_n) quiet_edges = 2;
     if (!rst_n || quiet_edges > 0) begin
-      if ({ing.tready, rpt.tready, md_ready_checked, csr.awready, csr.wready, csr.arready, egr.tvalid,
+      if ({ing.tready, rpt.tready, md.tready, csr.awready, csr.wready, csr.arready, egr.tvalid,
            ntc.tvalid, aud.awvalid, aud.wvalid, csr.bvalid, csr.rvalid} !== '0) begin
         env.test_errors++;
         if (quiet_reports++ < ReportErrorLimit)
@@ -266,7 +258,7 @@ module ptr_tb;
               {
                 ing.tready,
                 rpt.tready,
-                md_ready_checked,
+                md.tready,
                 csr.awready,
                 csr.wready,
                 csr.arready,
@@ -373,7 +365,6 @@ module ptr_tb;
 
     scoreboard.final_check();
     env.report_figures();
-    if (!MdReadyDriven) $display("md_tready_o not checked: the design does not drive it yet");
     if (env.dma.errors != 0) env.test_errors++;
     if (env.md.errors != 0) env.test_errors++;
     if (env.l_wrong != 0 || env.m_wrong != 0) env.test_errors++;

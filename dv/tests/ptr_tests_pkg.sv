@@ -1621,6 +1621,8 @@ package ptr_tests_pkg;
   `include "ptr_tests_peek_edges.svh"
   `include "ptr_tests_reg_order.svh"
   `include "ptr_tests_touch.svh"
+  `include "ptr_tests_md.svh"
+  `include "ptr_tests_md_traffic.svh"
 
   // Dispatch through a table of runners. Each test is called from a method of its own class,
   // because Verilator inlines package tasks into their caller and a single dispatch task made
@@ -1772,6 +1774,21 @@ package ptr_tests_pkg;
   `PTR_TEST(audit_enable_edge)
   `PTR_TEST(frame_reveal_no_touch)
   `PTR_TEST(replace_other_instrument_way)
+  `PTR_TEST(md_visibility_edges)
+  `PTR_TEST(md_age_edge)
+  `PTR_TEST(md_time_step)
+  `PTR_TEST(md_clear_during_long)
+  `PTR_TEST(md_clear_after_init)
+  `PTR_TEST(md_peek_edges)
+  `PTR_TEST(md_saturation)
+  `PTR_TEST(md_pull_stale)
+  `PTR_TEST(md_source_switch)
+  `PTR_TEST(md_collar_edge)
+  `PTR_TEST(md_full_load)
+  `PTR_TEST(md_reset_mid_traffic)
+  `PTR_TEST(md_drops_and_clears)
+  `PTR_TEST(md_single_orders)
+  `PTR_TEST(md_max_age_marker)
 
   `undef PTR_TEST
 

@@ -10,6 +10,8 @@ localparam int SoakEpochBudget = 400000;
 localparam int SoakRecentOrders = 48;
 localparam int SoakBadInstruments = 3;
 localparam int SoakWatchdogPeriod = 1200;
+localparam int SoakMdInstrumentsMin = 3;
+localparam int SoakMdJitter = 8;
 
 // Instrument row as the run configured it
 typedef struct {
@@ -21,6 +23,7 @@ typedef struct {
   int unsigned tick_class;
   bit restricted;
   bit configured;
+  bit md_collar;
 } soak_instr_t;
 
 // Account row as the run configured it
@@ -54,6 +57,11 @@ class ptr_soak;
   bit report_account[int unsigned];
   int unsigned spare_account;
 
+  // Instruments whose collar comes from market data, and the maximum age of their prices
+  int unsigned md_ids[$];
+  bit on_market_data[int unsigned];
+  int unsigned md_max_age;
+
   // Epoch knobs, drawn again for every epoch
   int messages;
   int gap_inside;
@@ -73,6 +81,9 @@ class ptr_soak;
   int reports_per_round;
   int order_reports_per_round;
   int unknown_report_percent;
+  int md_period;
+  int md_burst;
+  int md_clear_percent;
 
   // Cases the default run keeps apart, brought together epoch by epoch in the wide run. The
   // default run draws none of them, so its seeds see the same stimulus as before.
@@ -124,6 +135,7 @@ class ptr_soak;
     int unsigned id;
     int accounts = 6 + $urandom_range(6);
     int instruments = 16 + $urandom_range(16);
+    int md_count;
 
     // Half the instruments low, so keys share slot sets and banks, half anywhere
     while (instrument_ids.size() < instruments) begin
@@ -133,6 +145,14 @@ class ptr_soak;
       instr_cfg[id] = draw_instrument(instrument_ids.size() == 0);
       instrument_ids.push_back(id);
     end
+    // A handful of them take their collar from market data
+    md_count = SoakMdInstrumentsMin + $urandom_range(2);
+    for (int i = 1; i <= md_count; i++) begin
+      instr_cfg[instrument_ids[i]].md_collar = 1'b1;
+      md_ids.push_back(instrument_ids[i]);
+      on_market_data[instrument_ids[i]] = 1'b1;
+    end
+    md_max_age = $urandom_range(3);
     bad_instruments[0] = InstrumentCount + $urandom_range(100);
     do bad_instruments[1] = $urandom_range(InstrumentCount - 1);
     while (instr_cfg.exists(bad_instruments[1]));
@@ -165,6 +185,7 @@ class ptr_soak;
     row.tick_class = $urandom_range(3);
     row.restricted = ($urandom_range(19) == 0);
     row.configured = 1'b1;
+    row.md_collar = 1'b0;
     return row;
   endfunction
 
@@ -202,6 +223,9 @@ class ptr_soak;
     reports_per_round = $urandom_range(4);
     order_reports_per_round = $urandom_range(2);
     unknown_report_percent = $urandom_range(15);
+    md_period = 4 + $urandom_range(200);
+    md_burst = 1 + $urandom_range(6);
+    md_clear_percent = $urandom_range(4);
     env.egress.ready_percent = ($urandom_range(2) == 0) ? 100 : 20 + $urandom_range(80);
     env.notices.ready_percent = ($urandom_range(2) == 0) ? 100 : 10 + $urandom_range(90);
     env.dma.ready_percent = ($urandom_range(2) == 0) ? 100 : 10 + $urandom_range(90);
@@ -216,9 +240,10 @@ class ptr_soak;
                epoch, knob_quote_reports, knob_open_registers, knob_overlapping_kills,
                knob_open_kills, knob_queued_accounts);
     end
-    $display("soak epoch %0d at edge %0d: %0d messages, gaps %0d/%0d, full load %0d%%, ready %0d/%0d/%0d%%",
+    $display("soak epoch %0d at edge %0d: %0d messages, gaps %0d/%0d, full load %0d%%, ready %0d/%0d/%0d%%, market data every %0d cycles",
              epoch, env.edge_now(), messages, gap_inside, gap_between, full_load_percent,
-             env.egress.ready_percent, env.notices.ready_percent, env.dma.ready_percent);
+             env.egress.ready_percent, env.notices.ready_percent, env.dma.ready_percent,
+             md_period);
   endfunction
 
   // Configuration, after every reset
@@ -227,6 +252,7 @@ class ptr_soak;
     env.default_tick_classes();
     foreach (instrument_ids[i]) commit_instrument(instrument_ids[i]);
     foreach (account_ids[i]) commit_account(account_ids[i]);
+    env.host.cfg_md_max_age(md_max_age);
     env.cycles(16);
     env.audit_ring(64'h0000_0020_0000_0000, 32'h0010_0000);
   endtask
@@ -234,7 +260,7 @@ class ptr_soak;
   task commit_instrument(int unsigned id);
     soak_instr_t row = instr_cfg[id];
     env.host.cfg_instr(id, row.ref_price, row.band, row.multiplier, row.max_qty, row.max_notional,
-                       row.tick_class, row.restricted, row.configured);
+                       row.tick_class, row.restricted, row.configured, row.md_collar);
   endtask
 
   // The latency figures of an account are measured only while its mode is settled
@@ -615,6 +641,31 @@ class ptr_soak;
     end
   endtask
 
+  // Market data: bursts of records near each instrument's host price, so that fresh prices
+  // judge entries much as the host price does, now and then a clear flag or an instrument past
+  // the table
+  task market_data();
+    while (!traffic_done) begin
+      env.cycles(md_period);
+      repeat (md_burst) begin
+        int unsigned pick = $urandom_range(99);
+        int unsigned id = md_ids[$urandom_range(md_ids.size() - 1)];
+        int price = aligned(instr_cfg[id].ref_price) + SoakMdJitter * ($urandom_range(2) - 1);
+        if (pick < 3) begin
+          env.md.push(InstrumentCount + $urandom_range(MdInstrumentLimit - InstrumentCount - 1),
+                      $urandom());
+          count("market-data record past the table");
+        end else if (pick < 6) begin
+          env.md.push(pick_instrument(), $urandom());
+          count("market-data record for a host-price instrument");
+        end else begin
+          env.md.push(id, price, $urandom_range(99) < md_clear_percent);
+          count("market-data record");
+        end
+      end
+    end
+  endtask
+
   // Table updates of every kind while messages flow
   task updates();
     while (!traffic_done) begin
@@ -622,11 +673,18 @@ class ptr_soak;
       env.cycles(update_period);
       if (traffic_done) continue;
       lock_tables();
-      pick = $urandom_range(9);
+      pick = $urandom_range(10);
       if (pick < 5) begin
         int unsigned id = pick_instrument();
         soak_instr_t row = draw_instrument(instr_cfg[id].ref_price < 0);
         row.configured = ($urandom_range(9) != 0);
+        row.md_collar = instr_cfg[id].md_collar;
+
+        // The wide run moves the market-data instruments between both sources
+        if (wide && on_market_data.exists(id)) begin
+          row.md_collar = $urandom_range(1);
+          count("collar source update");
+        end
         instr_cfg[id] = row;
         commit_instrument(id);
         count("instrument update");
@@ -643,6 +701,15 @@ class ptr_soak;
         acct_cfg[id] = row;
         commit_account(id);
         count("account update");
+      end else if (pick == 10) begin
+        if ($urandom_range(2) == 0) begin
+          env.host.md_clear();
+          count("market-data clear");
+        end else begin
+          md_max_age = $urandom_range(3);
+          env.host.cfg_md_max_age(md_max_age);
+          count("market-data maximum age update");
+        end
       end else begin
         bit is_account = $urandom_range(1);
         int unsigned id = is_account ? account_ids[$urandom_range(account_ids.size() - 1)] :
@@ -763,6 +830,7 @@ class ptr_soak;
   task read_counters();
     bit [31:0] value;
     for (bit [11:0] addr = RegMsgIn; addr <= RegKillsRefused; addr += 4) env.host.read(addr, value);
+    for (bit [11:0] addr = RegMdRecords; addr <= RegMdReference; addr += 4) env.host.read(addr, value);
     env.host.read(RegUpdatesApplied, value);
     env.host.read(RegStatus, value);
     env.host.read(RegKillState, value);
@@ -788,6 +856,13 @@ class ptr_soak;
     while (env.model.update_q.size() != 0) @(posedge env.ctrl.clk);
     wait_quiet();
     check_exposure(accounts);
+    foreach (md_ids[i]) begin
+      md_peek_t result;
+      env.host.md_peek(md_ids[i], result);
+      env.check(result.answered, $sformatf("market-data peek of instrument %0d not answered",
+                                           md_ids[i]));
+      count("market-data peek");
+    end
     read_counters();
     env.audit.take();
     updating = 1'b0;
@@ -1036,6 +1111,7 @@ class ptr_soak;
       traffic();
       reports();
       updates();
+      market_data();
       event_process(epoch);
     join
     quiet_point($sformatf("end of epoch %0d", epoch), 3);
@@ -1065,8 +1141,9 @@ class ptr_soak;
     draw_run();
     configure();
     settle_modes();
-    $display("soak: %0d epochs, %0d instruments, %0d accounts (%0d take quote reports)", epochs,
-             instrument_ids.size(), account_ids.size(), report_account.size());
+    $display("soak: %0d epochs, %0d instruments (%0d on market data, maximum age %0d), %0d accounts (%0d take quote reports)",
+             epochs, instrument_ids.size(), md_ids.size(), md_max_age, account_ids.size(),
+             report_account.size());
     for (int epoch = 0; epoch < epochs; epoch++) run_epoch(epoch);
     quiet_point("end of run", account_ids.size());
     foreach (stats[what]) $display("soak: %0d %s", stats[what], what);

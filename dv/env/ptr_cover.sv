@@ -56,6 +56,10 @@ module ptr_cover
     input logic       aud_bvalid_i,
     input logic       aud_bready_o,
 
+    input logic        md_tvalid_i,
+    input logic        md_tready_o,
+    input logic [63:0] md_tdata_i,
+
     input logic [63:0] tod_ns_i,
     input logic        kill_i
 );
@@ -114,6 +118,7 @@ module ptr_cover
       bins long_ = {ReasonLong};
       bins short_ = {ReasonShort};
       bins gross = {ReasonGross};
+      bins reference = {ReasonReference};
     }
     cp_verdict: coverpoint dropped {bins neutralized = {0}; bins dropped = {1};}
     x_reason_verdict: cross cp_reason, cp_verdict;
@@ -134,6 +139,7 @@ module ptr_cover
       bins long_ = {ReasonLong};
       bins short_ = {ReasonShort};
       bins gross = {ReasonGross};
+      bins reference = {ReasonReference};
     }
   endgroup
 
@@ -169,6 +175,8 @@ module ptr_cover
       bins instrument = {KindInstrument};
       bins account = {KindAccount};
       bins throttle = {KindThrottle};
+      bins md_max_age = {KindMdMaxAge};
+      bins md_clear = {KindMdClear};
     }
     cp_refused: coverpoint refused {bins taken = {0}; bins queue_full = {1};}
   endgroup
@@ -181,6 +189,35 @@ module ptr_cover
     cp_peek_found: coverpoint data[1:0] iff (addr == RegPeekStatus) {
       bins found = {2'b10}; bins not_found = {2'b00}; bins busy = {2'b01, 2'b11};
     }
+    cp_md_peek: coverpoint data[2:0] iff (addr == RegMdPeekStatus) {
+      bins valid = {3'b010};
+      bins invalid = {3'b000};
+      bins saturated = {3'b100, 3'b110};
+      bins busy = {3'b001, 3'b011, 3'b101, 3'b111};
+    }
+  endgroup
+
+  // Market-data records: the distance from a record to a later beat with an entry on its
+  // instrument, where 0 and 1 straddle the visibility edge
+  covergroup cg_md_forward with function sample (int unsigned distance);
+    cp_distance: coverpoint distance {
+      bins same_edge = {0}; bins one_before = {1}; bins two_before = {2}; bins three_before = {3};
+    }
+  endgroup
+
+  // Market-data records, clears and peeks
+  covergroup cg_market_data with function sample (
+      bit record, bit dropped, bit clear_flag, bit other_flags, bit clear_in_message,
+      bit sweep_in_message, bit peek_in_reset_sweep, bit peek_in_clear_sweep
+  );
+    cp_record: coverpoint {dropped, clear_flag} iff (record) {
+      bins price = {2'b00}; bins clear = {2'b01}; bins dropped = {2'b10, 2'b11};
+    }
+    cp_other_flags: coverpoint other_flags iff (record) {bins ignored = {1};}
+    cp_clear_in_message: coverpoint clear_in_message {bins hit = {1};}
+    cp_sweep_in_message: coverpoint sweep_in_message {bins hit = {1};}
+    cp_peek_in_reset_sweep: coverpoint peek_in_reset_sweep {bins hit = {1};}
+    cp_peek_in_clear_sweep: coverpoint peek_in_clear_sweep {bins hit = {1};}
   endgroup
 
   // Audit master: burst lengths and backpressure on each channel
@@ -217,6 +254,8 @@ module ptr_cover
   cg_read read_cg = new();
   cg_audit audit_cg = new();
   cg_control control_cg = new();
+  cg_md_forward md_forward_cg = new();
+  cg_market_data market_data_cg = new();
 
   // Notice assembly
   ptr_rx_msg notice;
@@ -243,6 +282,15 @@ module ptr_cover
 
   // Ingress and audit state
   bit ingress_open;
+  int unsigned ingress_type;
+  int unsigned ingress_count;
+  int unsigned ingress_position;
+
+  // Instruments of the market-data records taken at this edge (0) and the three before, and the
+  // sweep after a reset, which ends when md_tready_o first rises
+  bit md_taken[4];
+  logic [23:0] md_instrument[4];
+  bit md_reset_sweep;
   int unsigned bursts_open;
   logic kill_before;
   logic [63:0] time_before;
@@ -282,13 +330,55 @@ module ptr_cover
       write_addr_q.delete();
       write_data_q.delete();
       read_addr_q.delete();
+      md_taken = '{default: 1'b0};
+      md_reset_sweep = 1'b1;
       control_cg.sample(reset_in_traffic, reset_in_burst, pin_rise, 0, 1'b0);
     end else begin
+      automatic bit md_accepted = md_tvalid_i === 1'b1 && md_tready_o === 1'b1;
+      automatic bit md_sweeping = md_tready_o !== 1'b1;
+      automatic bit commit_clear = csr_awvalid_i === 1'b1 && csr_awready_o === 1'b1 &&
+          csr_wvalid_i === 1'b1 && csr_wready_o === 1'b1 && csr_awaddr_i == RegCommit &&
+          csr_wdata_i[2:0] == 3'(KindMdClear);
+      automatic bit peek_start = csr_awvalid_i === 1'b1 && csr_awready_o === 1'b1 &&
+          csr_wvalid_i === 1'b1 && csr_wready_o === 1'b1 && csr_awaddr_i == RegMdPeekStart;
+
+      // Market data, before the ingress beat of this edge is looked at
+      for (int d = 3; d > 0; d--) begin
+        md_taken[d] = md_taken[d-1];
+        md_instrument[d] = md_instrument[d-1];
+      end
+      md_taken[0] = md_accepted;
+      md_instrument[0] = md_tdata_i[23:0];
+      market_data_cg.sample(md_accepted, md_tdata_i[23:0] >= 24'(InstrumentCount),
+                            md_tdata_i[24], md_tdata_i[31:25] != 0, commit_clear && ingress_open,
+                            md_sweeping && ingress_open,
+                            peek_start && md_sweeping && md_reset_sweep,
+                            peek_start && md_sweeping && !md_reset_sweep);
+      if (!md_sweeping) md_reset_sweep = 1'b0;
+
       control_cg.sample(reset_in_traffic, reset_in_burst, pin_rise, time_step,
                         ing_tvalid_i === 1'b1 && ing_tready_o === 1'b0);
 
-      // Ingress framing by tlast only
-      if (ing_tvalid_i === 1'b1 && ing_tready_o === 1'b1) ingress_open = !ing_tlast_i;
+      // Ingress framing by tlast only, and the entries of each beat against the records
+      if (ing_tvalid_i === 1'b1 && ing_tready_o === 1'b1) begin
+        if (!ingress_open) begin
+          ingress_type = 32'(ing_tdata_i[7:0]);
+          ingress_count = 32'(ing_tdata_i[31:16]);
+          ingress_position = 0;
+        end
+        for (int lane = 0; lane < LaneCount; lane++) begin
+          automatic int unsigned position = ingress_position + 32'(lane);
+          automatic logic [31:0] instrument = ing_tdata_i[lane*WordBits+:32];
+          if (position == 0 || position > ingress_count ||
+              !(ingress_type inside {TypeNewOrder, TypeReplace, TypeMassQuote}))
+            continue;
+          for (int d = 0; d < 4; d++) begin
+            if (md_taken[d] && instrument == 32'(md_instrument[d])) md_forward_cg.sample(32'(d));
+          end
+        end
+        ingress_position += LaneCount;
+        ingress_open = !ing_tlast_i;
+      end
 
       // Egress
       egress_cg.sample(egr_tuser_o === 1'b1, egr_tvalid_o === 1'b1 && egr_tready_i === 1'b0);
@@ -329,7 +419,7 @@ module ptr_cover
         automatic bit [11:0] addr = write_addr_q.pop_front();
         automatic bit [31:0] data = write_data_q.pop_front();
         if (addr == RegKill && csr_bresp_o == 2'b00) kill_cg.sample(data[0], 32'(data[2:1]));
-        if (addr == RegCommit) commit_cg.sample(32'(data[1:0]), csr_bresp_o != 2'b00);
+        if (addr == RegCommit) commit_cg.sample(32'(data[2:0]), csr_bresp_o != 2'b00);
       end
 
       // Host reads
@@ -394,6 +484,9 @@ bind ptr_top ptr_cover u_cover (
     .aud_wready_i (aud_wready_i),
     .aud_bvalid_i (aud_bvalid_i),
     .aud_bready_o (aud_bready_o),
+    .md_tvalid_i  (md_tvalid_i),
+    .md_tready_o  (md_tready_o),
+    .md_tdata_i   (md_tdata_i),
     .tod_ns_i     (tod_ns_i),
     .kill_i       (kill_i)
 );

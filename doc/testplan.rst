@@ -45,6 +45,10 @@ host              AXI4-Lite master with independent read and write channels (add
 audit memory      AXI4 slave on the audit write channels, checks INCR 16-byte bursts,
                   ``wlast``, bursts inside the ring and none across 4 KB; it can take
                   write data before its address, or hold ``wready`` low
+market-data       records queued back to back as ``md_tready_o`` allows, records placed
+handler           at an exact edge (the test fails when the port is not ready there),
+                  and random bursts with clear flags, other flag bits and instruments
+                  past the table
 time source       ``tod_ns_i`` advancing by 3 or 4 ns per cycle (25 ns every 8 cycles),
                   with steps forward and back
 control           ``rst_ni`` asserted between edges at any cycle and released at an
@@ -559,11 +563,93 @@ replace_other_instrument_way            a set with one free way, a replace of an
                                         another account at t + 1 to t + 5 (from t + 2  named key never found and the order's
                                         in the small build)                            slot unchanged, by peek
 
+md_visibility_edges                     a record for the instrument of an entry at     the record seen from the beat after the one
+                                        every edge from three before to three after    at its edge and never at that beat, a new
+                                        the last edge the entry's beat sees, in every  price (COLLAR when not seen) and a clear
+                                        lane, both as a new price and as a clear flag, flag (REFERENCE when seen), MD_REFERENCE,
+                                        in both modes                                  forwarding distances 0 to 3
+md_age_edge                             records stamped on either side of a unit step, fresh at exactly the maximum age and
+                                        probed at the last edge of a unit and the      REFERENCE one unit over, for maximum ages 0
+                                        first edge of the next, after a clear whose    and 2, MD_PEEK_AGE against the counter
+                                        edge gives the counter
+md_time_step                            steps of ``tod_ns_i`` by hours and days both   verdicts at the age limit unchanged by the
+                                        ways between a record and probes at the age    time input
+                                        limit, and a fresh record after a step back
+md_clear_during_long                    a clear committed at beat 20 of a 256-entry    the long message whole, the record taken
+                                        message with a record inside it, records at    inside it seen by its later beats, the next
+                                        the marker and one edge later, the next        message REFERENCE, the first record after
+                                        message right behind it, and a record at the   the sweep seen, MD_CLEARS, clear and sweep
+                                        first edge after the sweep, in both modes      during a message
+md_clear_after_init                     a clear committed during init with records     the clear applied after init and the
+                                        taken during init, records during init         records erased, records taken during init
+                                        without a clear, and a clear committed in the  seen by the first messages, the first
+                                        first cycles after init beside a message       record at r + 129, the clear reaching a
+                                                                                       message from ``w + 2``
+md_peek_edges                           peeks of an instrument written at every edge,  the word of the record taken at ``w + 1``,
+                                        a second start while busy, a peek during a     busy until after the long message, every
+                                        256-entry message, peeks of five instruments   word invalid in the sweep and the record
+                                        during the sweep after a clear, and a peek     waiting for its end, a valid word after
+                                        written in the first cycle after a reset       it, peeks during both kinds of sweep
+md_saturation                    short  a counter saturated since init, a clear, the   every market-data entry and order
+                                        age limit at C = 14 and 15, the edge at which  REFERENCE while saturated however new the
+                                        C reaches 63, records and messages while       record, pulls and host-price instruments
+                                        saturated, and a second clear                  untouched, saturated in MD_PEEK_STATUS,
+                                                                                       fresh again after a clear
+md_pull_stale                           pulls, one-sided and two-sided quotes, crossed never REFERENCE for a pull, REFERENCE
+                                        and over-quantity entries on words never       after QUANTITY and before TICK and
+                                        written, cleared by a record and aged out, a   COLLAR, pulls alone passing whole in
+                                        restricted and a fresh instrument, and single  reject-message mode, REFERENCE for orders
+                                        orders, in both modes
+md_source_switch                        the collar-source bit changed by an update     the long message on the old source and the
+                                        queued during a 256-entry message, both ways,  next on the new, COLLAR against the other
+                                        in both modes, and on a stale instrument       price, REFERENCE gone on the host price
+md_collar_edge                          market-data prices with the host price far     COLLAR exactly one past the band on both
+                                        off: bands of 100, 0 and up to ``2^32 − 1``,   sides, differences to ``2^32 − 1`` without
+                                        negative prices and the ends of the price      overflow, single orders at the edge
+                                        range, quotes and single orders, in both modes
+md_full_load                            one record at every edge while the ingress     zero ingress stall, every record taken at
+                                        runs at full load with mass quotes and orders  the edge after the one before, L and M
+                                        on market-data instruments and reports come at exact, MD_RECORDS plus MD_DROPS equal to
+                                        full rate                                      the records sent, no REFERENCE
+md_reset_mid_traffic                    a reset with random records and messages in    the first record at r + 129, seen after
+                                        flight, then records at every edge from the    init, the end of init inside the stream,
+                                        end of the reset sweep past the end of init    the record of the edge before the beat
+                                        and a message at a chosen edge after it        seen exactly
+md_drops_and_clears                     records past the table (the top id, the count  MD_RECORDS and MD_DROPS exactly, no
+                                        and aliases of a row), clear flags with a      aliasing, the last record winning, a
+                                        price, a record for an unconfigured            record kept for an instrument configured
+                                        instrument, random bursts of clears and drops, later, MD_CLEARS, every word erased
+                                        and a clear applied during a sweep
+md_single_orders                        new orders and replaces against a              COLLAR and REFERENCE on single orders,
+                                        market-data price, a word never written and a  dropped whole in both modes, the record of
+                                        cleared word, and a record at the edge before  the edge before the order entry's beat
+                                        the order entry's beat and at that beat        seen and the one at it not
+md_max_age_marker                       a maximum-age update committed during a        the long message on the old maximum age,
+                                        256-entry message at age 1, from 1 to 0 and    the next on the new, in both modes
+                                        back, in both modes
 ================================ ====== ============================================== ===========================================
 
 The instrument store hold cannot be reached in the small build. Its lane is
 idle in the header beat of every message, so it writes each bank's oldest
 update once per message, and updates are applied at most once per message.
+
+Market-data cover points
+------------------------
+
+The cover points of the market-data port watch the ports only. A record that a
+beat accepted at edge ``t`` has an entry for counts by its distance ``t − m``
+from its own edge ``m``: 0 (not seen), 1 (the last edge seen), 2 and 3. The
+others are REFERENCE as an entry reason of mass quotes in both verdicts and of
+single orders, the commits of kinds 4 and 5, records taken, cleared and
+dropped and records with other flag bits set, a clear committed while a
+message is open and a sweep while one is open, ``MD_PEEK_STATUS`` read valid,
+invalid, busy and saturated, and a peek started during the reset sweep and
+during the sweep after a clear.
+
+A saturated counter is reached only in the short-counter variant of the small
+build (an age unit of 16 cycles and saturation at 63), which ``make test``
+builds for the tests tagged ``small_short`` in the test list. The other
+builds would need more than 30 hours of simulated time to get there.
 
 Running the tests
 -----------------
@@ -615,6 +701,16 @@ that the model did not follow when the run was written:
   previous one have left.
 * No message is open from a kill to its abort edge ``k + 8``.
 * Account updates wait for an empty update queue.
+
+Three to five of the run's instruments take their collar from market data.
+A process sends bursts of records for them, priced near their host reference
+price so that fresh prices judge most entries as the host price would, with
+clear flags, records for host-price instruments and records past the table
+now and then. The maximum age is drawn from 0 to 3 units and changed by
+updates, and host clears come with the other updates, so entries fail
+REFERENCE in bursts. Every quiet point peeks each market-data instrument and
+reads the market-data counters. ``soak_wide`` also moves these instruments
+between the two collar sources.
 
 ``soak_wide`` is the same run with five knobs that bring these cases together
 again, each drawn anew for every epoch and printed in the log: quote reports

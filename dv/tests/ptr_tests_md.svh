@@ -581,7 +581,7 @@ task automatic test_md_peek_edges(ptr_env env);
   md_write(env, still, 777);
 
   // An instrument written at every edge: with the ingress idle the peek reads at w + 2 and shows
-  // the record taken at w + 1. A second start while busy is ignored.
+  // the records taken up to w. A second start while busy is ignored.
   for (int k = 0; k < Stream; k++) env.md.push(hot, 10000 + k);
   env.cycles(4);
   repeat (8) begin
@@ -598,13 +598,13 @@ task automatic test_md_peek_edges(ptr_env env);
   foreach (starts[i]) begin
     bit valid;
     int want;
-    md_taken_word(env, hot, starts[i] + 1, valid, want);
+    md_taken_word(env, hot, starts[i], valid, want);
     env.check(valids[i] == valid && prices[i] == want, $sformatf(
-              "peek started at edge %0d of an instrument written at every edge from %0d: valid %0b, price %0d, the record taken at the edge after the start has %0b and %0d",
+              "peek started at edge %0d of an instrument written at every edge from %0d: valid %0b, price %0d, the record taken at that edge has %0b and %0d",
               starts[i], stream_start, valids[i], prices[i], valid, want));
   end
-  env.check(starts.size() > 0 && starts[0] + 1 >= stream_start &&
-            starts[0] + 1 < stream_start + Stream, "no peek met the records written at every edge");
+  env.check(starts.size() > 0 && starts[0] >= stream_start &&
+            starts[0] < stream_start + Stream, "no peek met the records written at every edge");
 
   // Lane 0 reads at every beat of a long message but its header, so the peek waits for the
   // cycle after its last beat's read
@@ -621,9 +621,11 @@ task automatic test_md_peek_edges(ptr_env env);
   env.check(status[1] && price == 777, $sformatf(
             "peek during a long message: valid %0b, price %0d", status[1], price));
 
-  // During the sweep after a clear every word reads invalid, and a record waits for its end
+  // During the sweep after a clear every word reads invalid, and a record presented once the
+  // port is low waits for its end
   env.cycles(20);
   md_clear_base(env, base);
+  wait_edge(env, base + 1);
   env.md.push(hot, 4242);
   foreach (swept[i]) md_peek_invalid(env, swept[i], "during the sweep after a clear");
   env.md.wait_idle();

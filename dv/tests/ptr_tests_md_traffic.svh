@@ -297,7 +297,8 @@ task automatic test_md_full_load(ptr_env env);
   env.cycles(8);
   env.engine.set_full_load();
   env.exchange.delay_max = 0;
-  for (int i = 0; i < 400; i++) md_valid_message(env, $urandom_range(3));
+  // Neutralize-mode accounts only, so that L can be measured on nearly every message
+  for (int i = 0; i < 400; i++) md_valid_message(env, $urandom_range(1));
 
   // The source is kept a few records ahead, so it never runs dry
   previous_taken = env.md.last_accept_edge();

@@ -2039,6 +2039,7 @@ package ptr_env_pkg;
       #(DriveDelay);
       repeat ($urandom_range(1, 9)) #(ResetStep);
       ctrl.rst_n = 1'b0;
+      ctrl.rst_driven = 1'b1;
       $display("rst_ni asserted at %0t, after edge %0d", $time, ctrl.edge_count);
 
       // The engine and the exchange share the reset, so their valids drop with it

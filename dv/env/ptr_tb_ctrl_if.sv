@@ -8,6 +8,7 @@ interface ptr_tb_ctrl_if (
 );
 
   logic          rst_n;
+  bit            rst_driven;
   logic          kill;
   logic   [63:0] tod_ns;
   longint        edge_count;

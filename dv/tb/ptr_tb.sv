@@ -160,9 +160,11 @@ module ptr_tb;
     model.time_of_day(e, ctrl.tod_ns);
 
     // Market-data records reach the table before any later edge is judged, and md_tready_o
-    // follows the reset and the clears exactly
+    // follows the reset and the clears exactly. Before the testbench first drives rst_ni the
+    // block's state is its random start, so the ready is judged from then on.
     model.md_port(e, md_hs, 1'b1, md.tdata);
-    if (model.md_ready_known() && is_high(md.tready) != model.md_ready_expected(e)) begin
+    if (ctrl.rst_driven && model.md_ready_known()
+        && is_high(md.tready) != model.md_ready_expected(e)) begin
       env.test_errors++;
       if (md_ready_reports++ < ReportErrorLimit)
         $error("md_tready_o is %0b at edge %0d, expected %0b", is_high(md.tready), e,
@@ -242,9 +244,10 @@ module ptr_tb;
     env.sample(e, rst_n, is_high(ing.tvalid), is_high(ing.tready), ing.tdata, is_high(ing.tlast),
                is_high(egr.tvalid), is_high(egr.tready), egr.tdata, is_high(egr.tlast));
 
-    // Outputs quiet while the internal reset is asserted, through the second edge after release
-    if (!rst_n) quiet_edges = 2;
-    if (!rst_n || quiet_edges > 0) begin
+    // Outputs quiet while the internal reset is asserted, through the second edge after release.
+    // Before the testbench first drives rst_ni both it and the block hold their random start.
+    if (!rst_n && ctrl.rst_driven) quiet_edges = 2;
+    if ((!rst_n && ctrl.rst_driven) || quiet_edges > 0) begin
       if ({ing.tready, rpt.tready, md.tready, csr.awready, csr.wready, csr.arready, egr.tvalid,
            ntc.tvalid, aud.awvalid, aud.wvalid, csr.bvalid, csr.rvalid} !== '0) begin
         env.test_errors++;

@@ -77,9 +77,15 @@ module ptr_top_chk
     input logic md_tready_o
 );
 
-  // Reset, every output valid and ready low while the internal reset is asserted
+  // Reset, every output valid and ready low while the internal reset is asserted. The first edge
+  // of a simulation sees the random start, before rst_ni has acted on any flop, so it is not
+  // judged.
+  bit started = 1'b0;
+
+  always @(posedge clk_i) started <= 1'b1;
+
   reset_quiet_a :
-  assert property (@(posedge clk_i) !rst_n |-> !egr_tvalid_o && !ntc_tvalid_o && !aud_awvalid_o
+  assert property (@(posedge clk_i) started && !rst_n |-> !egr_tvalid_o && !ntc_tvalid_o && !aud_awvalid_o
       && !aud_wvalid_o && !csr_bvalid_o && !csr_rvalid_o && !ing_tready_o && !rpt_tready_o
       && !csr_awready_o && !csr_wready_o && !csr_arready_o && !md_tready_o);
 

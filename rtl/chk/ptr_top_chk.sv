@@ -79,10 +79,12 @@ module ptr_top_chk
 
   // Reset, every output valid and ready low while the internal reset is asserted. The first edge
   // of a simulation sees the random start, before rst_ni has acted on any flop, so it is not
-  // judged.
+  // judged. The flag needs a known start of its own, which only an initializer gives.
+  /* verilator lint_off PROCASSINIT */
   bit started = 1'b0;
 
   always @(posedge clk_i) started <= 1'b1;
+  /* verilator lint_on PROCASSINIT */
 
   reset_quiet_a :
   assert property (@(posedge clk_i) started && !rst_n |-> !egr_tvalid_o && !ntc_tvalid_o && !aud_awvalid_o

@@ -397,8 +397,10 @@ task automatic md_clear_long_case(ptr_env env, int unsigned account, int clears)
     reasons.push_back(0);
   end
   void'(md_expect(env, long_msg, reasons));
+  // The next message is three beats long in the large build too, so it is open in the sweep
   cases = '{md_probe(steady, 3000, ReasonReference), md_probe(moved, 4100, ReasonReference),
             md_probe(3, 1000, 0)};
+  repeat (8) cases.push_back(md_probe(4, 1000, 0));
   next_msg = md_quote_msg(env, account, cases, item);
   next_msg.gap_before = 0;
   next_msg.gap_inside = 0;

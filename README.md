@@ -18,6 +18,7 @@ and dropped, according to the account's mode. The RTL is SystemVerilog for one
  exec reports -> | ptr_xrp --> slot / order / account second ports          |         |
  AXI4-Lite    -> | ptr_csr (registers, update queue), ptr_kill, ptr_thr     v         |
  time, kill   -> |                                                      ptr_aud ---->| ----> audit (AXI4)
+ market data  -> | ptr_mdp (reference prices, one copy per lane) --> ptr_lane        |
                  +-------------------------------------------------------------------+
 ```
 
@@ -145,6 +146,16 @@ gate` run outside CI too.
   the ingress, egress backpressure, and the ingress credit
   (`latency_full_load`, `reject_queue_behind_long`, `order_entry_late`,
   `notices_keep_pace`, `egress_backpressure`).
+- Collars from market data: a 64-bit record stream (instrument, clear flag,
+  price) into a reference-price table with one copy per lane in the kit's
+  two-port register files, an age counter of clock cycles that restarts at
+  every clear and saturates, a collar-source bit per instrument, REFERENCE for
+  a stale or missing price on a present side, a queued maximum age and
+  whole-table clear, a market-data peek and four counters. Records are seen
+  from the beat after the one at their edge and never hold the ingress
+  (`md_visibility_edges`, `md_age_edge`, `md_time_step`,
+  `md_clear_during_long`, `md_peek_edges`, `md_saturation`, `md_pull_stale`,
+  `md_full_load`).
 - The audit writer (one record per message into the host ring over the AXI4
   master, drops counted), the statistics counters, the AXI4-Lite register file
   with staging registers, update queue, peek registers and direct registers

@@ -1146,6 +1146,15 @@ class ptr_soak;
              report_account.size());
     for (int epoch = 0; epoch < epochs; epoch++) run_epoch(epoch);
     quiet_point("end of run", account_ids.size());
+    begin
+      bit [31:0] records;
+      bit [31:0] drops;
+      bit [31:0] clears;
+      bit [31:0] reference;
+      env.host.md_counters(records, drops, clears, reference);
+      $display("soak: market data since the last reset: %0d records, %0d dropped, %0d clears, %0d entries rejected with REFERENCE",
+               records, drops, clears, reference);
+    end
     foreach (stats[what]) $display("soak: %0d %s", stats[what], what);
     $display("soak: %0d model predictions were not exact", env.model.unpredictable);
     env.check(stats.exists("quiet point") && stats.exists("peek"),

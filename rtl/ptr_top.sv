@@ -6,8 +6,8 @@ module ptr_top
 #(
     // Market-data age unit and saturation value. Every build keeps the defaults; the
     // testbench shortens them to reach saturation.
-    parameter int unsigned           MdUnitLog2   = MdAgeUnitLog2,
-    parameter logic [MdAgeWidth-1:0] MdStampLimit = MdAgeLimit
+    parameter int unsigned                  MdUnitLog2   = MdAgeUnitLog2,
+    parameter logic        [MdAgeWidth-1:0] MdStampLimit = MdAgeLimit
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -118,95 +118,110 @@ module ptr_top
   );
 
   // Unit interconnect
-  beat_t                                                                  ing_beat_s1;
-  beat_t                                                                  top_beat_s4;
-  beat_t                                                                  top_beat_s5;
-  beat_t                                                                  top_beat_s6;
-  update_t                                                                ing_update_s1;
-  logic                                                                   ing_csr_update_pop;
-  logic                                                                   ing_kill_inject_ready;
-  logic                                                                   ing_kill_open;
-  logic                                                                   ing_stat_frame_error;
-  logic                                                                   ing_stat_stall;
-  logic                                                                   ref_ing_update_ready;
-  logic                                                                   ref_init_done;
-  logic                                                                   ref_ing_hold;
-  instr_rec_t    [                      LaneCount-1:0]                    ref_lane_instr_s2;
-  lane_result_t  [                      LaneCount-1:0]                    lane_acct_result_s4;
-  verdict_t                                                               acct_dec_verdict_s6;
-  logic          [                      LaneCount-1:0]                    acct_slot_squash_s5;
-  logic          [                      LaneCount-1:0]                    slot_acct_reject_s5;
-  verdict_t                                                               slot_verdict_s6;
-  logic                                                                   slot_ing_update_ready;
-  logic                                                                   slot_ing_hold;
-  logic                                                                   slot_init_done;
-  logic                                                                   acct_ing_update_ready;
-  logic                                                                   acct_init_done;
-  logic                                                                   dec_ing_hold;
-  logic                                                                   dec_ing_egress_full;
-  reason_e                                                                ord_acct_reason_s5;
-  logic          [                      LaneCount-1:0]                    ord_acct_capacity_s5;
-  logic                                                                   ord_ing_hold;
-  logic                                                                   ord_init_done;
-  logic                                                                   kill_acct_hit_s4;
-  logic                                                                   kill_thr_hit_s3;
-  logic                                                                   kill_ing_inject_valid;
-  logic          [                                7:0]                    kill_ing_inject_session;
-  logic          [                               15:0]                    kill_ing_inject_account;
-  logic                                                                   kill_ing_abort;
-  logic                                                                   kill_csr_active;
-  logic          [                   CsrDataWidth-1:0]                    kill_csr_state;
-  logic                                                                   kill_csr_query_result;
-  logic                                                                   thr_acct_reject_s4;
-  logic                                                                   thr_init_done;
-  logic                                                                   acct_thr_configured_s3;
-  ord_replace_t  [                      LaneCount-1:0]                    ord_slot_replace_s3;
-  slot_report_t                                                           xrp_slot_report;
-  logic                                                                   xrp_ord_valid;
-  report_type_e                                                           xrp_ord_type;
-  logic          [                   AccountWidth-1:0]                    xrp_ord_account;
-  logic          [                               31:0]                    xrp_ord_client;
-  logic          [                       QtyWidth-1:0]                    xrp_ord_quantity;
-  slot_report_t                                                           ord_xrp_report;
-  logic                                                                   ord_xrp_unknown;
-  logic                                                                   xrp_stat_reports_in;
-  logic                                                                   xrp_stat_reports_unknown;
-  logic                                                                   slot_stat_report_unknown;
-  logic                                                                   csr_slot_peek_valid;
-  peek_request_t                                                          csr_slot_peek;
-  logic                                                                   slot_csr_peek_done;
-  peek_result_t                                                           slot_csr_peek;
-  logic                                                                   top_ing_hold;
-  logic          [                      StatCount-1:0][StatStepWidth-1:0] dec_aud_stat;
-  logic                                                                   dec_aud_valid;
-  logic          [AuditRecordBeats*AuditDataWidth-1:0]                    dec_aud_record;
-  logic          [                      StatCount-1:0][ CsrDataWidth-1:0] aud_csr_stat;
-  logic                                                                   csr_aud_size_write;
-  logic                                                                   csr_aud_control_write;
-  logic          [                   CsrDataWidth-1:0]                    aud_csr_head;
-  logic          [                   CsrDataWidth-1:0]                    aud_csr_drops;
-  logic                                                                   aud_csr_error;
-  logic          [                   SessionCount-1:0]                    csr_ing_session_enable;
-  logic          [                   SessionCount-1:0]                    csr_ing_seq_resync;
-  logic                                                                   csr_ing_update_valid;
-  update_t                                                                csr_ing_update;
-  logic                                                                   csr_lane_reject_locked;
-  tick_class_t   [                 TickClassCount-1:0]                    csr_lane_tick;
-  logic                                                                   csr_kill_command_valid;
-  logic          [                   CsrDataWidth-1:0]                    csr_kill_command;
-  logic                                                                   csr_kill_heartbeat;
-  logic          [                   CsrDataWidth-1:0]                    csr_kill_watchdog_period;
-  logic          [                               15:0]                    csr_kill_query_account;
-  logic                                                                   csr_aud_enable;
-  logic          [                 AuditAddrWidth-1:0]                    csr_aud_base;
-  logic          [                   CsrDataWidth-1:0]                    csr_aud_size;
-  logic          [                   CsrDataWidth-1:0]                    csr_aud_tail;
-  logic                                                                   top_init_done;
-  logic                                                                   slot_csr_fill_saturated;
-  logic                                                                   egr_tvalid;
+  beat_t ing_beat_s1;
+  beat_t top_beat_s4;
+  beat_t top_beat_s5;
+  beat_t top_beat_s6;
+  update_t ing_update_s1;
+  logic ing_csr_update_pop;
+  logic ing_kill_inject_ready;
+  logic ing_kill_open;
+  logic ing_stat_frame_error;
+  logic ing_stat_stall;
+  logic ref_ing_update_ready;
+  logic ref_init_done;
+  logic ref_ing_hold;
+  instr_rec_t [LaneCount-1:0] ref_lane_instr_s2;
+  lane_result_t [LaneCount-1:0] lane_acct_result_s4;
+  verdict_t acct_dec_verdict_s6;
+  logic [LaneCount-1:0] acct_slot_squash_s5;
+  logic [LaneCount-1:0] slot_acct_reject_s5;
+  verdict_t slot_verdict_s6;
+  logic slot_ing_update_ready;
+  logic slot_ing_hold;
+  logic slot_init_done;
+  logic acct_ing_update_ready;
+  logic acct_init_done;
+  logic dec_ing_hold;
+  logic dec_ing_egress_full;
+  reason_e ord_acct_reason_s5;
+  logic [LaneCount-1:0] ord_acct_capacity_s5;
+  logic ord_ing_hold;
+  logic ord_init_done;
+  logic kill_acct_hit_s4;
+  logic kill_thr_hit_s3;
+  logic kill_ing_inject_valid;
+  logic [7:0] kill_ing_inject_session;
+  logic [15:0] kill_ing_inject_account;
+  logic kill_ing_abort;
+  logic kill_csr_active;
+  logic [CsrDataWidth-1:0] kill_csr_state;
+  logic kill_csr_query_result;
+  logic thr_acct_reject_s4;
+  logic thr_init_done;
+  logic acct_thr_configured_s3;
+  ord_replace_t [LaneCount-1:0] ord_slot_replace_s3;
+  slot_report_t xrp_slot_report;
+  logic xrp_ord_valid;
+  report_type_e xrp_ord_type;
+  logic [AccountWidth-1:0] xrp_ord_account;
+  logic [31:0] xrp_ord_client;
+  logic [QtyWidth-1:0] xrp_ord_quantity;
+  slot_report_t ord_xrp_report;
+  logic ord_xrp_unknown;
+  logic xrp_stat_reports_in;
+  logic xrp_stat_reports_unknown;
+  logic slot_stat_report_unknown;
+  logic csr_slot_peek_valid;
+  peek_request_t csr_slot_peek;
+  logic slot_csr_peek_done;
+  peek_result_t slot_csr_peek;
+  logic top_ing_hold;
+  logic [StatCount-1:0][StatStepWidth-1:0] dec_aud_stat;
+  logic dec_aud_valid;
+  logic [AuditRecordBeats*AuditDataWidth-1:0] dec_aud_record;
+  logic [StatCount-1:0][CsrDataWidth-1:0] aud_csr_stat;
+  logic csr_aud_size_write;
+  logic csr_aud_control_write;
+  logic [CsrDataWidth-1:0] aud_csr_head;
+  logic [CsrDataWidth-1:0] aud_csr_drops;
+  logic aud_csr_error;
+  logic [SessionCount-1:0] csr_ing_session_enable;
+  logic [SessionCount-1:0] csr_ing_seq_resync;
+  logic csr_ing_update_valid;
+  update_t csr_ing_update;
+  logic csr_lane_reject_locked;
+  tick_class_t [TickClassCount-1:0] csr_lane_tick;
+  logic csr_kill_command_valid;
+  logic [CsrDataWidth-1:0] csr_kill_command;
+  logic csr_kill_heartbeat;
+  logic [CsrDataWidth-1:0] csr_kill_watchdog_period;
+  logic [15:0] csr_kill_query_account;
+  logic csr_aud_enable;
+  logic [AuditAddrWidth-1:0] csr_aud_base;
+  logic [CsrDataWidth-1:0] csr_aud_size;
+  logic [CsrDataWidth-1:0] csr_aud_tail;
+  logic top_init_done;
+  logic slot_csr_fill_saturated;
+  logic egr_tvalid;
+  md_word_t [LaneCount-1:0] mdp_lane_word_s2;
+  logic [MdAgeWidth-1:0] mdp_lane_now_s2;
+  logic mdp_lane_saturated_s2;
+  logic [MdAgeWidth-1:0] mdp_lane_max_age_s2;
+  logic csr_mdp_peek_valid;
+  logic [31:0] csr_mdp_peek_instrument;
+  logic mdp_csr_peek_done;
+  md_peek_result_t mdp_csr_peek;
+  logic mdp_aud_record;
+  logic mdp_aud_drop;
+  logic mdp_aud_clear;
+  logic mdp_init_done;
+  logic [StatStepWidth-1:0] dec_aud_reference;
+  logic [MdStatCount-1:0][StatStepWidth-1:0] mdp_aud_stat;
+  logic [MdStatCount-1:0][CsrDataWidth-1:0] aud_csr_md_stat;
 
   assign top_init_done = ref_init_done && acct_init_done && ord_init_done && slot_init_done
-      && thr_init_done;
+      && thr_init_done && mdp_init_done;
   assign top_ing_hold = dec_ing_hold || ord_ing_hold || slot_ing_hold || ref_ing_hold;
 
   // Register file
@@ -261,7 +276,12 @@ module ptr_top
       .csr_slot_peek_valid_o     (csr_slot_peek_valid),
       .csr_slot_peek_o           (csr_slot_peek),
       .slot_csr_peek_done_i      (slot_csr_peek_done),
-      .slot_csr_peek_i           (slot_csr_peek)
+      .slot_csr_peek_i           (slot_csr_peek),
+      .csr_mdp_peek_valid_o      (csr_mdp_peek_valid),
+      .csr_mdp_peek_instrument_o (csr_mdp_peek_instrument),
+      .mdp_csr_peek_done_i       (mdp_csr_peek_done),
+      .mdp_csr_peek_i            (mdp_csr_peek),
+      .aud_csr_md_stat_i         (aud_csr_md_stat)
   );
 
   // Framer
@@ -345,6 +365,32 @@ module ptr_top
       .ref_init_done_o       (ref_init_done)
   );
 
+  // Market-data reference prices
+  ptr_mdp #(
+      .AgeUnitLog2(MdUnitLog2),
+      .AgeLimit   (MdStampLimit)
+  ) u_mdp (
+      .clk_i                    (clk_i),
+      .rst_ni                   (rst_n),
+      .md_tvalid_i              (md_tvalid_i),
+      .md_tready_o              (md_tready_o),
+      .md_tdata_i               (md_tdata_i),
+      .ing_mdp_beat_s1_i        (ing_beat_s1),
+      .ing_mdp_update_s1_i      (ing_update_s1),
+      .mdp_lane_word_s2_o       (mdp_lane_word_s2),
+      .mdp_lane_now_s2_o        (mdp_lane_now_s2),
+      .mdp_lane_saturated_s2_o  (mdp_lane_saturated_s2),
+      .mdp_lane_max_age_s2_o    (mdp_lane_max_age_s2),
+      .csr_mdp_peek_valid_i     (csr_mdp_peek_valid),
+      .csr_mdp_peek_instrument_i(csr_mdp_peek_instrument),
+      .mdp_csr_peek_done_o      (mdp_csr_peek_done),
+      .mdp_csr_peek_o           (mdp_csr_peek),
+      .mdp_aud_record_o         (mdp_aud_record),
+      .mdp_aud_drop_o           (mdp_aud_drop),
+      .mdp_aud_clear_o          (mdp_aud_clear),
+      .mdp_init_done_o          (mdp_init_done)
+  );
+
   // Check lanes
   logic ing_beat_is_order_s1;
 
@@ -360,6 +406,10 @@ module ptr_top
         .ing_lane_new_order_s1_i (ing_beat_s1.msg.header.msg_type == MsgNewOrder),
         .ing_lane_entry_s1_i     (ing_beat_s1.data[lane*LaneWidth+:LaneWidth]),
         .ref_lane_instr_s2_i     (ref_lane_instr_s2[lane]),
+        .mdp_lane_word_s2_i      (mdp_lane_word_s2[lane]),
+        .mdp_lane_now_s2_i       (mdp_lane_now_s2),
+        .mdp_lane_saturated_s2_i (mdp_lane_saturated_s2),
+        .mdp_lane_max_age_s2_i   (mdp_lane_max_age_s2),
         .csr_lane_reject_locked_i(csr_lane_reject_locked),
         .csr_lane_tick_i         (csr_lane_tick),
         .lane_acct_result_s4_o   (lane_acct_result_s4[lane])
@@ -515,10 +565,18 @@ module ptr_top
       .dec_ing_egress_full_o(dec_ing_egress_full),
       .dec_aud_valid_o      (dec_aud_valid),
       .dec_aud_record_o     (dec_aud_record),
-      .dec_aud_stat_o       (dec_aud_stat)
+      .dec_aud_stat_o       (dec_aud_stat),
+      .dec_aud_reference_o  (dec_aud_reference)
   );
 
+  // Market-data counter steps
+  assign mdp_aud_stat[MdStatRecords]   = StatStepWidth'(mdp_aud_record);
+  assign mdp_aud_stat[MdStatDrops]     = StatStepWidth'(mdp_aud_drop);
+  assign mdp_aud_stat[MdStatClears]    = StatStepWidth'(mdp_aud_clear);
+  assign mdp_aud_stat[MdStatReference] = dec_aud_reference;
+
   // Audit records and statistics
+
   ptr_aud u_aud (
       .clk_i                    (clk_i),
       .rst_ni                   (rst_n),
@@ -541,6 +599,8 @@ module ptr_top
       .xrp_aud_reports_unknown_i(xrp_stat_reports_unknown),
       .slot_aud_report_unknown_i(slot_stat_report_unknown),
       .aud_csr_stat_o           (aud_csr_stat),
+      .mdp_aud_stat_i           (mdp_aud_stat),
+      .aud_csr_md_stat_o        (aud_csr_md_stat),
       .aud_awvalid_o            (aud_awvalid_o),
       .aud_awready_i            (aud_awready_i),
       .aud_awaddr_o             (aud_awaddr_o),

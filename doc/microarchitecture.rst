@@ -1358,17 +1358,18 @@ first beat of the open held message, and whether the due boundary has passed
 the head, with and without the last beat of the due line, which a cut can
 hold back. Each result is then the valid that the decision rules give: the
 bypass of a release into an empty buffer, or a head that is due and not cut.
+For example, when a one-beat message of a reject-mode account arrives at an
+empty buffer, only the outcome with no reason, no rejected entry and reject
+mode holds a 1, and in cycle 6 its verdict selects it.
 
-The pointer subtracts stay off the late signals of cycle 5. The boundary
-after the edge is one of four positions held in registers: the present one,
-the one after the last beat of the due line, the one after the beat behind
-it, and the start of the message that a cut drops. Each is compared with the
-head pointer and with the head pointer plus one, and the cut, the due line
-and the pop of cycle 5 then only select a result. The compare of the head
-with the start of the open message is made the same way. For example, when a one-beat message of a
-reject-mode account arrives at an empty buffer, only the outcome with no
-reason, no rejected entry and reject mode holds a 1, and in cycle 6 its verdict
-selects it.
+The pointer subtracts stay off the late signals of cycle 5. The due boundary
+after the edge is one of four positions held in registers: the present
+boundary, the position after the beat in the last stage of the due line, the
+position after the beat in the stage before it, and the start of the message
+that a cut drops. Each is compared with the head pointer and with the head
+pointer plus one, and the cut, the due line and the pop of cycle 5 only
+select a result. The head is compared with the start of the open message in
+the same way.
 
 In cycle 6 the port is the eight-way multiplexer of these registers. Its
 select is the OR of the eight bits of the verdict's message reason, the OR of

@@ -211,12 +211,12 @@ revealing-beat change, which left the store's files and types as they were.
 | M, reject-message mode | at most 6, fixed | 6 in every message, both builds | `make test TEST=latency_full_load` |
 | ingress stall at full load, egress ready | 0 cycles | 0, both builds, also with reports at full rate, fills on a hot slot and every message rejected | `make test TEST=latency_full_load`, `TEST=mq_hot_instrument`, `TEST=reports_full_rate`, `TEST=mq_hot_instrument_fills`, `TEST=notices_keep_pace` |
 | mass cancel after a kill, egress ready | a fixed bound | within k + 30 (session scope) and k + 282 (account scope) small, k + 48 and k + 16,416 large, as the specification's section "Kill" gives | `make test TEST=kill_all_scopes_full_load` |
-| worst setup slack at 320 MHz, slow corner, small | 0 or more | +41.5 ps by the layout estimate (a lane's side multiply into its result), −169.5 ps on the netlist as written (the open-order report's write into its settle); +46.2 ps and −370.5 ps on the netlist that was laid out, before the outcome sums' restructure | `make synth BUILD=small`, 221 s of processor time |
+| worst setup slack at 320 MHz, slow corner, small | 0 or more | +3.0 ps by the layout estimate with the market-data port (the slot path's return into the headroom loop's output head), −298.8 ps on the netlist as written (the throttle's refill product); +41.5 ps and −169.5 ps before the port, and +46.2 ps and −370.5 ps on the netlist that was laid out | `make synth BUILD=small SYNTH_THREADS=4`, 586 s of processor time, peak 4.3 GB, beside other runs |
 | layout, small, 320 MHz | every net routed, no DRC violation, setup and hold slack 0 or more at both corners | passes in one call from the netlist, on the design before the outcome sums' restructure (a unit netlist of the loop from before it proves equal to the present RTL): all 927,663 nets routed, 0 DRC violations; setup +153.7 ps slow and +797.6 ps fast; hold +41.1 ps slow and +5.5 ps fast (+68.5 ps and +5.5 ps between registers); die 1.311 mm² at 47.0% utilization, 874,903 cells; 28 min 15 s on eight cores. Three earlier attempts on older designs missed (see the microarchitecture description, Layout) | `make pnr BUILD=small PNR_CORES=8` |
 | layout, large at layout size, 320 MHz | as for the small build | both attempts ran out of memory: in timing-driven global placement (24.1 GB), then, placed by wire length alone, in the repair after the clock tree (24.3 GB), 53 min into the run (see Known issues) | `make pnr BUILD=large PNR_CORES=8` |
 | worst setup slack at 320 MHz, slow corner, large | 0 or more | +19.5 ps by the layout estimate (the open-order notional multiply into its register; −55.1 ps before the headroom loop's outcome sums took their lane terms ahead of the relation flags), −756.1 ps on the netlist as written (see Known issues) | `make synth BUILD=large`, run alone: 1,317 s of processor time, peak 22,379 MB |
 | registers, large | at most 300,000 | 218,100 | `make synth BUILD=large` |
-| size, small | | 575,285 cells (93,059 registers, 260 macros), 0.574 mm², 0.489 mm² of it macros | `make synth BUILD=small` |
+| size, small | | 580,721 cells (93,911 registers, 292 macros), 0.583 mm², 0.498 mm² of it macros, with the market-data port's 32 register files (575,285 cells, 260 macros and 0.574 mm² before) | `make synth BUILD=small` |
 | size, large | | 2,683,661 cells (218,100 registers, 2,942 macros), 8.48 mm², 8.11 mm² of it macros | `make synth BUILD=large` |
 | size and timing, large at layout size | | 1,900,121 cells (148,809 registers, 860 macros), 2.35 mm², 2.09 mm² of it macros; +8.6 ps by the layout estimate, −624.4 ps on the netlist as written, on the design before the slot store's split into modules | `make synth BUILD=large_layout`: 8 min 35 s |
 | line and branch coverage of `rtl/`, small | 90% each | 99.30% lines, 98.36% branches, 125 of 125 cover bins, 141 tests | `make coverage BUILD=small` |
@@ -277,11 +277,19 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   much. It needs a machine with more memory or a layout in parts. A run
   between the two, placed by wire length, was stopped by hand in placement
   to take the port constraints that time each corner against its own tree.
-- `egr_tvalid_o` is the one port not driven straight from a register. A held
-  reject-mode message is released at `t_last + 6` on its last beat's
-  verdict, which includes the headroom loop's cycle-5 result, and a late drop
-  at `t_b − t_first = 6` takes away a beat due in that cycle, so a
-  registered valid would need that verdict a cycle earlier or an M of 7.
+- `egr_tvalid_o` is now picked from eight registers by the cycle-6
+  verdict's flops (one register for each outcome of that verdict, worked out
+  in cycle 5). Its output path has not been timed in a layout yet, because
+  the small build has not been laid out since.
+- `ptr_csr.sv` holds about 660 lines of logic with the market-data
+  registers, past the house limit of about 600, and has not been split.
+- The register-file model writes a data bit where `wmask_in` is 1 and the
+  wrapper drives all ones. The kit's Liberty and LEF views do not give the
+  mask's polarity, so a layout must confirm it.
+- The large build's top-level tests run about twice as long as the figures
+  below on a loaded machine: `slot_way_blocked_by_new_key` needed more than
+  the 900 s limit of `make test` twice while three other suites ran beside
+  it (760 s of processor time).
 - The routed netlist is not proved equal to the RTL in one chain. `make
   equiv-layout BUILD=small` proves it equal to the flat netlist that layout
   read, and `make equiv` proves each unit synthesized alone against its RTL

@@ -356,4 +356,5 @@ the present design. Unit tests are named after their unit
      - minor
      - The word is registered at the end of the lookup cycle and both
        compares are made in the resolve cycle. No stage is added.
-     - *make synth* in both builds
+     - ``make synth`` in both builds: no market-data path among the worst,
+       small +3.0 ps, large −60.6 ps on the slot report path

@@ -1623,6 +1623,25 @@ spare in the large build (1,291 ps small) against the same output budget, and
 ``ptr_lane`` registers them directly, and the address path from the beat to
 the read enables has over 1.1 ns to spare.
 
+The whole builds before and after the port, from ``make synth`` (the large
+build on four threads, run alone):
+
+======================= ============== ============== ============== ==============
+figure                  small, before  small, after   large, before  large, after
+======================= ============== ============== ============== ==============
+macros                  260            292            2,942          3,454
+cells                   575,285        580,721        2,683,661      2,702,666
+registers               93,059         93,911         218,100        219,568
+area (cells and macros) 0.574 mm2      0.583 mm2      8.48 mm2       8.62 mm2
+of it macros            0.489 mm2      0.498 mm2      8.11 mm2       8.25 mm2
+slack, layout estimate  +41.5 ps       +3.0 ps        +19.5 ps       −60.6 ps
+======================= ============== ============== ============== ==============
+
+Neither worst path after the port is on the market-data words. The small
+build's runs from the slot path's return into the headroom loop and the large
+build's is the slot report path's fill arithmetic, both unchanged RTL, and
+earlier runs on nearly the same design differed by tens of picoseconds there.
+
 Formal proofs
 -------------
 

@@ -71,7 +71,8 @@ built once for each build, and every top-level test and seed runs from that
 build. `make synth` with `TOP` synthesizes one unit alone under generic unit
 constraints. `make synth BUILD=large` must run with nothing else on the
 machine (no simulations, CI or layout beside it), because it peaks near
-22 GiB. It refuses to start with less than 21 GiB free and stops with a
+21 GiB on four threads (`SYNTH_THREADS=4`). With the market-data port, a run
+on eight threads beside about 1.5 GB of simulations ran out of memory. It refuses to start with less than 21 GiB free and stops with a
 plain message when memory runs out. `make pnr BUILD=large` first
 synthesizes the layout size into `build/large_layout/synth` under the same
 rule, and `make equiv` and `make gate` take `BUILD=large` at that size too.
@@ -197,6 +198,11 @@ figures after two attempts each (see Known issues):
   unit is proved against its own RTL, so an error of the flat synthesis
   alone would not be caught.
 
+Since release 1.0 the first item of the later work, collars fed from the
+market-data port, is in the RTL and tested at the top level. With it the
+large build misses 320 MHz by 60.6 ps by the layout estimate on a path the
+port did not touch (see Known issues), and neither build has been laid out.
+
 The small build's layout ran on the design before the headroom loop's
 outcome sums were restructured, a change whose unit netlist from before
 proves equal to the present RTL. At the large build's layout size the slot
@@ -214,10 +220,10 @@ revealing-beat change, which left the store's files and types as they were.
 | worst setup slack at 320 MHz, slow corner, small | 0 or more | +3.0 ps by the layout estimate with the market-data port (the slot path's return into the headroom loop's output head), −298.8 ps on the netlist as written (the throttle's refill product); +41.5 ps and −169.5 ps before the port, and +46.2 ps and −370.5 ps on the netlist that was laid out | `make synth BUILD=small SYNTH_THREADS=4`, 586 s of processor time, peak 4.3 GB, beside other runs |
 | layout, small, 320 MHz | every net routed, no DRC violation, setup and hold slack 0 or more at both corners | passes in one call from the netlist, on the design before the outcome sums' restructure (a unit netlist of the loop from before it proves equal to the present RTL): all 927,663 nets routed, 0 DRC violations; setup +153.7 ps slow and +797.6 ps fast; hold +41.1 ps slow and +5.5 ps fast (+68.5 ps and +5.5 ps between registers); die 1.311 mm² at 47.0% utilization, 874,903 cells; 28 min 15 s on eight cores. Three earlier attempts on older designs missed (see the microarchitecture description, Layout) | `make pnr BUILD=small PNR_CORES=8` |
 | layout, large at layout size, 320 MHz | as for the small build | both attempts ran out of memory: in timing-driven global placement (24.1 GB), then, placed by wire length alone, in the repair after the clock tree (24.3 GB), 53 min into the run (see Known issues) | `make pnr BUILD=large PNR_CORES=8` |
-| worst setup slack at 320 MHz, slow corner, large | 0 or more | +19.5 ps by the layout estimate (the open-order notional multiply into its register; −55.1 ps before the headroom loop's outcome sums took their lane terms ahead of the relation flags), −756.1 ps on the netlist as written (see Known issues) | `make synth BUILD=large`, run alone: 1,317 s of processor time, peak 22,379 MB |
-| registers, large | at most 300,000 | 218,100 | `make synth BUILD=large` |
+| worst setup slack at 320 MHz, slow corner, large | 0 or more | −60.6 ps by the layout estimate with the market-data port (the slot report path's fill arithmetic, `u_slot.u_write.write_info_s5` into `u_slot.u_report.step_lane_r11`, a ripple of full adders whose RTL this change did not touch), −1,067.0 ps on the netlist as written (the framer's beat register into the slot macros' addresses); +19.5 ps and −756.1 ps before the port (see Known issues) | `make synth BUILD=large SYNTH_THREADS=4`, run alone: 2,193 s of processor time, 16 min, peak 21.8 GB (22,327 MB) |
+| registers, large | at most 300,000 | 219,568 (218,100 before the market-data port) | `make synth BUILD=large` |
 | size, small | | 580,721 cells (93,911 registers, 292 macros), 0.583 mm², 0.498 mm² of it macros, with the market-data port's 32 register files (575,285 cells, 260 macros and 0.574 mm² before) | `make synth BUILD=small` |
-| size, large | | 2,683,661 cells (218,100 registers, 2,942 macros), 8.48 mm², 8.11 mm² of it macros | `make synth BUILD=large` |
+| size, large | | 2,702,666 cells (219,568 registers, 3,454 macros), 8.62 mm², 8.25 mm² of it macros, with the market-data port's 512 register files (2,683,661 cells, 2,942 macros and 8.48 mm² before) | `make synth BUILD=large` |
 | size and timing, large at layout size | | 1,900,121 cells (148,809 registers, 860 macros), 2.35 mm², 2.09 mm² of it macros; +8.6 ps by the layout estimate, −624.4 ps on the netlist as written, on the design before the slot store's split into modules | `make synth BUILD=large_layout`: 8 min 35 s |
 | line and branch coverage of `rtl/`, small | 90% each | 99.30% lines, 98.36% branches, 125 of 125 cover bins, 141 tests | `make coverage BUILD=small` |
 | line and branch coverage of `rtl/`, large | 90% each | 99.20% lines, 98.63% branches, 125 of 125 cover bins, outside CI, last run on an earlier design | `make coverage BUILD=large` |
@@ -248,15 +254,19 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
 
 ## Known issues
 
-- The large build meets 320 MHz by the layout estimate by 19.5 ps (`make
-  synth BUILD=large`), after four rounds on its paths: the throttle's refill
+- The large build misses 320 MHz by the layout estimate by 60.6 ps (`make
+  synth BUILD=large`, one run with the market-data port, on four threads),
+  on the slot report path's fill arithmetic, whose RTL the port did not
+  touch. Before the port it met by 19.5 ps, after four rounds on its paths: the throttle's refill
   product split over two cycles (−637.2 ps before), the headroom loop
   restructured so that everything outside its own result is summed ahead of
   it (−107.5 ps before), the report path's fill arithmetic run for each way
   and lane write ahead of its overlay (−44.3 ps before), and the loop's
   outcome sums given lane terms formed beside the relation flags (−55.1 ps
   before). Runs on nearly the same design differ by tens of picoseconds, so
-  the margin is small. On the netlist as written it misses by 756.1 ps, on
+  the margin is small, and the last run fell 80 ps below the one before on an
+  unchanged path. On the netlist as written it missed by 756.1 ps before the
+  port (1,067.0 ps with it), on
   unbuffered wide nets from the framer's beat register into the slot
   store's macro addresses, with the throttle's `elapsed_s3` (−404.4 ps) and
   the open-order notional multiply (−286.2 ps) next. Only a layout can tell

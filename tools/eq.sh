@@ -55,6 +55,10 @@ done
 box_names() {
   grep -E "^[[:space:]]*($box_pattern) [^[:space:]]+ +\\(\$" "$1" | awk '{print $1 " " $2}' | sort
 }
+# A unit box is written with the parameters its instance sets, which eqcheck
+# refuses. The boxes are compared at their pins and the unit's own row proves
+# its inside, so the parameters are taken off the netlist's box instances.
+sed -E -i "s/^([[:space:]]*($box_pattern)) #\(.*\) ([^[:space:]]+ +\()\$/\1 \3/" "$work/in/net.v"
 box_names "$work/in/ref.v" > "$work/ref_boxes.txt"
 box_names "$work/in/net.v" > "$work/net_boxes.txt"
 comm -23 "$work/ref_boxes.txt" "$work/net_boxes.txt" > "$work/removed_boxes.txt"

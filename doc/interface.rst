@@ -361,6 +361,8 @@ clear counts in ``MD_CLEARS`` at edge ``e + 1`` and restarts the age counter,
 as Age says. Since the clear is applied at a marker, the entries of every
 message whose first beat is accepted at or after ``e`` see every word invalid
 until new records arrive, and no entry of an earlier message sees the clear.
+A clear applied during the sweep of another starts the sweep again, so
+``md_tready_o`` stays low until edge ``e + 129`` of the later clear.
 
 Reset acts as a clear applied at edge ``r − 1``, where ``r`` is the edge at
 which the internal reset ends. The table is swept, ``md_tready_o`` is high from
@@ -1330,7 +1332,7 @@ offset  name               access reset        fields
                                                instrument
 0x408   MD_CLEARS          RO     0            host clears applied
 0x40c   MD_REFERENCE       RO     0            entries rejected with REFERENCE
-0x410   MD_PEEK_INSTRUMENT RW     0            instrument id
+0x410   MD_PEEK_INSTRUMENT RW     0            [31:0] instrument id
 0x414   MD_PEEK_START      WO     0            any write starts a market-data peek
 0x418   MD_PEEK_STATUS     RO     0            [0] busy, [1] valid, [2] saturated
 0x41c   MD_PEEK_PRICE      RO     0            price, signed

@@ -225,15 +225,15 @@ revealing-beat change, which left the store's files and types as they were.
 | size, small | | 580,721 cells (93,911 registers, 292 macros), 0.583 mm², 0.498 mm² of it macros, with the market-data port's 32 register files (575,285 cells, 260 macros and 0.574 mm² before) | `make synth BUILD=small` |
 | size, large | | 2,702,666 cells (219,568 registers, 3,454 macros), 8.62 mm², 8.25 mm² of it macros, with the market-data port's 512 register files (2,683,661 cells, 2,942 macros and 8.48 mm² before) | `make synth BUILD=large` |
 | size and timing, large at layout size | | 1,900,121 cells (148,809 registers, 860 macros), 2.35 mm², 2.09 mm² of it macros; +8.6 ps by the layout estimate, −624.4 ps on the netlist as written, on the design before the slot store's split into modules | `make synth BUILD=large_layout`: 8 min 35 s |
-| line and branch coverage of `rtl/`, small | 90% each | 99.30% lines, 98.36% branches, 125 of 125 cover bins, 141 tests | `make coverage BUILD=small` |
+| line and branch coverage of `rtl/`, small | 90% each | 99.36% lines, 98.48% branches, 146 of 147 cover bins (the saturated market-data peek is left to the short-counter build, see the exclusion list), 156 tests | `make coverage BUILD=small` |
 | line and branch coverage of `rtl/`, large | 90% each | 99.20% lines, 98.63% branches, 125 of 125 cover bins, outside CI, last run on an earlier design | `make coverage BUILD=large` |
 | Verilator coverage testbench, small, processor time on a loaded machine | | built at -O1 in 862 s, `restore_fill_window` in 64 s (at -O0 with one dispatch function: 384 s and 528 s) | `make coverage BUILD=small` |
 | top-level tests from one build, processor time on a loaded machine | | small: build 8 s, all 85 runs 296 s; large: build 20 s, all 84 runs 1,058 s (the last figures of runs that each compiled the design add up to about 1,700 s small and 3,700 s large) | `make test` |
-| mutants | every row killed, at most two waived | 82 killed (77 rows in the small build, 5 in the large), 1 waived (M0049) | `make mutants` |
-| CI on two cores | within 60 minutes | 2,258 s and 4,469 processor-seconds under `taskset -c 0,1` on a clean clone with an empty HOME, on an earlier design with 133 small and 135 large top-level tests (not run again since), all stages passed: coverage small 1,755 s, test large 1,606 s (135 passed, 1 known failure), test small 376 s (133 passed, 1 known failure), formal 330 s, mutants 198 s, lint 53 s, elab 4 s, side by side on two job tokens | `bash .ci/run` |
-| CI on eight cores | about half an hour | 617 s and 4,624 processor-seconds on a clean clone with an empty HOME, all stages passed: coverage small 617 s (1,803 CPU s), test large 610 s (143 passed), test small 365 s (141 passed), mutants 268 s (82 killed, 1 waived), formal 207 s, lint 67 s, elab 7 s | `bash .ci/run` |
+| mutants | every row killed, at most two waived | 88 killed (83 rows in the small build, 5 in the large; six rows of `ptr_mdp`), 1 waived (M0049) | `make mutants` |
+| CI on two cores | within 60 minutes | not run with the market-data port; the last figure, 2,258 s and 4,469 processor-seconds under `taskset -c 0,1` on a clean clone with an empty HOME, on an earlier design with 133 small and 135 large top-level tests (not run again since), all stages passed: coverage small 1,755 s, test large 1,606 s (135 passed, 1 known failure), test small 376 s (133 passed, 1 known failure), formal 330 s, mutants 198 s, lint 53 s, elab 4 s, side by side on two job tokens | `bash .ci/run` |
+| CI on eight cores | about half an hour | 2,276 s and 14,389 processor-seconds on a clean clone with an empty HOME, with the market-data port, while other test runs shared the machine for its first 17 minutes; all stages passed: coverage small 2,276 s (4,697 CPU s), test large 2,261 s (158 passed, 6,424 CPU s), test small 1,382 s (157 passed), mutants 1,292 s (88 killed, 1 waived), formal 1,100 s, lint 562 s, elab 24 s. Before the port, alone: 617 s and 4,624 processor-seconds | `bash .ci/run` |
 | bounded proofs | pass | headroom selection at depth 4 (four lanes, and two lanes with values up to 7) and 6 (two lanes), slot table forwarding at depth 6 (one lane), slot path records against serial evaluation at depth 9 (one lane) and 8 (two lanes) | `make formal` |
-| equivalence, small | every unit proved | all 25 unit rows proved in one run of 644 s, one row at a time on two threads beside the layout run (`ptr_ref` the longest, 107 s of proof), and the `ptr_acct_loop` row again after the outcome sums' restructure, 23 s | `make equiv BUILD=small EQ_JOBS=1 EQ_THREADS=2` |
+| equivalence, small | every unit proved | all 25 unit rows proved in one run of 644 s, one row at a time on two threads beside the layout run (`ptr_ref` the longest, 107 s of proof), and the `ptr_acct_loop` row again after the outcome sums' restructure, 23 s; with the market-data port the rows it changed were proved again, `ptr_mdp` (3 s), `ptr_lane`, `ptr_csr`, `ptr_aud`, `ptr_dec` and `ptr_top` (4 s), and the other 20 rows were not run again | `make equiv BUILD=small EQ_JOBS=1 EQ_THREADS=2`, `EQ_ONLY=...` |
 | equivalence of the routed netlist, small | equal to the RTL | equal to the netlist that layout read, in 55 s (32 registers that fed only themselves deleted by layout); the flat synthesized netlist against the RTL gave no answer twice (see Known issues) | `make equiv-layout BUILD=small`, `make equiv-netlist BUILD=small NETLIST=synth` |
 | equivalence, large at layout size | every unit proved | 24 of 25 rows proved on the present design (`ptr_ref` the longest, 117 s of proof; `ptr_acct_loop` after the outcome sums' restructure). The `ptr_slot_store` row was stopped by hand after 1,860 s without an answer to free the machine for synthesis; it proved in 584 s earlier the same day, with its split rows, on the design before the revealing-beat change, and the store's files and the types it uses have not changed since | `make equiv BUILD=large EQ_JOBS=2 EQ_THREADS=3`, `EQ_THREADS=4` for the store's earlier run |
 | gate level, small | control outputs known after reset from unknown values; one test with both account modes passes | both pass on the netlist that was laid out (reset check 8 s, `squashed_beat_long_short` 12 s) | `make gate BUILD=small` |
@@ -296,10 +296,13 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
 - The register-file model writes a data bit where `wmask_in` is 1 and the
   wrapper drives all ones. The kit's Liberty and LEF views do not give the
   mask's polarity, so a layout must confirm it.
-- The large build's top-level tests run about twice as long as the figures
-  below on a loaded machine: `slot_way_blocked_by_new_key` needed more than
-  the 900 s limit of `make test` twice while three other suites ran beside
-  it (760 s of processor time).
+- The top-level tests take far more processor time than before the
+  market-data port: CI used 14,389 processor-seconds against 4,624, part of
+  it from sharing the machine, and `slot_way_blocked_by_new_key` (large)
+  alone takes 677 to 760 s of its 900 s limit. The cause has not been
+  measured (the testbench's per-edge market-data work, the register-file
+  models or the load), and CI on two cores, which must end within 120
+  minutes, has not been run since.
 - The routed netlist is not proved equal to the RTL in one chain. `make
   equiv-layout BUILD=small` proves it equal to the flat netlist that layout
   read, and `make equiv` proves each unit synthesized alone against its RTL

@@ -618,10 +618,9 @@ module ptr_top
       .aud_bresp_i              (aud_bresp_i)
   );
 
-  // The egress valid is gated with the internal reset, as it is not a port register. A
-  // synchronizer that starts low in simulation never gives the units a reset edge, and the valid
-  // must be low from the first edge. The other ports come from registers that the reset pin clears
-  // at once and the internal reset holds clear.
+  // The egress valid is a multiplexer of registers that the reset pin clears and the internal
+  // reset holds clear, like the other ports. The gate with the internal reset stays from when
+  // it was logic and repeats what those registers give.
   assign egr_tvalid_o = rst_n && egr_tvalid;
 
   // Inputs without a consumer

@@ -292,7 +292,8 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   in cycle 5). Its output path has not been timed in a layout yet, because
   the small build has not been laid out since.
 - `ptr_csr.sv` holds about 660 lines of logic with the market-data
-  registers, past the house limit of about 600, and has not been split.
+  registers, and `ptr_dec.sv` about 655 with the egress valid's outcome
+  registers, past the house limit of about 600. Neither has been split.
 - The register-file model writes a data bit where `wmask_in` is 1 and the
   wrapper drives all ones. The kit's Liberty and LEF views do not give the
   mask's polarity, so a layout must confirm it.

@@ -437,7 +437,8 @@ notional to ``new`` and lowers headroom by ``new − old``. In neutralize mode a
 rejected entry replaces the slot's quote with the entry's prices and zero
 quantities, because that is what the exchange receives, and raises headroom by
 ``old``. An entry rejected with INSTRUMENT or CAPACITY, or whose key has no slot
-yet, changes no slot. Every quote written to a slot takes the version
+yet, changes no slot of its own key (see Free slots for a way taken from
+another key's empty slot). Every quote written to a slot takes the version
 ``{sequence[23:0], entry index[7:0]}`` of the message that wrote it, which the
 exchange can derive from the same message.
 
@@ -477,11 +478,14 @@ entry of the same key in that window finds that way as its slot and is not
 kept out of it. An empty slot is also not taken while a report that reads
 the report copy for a key of the same set (see Ingress ready for which reports
 do) has its last beat accepted at edges ``t − 10`` to ``t − 3``, because that
-report may still move its position. When the way held
-an empty slot of another key, that slot is gone, and a later report for its
-key finds no slot. For example, a slot whose quote was cancelled on both sides
-and whose position is flat, but which an in-flight entry kept from being freed,
-is taken by the next new key of its set.
+report may still move its position. When the way held an empty slot of
+another key, that slot is gone whatever becomes of the entry, and a later
+entry or report for its key finds no slot, also one of a beat accepted at
+``t + 1`` to ``t + 4`` while the table still shows it. When the entry then
+writes no slot (rejected in neutralize mode, a rejected single order, or an
+entry that only touches), the way holds no slot. For example, a slot whose
+quote was cancelled on both sides and whose position is flat, but which an
+in-flight entry kept from being freed, is taken by the next new key of its set.
 
 Limits change exposure only through headroom. When an account's gross limit is
 changed, headroom moves by the difference between the new and old limits, so

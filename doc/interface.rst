@@ -135,8 +135,10 @@ offset bytes field        meaning
 2      2     count        entry count
 4      4     sequence     per-session sequence number
 8      2     account      0 to accounts − 1
-10     2     flags        bit 15 marks a message injected by the gate,
-                          the rest are passed through
+10     2     flags        bit 15 marks a message injected by the gate.
+                          Every flag bit of an ingress message, bit 15
+                          included, is passed through, and such a message
+                          is handled like any other.
 12     4     client id    client order id (orders), free otherwise
 ====== ===== ============ ===================================================
 
@@ -172,7 +174,8 @@ with the header's client id. A mass cancel asks the exchange to cancel every
 quote of the header's account in its session.
 
 A side of a quote is present when its quantity is not zero. An order is treated
-as a quote with one present side, buy as bid and sell as ask.
+as a quote with one side, buy as bid and sell as ask, which is present when its
+quantity is not zero.
 
 Message checks
 --------------
@@ -495,7 +498,8 @@ zero pass.
 Verdicts and egress
 -------------------
 
-The account's mode, neutralize or reject-message, is read with the header.
+The account's mode, neutralize or reject-message, is read with the header,
+and a message rejected with ACCOUNT counts as neutralize mode.
 
 A message rejected at message level is dropped whole in either mode, and so is
 a single order (new order, replace) whose entry is rejected. Nothing of it
@@ -511,8 +515,10 @@ length, and each beat accepted at edge ``t`` is due on egress at edge
 ``t + L``.
 
 **Reject-message mode.** The message is held in the egress buffer. Each entry
-is judged as if every earlier entry of the message had been accepted. When
-every entry passes, the whole message is due at edge ``t_last + M``, where
+is judged as if every earlier entry of the message had been accepted. An
+earlier entry rejected with INSTRUMENT or CAPACITY counts as absent. Any other
+counts as accepted and creates its slot when its key had none. When every
+entry passes, the whole message is due at edge ``t_last + M``, where
 ``t_last`` is the edge at which its last beat was accepted. When any entry is
 rejected, the message is dropped whole with reason ENTRY and all its effects
 are taken back (see Restore).
@@ -652,8 +658,10 @@ offset bytes field        meaning
 8      2     account      the message's account
 10     1     reason       message reason, 0 when only entries were rejected
                           in neutralize mode
-11     1     flags        bit 0 neutralized entries, bit 1 dropped whole,
-                          bit 2 aborted
+11     1     flags        bit 0 neutralized entries (a mass quote in
+                          neutralize mode that passed or was aborted with
+                          a rejected entry, so never with bit 1), bit 1
+                          dropped whole, bit 2 aborted
 12     4     client id    the message's client id
 ====== ===== ============ ===================================================
 
@@ -675,12 +683,12 @@ bitmap marks every entry with a reason.
 A notice never takes more words than its message took positions at the
 ingress, so notices keep pace with the ingress.
 
-The first beat of a notice is due at edge ``t_last + 7``, where ``t_last`` is
-the edge at which the message's last beat was accepted. That is its ``tlast``
-beat, except after a long or ``tkeep`` framing error, where the message ends at
-the beat that revealed the error and the beats after it up to ``tlast`` belong
-to no message. A type or count error at the header ends the message at its
-``tlast`` beat. Notices leave in message order, each beat at the
+Beat ``i`` of a notice, from 0, is due at edge ``t_last + 7 + i``, where
+``t_last`` is the edge at which the message's last beat was accepted. That is
+its ``tlast`` beat, except after a long or ``tkeep`` framing error, where the
+message ends at the beat that revealed the error and the beats after it up to
+``tlast`` belong to no message. A type or count error at the header ends the
+message at its ``tlast`` beat. Notices leave in message order, each beat at the
 first edge at or after its due edge at which ``ntc_tready_i`` is high and every
 earlier notice beat has left.
 
@@ -999,19 +1007,24 @@ Its scope is all sessions, one session or one account. A message is in scope of
 an active kill if the all-scope kill, its session's kill or its account's kill
 is set.
 
-The pin is synchronized by two flops. While the synchronized pin is high the
-all-scope kill is set. The watchdog sets the all-scope kill when
-``WATCHDOG_PERIOD`` clock cycles pass without a write to ``HEARTBEAT``. It
-counts cycles, not time of day, so a time step cannot fire it. A period of 0
-turns it off, and a write that changes the period restarts the count as a
-heartbeat does. An unkill clears the kill of its scope, and new messages see that through the
-same path as a kill: with ``u`` the edge that clears it (the ``KILL`` write's W
-handshake, or the edge at which the second synchronizer flop falls), a message
-whose first beat is accepted before ``u + 4`` is still judged against the kill,
-and one accepted at or after ``u + 4`` is not. An all-scope unkill
-while the synchronized pin is high has no effect. An all-scope unkill clears a
-watchdog kill, and with no heartbeat since its expiry the watchdog sets it again
-at the same edge.
+The pin is synchronized by two flops. ``kill_i`` must stay high for at least
+two cycles of ``clk_i``, and a shorter pulse may be missed. A kill that the
+synchronizer sees for any number of cycles sends its mass cancels. While the
+synchronized pin is high the all-scope kill is set. The watchdog sets the
+all-scope kill when ``WATCHDOG_PERIOD`` clock cycles pass without a write to
+``HEARTBEAT``. It counts cycles, not time of day, so a time step cannot fire
+it. A period of 0 turns it off, and a write that changes the period restarts
+the count as a heartbeat does. An unkill clears the kill of its scope, and new
+messages see that through the same path as a kill: with ``u`` the edge that
+clears it (the ``KILL`` write's W handshake, or the edge at which the second
+synchronizer flop falls), a message whose first beat is accepted before
+``u + 4`` is still judged against the kill, and one accepted at or after
+``u + 4`` is not. The pin's fall clears only the kill that the pin set, so an
+all-scope kill set by a ``KILL`` write or by the watchdog stays. An all-scope
+unkill while the synchronized pin is high has no effect, on a host's kill too.
+An all-scope unkill clears a watchdog kill, and with no heartbeat since its
+expiry the watchdog sets it again at the same edge, as a kill set at that edge,
+which sends its mass cancels again.
 
 A ``KILL`` write whose scope is 3, whose session scope names a session at or
 above the session count, or whose account scope names an account at or above
@@ -1032,7 +1045,8 @@ handshake, the second synchronizer flop, or the watchdog expiry).
   header already gave one. Its remaining beats are discarded. This
   counts as an abort in either mode, so its writes are taken back and it sets
   a fence, and a held reject-mode message ended this way is never sent.
-* For each affected session (the enabled sessions for the all-scope and for an
+* For each affected session (the sessions that ``SESSION_ENABLE`` holds before
+  edge ``k + 6`` for the all-scope kill, those of its account group for an
   account kill, the one session for a session kill), the gate injects one mass
   cancel into the pipeline, with ``ing_tready_o`` low for its beats. Its header
   has type 5, the session, count 0, sequence 0, account ``0xffff`` (or the
@@ -1060,17 +1074,21 @@ handshake, the second synchronizer flop, or the watchdog expiry).
 
 Waiting mass cancels are kept as one per session for the all-scope and session
 kills and one per account for the account kills, so a kill that finds the same
-mass cancel still waiting adds no second one. They are injected in groups, and
+mass cancel still waiting adds no second one. A mass cancel injected at the
+edge at which a later kill's cancels join the waiting set (``k + 6``) no longer
+counts as waiting, so that kill adds its own. They are injected in groups, and
 each group is injected to its end before the next one starts. A session group
 takes every session cancel waiting when it starts, in session order, each with
 account ``0xffff``. An account group takes one waiting account, over the
-sessions enabled when it starts, in session order. The next group is a session
-group when session cancels wait and either no account waits or the last group
-was an account group. Otherwise it is an account group. So when both kinds
+sessions that ``SESSION_ENABLE`` holds before the edge at which the group
+starts, in session order. The next group is a session group when session
+cancels wait and either no account waits or the last group was an account
+group. Otherwise it is an account group. So when both kinds
 wait the groups alternate. After reset the last group counts as a session
 group. Accounts take their turns round-robin, from the account after the last
-one served (account 0 after reset) up, wrapping at the account count. While no
-session is enabled every waiting account is dropped at once and sends nothing.
+one served (account 0 is served first after reset) up, wrapping at the
+account count. Every waiting account is dropped at the edge of the write that
+clears ``SESSION_ENABLE``, and sends nothing.
 
 A session cancel that is still waiting in the session group being injected is
 not added again by a new kill. An account kill that comes while its own account
@@ -1306,7 +1324,9 @@ offset  name               access reset        fields
 0x210   ENTRY_IN           RO     0            entries judged
 0x214   ENTRY_REJECTED     RO     0            entries rejected
 0x218   NOTICES            RO     0            notices sent
-0x21c   REPORTS_IN         RO     0            reports accepted
+0x21c   REPORTS_IN         RO     0            reports accepted in a packet of the right shape
+                                               (a packet of another shape counts only in
+                                               ``REPORTS_UNKNOWN``)
 0x220   REPORTS_UNKNOWN    RO     0            reports for no slot or order, or malformed
 0x224   FRAMING_ERRORS     RO     0            framing errors
 0x228   STALL_CYCLES       RO     0            cycles with ``ing_tvalid_i`` high and
@@ -1422,7 +1442,8 @@ field                               changes at
                                     that finds no order, and a packet of the wrong shape, with
                                     ``r`` the edge of its ``tlast``)
 ``FRAMING_ERRORS``                  edge ``t_b + 1`` of the beat accepted at ``t_b`` that
-                                    shows the error
+                                    shows the error, and a framing error on the beat that
+                                    reveals a kill abort counts as well
 ``STALL_CYCLES``                    edge ``e + 1`` for a stall in the cycle that ends at edge
                                     ``e``
 ``KILLS_REFUSED``                   the W handshake of a refused ``KILL`` write

@@ -1311,6 +1311,7 @@ port                              register                                  rese
 ================================= ========================================= =====================
 ``ing_tready_o``                  ``u_ing.ready_q``                         pin, held by internal
 ``rpt_tready_o``                  ``u_xrp.ready_q``                         pin, held by internal
+``md_tready_o``                   ``u_mdp.md_tready_q``                     internal
 ``egr_tvalid_o``                  ``u_dec.valid_by_outcome_q``, picked by   pin, held by internal
                                   the verdict of cycle 6
 ``egr_tdata_o``, ``egr_tkeep_o``  ``u_dec.out_data_q``, ``out_keep_q``      none
@@ -1322,10 +1323,11 @@ port                              register                                  rese
 ``aud_bready_o``                  ``u_bready_sync``                         pin
 ================================= ========================================= =====================
 
-The handshake registers are cleared by ``rst_ni`` itself and held clear by the
-internal reset until it ends. A simulation that starts with the reset
-synchronizer already low never gives the units a reset edge, and the ports must
-still be low at the first edge. ``aud_bready_o`` is high exactly when the
+The handshake registers whose reset is the pin are cleared by ``rst_ni``
+itself and held clear by the internal reset until it ends. A simulation that
+starts with the reset synchronizer already low never gives the units a reset
+edge, and those ports must still be low at the first edge.
+``aud_bready_o`` is high exactly when the
 internal reset is not asserted, so a second synchronizer gives it that value
 from a flop of its own. The constant audit fields (``awsize``, ``awburst``,
 ``awcache``, ``awprot`` and ``wstrb``) are tied.

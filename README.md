@@ -215,7 +215,7 @@ revealing-beat change, which left the store's files and types as they were.
 |---|---|---|---|
 | L, neutralize mode | at most 24, fixed | 12 in every message, both builds | `make test TEST=latency_full_load` |
 | M, reject-message mode | at most 6, fixed | 6 in every message, both builds | `make test TEST=latency_full_load` |
-| ingress stall at full load, egress ready | 0 cycles | 0, both builds, also with reports at full rate, fills on a hot slot and every message rejected | `make test TEST=latency_full_load`, `TEST=mq_hot_instrument`, `TEST=reports_full_rate`, `TEST=mq_hot_instrument_fills`, `TEST=notices_keep_pace` |
+| ingress stall at full load, egress ready | 0 cycles | 0, both builds, also with reports at full rate, fills on a hot slot and every message rejected, except under fills at the full report rate on a bank that a 256-entry message reads, which hold the ingress most of the time (see Known issues) | `make test TEST=latency_full_load`, `TEST=mq_hot_instrument`, `TEST=reports_full_rate`, `TEST=mq_hot_instrument_fills`, `TEST=notices_keep_pace`, `TEST=restore_bank_reports` |
 | mass cancel after a kill, egress ready | a fixed bound | within k + 30 (session scope) and k + 282 (account scope) small, k + 48 and k + 16,416 large, as the specification's section "Kill" gives | `make test TEST=kill_all_scopes_full_load` |
 | worst setup slack at 320 MHz, slow corner, small | 0 or more | +3.0 ps by the layout estimate with the market-data port (the slot path's return into the headroom loop's output head), −298.8 ps on the netlist as written (the throttle's refill product); +41.5 ps and −169.5 ps before the port, and +46.2 ps and −370.5 ps on the netlist that was laid out | `make synth BUILD=small SYNTH_THREADS=4`, 586 s of processor time, peak 4.3 GB, beside other runs |
 | layout, small, 320 MHz | every net routed, no DRC violation, setup and hold slack 0 or more at both corners | passes in one call from the netlist, on the design before the outcome sums' restructure (a unit netlist of the loop from before it proves equal to the present RTL): all 927,663 nets routed, 0 DRC violations; setup +153.7 ps slow and +797.6 ps fast; hold +41.1 ps slow and +5.5 ps fast (+68.5 ps and +5.5 ps between registers); die 1.311 mm² at 47.0% utilization, 874,903 cells; 28 min 15 s on eight cores. Three earlier attempts on older designs missed (see the microarchitecture description, Layout) | `make pnr BUILD=small PNR_CORES=8` |
@@ -359,9 +359,10 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   write until it has answered. `audit_enable_edge` checks the exact edge of
   `AUDIT_CONTROL.enable`.
 - Fills at the full report rate on a bank that a 256-entry message reads
-  hold the ingress most of the time, which the write-pool rule of the
-  specification allows (257 beats took 1,827 cycles in the small build,
-  `make test TEST=restore_bank_reports`).
+  hold the ingress most of the time (257 beats took 1,827 cycles in the
+  small build, `make test TEST=restore_bank_reports`). This misses the
+  requirements' zero ingress stall and their statement that the order path
+  never waits for reports.
 - Two mass quotes of one account in two sessions with the same sequence bits
   make a report on either quote move only the position while one is
   undecided, which the specification allows and which overstates exposure.

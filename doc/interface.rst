@@ -439,9 +439,9 @@ An accepted entry replaces the slot's quote with the entry, sets the quote
 notional to ``new`` and lowers headroom by ``new − old``. In neutralize mode a
 rejected entry replaces the slot's quote with the entry's prices and zero
 quantities, because that is what the exchange receives, and raises headroom by
-``old``. An entry rejected with INSTRUMENT or CAPACITY, or whose key has no slot
-yet, changes no slot of its own key (see Free slots for a way taken from
-another key's empty slot). Every quote written to a slot takes the version
+``old``. An entry rejected with INSTRUMENT or CAPACITY, or rejected in
+neutralize mode while its key has no slot yet, changes no slot of its own key
+(see Free slots for a way taken from another key's empty slot). Every quote written to a slot takes the version
 ``{sequence[23:0], entry index[7:0]}`` of the message that wrote it, which the
 exchange can derive from the same message.
 
@@ -860,7 +860,7 @@ The gate takes one report every two cycles. In the small build
 the cycle after each edge at which a report beat was accepted, and high
 otherwise from the end of init. The report path never waits for the order
 path. The order path waits for reports only through the open-order bank hold
-in Ingress ready.
+and the write-pool hold in Ingress ready.
 
 * A quote fill always moves the position (bid fill up, ask fill down). When its
   version is the slot's live version it also lowers that side's live quantity
@@ -888,7 +888,8 @@ in Ingress ready.
 * A report for a slot or order that does not exist is counted and changes
   nothing. So is a report whose account is not below the account count, and a
   quote report whose instrument is not below the instrument count. A report
-  type other than 1 to 4 changes nothing either.
+  type other than 1 to 4 changes nothing either, and counts in
+  ``REPORTS_IN`` only, unless a rule above counts it in ``REPORTS_UNKNOWN``.
 * Open orders are keyed by account and client id. An order's set is the low
   ``S`` bits of ``client_id ^ (client_id >> S) ^ account``, where ``S`` is 9
   in the small build and 12 in the large build, and each set holds 4 orders.
@@ -1474,7 +1475,7 @@ For example, a ``KILL`` write taken at edge 100 shows in ``KILL_STATE`` to a
 read accepted at edge 102 or later, and a read accepted at 101 returns the
 state before it. A commit queued at the same edge as an update is applied
 leaves the level as it was. An all-scope unkill that the watchdog sets again at
-the same edge (see Kill) changes no field. A neutralize-mode message whose last
+the same edge (see Kill) changes no kill field. A neutralize-mode message whose last
 beat is accepted at edge 200 counts in ``MSG_PASSED`` for a read accepted at
 207 or later, although its last beat leaves egress at 212 at the earliest, and
 a quote fill accepted at 300 for a key with no slot counts in

@@ -71,9 +71,12 @@ module ptr_ing_chk
   assert property (@(posedge clk_i) disable iff (reset_active)
     ing_kill_inject_ready_o |-> !ing_tready_o && !ing_kill_open_o);
 
-  inject_hold_a :
+  // The kill unit may drop a request before its slot, and then the slot injects nothing
+  inject_whole_a :
   assert property (@(posedge clk_i) disable iff (reset_active)
-    kill_ing_inject_valid_i && !ing_kill_inject_ready_o |=> kill_ing_inject_valid_i);
+    ##1 (ing_beat_s1_o.valid && ing_beat_s1_o.inject) == $past(
+      inject_fire
+  ));
 
   kill_open_a :
   assert property (@(posedge clk_i) disable iff (reset_active)

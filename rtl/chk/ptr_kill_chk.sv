@@ -17,6 +17,8 @@ module ptr_kill_chk
     input logic [AccountCount-1:0] account_set,
     input logic [AccountCount-1:0] pending_account_q,
     input logic                    kill_ing_inject_valid_o,
+    input logic                    ing_kill_inject_ready_i,
+    input logic                    start_account,
     input logic [SessionCount-1:0] csr_kill_session_enable_i,
     input logic                    hit_s1,
     input beat_t                   beat_s1
@@ -64,6 +66,13 @@ module ptr_kill_chk
   account_request_while_waiting_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     pending_account_q != '0 && csr_kill_session_enable_i != '0 |-> kill_ing_inject_valid_o);
+
+  // A request holds until the framer takes it. The one exception is an account group that has
+  // not started yet, which is dropped with every waiting account once no session is enabled.
+  inject_hold_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    kill_ing_inject_valid_o && !ing_kill_inject_ready_i |=> kill_ing_inject_valid_o
+        || ($past(start_account) && csr_kill_session_enable_i == '0));
 endmodule
 
 bind ptr_kill ptr_kill_chk u_ptr_kill_chk (.*);

@@ -717,6 +717,40 @@ module ptr_kill_tb;
     cycles(10);
   endtask
 
+  // Clearing every session enable drops the waiting accounts at once, also one edge before their
+  // group starts, while a session group in service runs to its end
+  task automatic case_drop();
+    longint k;
+    int enabled;
+    enabled = $countones(session_enable);
+    fires.delete();
+
+    // Account 2 waits from k + 6 and its group would start at k + 8
+    k = edge_count;
+    host(ScopeAccount, 1, 0, 2);
+    cycles(6);
+    session_enable = '0;
+    cycles(12);
+    expect_fires(k + 8, 0, "account dropped before its group");
+    session_enable = '1;
+    cycles(12);
+    expect_fires(k, 0, "dropped account after the sessions return");
+
+    // Behind a session group, one edge before the account group
+    k = edge_count;
+    host(ScopeAll, 1);
+    host(ScopeAccount, 1, 0, 2);
+    cycles(6 + enabled - 1);
+    session_enable = '0;
+    cycles(12);
+    expect_fires(k + 8, enabled, "account dropped behind a session group");
+    session_enable = '1;
+    host(ScopeAll, 0);
+    host(ScopeAccount, 0, 0, 2);
+    cycles(12);
+    expect_fires(k, 0, "after the drop behind a session group");
+  endtask
+
   // Random commands, pin and heartbeats under traffic with pauses
   task automatic random_run(int n);
     for (int i = 0; i < n; i++) begin
@@ -750,6 +784,7 @@ module ptr_kill_tb;
     query_account = '0;
     reset();
     case_scopes();
+    case_drop();
     case_pin();
     case_watchdog();
     case_abort();

@@ -1319,15 +1319,17 @@ port                              register                                  rese
 ``ntc_tdata_o``, ``ntc_tkeep_o``  ``u_dec.u_ntc.data_q``, ``keep_q``        none
 ``aud_aw*``                       head register of ``u_aud.u_address_fifo`` pin, held by internal
 ``aud_w*``                        ``u_aud.data_valid_q``, ``data_q``        pin, held by internal
-``aud_bready_o``                  ``u_bready_sync``                         pin
+``aud_bready_o``                  ``u_rst_sync.rst_second_q``               pin
 ================================= ========================================= =====================
 
 The handshake registers are cleared by ``rst_ni`` itself and held clear by the
 internal reset until it ends. A simulation that starts with the reset
 synchronizer already low never gives the units a reset edge, and the ports must
 still be low at the first edge. ``aud_bready_o`` is high exactly when the
-internal reset is not asserted, so a second synchronizer gives it that value
-from a flop of its own. The constant audit fields (``awsize``, ``awburst``,
+internal reset is not asserted, so it is the output flop of the reset
+synchronizer itself. A second synchronizer could settle a cycle apart when
+``rst_ni`` rises close to an edge and take a response while the audit writer is
+still in reset. The constant audit fields (``awsize``, ``awburst``,
 ``awcache``, ``awprot`` and ``wstrb``) are tied.
 
 The notice formatter works one cycle ahead. It formats the next beat of the

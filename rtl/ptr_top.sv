@@ -102,13 +102,10 @@ module ptr_top
       .rst_sync_no(rst_n)
   );
 
-  // Audit write responses are taken exactly while the internal reset is not asserted. A
-  // synchronizer of its own gives the port that value from a flop, off the reset tree.
-  ptr_rst_sync u_bready_sync (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .rst_sync_no(aud_bready_o)
-  );
+  // Audit write responses are taken exactly while the internal reset is not asserted. The port
+  // comes straight from the synchronizer flop, since a second synchronizer could release a
+  // cycle apart from it.
+  assign aud_bready_o = rst_n;
 
   ptr_sync u_kill_sync (
       .clk_i (clk_i),

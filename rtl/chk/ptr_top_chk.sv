@@ -91,6 +91,9 @@ module ptr_top_chk
       && !aud_wvalid_o && !csr_bvalid_o && !csr_rvalid_o && !ing_tready_o && !rpt_tready_o
       && !csr_awready_o && !csr_wready_o && !csr_arready_o && !md_tready_o);
 
+  reset_bready_a :
+  assert property (@(posedge clk_i) started |-> aud_bready_o == rst_n);
+
   // Order ingress
   ing_valid_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_n) ing_tvalid_i && !ing_tready_o |=> ing_tvalid_i);

@@ -502,6 +502,7 @@ module ptr_slot
   logic          [ AccountWidth-1:0] loop_peek_account;
   loop_value_t                       loop_charge_s7;
   loop_credit_t                      report_credit;
+  loop_credit_t                      slot_loop_report_credit;
 
   ptr_acct_loop u_acct_loop (
       .clk_i                    (clk_i),
@@ -510,7 +511,7 @@ module ptr_slot
       .slot_loop_lane_s4_i      (slot_loop_lane_s4),
       .lane_loop_result_s4_i    (lane_slot_result_s4_i),
       .acct_loop_credit_i       (slot_loop_credit),
-      .acct_loop_report_credit_i(report_credit),
+      .acct_loop_report_credit_i(slot_loop_report_credit),
       .acct_loop_squash_s5_i    (acct_slot_squash_s5_i),
       .acct_loop_peek_account_i (loop_peek_account),
       .loop_acct_peek_headroom_o(loop_peek_headroom),
@@ -662,8 +663,10 @@ module ptr_slot
       .store_return_low_i          (return_go),
       .slot_return_ends_in_flight_i(ends_in_flight),
       .account_return_credit_i     (account_credit),
+      .report_return_credit_i      (report_credit),
       .return_slot_squash_s6_o     (squash_s6),
       .return_loop_credit_o        (slot_loop_credit),
+      .return_loop_report_credit_o (slot_loop_report_credit),
       .return_store_restore_o      (restore_valid),
       .return_store_entry_o        (restore_entry),
       .return_report_undecided_o   (report_undecided),

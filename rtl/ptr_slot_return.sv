@@ -5,8 +5,8 @@
 // sees the same squash and charges nothing for it. A mass quote taken back
 // (reject-message mode with a rejected entry, or a framing error after its
 // first beat) has its slots restored from the undo log. At the end of either
-// kind the message's charge goes back through the loop's credit port, behind
-// the gross-limit credits of updates.
+// kind the message's charge goes back to the loop through whichever of its
+// two credit ports the update and report credits leave free.
 module ptr_slot_return
   import ptr_pkg::*;
   import ptr_cfg_pkg::*;
@@ -41,16 +41,24 @@ module ptr_slot_return
     input logic          [          2:0]                 slot_return_ends_in_flight_i,
 
     input loop_credit_t account_return_credit_i,
+    input loop_credit_t report_return_credit_i,
 
     output logic                                            return_slot_squash_s6_o,
     output loop_credit_t                                    return_loop_credit_o,
+    output loop_credit_t                                    return_loop_report_credit_o,
     output logic          [2*LaneCount-1:0]                 return_store_restore_o,
     output logic          [2*LaneCount-1:0][EntryWidth-1:0] return_store_entry_o,
     output slot_message_t [  ReplayDepth:0]                 return_report_undecided_o,
     output logic                                            return_ing_hold_o
 );
 
-  localparam int unsigned ReturnDepth = 2;
+  // Returns come at most one per cycle. Update credits hold the first port
+  // for at most 8 + ceil((n - 2) / 2) of any n cycles (a full update queue,
+  // then one commit every second edge), and report credits the second for at
+  // most ceil(n / 2), so over n cycles the ports leave at least n - 8 cycles
+  // for returns. No more than 8 returns ever wait, and none waits more than
+  // 8 cycles, well inside the shortest fence.
+  localparam int unsigned ReturnDepth = 8;
 
   // Squash
   logic squash_s6;
@@ -136,32 +144,60 @@ module ptr_slot_return
     end
   end
 
-  // Credits. An update credit goes first and a returned charge waits in a
-  // short queue behind it. The port is driven without a register, because a
-  // charge returned a cycle later can reach the select stage of the next
-  // message of the account.
+  // Credits. Update and report credits keep their ports, and waiting
+  // returns take the free ones in order. The ports are driven without a
+  // register, so a return that finds a port free reaches the loop in its
+  // first cycle.
   loop_credit_t [ReturnDepth-1:0] return_q;
   loop_credit_t                   return_new;
-  loop_credit_t                   return_head;
+  loop_credit_t [  ReturnDepth:0] return_queued;
+  loop_credit_t [ReturnDepth+1:0] return_list;
+  logic                           return_update_free;
+  logic                           return_report_free;
   logic                           return_issue;
+  logic                           return_report_issue;
+  logic         [            1:0] return_taken;
 
   assign return_new = '{valid: return_s7, account: account_s7, amount: loop_return_charge_s7_i};
-  assign return_head = return_q[0].valid ? return_q[0] : return_new;
-  assign return_issue = return_head.valid && !account_return_credit_i.valid;
-  assign return_loop_credit_o = return_issue ? return_head : account_return_credit_i;
+  assign return_queued = {loop_credit_t'(0), return_q};
 
+  // Waiting returns, oldest first, the new one behind the queue
+  always_comb begin
+    return_list = '0;
+    return_list[0] = return_queued[0].valid ? return_queued[0] : return_new;
+    for (int unsigned index = 1; index <= ReturnDepth; index++) begin
+      if (return_queued[index].valid) begin
+        return_list[index] = return_queued[index];
+      end else if (return_queued[index-1].valid) begin
+        return_list[index] = return_new;
+      end
+    end
+  end
+
+  // Port choice
+  assign return_update_free = !account_return_credit_i.valid;
+  assign return_report_free = !report_return_credit_i.valid;
+  assign return_issue = return_update_free && return_list[0].valid;
+  assign return_report_issue = return_report_free
+      && (return_update_free ? return_list[1].valid : return_list[0].valid);
+  assign return_taken = 2'(return_issue) + 2'(return_report_issue);
+
+  assign return_loop_credit_o = return_update_free ? return_list[0] : account_return_credit_i;
+  assign return_loop_report_credit_o = !return_report_free ? report_return_credit_i
+      : return_update_free ? return_list[1] : return_list[0];
+
+  // Queue shift
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       return_q <= '0;
-    end else if (return_q[0].valid) begin
-      if (return_issue) begin
-        return_q[0] <= return_q[1];
-        return_q[1] <= return_new;
-      end else if (!return_q[1].valid) begin
-        return_q[1] <= return_new;
+    end else if (return_list[0].valid) begin
+      for (int unsigned index = 0; index < ReturnDepth; index++) begin
+        case (return_taken)
+          2'd0: return_q[index] <= return_list[index];
+          2'd1: return_q[index] <= return_list[index+1];
+          default: return_q[index] <= return_list[index+2];
+        endcase
       end
-    end else if (!return_issue) begin
-      return_q[0] <= return_new;
     end
   end
 

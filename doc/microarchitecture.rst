@@ -625,10 +625,10 @@ the beat just ahead, whose verdict is made in the sum cycle of ours and joins
 as its trigger and an account match, and the open-order reasons, which the
 open-order table registers. The fence table is checked in the sum stage with
 every fence that will still run at the next edge. A gross-limit update reaches
-the loop as a credit of the difference between the new and old limits, and
-restores share that credit port behind it. Report credits have a port of their
-own, because their cycle is fixed and can meet an update credit of another
-account.
+the loop as a credit of the difference between the new and old limits. Report
+credits have a port of their own, because their cycle is fixed and can meet an
+update credit of another account. The charges that take-backs return use
+whichever of the two ports is free (see Restore).
 
 Execution reports
 -----------------
@@ -1023,8 +1023,31 @@ held, registered by the framer, so no message starts before the restore is
 done. That backstop also keeps the ring safe: an entry lives at most its fence
 plus the held cycles, while the ring has room for four longest messages.
 
-The message's whole charge goes back to headroom through the loop's credit
-port, as before. That is exact only when no report has returned notional from
+The message's whole charge goes back to headroom as a credit to the loop, a
+cycle after the select stage of its last beat, and so does the charge of a
+message squashed at select. The loop has two credit ports, and the update and
+report credits keep theirs, because an update credit must reach the beat of
+its marker and a report credit has a fixed cycle. A return takes whichever
+port is free, the update port first, and otherwise waits in a queue of eight
+in ptr_slot_return. The queue is a shift register whose waiting returns
+always start at its head, so up to two returns leave in one cycle, either from
+the queue or the one that has just arrived.
+
+Eight places are enough. One message ends per beat, so returns come at most
+one per cycle. Over any ``n`` cycles the update credits hold their port for at
+most ``8 + ceil((n − 2) / 2)`` cycles, a full update queue followed by one
+commit every second edge, and the report credits hold theirs for at most
+``ceil(n / 2)``, because the gate takes one report every two cycles. The two
+ports thus leave at least ``n − 8`` places for returns in any ``n`` cycles, so
+no more than eight returns wait and none waits more than eight cycles. For
+select edge ``d`` the charge is back in headroom by edge ``d + 10``, while the
+first message of the account after the fence has its sum stage in the cycle
+that ends at ``d + F + 5`` or later, at least twelve cycles after that. For
+example, eight account updates applied at consecutive markers while eight
+one-beat drops end behind each other keep the update port busy, and the eight
+returns go through the report port as they come.
+
+The charge is exact only when no report has returned notional from
 the message's own quotes in the meantime, so the report path asks, at
 ``r + 12``, whether the live quote it is about to act on may still be taken
 back: its account, the session that the quote part now keeps, and version

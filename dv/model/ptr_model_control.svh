@@ -91,6 +91,7 @@ virtual class ptr_model_control extends ptr_model_message_flow;
   endfunction
 
   function void step(longint x);
+    bit [31:0] enabled_after;
     now = x;
     order_banks.step(x);
     instrument_store.step(x);
@@ -129,6 +130,11 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     while (kill_join_q.size() > 0 && kill_join_q[0].set_edge + KillJoinDelay <= x) begin
       join_mass_cancels(kill_join_q.pop_front(), x);
     end
+
+    // With no session enabled after x every waiting account is dropped at x, not when its
+    // group would start, so ready is high again from the cycle after
+    enabled_after = session_enable_at(x);
+    if (enabled_after[SessionCount-1:0] == '0) cancel_account.delete();
     cancel_waiting_after[x] = cancels_waiting();
     if (cancel_waiting_after.exists(x - 8)) cancel_waiting_after.delete(x - 8);
 

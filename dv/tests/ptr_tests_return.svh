@@ -273,7 +273,7 @@ task automatic kill_enable_alone(ptr_env env, int offset);
   longint k;
   string what = $sformatf("account kill, SESSION_ENABLE cleared at k + %0d", offset);
 
-  $display("%s, kill at edge %0d", what, env.edge_now() + 1);
+  $display("%s", what);
   count_injected(env, ScopeAccount, 2, injected_before);
   env.ready_log_on = 1'b1;
   env.host.kill(ScopeAccount, 0, 2);

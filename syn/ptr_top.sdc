@@ -5,7 +5,11 @@ set clock_period 3125
 set input_delay_max 1000
 set input_delay_min 50
 set output_delay_max 1000
-set output_delay_min 50
+
+# The receiving block needs its data held 50 ps past the edge, as our inputs
+# assume of the sending one. The minimum output delay is minus that hold, and
+# a positive value would let an output change before the edge.
+set output_delay_min -50
 
 create_clock -name clk -period $clock_period [get_ports clk_i]
 set_clock_uncertainty 50 [get_clocks clk]
@@ -30,6 +34,7 @@ if {[info exists ::env(PTR_PORT_REFERENCE)]} {
     ntc_*                          u_dec.u_ntc.valid_q
     csr_*                          u_csr.u_axi.awready_q
     aud_*                          u_aud.data_valid_q
+    md_*                           u_mdp.md_tready_q
   }
 
   # A port that no pattern names would go untimed, so we count them

@@ -10,7 +10,7 @@ set_clock_uncertainty 50 [get_clocks clk]
 set_input_delay -clock clk -max 1000 [all_inputs -no_clocks]
 set_input_delay -clock clk -min 50 [all_inputs -no_clocks]
 set_output_delay -clock clk -max 1000 [all_outputs]
-set_output_delay -clock clk -min 50 [all_outputs]
+set_output_delay -clock clk -min -50 [all_outputs]
 
 # The unit's reset comes from the reset synchronizer and is cut from timing,
 # as the reset pin is at the top level

@@ -49,7 +49,7 @@ run() {
 
 run reset syn/gate/ptr_gate_reset_tb.sv --top ptr_gate_reset_tb
 for test in $GATE_TESTS; do
-  run "$test" -f dv/ptr_tb.f --top ptr_tb "+TEST=$test"
+  run "$test" -f dv/ptr_tb.f --top ptr_tb +define+PTR_TB_NETLIST "+TEST=$test"
 done
 
 [ $status -eq 0 ] || fail "see the logs in $work"

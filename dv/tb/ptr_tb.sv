@@ -34,10 +34,15 @@ module ptr_tb;
   ptr_tb_audit_if aud (.clk(clk));
   ptr_tb_md_if md (.clk(clk));
 
-  ptr_top #(
+  // A netlist has no parameters left, because synthesis fixes them at their defaults
+  ptr_top
+`ifndef PTR_TB_NETLIST
+  #(
       .MdUnitLog2  (MdUnitLog2),
       .MdStampLimit(MdStampLimit)
-  ) dut (
+  )
+`endif
+  dut (
       .clk_i        (clk),
       .rst_ni       (ctrl.rst_n),
       .ing_tvalid_i (ing.tvalid),
@@ -346,6 +351,10 @@ module ptr_tb;
     #100 ctrl.rst_n = 1'b0;
     if (!$value$plusargs("TEST=%s", name)) $fatal(1, "no test named, use +TEST=<name>");
     $display("test %s in the %s build", name, BuildName);
+`ifdef PTR_TB_NETLIST
+    if (MdUnitLog2 != MdAgeUnitDefault || MdStampLimit != '1)
+      $fatal(1, "a netlist keeps the default market-data age counter");
+`endif
     if (MdUnitLog2 != MdAgeUnitDefault || MdStampLimit != '1)
       $display("market-data age unit of %0d cycles, saturating at %0d", 1 << MdUnitLog2,
                MdStampLimit);

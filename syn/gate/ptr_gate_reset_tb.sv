@@ -50,6 +50,7 @@ module ptr_gate_reset_tb;
   logic [AuditDataWidth/8-1:0] aud_wstrb;
   logic                        aud_wlast;
   logic                        aud_bready;
+  logic                        md_tready;
 
   ptr_top dut (
       .clk_i        (clk),
@@ -110,12 +111,15 @@ module ptr_gate_reset_tb;
       .aud_bvalid_i (1'b0),
       .aud_bready_o (aud_bready),
       .aud_bresp_i  ('0),
+      .md_tvalid_i  (1'b0),
+      .md_tready_o  (md_tready),
+      .md_tdata_i   ('0),
       .tod_ns_i     ('0),
       .kill_i       (1'b0)
   );
 
   // Control outputs: every valid, ready, last and response
-  logic [18:0] controls;
+  logic [19:0] controls;
 
   assign controls = {
     ing_tready,
@@ -134,7 +138,8 @@ module ptr_gate_reset_tb;
     aud_awvalid,
     aud_wvalid,
     aud_wlast,
-    aud_bready
+    aud_bready,
+    md_tready
   };
 
   // Data outputs are only read under their valid

@@ -23,9 +23,24 @@ command -v laypnr > /dev/null 2>&1 || fail "laypnr is not on PATH"
 # The flow starts from the netlist. Its synthesis results are put in place,
 # and make is told they are current, so that it does not run Yosys.
 results=$work/results/asap7/ptr_$build/base
+sdc=$PNR_ROOT/syn/ptr_top.sdc
+
+# Because of that, make would go on from the stages of an older netlist or
+# older constraints. A newer netlist or SDC clears this design's stages, and
+# the layout starts again from the floorplan.
+if [ -e "$results/1_2_yosys.v" ]; then
+  if [ "$results/1_2_yosys.v" -ot "$netlist" ] || [ ! -e "$results/1_2_yosys.sdc" ] \
+    || [ "$results/1_2_yosys.sdc" -ot "$sdc" ]; then
+    echo "pnr $build: the netlist or the constraints are newer than the layout's, so the layout starts again"
+    for folder in results logs reports objects; do
+      rm -rf "$work/$folder/asap7/ptr_$build"
+    done
+  fi
+fi
+
 mkdir -p "$results" "$work/logs" "$work/reports"
-cp "$netlist" "$results/1_2_yosys.v"
-cp "$PNR_ROOT/syn/ptr_top.sdc" "$results/1_2_yosys.sdc"
+[ -e "$results/1_2_yosys.v" ] || cp "$netlist" "$results/1_2_yosys.v"
+[ -e "$results/1_2_yosys.sdc" ] || cp "$sdc" "$results/1_2_yosys.sdc"
 log=$work/flow.log
 start=$(date +%s)
 echo "pnr $build: running the flow on $PNR_CORES cores, log in $log"

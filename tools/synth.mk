@@ -28,6 +28,10 @@ else
 endif
 SYNTH_EFFORT ?= medium
 
+# Scripts and settings behind a netlist, so that make pnr synthesizes again
+# after a change to them
+SYNTH_SCRIPTS := tools/synth.sh tools/synth.tcl tools/synth.mk syn/asap7.mk
+
 # $(call synth_command,build,folder)
 synth_command = SYN_BUILD=$(1) SYN_OUT=$(call synth_folder,$(2)) SYN_TOP=$(TOP) \
   SYN_LISTS=rtl/ptr_$(1).f SYN_SDC=$(SYNTH_SDC) \

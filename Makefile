@@ -195,13 +195,6 @@ coverage:
 	done; \
 	exit $$status
 
-# Place and route of one build from its synthesized netlist, with the checks
-# after layout
-pnr:
-	@[ -s build/$(LAYOUT_BUILD)/synth/ptr_top.v ] || \
-	  $(call synth_command,$(LAYOUT_BUILD),build/$(LAYOUT_BUILD)/synth)
-	@$(call pnr_command,$(LAYOUT_BUILD),build/$(LAYOUT_BUILD)/synth/ptr_top.v,build/$(LAYOUT_BUILD)/pnr)
-
 # Netlists of one build: synthesized, and routed by make pnr
 NETLIST ?= routed
 SYNTH_NETLIST = build/$(LAYOUT_BUILD)/synth/ptr_top.v
@@ -214,6 +207,27 @@ else ifeq ($(NETLIST),routed)
 else
   $(error NETLIST must be synth or routed, not "$(NETLIST)")
 endif
+
+# Inputs of the synthesized netlist: the build's file lists, every file they
+# name, the constraints and the synthesis scripts
+list_and_files = $(1) $(shell sed -e 's/\#.*//' $(1))
+SYNTH_INPUTS = $(call list_and_files,rtl/ptr_$(LAYOUT_BUILD).f) $(call list_and_files,rtl/ptr_macros.f) \
+  rtl/cfg/$(LAYOUT_BUILD)/ptr_cfg_pkg.sv syn/ptr_top.sdc $(SYNTH_SCRIPTS)
+
+# $(call newer_note,files) names the first of the newer files and counts the others
+newer_note = $(firstword $(1)) $(if $(word 2,$(1)),and $(words $(wordlist 2,$(words $(1)),$(1))) other \
+  inputs are,is) newer than the netlist
+
+# A netlist older than any of its inputs is synthesized again before layout.
+# A failed run leaves no netlist behind, so that the next call runs it again.
+$(SYNTH_NETLIST): $(SYNTH_INPUTS)
+	@$(if $(wildcard $@),echo "synth $(LAYOUT_BUILD): $(call newer_note,$?)")
+	@$(call synth_command,$(LAYOUT_BUILD),build/$(LAYOUT_BUILD)/synth) || { rm -f $@; exit 1; }
+
+# Place and route of one build from its synthesized netlist, with the checks
+# after layout
+pnr: $(SYNTH_NETLIST)
+	@$(call pnr_command,$(LAYOUT_BUILD),$(SYNTH_NETLIST),build/$(LAYOUT_BUILD)/pnr)
 
 # Equivalence with the RTL, unit by unit: each row of syn/equiv_units.list is
 # synthesized alone and proved within its own budget (EQ_ONLY="unit ..." runs
@@ -229,6 +243,11 @@ equiv-netlist:
 # make equiv-netlist NETLIST=synth ties to the RTL
 LAYOUT_INPUT_NETLIST = $(PNR_RESULTS)/1_2_yosys.v
 equiv-layout:
+	@if [ -e $(LAYOUT_INPUT_NETLIST) ] && [ $(LAYOUT_INPUT_NETLIST) -ot $(SYNTH_NETLIST) ]; then \
+	  echo "layout equivalence $(LAYOUT_BUILD): FAILED, the netlist that layout read is older than" \
+	    "$(SYNTH_NETLIST), run make pnr BUILD=$(BUILD) again"; \
+	  exit 1; \
+	fi
 	@$(call eq_layout_command,$(LAYOUT_BUILD),$(LAYOUT_INPUT_NETLIST),$(ROUTED_NETLIST),build/$(LAYOUT_BUILD)/equiv_layout)
 
 # Gate-level simulation of the synthesized (or NETLIST=routed) netlist from

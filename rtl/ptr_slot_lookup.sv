@@ -3,8 +3,10 @@
 // Each lane matches its key against the four ways of its row and against the
 // slots that the four beats ahead and the earlier lanes of its own beat have
 // claimed. A claimed key keeps the claimed way, a key in the row keeps its
-// way, and a new key takes the lowest way that is free in the row and claimed
-// by nobody in flight. A way is free when it holds no slot, or an empty slot
+// way unless another key claims that way in flight (it took our empty slot,
+// whose write has not reached the row yet, so we have no slot), and a new key
+// takes the lowest way that is free in the row and claimed by nobody in
+// flight. A way is free when it holds no slot, or an empty slot
 // that no report in flight on the set may still give a position. Without
 // such a way the entry fails with CAPACITY. An entry of the beat that reveals
 // a kill abort claims its way all the same, but is never judged.
@@ -81,8 +83,9 @@ module ptr_slot_lookup
       found_free = 1'b0;
       free_way = '0;
       for (int unsigned way = SlotWayCount; way > 0; way--) begin
+        // Another key's claim in flight took our empty slot there, though the row still shows it
         if (store_lookup_row_s2_i[lane][way-1].valid
-            && store_lookup_row_s2_i[lane][way-1].key == ingest.key) begin
+            && store_lookup_row_s2_i[lane][way-1].key == ingest.key && !taken[way-1]) begin
           in_row  = 1'b1;
           row_way = SlotWayWidth'(way - 1);
         end

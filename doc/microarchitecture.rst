@@ -509,7 +509,11 @@ that holds no slot or an empty one (nothing live, held or open, version
 closed), unless a beat ahead claims that way or, for an empty slot, a report
 of the same set is between its arrival and its write (stages ``r + 5`` to
 ``r + 12``), because that report may still give the slot a position. A key
-that finds no such way is rejected with CAPACITY. The resolve stage
+that finds no such way is rejected with CAPACITY. A row match on a way that
+another key claims in flight is stale, because that key took our empty slot
+and its write reaches the row only after the four beats behind it have read.
+The lookup drops such a match, so the key has no slot and takes a free way
+like a new key. The resolve stage
 (ptr_slot_resolve) lays the writes of the beats three and four ahead over the
 RAM data, so the loop sees every slot settled up to beat n-3. Once the loop has decided, the write stage (ptr_slot_write)
 builds each new slot record and sends it to every copy, where a per-bank queue
@@ -524,7 +528,20 @@ same instrument). A write that creates a slot names both parts, so a way taken
 over from a freed slot starts with nothing held. The pipeline lays writes over
 part by part in the same way. The write stage treats a record whose key is
 not the entry's as no slot, so a way taken over from an empty slot starts
-from nothing, exactly like a way that held no slot. When several lanes of a
+from nothing, exactly like a way that held no slot. The other key's slot is
+gone whatever becomes of the entry, so a way taken over must change even when
+nothing is written for the entry. Resolve flags a way that holds another key's
+slot after the writes of the beats three and four ahead, and the write stage
+follows the flag through the quote parts of the two beats ahead. When the
+beat's last entry on that way writes nothing (a rejected quote, a rejected or
+squashed order, a squashed beat, or the beat that reveals a kill abort), its
+lane writes a clear instead, both parts and a zero record. The clear goes
+through the pool and the forwarding paths like any lane write. It comes from
+the lane that read the set, so the lane's pool reservation covers it. It logs
+no undo row, because a restore has nothing to put back in that way. For
+example, an entry that fails its collar in neutralize mode on a way holding an
+empty slot of another key leaves the way with no slot, and a report or peek for
+that key then finds none. When several lanes of a
 beat quote one slot, only the last of them writes it, carrying the outcome of
 all of them, so the beat makes one pool write and one undo cell for the slot,
 both in that lane.

@@ -291,6 +291,20 @@ package ptr_slot_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // A way holding a slot of another key, after the writes of one cycle
+  function automatic logic other_over(input logic other, input slot_key_t key, input slot_id_t id,
+                                      input slot_write_t [SlotWriteCount-1:0] writes);
+    logic result;
+    result = other;
+    for (int unsigned index = 0; index < SlotWriteCount; index++) begin
+      if (writes[index].valid && writes[index].parts.quote && writes[index].set == id.set
+          && writes[index].way == id.way) begin
+        result = !same_key(writes[index].record, key) && writes[index].record.valid;
+      end
+    end
+    return result;
+  endfunction
+
   // The writes of one cycle laid over older data, in port order
   function automatic slot_record_t lay_over(input slot_record_t record, input slot_id_t id,
                                             input slot_write_t [SlotWriteCount-1:0] writes);
@@ -311,12 +325,15 @@ package ptr_slot_pkg;
   } entry_quote_t;
 
   // Lane state from resolve to the write stage. The flight flag marks a quote entry on its slot
-  // for the in-flight rule of reports, which counts the entries that are not judged too.
+  // for the in-flight rule of reports, which counts the entries that are not judged too. Last
+  // marks the beat's last quote entry on the slot, and other a way that still holds a slot of
+  // another key after the writes up to the beat three ahead.
   typedef struct packed {
     logic touch;
     logic flight;
     logic order;
     logic last;
+    logic other;
     logic [LaneCount-1:0] same_slot;
     slot_key_t key;
     slot_id_t id;

@@ -106,7 +106,22 @@ module ptr_slot_resolve
   always_comb begin
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
       slot_record_t record;
+      logic other;
       record = row_ways_s3[lane][lookup_resolve_result_s3_i[lane].id.way];
+      // Slot of another key taken over
+      other = record.valid && !same_key(record, lookup_resolve_result_s3_i[lane].key);
+      other = other_over(
+        other,
+        lookup_resolve_result_s3_i[lane].key,
+        lookup_resolve_result_s3_i[lane].id,
+        write_resolve_prev1_i
+      );
+      other = other_over(
+        other,
+        lookup_resolve_result_s3_i[lane].key,
+        lookup_resolve_result_s3_i[lane].id,
+        write_resolve_now_i
+      );
       if (!same_key(record, lookup_resolve_result_s3_i[lane].key)) begin
         record = '0;
       end
@@ -126,13 +141,15 @@ module ptr_slot_resolve
       write_info_s3[lane].touch = touch_s3[lane];
       write_info_s3[lane].flight = flight_s3[lane];
       write_info_s3[lane].order = order_slot_s3[lane];
-      write_info_s3[lane].last = touch_s3[lane];
+      write_info_s3[lane].other = other;
+      // An entry that only touches can be the last on its slot too
+      write_info_s3[lane].last = flight_s3[lane];
       write_info_s3[lane].same_slot = '0;
-      for (int unsigned other = 0; other < LaneCount; other++) begin
-        if (touch_s3[other] && lookup_resolve_result_s3_i[other].id == lookup_resolve_result_s3_i[lane].id) begin
-          if (other < lane) begin
-            write_info_s3[lane].same_slot[other] = 1'b1;
-          end else if (other > lane) begin
+      for (int unsigned peer = 0; peer < LaneCount; peer++) begin
+        if (lookup_resolve_result_s3_i[peer].id == lookup_resolve_result_s3_i[lane].id) begin
+          if (touch_s3[peer] && peer < lane) begin
+            write_info_s3[lane].same_slot[peer] = 1'b1;
+          end else if (flight_s3[peer] && peer > lane) begin
             write_info_s3[lane].last = 1'b0;
           end
         end

@@ -110,6 +110,7 @@ module ptr_slot_write
   slot_write_t [SlotWriteCount-1:0] write_prev2_q;
   logic        [     LaneCount-1:0] order_refill_s6;
   logic        [     LaneCount-1:0] order_refill_q;
+  logic        [     LaneCount-1:0] clear_s6;
 
   assign write_decision_s6 = loop_write_decision_s6_i;
 
@@ -125,7 +126,10 @@ module ptr_slot_write
       logic gone;
       logic refilled;
       logic freed;
+      logic taken_over;
       info = write_info_s6[lane];
+      taken_over = other_over(info.other, info.key, info.id, write_prev2_q);
+      taken_over = other_over(taken_over, info.key, info.id, write_slot_prev1_o);
       current = lay_over(info.settled, info.id, write_prev2_q);
       current = lay_over(current, info.id, write_slot_prev1_o);
       current = slot_write_over(current, info.id, report_write_pending_i);
@@ -219,6 +223,19 @@ module ptr_slot_write
       write_slot_lane_write_o[lane].record = record;
       write_slot_undo_append_s6_o[lane] = write_slot_lane_write_o[lane].valid && info.touch;
       order_refill_s6[lane] = info.order && gone && write_slot_lane_write_o[lane].valid;
+
+      // A taken-over way whose last entry writes nothing is cleared in every copy, because the
+      // other key's slot is gone whatever becomes of the entry. The clear logs no undo row.
+      clear_s6[lane] = valid_s6 && ((info.flight && info.last) || info.order)
+          && taken_over && !write_slot_lane_write_o[lane].valid;
+      if (clear_s6[lane]) begin
+        write_slot_lane_write_o[lane] = '0;
+        write_slot_lane_write_o[lane].valid = 1'b1;
+        write_slot_lane_write_o[lane].parts = '{quote: 1'b1, holding: 1'b1};
+        write_slot_lane_write_o[lane].set = info.id.set;
+        write_slot_lane_write_o[lane].way = info.id.way;
+        write_slot_undo_append_s6_o[lane] = 1'b0;
+      end
     end
   end
 

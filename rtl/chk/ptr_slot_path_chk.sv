@@ -81,6 +81,20 @@ module ptr_slot_path_chk
     return same_key(record, key) ? record : '0;
   endfunction
 
+  // A slot of another key, which an entry on the way takes over
+  function automatic logic other_key(input slot_record_t record, input slot_key_t key);
+    return record.valid && !same_key(record, key);
+  endfunction
+
+  // A write that leaves its way holding no slot. Its place is not judged here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic clears(input slot_write_t write);
+    return write.valid && write.parts == slot_parts_t
+'{quote: 1'b1, holding: 1'b1}
+    && write.record == '0;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Holding part after an accepted order, with the replaced order taken out.
   // The functions below read only the fields they judge.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -147,6 +161,28 @@ module ptr_slot_path_chk
 
   logic [LaneCount-1:0] resolve_match;
   logic [LaneCount-1:0] write_match;
+  logic [LaneCount-1:0] takeover_match;
+
+  // The last entry of a beat on a way that holds a slot of another key takes that slot over
+  // whatever becomes of it, squashed beats and entries that only touch included. It writes its
+  // own key there, or leaves the way holding no slot. Every other lane on the way writes nothing
+  // but a clear, and a clear comes from such a taker only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic takeover_ok(input slot_record_t current, input lane_write_t info,
+                                       input logic valid, input slot_write_t write);
+    logic taker;
+    logic good;
+    taker = valid && ((info.flight && info.last) || info.order) && other_key(current, info.key);
+    good  = 1'b1;
+    if (taker) begin
+      good = write.valid && (clears(write) || same_key(write.record, info.key));
+    end
+    if (!taker && clears(write)) begin
+      good = 1'b0;
+    end
+    return good;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [LaneCount-1:0] resolve_match_s5;
   logic [LaneCount-1:0] resolve_match_s6;
   logic                 unjudged;
@@ -236,10 +272,14 @@ module ptr_slot_path_chk
         undo_entry_s6[lane]
       );
       resolve_match[lane] = !valid_s4
-          || !(write_info_s4[lane].touch || write_info_s4[lane].order)
+          || !(write_info_s4[lane].flight || write_info_s4[lane].order)
           || write_info_s4[lane].id != watch
-          || write_info_s4[lane].settled == keyed(serial_q, write_info_s4[lane].key);
+          || (write_info_s4[lane].other == other_key(serial_q, write_info_s4[lane].key) &&
+          (!(write_info_s4[lane].touch || write_info_s4[lane].order) ||
+           write_info_s4[lane].settled == keyed(serial_q, write_info_s4[lane].key)));
       write_match[lane] = !valid_s6 || !(info.touch || info.order) || info.id != watch || write_ok;
+      takeover_match[lane] = takeover_ok(current, info, valid_s6, lane_write[lane]) ||
+          info.id != watch;
     end
   end
 
@@ -296,12 +336,119 @@ module ptr_slot_path_chk
         undo_entry_s6[lane]
       );
       resolve_match[lane] = !valid_s4
-          || !(write_info_s4[lane].touch || write_info_s4[lane].order)
-          || write_info_s4[lane].settled
-             == keyed(serial_q[resolve_id.set][resolve_id.way], write_info_s4[lane].key);
+          || !(write_info_s4[lane].flight || write_info_s4[lane].order)
+          || (write_info_s4[lane].other
+              == other_key(serial_q[resolve_id.set][resolve_id.way], write_info_s4[lane].key) &&
+          (!(write_info_s4[lane].touch || write_info_s4[lane].order) || write_info_s4[lane].settled
+           == keyed(serial_q[resolve_id.set][resolve_id.way], write_info_s4[lane].key)));
       write_match[lane] = !valid_s6 || !(info.touch || info.order) || write_ok;
+      takeover_match[lane] = takeover_ok(current, info, valid_s6, lane_write[lane]);
     end
   end
+
+  // A key never holds two ways of one set, checked on the sets written in the cycle before
+  logic [Ports-1:0]                   written_q;
+  logic [Ports-1:0][SlotSetWidth-1:0] written_set_q;
+  logic                               key_twice;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q <= '0;
+    end else begin
+      for (int unsigned port = 0; port < Ports; port++) begin
+        written_q[port] <= port_write[port].valid && store_init_done;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned port = 0; port < Ports; port++) begin
+      written_set_q[port] <= port_write[port].set;
+    end
+  end
+
+  // Only valid and key of each way are compared
+  /* verilator lint_off UNUSEDSIGNAL */
+  always_comb begin
+    key_twice = 1'b0;
+    for (int unsigned port = 0; port < Ports; port++) begin
+      for (int unsigned way = 0; way < SlotWayCount; way++) begin
+        for (int unsigned other = way + 1; other < SlotWayCount; other++) begin
+          slot_record_t first;
+          slot_record_t second;
+          first  = serial_q[written_set_q[port]][way];
+          second = serial_q[written_set_q[port]][other];
+          if (written_q[port] && first.valid && same_key(
+                  second, '{account: first.account, instrument: first.instrument}
+              )) begin
+            key_twice = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  key_once_in_set_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !key_twice);
+
+  // A way that an entry of the four beats before, or of an earlier lane of the beat, claims for
+  // its key is claimed by no other key, so no stale row match of a key whose empty slot that
+  // entry took over survives the lookup
+  logic      [          3:0][LaneCount-1:0] claim_q;
+  slot_id_t  [          3:0][LaneCount-1:0] claim_id_q;
+  slot_key_t [          3:0][LaneCount-1:0] claim_key_q;
+  logic      [LaneCount-1:0]                claim_s4;
+  logic                                     claim_clash;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      claim_s4[lane] = valid_s4 && (write_info_s4[lane].flight || write_info_s4[lane].order);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      claim_q <= '0;
+    end else begin
+      claim_q <= {claim_q[2:0], claim_s4};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    claim_id_q  <= {claim_id_q[2:0], {LaneCount{slot_id_t'('0)}}};
+    claim_key_q <= {claim_key_q[2:0], {LaneCount{slot_key_t'('0)}}};
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      claim_id_q[0][lane]  <= write_info_s4[lane].id;
+      claim_key_q[0][lane] <= write_info_s4[lane].key;
+    end
+  end
+
+  always_comb begin
+    claim_clash = 1'b0;
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      for (int unsigned ahead = 0; ahead < 4; ahead++) begin
+        for (int unsigned other = 0; other < LaneCount; other++) begin
+          if (claim_s4[lane] && claim_q[ahead][other]
+              && claim_id_q[ahead][other] == write_info_s4[lane].id
+              && claim_key_q[ahead][other] != write_info_s4[lane].key) begin
+            claim_clash = 1'b1;
+          end
+        end
+      end
+      for (int unsigned other = 0; other < lane; other++) begin
+        if (claim_s4[lane] && claim_s4[other]
+            && write_info_s4[other].id == write_info_s4[lane].id
+            && write_info_s4[other].key != write_info_s4[lane].key) begin
+          claim_clash = 1'b1;
+        end
+      end
+    end
+  end
+
+  claim_once_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !claim_clash);
 
 `endif
 
@@ -331,13 +478,23 @@ module ptr_slot_path_chk
 
   for (genvar lane = 0; lane < LaneCount; lane++) begin : g_lane
     // A judged quote entry counts for the in-flight rule, and an entry that only touches its
-    // slot writes nothing
+    // slot writes nothing but the clear of a way it took over, as does a squashed beat
     touch_flight_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(valid_s4 && write_info_s4[lane].touch) || write_info_s4[lane].flight);
     flight_only_quiet_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !valid_s6 || info_s6[lane].touch || info_s6[lane].order || !lane_write[lane].valid);
+      !valid_s6 || info_s6[lane].touch || info_s6[lane].order || !lane_write[lane].valid
+      || clears(
+        lane_write[lane]
+    ));
+    squash_quiet_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(valid_s6 && squash_s6) || !lane_write[lane].valid || clears(
+        lane_write[lane]
+    ));
+    takeover_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) takeover_match[lane]);
 
     serial_resolve_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni) unjudged || resolve_match_s6[lane]);

@@ -493,8 +493,10 @@ module ptr_slot_path_chk
       !(valid_s6 && squash_s6) || !lane_write[lane].valid || clears(
         lane_write[lane]
     ));
+    // A restore may rewrite the slot of a squashed beat in flight, which the write stage never
+    // sees, so squashed takers are left to key_once_in_set_a
     takeover_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) takeover_match[lane]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) unjudged || takeover_match[lane]);
 
     serial_resolve_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni) unjudged || resolve_match_s6[lane]);

@@ -538,7 +538,9 @@ virtual class ptr_model_state;
     return -1;
   endfunction
 
-  // A key with no slot creates one in the way it would take, whether or not the entry writes
+  // A key with no slot creates one in the way it would take, whether or not the entry writes.
+  // An empty slot of another key in that way is gone at once, so when the entry writes nothing
+  // the way holds no slot.
   function void touch_way(longint key, longint t, int lane);
     int index;
     if (slot_way.exists(key)) begin
@@ -548,6 +550,7 @@ virtual class ptr_model_state;
       way = pick_way(key, t, lane);
       if (way < 0) return;
       index = way_index(key, way);
+      if (way_owner.exists(index) && way_owner[index] != key) drop_slot(way_owner[index]);
     end
     if (!touch_edge.exists(index)) begin
       touch_edge[index] = t;

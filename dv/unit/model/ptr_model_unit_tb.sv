@@ -1813,6 +1813,7 @@ module ptr_model_unit_tb;
     begin
       ptr_model scratch;
       longint keys[5];
+      longint other;
       slot_t empty;
       scratch = new();
       foreach (keys[k]) keys[k] = longint'({16'(k), 32'(scratch.slot_set(16'(k), 32'd9))});
@@ -1843,6 +1844,17 @@ module ptr_model_unit_tb;
       scratch.put_slot(keys[4], scratch.empty_slot());
       check(!scratch.slots.exists(keys[1]) && scratch.slot_way[keys[4]] == 1,
             "the empty slot taken over is gone");
+
+      // A taker that only touches leaves the way with no slot
+      other = longint'({16'd5, 32'(scratch.slot_set(16'd5, 32'd9))});
+      scratch.now = 200;
+      scratch.touch_way(other, 200, 0);
+      check(!scratch.slots.exists(keys[2]) && !scratch.slots.exists(other) &&
+                !scratch.way_owner.exists(scratch.way_index(other, 2)),
+            "an entry that writes nothing takes the empty slot and leaves its way with no slot");
+      check(scratch.pick_way(keys[2], 204, 0) < 0 && scratch.pick_way(other, 204, 0) == 2,
+            "the old key has no slot and the touched way is kept for the taker");
+      check(scratch.pick_way(keys[2], 205, 0) == 2, "the way is free five beats on");
     end
 
     // Restore timing: a reject-mode mass quote of account 4 whose entries all requote one slot

@@ -1623,6 +1623,7 @@ package ptr_tests_pkg;
   `include "ptr_tests_touch.svh"
   `include "ptr_tests_md.svh"
   `include "ptr_tests_md_traffic.svh"
+  `include "ptr_tests_slot_take.svh"
 
   // Dispatch through a table of runners. Each test is called from a method of its own class,
   // because Verilator inlines package tasks into their caller and a single dispatch task made
@@ -1789,6 +1790,10 @@ package ptr_tests_pkg;
   `PTR_TEST(md_drops_and_clears)
   `PTR_TEST(md_single_orders)
   `PTR_TEST(md_max_age_marker)
+  `PTR_TEST(slot_take_stale_row)
+  `PTR_TEST(slot_take_other_account)
+  `PTR_TEST(slot_take_no_write)
+  `PTR_TEST(slot_take_restore)
 
   `undef PTR_TEST
 

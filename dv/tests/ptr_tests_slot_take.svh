@@ -19,11 +19,14 @@ typedef enum int {
   TakerFenced
 } taker_e;
 
-// A run with +TAKE_D=<d> keeps the cases of that distance alone, to see each one fail on its own
-function automatic bit take_selected(int d);
+// A run with +TAKE_D=<d> keeps the cases of that distance alone, and +TAKE_KIND=<kind> those of
+// one taker, to see each case fail on its own
+function automatic bit take_selected(int d, string kind = "");
   int only;
-  if (!$value$plusargs("TAKE_D=%d", only)) return 1'b1;
-  return d == only;
+  string only_kind;
+  if ($value$plusargs("TAKE_D=%d", only) && d != only) return 1'b0;
+  if (kind != "" && $value$plusargs("TAKE_KIND=%s", only_kind) && kind != only_kind) return 1'b0;
+  return 1'b1;
 endfunction
 
 task automatic take_instrument(ptr_env env, int unsigned instrument);
@@ -109,9 +112,10 @@ endtask
 // Room left in the set, seen at the ports: that many new keys of other accounts are accepted
 // and one more is refused with CAPACITY. The probes are six beats apart, so no probe's way is
 // held by the touch of the one before.
-task automatic take_check_room(ptr_env env, int unsigned set_index, int room, string what);
+task automatic take_check_room(ptr_env env, int unsigned set_index, int room, string what,
+                               int first = 0);
   for (int k = 0; k <= room; k++) begin
-    int unsigned account = TakeProbeAccounts[k];
+    int unsigned account = TakeProbeAccounts[first+k];
     ptr_msg msg = env.engine.mass_quote(account % SessionCount, account);
     ptr_expect item;
     msg.add_quote(instrument_in_set(account, set_index), 1000, 1008, 1, 1);
@@ -128,6 +132,16 @@ task automatic take_check_room(ptr_env env, int unsigned set_index, int room, st
   settle(env);
   finish_checks(env);
   $display("%s: room for %0d new keys in set %0d", what, room, set_index);
+endtask
+
+// Live quotes of three other accounts fill the set but for the way Y's empty slot will take
+task automatic take_fill_set(ptr_env env, int unsigned set_index);
+  for (int k = 0; k < 3; k++) begin
+    int unsigned account = TakeProbeAccounts[k];
+    ptr_msg msg = env.engine.mass_quote(account % SessionCount, account);
+    msg.add_quote(instrument_in_set(account, set_index), 1000, 1008, 1, 1);
+    void'(send_expect(env, msg, OutPass));
+  end
 endtask
 
 // Beats of a message went in back to back
@@ -289,8 +303,33 @@ function automatic ptr_msg taker_msg(ptr_env env, taker_e kind, int unsigned ins
   return msg;
 endfunction
 
-// X at t writes no slot and Y of account 1 follows at t + d. Y has no slot, so it takes way 1,
-// and way 0 holds no slot: three new keys still fit.
+// Y's retry at a quiet point, which finds way 0 free, and then the set is full
+task automatic take_retry_owner(ptr_env env, int unsigned set_index, bit retry, string what);
+  int unsigned y = take_owner_instrument(set_index);
+  ptr_msg msg;
+  if (retry) begin
+    msg = env.engine.mass_quote(TakeOwnerAccount % SessionCount, TakeOwnerAccount);
+    msg.add_quote(y, 1000, 1008, 21, 22);
+    void'(send_expect(env, msg, OutPass));
+    settle(env);
+    finish_checks(env);
+    check_free_outcome(env, TakeOwnerAccount, y, take_y_live(version_of(msg, 0)), {
+                       what, ", Y again at a quiet point"});
+  end
+  take_check_room(env, set_index, 0, what, 3);
+endtask
+
+// Y's entry at t + d in a set whose other three ways hold live quotes. X at t writes no slot,
+// and Y's empty slot is gone, so Y has no slot. Up to d = 4 the only way left is the one X
+// touched, and Y is rejected with CAPACITY. At d = 5 Y takes that way.
+function automatic ptr_expect take_expect_owner(ptr_msg msg, int d, int index);
+  ptr_expect item;
+  if (d >= 5) return expect_msg(msg, OutPass);
+  item = expect_msg(msg, OutNeutralized, ReasonNone);
+  for (int j = 0; j <= index; j++) item.entry_reasons.push_back((j == index) ? ReasonCapacity : 0);
+  return item;
+endfunction
+
 task automatic no_write_case(ptr_env env, taker_e kind, int unsigned set_index, int d);
   int unsigned account = taker_account(kind);
   int unsigned x = instrument_in_set(account, set_index);
@@ -310,7 +349,7 @@ task automatic no_write_case(ptr_env env, taker_e kind, int unsigned set_index, 
   second.gap_before = d - second.beat_count();
   second.gap_inside = 0;
   env.engine.send(second, 1);
-  void'(expect_msg(second, OutPass));
+  void'(take_expect_owner(second, d, 0));
   env.engine.wait_accepted(second, second.beat_count());
   env.check(second.last_edge - first.last_edge == d, $sformatf(
             "%s: Y's entry at t + %0d", what, second.last_edge - first.last_edge));
@@ -318,8 +357,9 @@ task automatic no_write_case(ptr_env env, taker_e kind, int unsigned set_index, 
   finish_checks(env);
 
   check_free_outcome(env, account, x, take_none(), {what, ", X"});
-  check_free_outcome(env, TakeOwnerAccount, y, take_y_live(version_of(second, 0)), {what, ", Y"});
-  take_check_room(env, set_index, 3, what);
+  check_free_outcome(env, TakeOwnerAccount, y, (d >= 5) ? take_y_live(version_of(second, 0)) :
+                     take_none(), {what, ", Y"});
+  take_retry_owner(env, set_index, d < 5, what);
 endtask
 
 // In the small build X and Y of account 1 also meet one beat apart, X's collar reject first
@@ -337,39 +377,42 @@ task automatic no_write_same_message_case(ptr_env env, int unsigned set_index);
   msg.gap_before = 0;
   msg.gap_inside = 0;
   env.engine.send(msg, 1);
-  item = expect_msg(msg, OutNeutralized, ReasonNone);
-  item.entry_reasons = '{ReasonCollar, 0};
+  item = take_expect_owner(msg, 1, 1);
+  item.entry_reasons[0] = ReasonCollar;
   env.engine.wait_accepted(msg, msg.beat_count());
   take_check_solid(env, msg, what);
   settle(env);
   finish_checks(env);
 
   check_free_outcome(env, TakeOwnerAccount, x, take_none(), {what, ", X"});
-  check_free_outcome(env, TakeOwnerAccount, y, take_y_live(version_of(msg, 1)), {what, ", Y"});
-  take_check_room(env, set_index, 3, what);
+  check_free_outcome(env, TakeOwnerAccount, y, take_none(), {what, ", Y"});
+  take_retry_owner(env, set_index, 1'b1, what);
 endtask
 
 task automatic test_slot_take_no_write(ptr_env env);
   taker_e kinds[3] = '{TakerCollar, TakerOrder, TakerFenced};
   int unsigned set_index = TakeSetBase;
   int first_d = (LaneCount > 1) ? 1 : 2;
+  int sets = 3 * 5 + 1;
   env.bring_up();
   take_accounts(env);
-  for (int k = 0; k < 3 * 4 + 1; k++) take_set_instruments(env, TakeSetBase + 2 * k);
+  for (int k = 0; k < sets; k++) take_set_instruments(env, TakeSetBase + 2 * k);
   env.cycles(16);
 
-  for (int k = 0; k < 3 * 4 + 1; k++) take_empty_owner(env, TakeSetBase + 2 * k);
+  for (int k = 0; k < sets; k++) take_fill_set(env, TakeSetBase + 2 * k);
   settle(env);
   finish_checks(env);
-  for (int k = 0; k < 3 * 4 + 1; k++) take_check_empty_owner(env, TakeSetBase + 2 * k, $sformatf(
-                                                             "set %0d", TakeSetBase + 2 * k));
+  for (int k = 0; k < sets; k++) take_empty_owner(env, TakeSetBase + 2 * k);
+  finish_checks(env);
+  for (int k = 0; k < sets; k++) take_check_empty_owner(env, TakeSetBase + 2 * k, $sformatf(
+                                                        "set %0d", TakeSetBase + 2 * k));
 
   take_owner_to_neutralize(env);
-  if (LaneCount == 1 && take_selected(1)) no_write_same_message_case(env, set_index);
+  if (LaneCount == 1 && take_selected(1, "TakerCollar")) no_write_same_message_case(env, set_index);
   set_index += 2;
   foreach (kinds[k]) begin
-    for (int d = first_d; d <= 4; d++) begin
-      if (take_selected(d)) no_write_case(env, kinds[k], set_index, d);
+    for (int d = first_d; d <= 5; d++) begin
+      if (take_selected(d, kinds[k].name())) no_write_case(env, kinds[k], set_index, d);
       set_index += 2;
     end
   end

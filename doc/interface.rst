@@ -475,8 +475,8 @@ the table stands after the writes of edge ``t + 1``. A way is not taken when an
 entry of a beat accepted at edges ``t − 4`` to ``t − 1``, or of an earlier lane
 of the same beat, touches a slot in it or creates one there (an entry touches
 or creates a slot when its message passed the framer's checks and its account
-and instrument are configured, and it was not rejected with CAPACITY, whatever
-its later outcome). Such an entry creates the slot of its own key, so a later
+and instrument are configured, and it was not rejected with CAPACITY for a full
+slot set, whatever its later outcome). Such an entry creates the slot of its own key, so a later
 entry of the same key in that window finds that way as its slot and is not
 kept out of it. An empty slot is also not taken while a report that reads
 the report copy for a key of the same set (see Ingress ready for which reports
@@ -579,7 +579,8 @@ beat is accepted at or before edge ``d + F`` is rejected with FENCE, where
 ``F = 16 + ceil(count / LaneCount)`` cycles and ``count`` is the entry count
 of the message that set the fence. For an aborted message the last beat is the
 one that revealed the rejection. A fenced message is dropped whole, makes no
-slot or headroom change at all and sets no fence itself. Since the fence is
+headroom change and no slot change but the clear of a way that it takes from
+another key's empty slot (see Free slots), and sets no fence itself. Since the fence is
 known before a fenced message's first select stage, nothing of it ever needs
 undoing. A kill abort with no beat accepted at edge ``k + 8`` ends the open
 message with a beat of its own at that edge, so ``d = k + 13``. A single order dropped for its entry, and any message rejected at its
@@ -755,8 +756,9 @@ that starts it:
     ``j`` for lane ``j``, in the bank given by the low bits of their set. The
     reads counted after edge ``x`` are those of the beats accepted at edges
     ``x − 5`` to ``x − 1``.
-  - Every slot write (an entry's write at edge ``t + 6``, a report's write, a
-    restore's write) goes to the live entry of its slot (set and way) if there
+  - Every slot write (an entry's write at edge ``t + 6``, also the clear of a
+    way taken from another key's empty slot by an entry that writes no slot, a
+    report's write, a restore's write) goes to the live entry of its slot (set and way) if there
     is one, else to the entry that an earlier write of the same edge opened for
     that slot, else it opens an entry at the lowest index (of 80 large, 32
     small) not live after the edge before, the writes of one edge taken in
@@ -908,8 +910,8 @@ order.
 In-flight rule. A quote report acts on the live quote only when no quote entry
 of a beat accepted at edges ``r + 4`` to ``r + 8`` touches the same slot. An
 entry touches a slot when its message passed the framer's checks, its account
-and instrument are configured, and it was not rejected with CAPACITY, whatever
-its later outcome. The entries of a beat that reveals a framing error failed
+and instrument are configured, and it was not rejected with CAPACITY for a full
+slot set, whatever its later outcome. The entries of a beat that reveals a framing error failed
 the framer's checks and touch nothing, while those of the beat that reveals a
 kill abort are not judged but do touch their slots. When such an entry exists,
 the report moves only the position, exactly as if that entry had replaced the
@@ -1089,7 +1091,8 @@ wait the groups alternate. After reset the last group counts as a session
 group. Accounts take their turns round-robin, from the account after the last
 one served (account 0 is served first after reset) up, wrapping at the
 account count. Every waiting account is dropped at the edge of the write that
-clears ``SESSION_ENABLE``, and sends nothing.
+clears ``SESSION_ENABLE``, and sends nothing. An account group that starts at
+that edge still takes its account, over the sessions enabled before it.
 
 A session cancel that is still waiting in the session group being injected is
 not added again by a new kill. An account kill that comes while its own account

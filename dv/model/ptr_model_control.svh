@@ -1117,13 +1117,13 @@ virtual class ptr_model_control extends ptr_model_message_flow;
   // One mass cancel enters at edge x. A group is injected to its end before the next starts: a
   // session group when sessions wait and either no account waits or the last group was an
   // account group, else an account group of the next waiting account after the last one served,
-  // over the sessions enabled when it starts.
+  // over the sessions enabled before the edge at which it starts.
   function void inject_mass_cancel(longint x);
     int session;
     if (group_sessions.size() == 0) begin
       bit sessions_wait;
       bit [31:0] enabled;
-      enabled = session_enable_at(x);
+      enabled = session_enable_at(x - 1);
       if (enabled[SessionCount-1:0] == '0) cancel_account.delete();
       sessions_wait = 1'b0;
       foreach (cancel_session[s]) if (cancel_session[s]) sessions_wait = 1'b1;

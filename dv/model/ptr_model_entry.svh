@@ -1,5 +1,7 @@
 // Entry checks, exposure, restore and execution reports
 virtual class ptr_model_entry extends ptr_model_state;
+  // The entry just judged found its slot set full
+  bit entry_slot_set_full;
 
   function bit collar_fails(bit signed [31:0] price, instrument_t row);
     longint difference;
@@ -21,13 +23,15 @@ virtual class ptr_model_entry extends ptr_model_state;
   endfunction
 
   // Judge entry j of the open message and apply its effect. An entry that passed the framer, with
-  // its account and instrument configured and not rejected with CAPACITY, touches its slot's way.
+  // its account and instrument configured and not rejected with CAPACITY for a full slot set,
+  // touches its slot's way. A new order rejected for a full open-order set touches it too.
   function bit [7:0] judge_entry(int j, bit [WordBits-1:0] entry);
     bit [7:0] reason;
     longint key;
     key = slot_key(current.account, entry[31:0]);
+    entry_slot_set_full = 1'b0;
     reason = judge_entry_effect(j, entry);
-    if (reason != ReasonCapacity && account_valid(current.account) && instrument_valid(entry[31:0]))
+    if (!entry_slot_set_full && account_valid(current.account) && instrument_valid(entry[31:0]))
       touch_way(key, now, (j + 1) % LaneCount);
     return reason;
   endfunction
@@ -137,6 +141,7 @@ virtual class ptr_model_entry extends ptr_model_state;
       reason = ReasonNotional;
     end else if (!slot_exists && chosen < 0) begin
       reason = ReasonCapacity;
+      entry_slot_set_full = 1'b1;
     end else if (current.msg_type == TypeNewOrder && current.order_set_full) begin
       reason = ReasonCapacity;
     end else begin

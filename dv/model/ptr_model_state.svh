@@ -550,7 +550,15 @@ virtual class ptr_model_state;
       way = pick_way(key, t, lane);
       if (way < 0) return;
       index = way_index(key, way);
-      if (way_owner.exists(index) && way_owner[index] != key) drop_slot(way_owner[index]);
+      // The clear of the way counts as the beat's write of it, so an entry that writes the
+      // slot after all makes no second pool write
+      if (way_owner.exists(index) && way_owner[index] != key) begin
+        pool_write_t clear;
+        drop_slot(way_owner[index]);
+        clear.key = longint'(index);
+        clear.bank = int'(slot_key_set(key) & (SlotBankCount - 1));
+        if (collect_writes) add_beat_write(clear);
+      end
     end
     if (!touch_edge.exists(index)) begin
       touch_edge[index] = t;

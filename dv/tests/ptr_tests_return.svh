@@ -265,9 +265,9 @@ task automatic kill_enable_write(ptr_env env, longint w, string what);
 endtask
 
 // Account 2 killed alone at edge k and SESSION_ENABLE cleared at k + offset. Its cancels wait
-// from k + 6 and their group starts at k + 8 over the sessions enabled then, so from offset 9
-// every session gets one. Below that the account is dropped as soon as no session is enabled,
-// and ready is low from the cycle at k + 7 up to the cycle at whose start it was dropped.
+// from k + 6 and their group starts at k + 8 over the sessions enabled before that edge, so from
+// offset 8 every session gets one. Below that the account is dropped as soon as no session is
+// enabled, and ready is low from the cycle at k + 7 up to the cycle at whose start it was dropped.
 task automatic kill_enable_alone(ptr_env env, int offset);
   int injected_before[];
   longint k;
@@ -280,17 +280,17 @@ task automatic kill_enable_alone(ptr_env env, int offset);
   k = env.model.kill_change_edge;
   kill_enable_write(env, k + offset, what);
   env.cycles(40);
-  env.check(injected_count(env, 0, 2) - injected_before[0] == ((offset >= 9) ? 1 : 0), $sformatf(
+  env.check(injected_count(env, 0, 2) - injected_before[0] == ((offset >= 8) ? 1 : 0), $sformatf(
             "%s: %0d mass cancels of account 2 in session 0", what, injected_count(env, 0, 2) - injected_before[0]));
   for (int s = 1; s < SessionCount; s++)
-    env.check(injected_count(env, s, 2) - injected_before[s] == ((offset >= 9) ? 1 : 0), $sformatf(
+    env.check(injected_count(env, s, 2) - injected_before[s] == ((offset >= 8) ? 1 : 0), $sformatf(
               "%s: %0d mass cancels of account 2 in session %0d",
               what,
               injected_count(env, s, 2) - injected_before[s],
               s
               ));
   if (offset <= 6) kill_ready_window(env, k, 0, -1, what);
-  else if (offset <= 8) kill_ready_window(env, k, k + 7, k + offset, what);
+  else if (offset <= 7) kill_ready_window(env, k, k + 7, k + offset, what);
   else kill_ready_window(env, k, k + 7, k + 7 + SessionCount, what);
   kill_enable_restore(env, ScopeAccount, 0, 2);
 endtask
@@ -298,7 +298,8 @@ endtask
 // Account 2 killed two edges after a kill whose groups go first, and SESSION_ENABLE cleared
 // lead edges before the group of account 2 would start. The earlier groups are sent whole and
 // ready is low from the cycle at k + 7 to the later of the cycle of their last cancel and the
-// cycle at whose start account 2 was dropped.
+// cycle at whose start account 2 was dropped. With lead 0 the group starts at the write's own
+// edge over the sessions enabled before it, so account 2 is sent in every session.
 typedef enum int {
   AheadAll,
   AheadSession,
@@ -366,10 +367,15 @@ task automatic kill_enable_behind(ptr_env env, kill_ahead_e ahead, int lead);
               s,
               want_one
               ));
-    env.check(injected_count(env, s, 2) == before_two[s], $sformatf(
-              "%s: a mass cancel of account 2 in session %0d", what, s));
+    env.check(injected_count(env, s, 2) - before_two[s] == ((lead == 0) ? 1 : 0), $sformatf(
+              "%s: %0d mass cancels of account 2 in session %0d",
+              what,
+              injected_count(env, s, 2) - before_two[s],
+              s
+              ));
   end
-  kill_ready_window(env, k, k + 7, (w > group_start - 1) ? w : group_start - 1, what);
+  if (lead == 0) kill_ready_window(env, k, k + 7, group_start - 1 + SessionCount, what);
+  else kill_ready_window(env, k, k + 7, (w > group_start - 1) ? w : group_start - 1, what);
   kill_enable_restore(env, scope, 0, 1);
 endtask
 

@@ -627,6 +627,30 @@ md_single_orders                        new orders and replaces against a       
 md_max_age_marker                       a maximum-age update committed during a        the long message on the old maximum age,
                                         256-entry message at age 1, from 1 to 0 and    the next on the new, in both modes
                                         back, in both modes
+slot_take_stale_row              small  a key X with no slot takes Y's empty slot at t Y finds no slot and takes another way, both
+                                        while the row still shows Y, and Y quotes at   quotes live and found by peeks, a fill on X
+                                        t + d for d from 1 to 5, in one message        moves X's position
+slot_take_other_account                 X of another account takes Y's empty slot at   the same, no assertion fails
+                                        t, Y quotes at t + d for d from 1 to 4
+slot_take_no_write                      X takes Y's empty slot and writes nothing (a   the way holds no slot, a peek of X finds
+                                        collar reject in neutralize mode, a rejected   none, Y rejected with CAPACITY up to d = 4
+                                        new order, a fenced entry), with the other     and taking the way from d = 5
+                                        ways of the set live, Y quotes at t + d for d
+                                        from 1 to 5
+slot_take_restore                small  X then Y one to four beats later in a          after the take-back Y keeps its slot and
+                                        reject-mode message that is dropped, with a    its position of 7
+                                        fill on Y giving a position of 7 while it is
+                                        undecided
+return_update_marker                    two one-beat reject-mode drops on consecutive  both accounts read their gross limit again
+                                        edges, with the commit of another account's    at the quiet point
+                                        update swept from t − 10 to t + 8
+return_update_burst                     eight updates applied at consecutive markers   every account reads its gross limit again,
+                                        beside eight one-beat drops, then 32 drops     no charge lost
+                                        back to back with a commit every two cycles
+kill_session_disable_edge               an account kill with SESSION_ENABLE cleared    the account dropped with no cancel before
+                                        from k + 5 to k + 9, alone and behind          its group starts, its group sent whole from
+                                        all-scope, session and account groups          the group's own edge, ingress ready to the
+                                                                                       edge
 ================================ ====== ============================================== ===========================================
 
 The instrument store hold cannot be reached in the small build. Its lane is

@@ -46,7 +46,7 @@ MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_RANDOM := dv/mutants/random_source.bin
 
 .DEFAULT_GOAL := help
-.PHONY: help lint $(addprefix lint-,$(BUILDS)) lint-lib test elab $(addprefix elab-,$(BUILDS)) elab-lib
+.PHONY: help lint $(addprefix lint-,$(BUILDS)) lint-lib lint-units test elab $(addprefix elab-,$(BUILDS)) elab-lib
 .PHONY: coverage formal mutants mutants-draw synth pnr equiv equiv-netlist equiv-layout gate clean
 
 help:
@@ -59,10 +59,11 @@ help:
 	@echo "  lint and elab run every build and coverage small and large unless BUILD is given"
 	@echo "  pnr, equiv and gate take BUILD=large at its layout size (large_layout)"
 
-# Lint, Verilator and slang, on each build and on the library alone
+# Lint, Verilator and slang, on each build and on the library alone, and
+# Verilator on the units alone
 lint:
 	@status=0; \
-	for part in $(SELECTED_BUILDS) lib; do $(MAKE) --no-print-directory lint-$$part || status=1; done; \
+	for part in $(SELECTED_BUILDS) lib units; do $(MAKE) --no-print-directory lint-$$part || status=1; done; \
 	exit $$status
 
 $(addprefix lint-,$(BUILDS)): lint-%:
@@ -90,6 +91,23 @@ lint-lib:
 	done < lint/lib_tops.list; \
 	if [ $$status -ne 0 ]; then echo "lint library: FAILED (logs in build/lib/lint)"; exit 1; fi; \
 	echo "lint library: clean"
+
+# Each unit is its own top here, so that its reset port is a net of its own
+# and Verilator reports a synchronous use of it, which in a build is hidden
+# behind a checker's disable iff. Without its checkers and the other units, a
+# unit leaves signals and package constants unused, so those two rules are
+# checked on the builds only.
+lint-units:
+	@mkdir -p build/small/lint/units
+	@status=0; \
+	while read -r top; do \
+	  case "$$top" in ''|\#*) continue ;; esac; \
+	  log=build/small/lint/units/$$top.log; \
+	  $(VERILATOR) --lint-only -Wall -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM lint/verilator.vlt \
+	    --top-module $$top -f rtl/ptr_small.f -f rtl/ptr_macros.f > $$log 2>&1 || { cat $$log; status=1; }; \
+	done < lint/units.list; \
+	if [ $$status -ne 0 ]; then echo "lint units: FAILED (logs in build/small/lint/units)"; exit 1; fi; \
+	echo "lint units: clean"
 
 # Unit and top-level tests of one build
 test:

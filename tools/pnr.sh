@@ -25,13 +25,16 @@ command -v laypnr > /dev/null 2>&1 || fail "laypnr is not on PATH"
 results=$work/results/asap7/ptr_$build/base
 sdc=$PNR_ROOT/syn/ptr_top.sdc
 
-# Because of that, make would go on from the stages of an older netlist or
-# older constraints. A newer netlist or SDC clears this design's stages, and
-# the layout starts again from the floorplan.
+# Because of that, make would go on from the stages of an older netlist,
+# older constraints or older layout settings. A newer netlist, SDC, layout
+# setting or hook clears this design's stages, and the layout starts again
+# from the floorplan.
 if [ -e "$results/1_2_yosys.v" ]; then
+  settings=$(find "$config" "$PNR_ROOT/syn/layout" "$PNR_ROOT/tools/pnr_routed_repair.tcl" \
+    -type f -newer "$results/1_2_yosys.v" | head -n 1)
   if [ "$results/1_2_yosys.v" -ot "$netlist" ] || [ ! -e "$results/1_2_yosys.sdc" ] \
-    || [ "$results/1_2_yosys.sdc" -ot "$sdc" ]; then
-    echo "pnr $build: the netlist or the constraints are newer than the layout's, so the layout starts again"
+    || [ "$results/1_2_yosys.sdc" -ot "$sdc" ] || [ -n "$settings" ]; then
+    echo "pnr $build: the netlist, the constraints or the layout settings are newer than the layout's, so the layout starts again"
     for folder in results logs reports objects; do
       rm -rf "$work/$folder/asap7/ptr_$build"
     done

@@ -358,6 +358,20 @@ extraction), and passes the checks. The fifth ran on the present design, with
 the revealing beat of a kill abort touching its slots, in one call from the
 synthesized netlist with every setting above, and passes the checks.
 
+The sixth and seventh attempts ran on the design with the market-data port,
+whose 32 register files (128x64) bring the macro count to 292, and with the
+minimum output delay at −50 ps. Neither closed routing. The sixth, with every
+setting above, left 2,528 violations after 29 min (setup +91.0 ps and hold
++5.4 ps by the router's own extraction after its repair). The seventh kept
+10 um beside each macro's sides and left 4,402 after 26 min, so the 2 um halo
+stays. Nearly every violation lies on M4 and M5 inside the cluster of
+register files, which have all their pins on M4 along one long side, one on
+every track, and which the macro placer set in all four orientations. The
+seventh's routed netlist proves equal to the netlist that layout read, and
+both gate-level checks pass on it. Placing the register files by hand in
+columns of R0 and MY, so that no pin column is mirrored across the M4 track
+grid, is the next thing to try.
+
 The large build is laid out at reduced table sizes, because at full size it
 holds 2.67 million cells and its synthesis alone peaks near 22 GiB. ``make pnr
 BUILD=large`` synthesizes and lays out the configuration ``large_layout``

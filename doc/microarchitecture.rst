@@ -296,7 +296,7 @@ Layout
 flow's scripts and ``syn/layout/config.mk``. The core is sized for 45 %
 utilization with an aspect ratio of 1 and a 4 um margin, global placement
 aims at a density of 0.55, and every macro keeps a 2 um halo. The macro
-placer spreads the 260 macros of the small build over the whole die, so the
+placer spreads the 292 macros of the small build over the whole die, so the
 lane reads of the slot copies cross much of it, and the clock tree's
 insertion delay is about 1 ns. The blocks beside ours sit on the same tree,
 so in layout each interface's port delays count from the clock pin of one of

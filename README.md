@@ -119,7 +119,8 @@ gate` run outside CI too.
   empty slots taken over by new keys (`full_set`, `slot_set_full`,
   `slot_release`, `slot_release_requote`, `hold_write_pool`, `slot_bank_hot`,
   `slot_free_order_fill`, `slot_free_own_way_full`, `slot_free_refill_lanes`,
-  `slot_repeat_lanes_fills`).
+  `slot_repeat_lanes_fills`, `slot_take_stale_row`, `slot_take_other_account`,
+  `slot_take_no_write`, `slot_take_restore`).
 - The one-cycle headroom loop with per-lane corrected headroom, LONG, SHORT and
   GROSS, replaces judged with the old order taken out, and message-level
   rejects decided a stage ahead (`shared_slots_headroom_edge`,
@@ -131,6 +132,9 @@ gate` run outside CI too.
   restored quote as on any other, and a report on a quote whose message may
   still be taken back moves only the position (`fill_during_doom`,
   `restore_fill_window`, `restore_created_slot_holdings`, `undo_log_full`).
+  The charge of a taken-back message goes back to headroom on whichever of
+  the loop's two credit ports updates and reports leave free
+  (`return_update_marker`, `return_update_burst`).
 - Execution reports in both packings: quote and single-order fills, cancels,
   exchange rejects and acks, applied at a fixed point between two beats with
   the in-flight rule, credits into the loop, unknown and malformed reports
@@ -141,7 +145,7 @@ gate` run outside CI too.
   scopes, refused kill writes answered with SLVERR and counted, abort of the
   open message, mass cancels in alternating session and account groups within
   a stated worst-case bound) (`throttle_time_step`, `watchdog_expiry`,
-  `kill_all_scopes_full_load`).
+  `kill_all_scopes_full_load`, `kill_session_disable_edge`).
 - Neutralize mode with exact latency L, reject-message mode with exact M, drops
   whole, the late-rejection abort, compact reject notices that keep pace with
   the ingress, egress backpressure, and the ingress credit
@@ -217,13 +221,13 @@ revealing-beat change, which left the store's files and types as they were.
 | M, reject-message mode | at most 6, fixed | 6 in every message, both builds | `make test TEST=latency_full_load` |
 | ingress stall at full load, egress ready | 0 cycles | 0, both builds, also with reports at full rate, fills on a hot slot and every message rejected, except under fills at the full report rate on a bank that a 256-entry message reads, which hold the ingress most of the time (see Known issues) | `make test TEST=latency_full_load`, `TEST=mq_hot_instrument`, `TEST=reports_full_rate`, `TEST=mq_hot_instrument_fills`, `TEST=notices_keep_pace`, `TEST=restore_bank_reports` |
 | mass cancel after a kill, egress ready | a fixed bound | within k + 30 (session scope) and k + 282 (account scope) small, k + 48 and k + 16,416 large, as the specification's section "Kill" gives | `make test TEST=kill_all_scopes_full_load` |
-| worst setup slack at 320 MHz, slow corner, small | 0 or more | +3.0 ps by the layout estimate with the market-data port (the slot path's return into the headroom loop's output head), −298.8 ps on the netlist as written (the throttle's refill product); +41.5 ps and −169.5 ps before the port, and +46.2 ps and −370.5 ps on the netlist that was laid out | `make synth BUILD=small SYNTH_THREADS=4`, 586 s of processor time, peak 4.3 GB, beside other runs |
-| layout, small, 320 MHz | every net routed, no DRC violation, setup and hold slack 0 or more at both corners | passes in one call from the netlist, on the design before the outcome sums' restructure (a unit netlist of the loop from before it proves equal to the present RTL): all 927,663 nets routed, 0 DRC violations; setup +153.7 ps slow and +797.6 ps fast; hold +41.1 ps slow and +5.5 ps fast (+68.5 ps and +5.5 ps between registers); die 1.311 mm² at 47.0% utilization, 874,903 cells; 28 min 15 s on eight cores. Three earlier attempts on older designs missed (see the microarchitecture description, Layout) | `make pnr BUILD=small PNR_CORES=8` |
+| worst setup slack at 320 MHz, slow corner, small | 0 or more | +65.4 ps by the layout estimate (the open-order report's settle register into its write), −394.2 ps on the netlist as written (the throttle's refill product) | `make synth BUILD=small SYNTH_THREADS=8`, 98 s, 280 s of processor time, peak 5.1 GB |
+| layout, small, 320 MHz | every net routed, no DRC violation, setup and hold slack 0 or more at both corners | misses on the present design after two attempts: the best left 2,528 router violations among the market-data port's register files (setup +91.0 ps and hold +5.4 ps by the router's own extraction, 29 min 19 s on eight cores), the other 4,402 (see Known issues and the microarchitecture description, Layout). The design before the market-data port passed: all 927,663 nets routed, 0 DRC violations, setup +153.7 ps slow and +797.6 ps fast, hold +41.1 ps slow and +5.5 ps fast, 28 min 15 s | `make pnr BUILD=small PNR_CORES=8` |
 | layout, large at layout size, 320 MHz | as for the small build | both attempts ran out of memory: in timing-driven global placement (24.1 GB), then, placed by wire length alone, in the repair after the clock tree (24.3 GB), 53 min into the run (see Known issues) | `make pnr BUILD=large PNR_CORES=8` |
-| worst setup slack at 320 MHz, slow corner, large | 0 or more | −60.6 ps by the layout estimate with the market-data port (the slot report path's fill arithmetic, `u_slot.u_write.write_info_s5` into `u_slot.u_report.step_lane_r11`, a ripple of full adders whose RTL this change did not touch), −1,067.0 ps on the netlist as written (the framer's beat register into the slot macros' addresses); +19.5 ps and −756.1 ps before the port (see Known issues) | `make synth BUILD=large SYNTH_THREADS=4`, run alone: 2,193 s of processor time, 16 min, peak 21.8 GB (22,327 MB) |
-| registers, large | at most 300,000 | 219,568 (218,100 before the market-data port) | `make synth BUILD=large` |
-| size, small | | 580,721 cells (93,911 registers, 292 macros), 0.583 mm², 0.498 mm² of it macros, with the market-data port's 32 register files (575,285 cells, 260 macros and 0.574 mm² before) | `make synth BUILD=small` |
-| size, large | | 2,702,666 cells (219,568 registers, 3,454 macros), 8.62 mm², 8.25 mm² of it macros, with the market-data port's 512 register files (2,683,661 cells, 2,942 macros and 8.48 mm² before) | `make synth BUILD=large` |
+| worst setup slack at 320 MHz, slow corner, large | 0 or more | −163.4 ps by the layout estimate (the slot report path's fill arithmetic, `u_slot.u_write.notional_s5` into `u_slot.u_report.step_lane_r11`, a ripple of full adders whose RTL no recent change touched; −60.6 ps in the run before), −1,426.8 ps on the netlist as written (the framer's beat valid into the slot macros' addresses); +19.5 ps and −756.1 ps before the market-data port (see Known issues) | `make synth BUILD=large SYNTH_THREADS=4`, run alone: 709 s, 1,629 s of processor time, peak 21.9 GB (21,927 MB) |
+| registers, large | at most 300,000 | 219,977 (218,100 before the market-data port) | `make synth BUILD=large` |
+| size, small | | 582,857 cells (94,395 registers, 292 macros, 32 of them the market-data port's register files), 0.584 mm², 0.498 mm² of it macros | `make synth BUILD=small` |
+| size, large | | 2,723,109 cells (219,977 registers, 3,454 macros, 512 of them the market-data port's register files), 8.62 mm², 8.25 mm² of it macros | `make synth BUILD=large` |
 | size and timing, large at layout size | | 1,900,121 cells (148,809 registers, 860 macros), 2.35 mm², 2.09 mm² of it macros; +8.6 ps by the layout estimate, −624.4 ps on the netlist as written, on the design before the slot store's split into modules | `make synth BUILD=large_layout`: 8 min 35 s |
 | line and branch coverage of `rtl/`, small | 90% each | 99.36% lines, 98.48% branches, 146 of 147 cover bins (the saturated market-data peek is left to the short-counter build, see the exclusion list), 156 tests | `make coverage BUILD=small` |
 | line and branch coverage of `rtl/`, large | 90% each | 99.20% lines, 98.63% branches, 125 of 125 cover bins, outside CI, last run on an earlier design | `make coverage BUILD=large` |
@@ -234,9 +238,9 @@ revealing-beat change, which left the store's files and types as they were.
 | CI on eight cores | about half an hour | 2,276 s and 14,389 processor-seconds on a clean clone with an empty HOME, with the market-data port, while other test runs shared the machine for its first 17 minutes; all stages passed: coverage small 2,276 s (4,697 CPU s), test large 2,261 s (158 passed, 6,424 CPU s), test small 1,382 s (157 passed), mutants 1,292 s (88 killed, 1 waived), formal 1,100 s, lint 562 s, elab 24 s. Before the port, alone: 617 s and 4,624 processor-seconds | `bash .ci/run` |
 | bounded proofs | pass | headroom selection at depth 4 (four lanes, and two lanes with values up to 7) and 6 (two lanes), slot table forwarding at depth 6 (one lane), slot path records against serial evaluation at depth 9 (one lane) and 8 (two lanes) | `make formal` |
 | equivalence, small | every unit proved | all 25 unit rows proved in one run of 644 s, one row at a time on two threads beside the layout run (`ptr_ref` the longest, 107 s of proof), and the `ptr_acct_loop` row again after the outcome sums' restructure, 23 s; with the market-data port the rows it changed were proved again, `ptr_mdp` (3 s), `ptr_lane`, `ptr_csr`, `ptr_aud`, `ptr_dec` and `ptr_top` (4 s), and the other 20 rows were not run again | `make equiv BUILD=small EQ_JOBS=1 EQ_THREADS=2`, `EQ_ONLY=...` |
-| equivalence of the routed netlist, small | equal to the RTL | equal to the netlist that layout read, in 55 s (32 registers that fed only themselves deleted by layout); the flat synthesized netlist against the RTL gave no answer twice (see Known issues) | `make equiv-layout BUILD=small`, `make equiv-netlist BUILD=small NETLIST=synth` |
+| equivalence of the routed netlist, small | equal to the RTL | the routed netlist of the second layout attempt on the present design (which did not close routing) equal to the netlist that layout read, in 91 s; the flat synthesized netlist against the RTL gave no answer twice on older designs (see Known issues) | `make equiv-layout BUILD=small`, `make equiv-netlist BUILD=small NETLIST=synth` |
 | equivalence, large at layout size | every unit proved | 24 of 25 rows proved on the present design (`ptr_ref` the longest, 117 s of proof; `ptr_acct_loop` after the outcome sums' restructure). The `ptr_slot_store` row was stopped by hand after 1,860 s without an answer to free the machine for synthesis; it proved in 584 s earlier the same day, with its split rows, on the design before the revealing-beat change, and the store's files and the types it uses have not changed since | `make equiv BUILD=large EQ_JOBS=2 EQ_THREADS=3`, `EQ_THREADS=4` for the store's earlier run |
-| gate level, small | control outputs known after reset from unknown values; one test with both account modes passes | both pass on the netlist that was laid out (reset check 8 s, `squashed_beat_long_short` 12 s) | `make gate BUILD=small` |
+| gate level, small | control outputs known after reset from unknown values; one test with both account modes passes | both pass with the market-data port driven and `md_tready_o` among the 20 control bits checked, on the netlist that was laid out (reset check 11 s, `squashed_beat_long_short` 14 s) and on the routed netlist of the second attempt (11 s, 17 s) | `make gate BUILD=small`, `NETLIST=routed` |
 
 Before the valid-gated last outputs, the reset check found `egr_tlast_o`,
 `ntc_tlast_o` and `aud_wlast_o` unknown after reset, and it found
@@ -254,10 +258,13 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
 
 ## Known issues
 
-- The large build misses 320 MHz by the layout estimate by 60.6 ps (`make
-  synth BUILD=large`, one run with the market-data port, on four threads),
-  on the slot report path's fill arithmetic, whose RTL the port did not
-  touch. Before the port it met by 19.5 ps, after four rounds on its paths: the throttle's refill
+- The large build misses 320 MHz by the layout estimate by 163.4 ps (`make
+  synth BUILD=large`, on four threads, alone), on the slot report path's
+  fill arithmetic (`u_slot.u_write.notional_s5` into
+  `u_slot.u_report.step_lane_r11`, a ripple of some 40 full adders), whose
+  RTL neither the market-data port nor the mends of the slot lookup, write
+  and return changed. The run before, with the port, missed by 60.6 ps on
+  the same path. Before the port it met by 19.5 ps, after four rounds on its paths: the throttle's refill
   product split over two cycles (−637.2 ps before), the headroom loop
   restructured so that everything outside its own result is summed ahead of
   it (−107.5 ps before), the report path's fill arithmetic run for each way
@@ -265,16 +272,23 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   outcome sums given lane terms formed beside the relation flags (−55.1 ps
   before). Runs on nearly the same design differ by tens of picoseconds, so
   the margin is small, and the last run fell 80 ps below the one before on an
-  unchanged path. On the netlist as written it missed by 756.1 ps before the
-  port (1,067.0 ps with it), on
+  unchanged path. On the netlist as written it misses by 1,426.8 ps
+  (756.1 ps before the port, 1,067.0 ps in the run before), on
   unbuffered wide nets from the framer's beat register into the slot
   store's macro addresses, with the throttle's `elapsed_s3` (−404.4 ps) and
   the open-order notional multiply (−286.2 ps) next. Only a layout can tell
   whether those close, and the large build's layout does not fit this
   machine.
-- The small layout's hold margin at the fast corner is small: +5.5 ps
-  between registers (`make pnr BUILD=small`), after the repair of routed
-  timing to a 5 ps margin.
+- `make pnr BUILD=small` does not close routing on the present design.
+  Two attempts with the market-data port left 2,528 router violations (with
+  the 2 um macro halo, setup +91.0 ps and hold +5.4 ps by the router's own
+  extraction) and 4,402 (with 10 um beside each macro's sides), nearly all on
+  M4 and M5 among the port's 32 register files, whose pins sit on every M4
+  track of one long side and which the macro placer set in all four
+  orientations. So neither corner has been timed on a finished layout, and
+  the small build's last passing layout is of the design before the port.
+  Placing the register files by hand in R0 and MY columns is the next thing
+  to try.
 - `make pnr BUILD=large` does not fit this machine. Its netlist at the
   layout size (`make synth BUILD=large_layout`, 1,900,121 cells) ran out of
   the machine's 24 GB twice. The first attempt stopped in timing-driven
@@ -289,8 +303,8 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   to take the port constraints that time each corner against its own tree.
 - `egr_tvalid_o` is now picked from eight registers by the cycle-6
   verdict's flops (one register for each outcome of that verdict, worked out
-  in cycle 5). Its output path has not been timed in a layout yet, because
-  the small build has not been laid out since.
+  in cycle 5). Its output path has been timed only in layouts that did not
+  close routing (see above).
 - `ptr_csr.sv` holds about 660 lines of logic with the market-data
   registers, and `ptr_dec.sv` about 655 with the egress valid's outcome
   registers, past the house limit of about 600. Neither has been split.
@@ -316,11 +330,10 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   the layout. An error of the flat synthesis alone would not be caught. The unit rows compare macros at their pins.
   At the large build's layout size the store's row was last proved on the
   design before the revealing-beat change (see Measured results).
-- The small build meets 320 MHz by the layout estimate (+41.5 ps) but its
-  netlist as written misses by 169.5 ps (`make synth BUILD=small`). Runs on
-  nearly the same design gave from +5.8 ps to +108.9 ps by the estimate, so
-  the estimate's margin is small. The layout of the design before the
-  outcome sums' restructure meets setup by 153.7 ps.
+- The small build meets 320 MHz by the layout estimate (+65.4 ps) but its
+  netlist as written misses by 394.2 ps on the throttle's refill product
+  (`make synth BUILD=small`). Runs on nearly the same design gave from
+  +3.0 ps to +108.9 ps by the estimate, so the estimate's margin is small.
 - The slot path proof's one-lane task runs at depth 9: since the resolve
   stage takes the whole row, depth 10 did not end within its 1,800 s limit.
   The checks that it is not vacuous were made at depth 10 before that change
@@ -375,3 +388,19 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   the first edge after reset, and a record that starts at that edge already
   sees the cleared flag, so no record sees the flag's reset value. This is
   reasoned, not proved.
+- `make lint` lints each unit alone as well, so that a new synchronous use
+  of a reset is reported, which a checker's `disable iff` hides in the whole
+  build. Verilator names one synchronous use per net, so a new use that it
+  reaches after a waived one in the same unit, a read of a reset inside a
+  flop that the same reset clears, and a reset reaching flops through shared
+  logic are still not reported.
+- The return queue's depth of eight rests on three rates of the
+  specification (an update queue of eight, one register write every two
+  edges, one report every two cycles). Assertions check in simulation that
+  no return is dropped or waits behind an empty place (`return_kept_a`,
+  `return_packed_a`), and `return_update_burst` filled it to four of eight;
+  the bound is reasoned, not proved.
+- `make gate` and `make equiv-netlist NETLIST=synth` take the synthesized
+  netlist without checking that it is newer than the RTL, as `make pnr`
+  does, and the gate-level reset bench lists the ports by hand, so a new port
+  would float there without a message.

@@ -203,15 +203,15 @@ figures after two attempts each (see Known issues):
   alone would not be caught.
 
 Since release 1.0 the first item of the later work, collars fed from the
-market-data port, is in the RTL and tested at the top level. With it the
-large build misses 320 MHz by 60.6 ps by the layout estimate on a path the
-port did not touch (see Known issues), and neither build has been laid out.
-
-The small build's layout ran on the design before the headroom loop's
-outcome sums were restructured, a change whose unit netlist from before
-proves equal to the present RTL. At the large build's layout size the slot
-store's own equivalence row was last proved on the design before the
-revealing-beat change, which left the store's files and types as they were.
+market-data port, is in the RTL and tested at the top level. Faults found
+since in the slot lookup (a key that took another key's empty slot lost it
+to the old key), in the return of a taken-back message's charge, in the kill
+checker and in the audit response ready are mended, the first three each
+with a top-level test that failed before. With the port the small build's layout does not
+close routing among the port's register files, and the large build misses
+320 MHz by 163.4 ps by the layout estimate on a path that none of these
+changes touched (see Known issues). The small build's last passing layout is
+of the design before the port.
 
 ## Measured results
 
@@ -237,7 +237,7 @@ revealing-beat change, which left the store's files and types as they were.
 | CI on two cores | within 60 minutes | not run with the market-data port; the last figure, 2,258 s and 4,469 processor-seconds under `taskset -c 0,1` on a clean clone with an empty HOME, on an earlier design with 133 small and 135 large top-level tests (not run again since), all stages passed: coverage small 1,755 s, test large 1,606 s (135 passed, 1 known failure), test small 376 s (133 passed, 1 known failure), formal 330 s, mutants 198 s, lint 53 s, elab 4 s, side by side on two job tokens | `bash .ci/run` |
 | CI on eight cores | about half an hour | 2,276 s and 14,389 processor-seconds on a clean clone with an empty HOME, with the market-data port, while other test runs shared the machine for its first 17 minutes; all stages passed: coverage small 2,276 s (4,697 CPU s), test large 2,261 s (158 passed, 6,424 CPU s), test small 1,382 s (157 passed), mutants 1,292 s (88 killed, 1 waived), formal 1,100 s, lint 562 s, elab 24 s. Before the port, alone: 617 s and 4,624 processor-seconds | `bash .ci/run` |
 | bounded proofs | pass | headroom selection at depth 4 (four lanes, and two lanes with values up to 7) and 6 (two lanes), slot table forwarding at depth 6 (one lane), slot path records against serial evaluation at depth 9 (one lane) and 8 (two lanes) | `make formal` |
-| equivalence, small | every unit proved | all 25 unit rows proved in one run of 644 s, one row at a time on two threads beside the layout run (`ptr_ref` the longest, 107 s of proof), and the `ptr_acct_loop` row again after the outcome sums' restructure, 23 s; with the market-data port the rows it changed were proved again, `ptr_mdp` (3 s), `ptr_lane`, `ptr_csr`, `ptr_aud`, `ptr_dec` and `ptr_top` (4 s), and the other 20 rows were not run again | `make equiv BUILD=small EQ_JOBS=1 EQ_THREADS=2`, `EQ_ONLY=...` |
+| equivalence, small | every unit proved | the rows that the mends of the slot lookup, write and return and of the audit response ready changed were proved on the present design, `ptr_top` (1 s of proof), `ptr_slot` (18 s), `ptr_slot_lookup` (1 s), `ptr_slot_resolve` (8 s) and `ptr_slot_write` (2 s), 30 s in all; with the market-data port `ptr_mdp`, `ptr_lane`, `ptr_csr`, `ptr_aud` and `ptr_dec` were proved, and all 25 rows in one run of 644 s before it | `make equiv BUILD=small EQ_JOBS=2 EQ_THREADS=4 EQ_ONLY=...` |
 | equivalence of the routed netlist, small | equal to the RTL | the routed netlist of the second layout attempt on the present design (which did not close routing) equal to the netlist that layout read, in 91 s; the flat synthesized netlist against the RTL gave no answer twice on older designs (see Known issues) | `make equiv-layout BUILD=small`, `make equiv-netlist BUILD=small NETLIST=synth` |
 | equivalence, large at layout size | every unit proved | 24 of 25 rows proved on the present design (`ptr_ref` the longest, 117 s of proof; `ptr_acct_loop` after the outcome sums' restructure). The `ptr_slot_store` row was stopped by hand after 1,860 s without an answer to free the machine for synthesis; it proved in 584 s earlier the same day, with its split rows, on the design before the revealing-beat change, and the store's files and the types it uses have not changed since | `make equiv BUILD=large EQ_JOBS=2 EQ_THREADS=3`, `EQ_THREADS=4` for the store's earlier run |
 | gate level, small | control outputs known after reset from unknown values; one test with both account modes passes | both pass with the market-data port driven and `md_tready_o` among the 20 control bits checked, on the netlist that was laid out (reset check 11 s, `squashed_beat_long_short` 14 s) and on the routed netlist of the second attempt (11 s, 17 s) | `make gate BUILD=small`, `NETLIST=routed` |

@@ -1814,6 +1814,7 @@ module ptr_model_unit_tb;
       ptr_model scratch;
       longint keys[5];
       longint other;
+      int taken_index;
       slot_t empty;
       scratch = new();
       foreach (keys[k]) keys[k] = longint'({16'(k), 32'(scratch.slot_set(16'(k), 32'd9))});
@@ -1845,12 +1846,14 @@ module ptr_model_unit_tb;
       check(!scratch.slots.exists(keys[1]) && scratch.slot_way[keys[4]] == 1,
             "the empty slot taken over is gone");
 
-      // A taker that only touches leaves the way with no slot
+      // A taker that only touches leaves the way with no slot. The way's index is taken ahead,
+      // because Verilator cannot type a method call inside exists().
       other = longint'({16'd5, 32'(scratch.slot_set(16'd5, 32'd9))});
       scratch.now = 200;
       scratch.touch_way(other, 200, 0);
+      taken_index = scratch.way_index(other, 2);
       check(!scratch.slots.exists(keys[2]) && !scratch.slots.exists(other) &&
-                !scratch.way_owner.exists(scratch.way_index(other, 2)),
+                !scratch.way_owner.exists(taken_index),
             "an entry that writes nothing takes the empty slot and leaves its way with no slot");
       check(scratch.pick_way(keys[2], 204, 0) < 0 && scratch.pick_way(other, 204, 0) == 2,
             "the old key has no slot and the touched way is kept for the taker");

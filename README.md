@@ -229,13 +229,13 @@ of the design before the port.
 | size, small | | 582,857 cells (94,395 registers, 292 macros, 32 of them the market-data port's register files), 0.584 mm², 0.498 mm² of it macros | `make synth BUILD=small` |
 | size, large | | 2,723,109 cells (219,977 registers, 3,454 macros, 512 of them the market-data port's register files), 8.62 mm², 8.25 mm² of it macros | `make synth BUILD=large` |
 | size and timing, large at layout size | | 1,900,121 cells (148,809 registers, 860 macros), 2.35 mm², 2.09 mm² of it macros; +8.6 ps by the layout estimate, −624.4 ps on the netlist as written, on the design before the slot store's split into modules | `make synth BUILD=large_layout`: 8 min 35 s |
-| line and branch coverage of `rtl/`, small | 90% each | 99.36% lines, 98.48% branches, 146 of 147 cover bins (the saturated market-data peek is left to the short-counter build, see the exclusion list), 156 tests | `make coverage BUILD=small` |
+| line and branch coverage of `rtl/`, small | 90% each | 99.21% lines (4,512 of 4,548), 98.43% branches (3,127 of 3,177), 146 of 147 cover bins (the saturated market-data peek is left to the short-counter build, see the exclusion list), 163 tests | `make coverage BUILD=small` |
 | line and branch coverage of `rtl/`, large | 90% each | 99.20% lines, 98.63% branches, 125 of 125 cover bins, outside CI, last run on an earlier design | `make coverage BUILD=large` |
 | Verilator coverage testbench, small, processor time on a loaded machine | | built at -O1 in 862 s, `restore_fill_window` in 64 s (at -O0 with one dispatch function: 384 s and 528 s) | `make coverage BUILD=small` |
-| top-level tests from one build, processor time on a loaded machine | | small: build 8 s, all 85 runs 296 s; large: build 20 s, all 84 runs 1,058 s (the last figures of runs that each compiled the design add up to about 1,700 s small and 3,700 s large) | `make test` |
-| mutants | every row killed, at most two waived | 88 killed (83 rows in the small build, 5 in the large; six rows of `ptr_mdp`), 1 waived (M0049) | `make mutants` |
+| top-level tests from one build, processor time | | in CI on eight cores: small, 164 unit and top-level runs in 367 s and 491 processor-seconds; large, 163 runs in 596 s and 2,260 processor-seconds | `make test` |
+| mutants | every row killed, at most two waived | 88 killed (82 rows in the small build, 6 in the large; six rows of `ptr_mdp`; M0108 drawn in place of M0055, whose line the return queue's mend removed), 1 waived (M0049) | `make mutants` |
 | CI on two cores | within 60 minutes | not run with the market-data port; the last figure, 2,258 s and 4,469 processor-seconds under `taskset -c 0,1` on a clean clone with an empty HOME, on an earlier design with 133 small and 135 large top-level tests (not run again since), all stages passed: coverage small 1,755 s, test large 1,606 s (135 passed, 1 known failure), test small 376 s (133 passed, 1 known failure), formal 330 s, mutants 198 s, lint 53 s, elab 4 s, side by side on two job tokens | `bash .ci/run` |
-| CI on eight cores | about half an hour | 2,276 s and 14,389 processor-seconds on a clean clone with an empty HOME, with the market-data port, while other test runs shared the machine for its first 17 minutes; all stages passed: coverage small 2,276 s (4,697 CPU s), test large 2,261 s (158 passed, 6,424 CPU s), test small 1,382 s (157 passed), mutants 1,292 s (88 killed, 1 waived), formal 1,100 s, lint 562 s, elab 24 s. Before the port, alone: 617 s and 4,624 processor-seconds | `bash .ci/run` |
+| CI on eight cores | about half an hour | 848 s and 5,632 processor-seconds on a clean clone with an empty HOME, alone on the machine; all stages passed: coverage small 848 s (2,161 CPU s), test large 596 s (163 passed, 2,260 CPU s), test small 367 s (164 passed), mutants 274 s (88 killed, 1 waived), formal 185 s, lint 78 s, elab 8 s. The run before, with other runs on the machine for its first 17 minutes: 2,276 s and 14,389 processor-seconds | `bash .ci/run` |
 | bounded proofs | pass | headroom selection at depth 4 (four lanes, and two lanes with values up to 7) and 6 (two lanes), slot table forwarding at depth 6 (one lane), slot path records against serial evaluation at depth 9 (one lane) and 8 (two lanes) | `make formal` |
 | equivalence, small | every unit proved | the rows that the mends of the slot lookup, write and return and of the audit response ready changed were proved on the present design, `ptr_top` (1 s of proof), `ptr_slot` (18 s), `ptr_slot_lookup` (1 s), `ptr_slot_resolve` (8 s) and `ptr_slot_write` (2 s), 30 s in all; with the market-data port `ptr_mdp`, `ptr_lane`, `ptr_csr`, `ptr_aud` and `ptr_dec` were proved, and all 25 rows in one run of 644 s before it | `make equiv BUILD=small EQ_JOBS=2 EQ_THREADS=4 EQ_ONLY=...` |
 | equivalence of the routed netlist, small | equal to the RTL | the routed netlist of the second layout attempt on the present design (which did not close routing) equal to the netlist that layout read, in 91 s; the flat synthesized netlist against the RTL gave no answer twice on older designs (see Known issues) | `make equiv-layout BUILD=small`, `make equiv-netlist BUILD=small NETLIST=synth` |
@@ -311,13 +311,10 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
 - The register-file model writes a data bit where `wmask_in` is 1 and the
   wrapper drives all ones. The kit's Liberty and LEF views do not give the
   mask's polarity, so a layout must confirm it.
-- The top-level tests take far more processor time than before the
-  market-data port: CI used 14,389 processor-seconds against 4,624, part of
-  it from sharing the machine, and `slot_way_blocked_by_new_key` (large)
-  alone takes 677 to 760 s of its 900 s limit. The cause has not been
-  measured (the testbench's per-edge market-data work, the register-file
-  models or the load), and CI on two cores, which must end within 120
-  minutes, has not been run since.
+- CI takes more processor time than before the market-data port: 5,632
+  processor-seconds alone on eight cores against 4,624. The cause has not
+  been measured (the testbench's per-edge market-data work or the
+  register-file models).
 - The routed netlist is not proved equal to the RTL in one chain. `make
   equiv-layout BUILD=small` proves it equal to the flat netlist that layout
   read, and `make equiv` proves each unit synthesized alone against its RTL

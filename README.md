@@ -401,3 +401,6 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   netlist without checking that it is newer than the RTL, as `make pnr`
   does, and the gate-level reset bench lists the ports by hand, so a new port
   would float there without a message.
+- No test writes `SESSION_ENABLE` at exactly edge `k + 6` of an all-scope
+  kill, where the specification takes the sessions enabled before that edge;
+  `kill_session_disable_edge` sweeps the write around account groups only.

@@ -234,7 +234,7 @@ of the design before the port.
 | Verilator coverage testbench, small, processor time on a loaded machine | | built at -O1 in 862 s, `restore_fill_window` in 64 s (at -O0 with one dispatch function: 384 s and 528 s) | `make coverage BUILD=small` |
 | top-level tests from one build, processor time | | in CI on eight cores: small, 164 unit and top-level runs in 367 s and 491 processor-seconds; large, 163 runs in 596 s and 2,260 processor-seconds | `make test` |
 | mutants | every row killed, at most two waived | 88 killed (82 rows in the small build, 6 in the large; six rows of `ptr_mdp`; M0108 drawn in place of M0055, whose line the return queue's mend removed), 1 waived (M0049) | `make mutants` |
-| CI on two cores | within 60 minutes | not run with the market-data port; the last figure, 2,258 s and 4,469 processor-seconds under `taskset -c 0,1` on a clean clone with an empty HOME, on an earlier design with 133 small and 135 large top-level tests (not run again since), all stages passed: coverage small 1,755 s, test large 1,606 s (135 passed, 1 known failure), test small 376 s (133 passed, 1 known failure), formal 330 s, mutants 198 s, lint 53 s, elab 4 s, side by side on two job tokens | `bash .ci/run` |
+| CI on two cores | within 60 minutes | 2,713 s and 5,375 processor-seconds under `taskset -c 0,1` on a clean clone with an empty HOME, all stages passed side by side on two job tokens: test large 2,082 s (163 passed), coverage small 2,017 s, test small 506 s (164 passed), formal 307 s, mutants 219 s (88 killed, 1 waived), lint 74 s, elab 4 s | `bash .ci/run` |
 | CI on eight cores | about half an hour | 848 s and 5,632 processor-seconds on a clean clone with an empty HOME, alone on the machine; all stages passed: coverage small 848 s (2,161 CPU s), test large 596 s (163 passed, 2,260 CPU s), test small 367 s (164 passed), mutants 274 s (88 killed, 1 waived), formal 185 s, lint 78 s, elab 8 s. The run before, with other runs on the machine for its first 17 minutes: 2,276 s and 14,389 processor-seconds | `bash .ci/run` |
 | bounded proofs | pass | headroom selection at depth 4 (four lanes, and two lanes with values up to 7) and 6 (two lanes), slot table forwarding at depth 6 (one lane), slot path records against serial evaluation at depth 9 (one lane) and 8 (two lanes) | `make formal` |
 | equivalence, small | every unit proved | the rows that the mends of the slot lookup, write and return and of the audit response ready changed were proved on the present design, `ptr_top` (1 s of proof), `ptr_slot` (18 s), `ptr_slot_lookup` (1 s), `ptr_slot_resolve` (8 s) and `ptr_slot_write` (2 s), 30 s in all; with the market-data port `ptr_mdp`, `ptr_lane`, `ptr_csr`, `ptr_aud` and `ptr_dec` were proved, and all 25 rows in one run of 644 s before it | `make equiv BUILD=small EQ_JOBS=2 EQ_THREADS=4 EQ_ONLY=...` |

@@ -132,7 +132,8 @@ virtual class ptr_model_control extends ptr_model_message_flow;
     end
 
     // With no session enabled after x every waiting account is dropped at x, not when its
-    // group would start, so ready is high again from the cycle after
+    // group would start, so ready is high again from the cycle after. This is the only drop:
+    // the groups and joins of x come ahead of it, and every edge is stepped.
     enabled_after = session_enable_at(x);
     if (enabled_after[SessionCount-1:0] == '0) cancel_account.delete();
     cancel_waiting_after[x] = cancels_waiting();
@@ -1111,7 +1112,6 @@ virtual class ptr_model_control extends ptr_model_message_flow;
       2'd2: cancel_account[int'(kill_in.account)] = 1'b1;
       default: ;
     endcase
-    if (enabled[SessionCount-1:0] == '0) cancel_account.delete();
   endfunction
 
   // One mass cancel enters at edge x. A group is injected to its end before the next starts: a
@@ -1124,7 +1124,6 @@ virtual class ptr_model_control extends ptr_model_message_flow;
       bit sessions_wait;
       bit [31:0] enabled;
       enabled = session_enable_at(x - 1);
-      if (enabled[SessionCount-1:0] == '0) cancel_account.delete();
       sessions_wait = 1'b0;
       foreach (cancel_session[s]) if (cancel_session[s]) sessions_wait = 1'b1;
       if (sessions_wait && (cancel_account.size() == 0 || last_group_account)) begin

@@ -555,7 +555,7 @@ module ptr_slot
   slot_undo_entry_t   [LaneCount-1:0]                undo_entry_s6;
   slot_write_t                                       report_pending;
   slot_lane_holding_t [LaneCount-1:0]                lane_holding;
-  slot_open_change_t  [LaneCount-1:0]                change_s5;
+  slot_open_parts_t   [LaneCount-1:0]                change_s5;
   logic               [          4:0][LaneCount-1:0] report_touch;
   slot_id_t           [          4:0][LaneCount-1:0] report_touch_id;
 

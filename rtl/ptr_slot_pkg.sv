@@ -177,6 +177,36 @@ package ptr_slot_pkg;
     logic [NotionalWidth-1:0] open_notional;
   } slot_open_change_t;
 
+  // An order change before its subtraction: what the entry adds, and what
+  // the order that its replace takes over leaves behind
+  typedef struct packed {
+    slot_open_change_t added;
+    slot_open_change_t taken;
+  } slot_open_parts_t;
+
+  function automatic slot_open_change_t open_change(input slot_open_parts_t parts);
+    slot_open_change_t change;
+    change.open_buy = parts.added.open_buy - parts.taken.open_buy;
+    change.open_sell = parts.added.open_sell - parts.taken.open_sell;
+    change.open_notional = parts.added.open_notional - parts.taken.open_notional;
+    return change;
+  endfunction
+
+  // Two subtractions on one carry chain. Because ~(~a + b + c) equals
+  // a - b - c, the three terms go through one row of full adders and a
+  // single add, with no constant to carry in.
+  function automatic logic [NotionalWidth-1:0] difference3(input logic [NotionalWidth-1:0] minuend,
+                                                           input logic [NotionalWidth-1:0] first,
+                                                           input logic [NotionalWidth-1:0] second);
+    logic [NotionalWidth-1:0] inverse;
+    logic [NotionalWidth-1:0] sum;
+    logic [NotionalWidth-1:0] carry;
+    inverse = ~minuend;
+    sum = inverse ^ first ^ second;
+    carry = (inverse & first) | (inverse & second) | (first & second);
+    return ~(sum + (carry << 1));
+  endfunction
+
   // The holding part of a lane write in pieces: the slot's holding part with
   // the earlier writes laid over, whether the slot still holds the lane's key,
   // and whether the lane adds the order change it gave a cycle before. A slot

@@ -32,7 +32,7 @@ module ptr_slot_report
 
     input slot_write_t        [    LaneCount-1:0]                slot_report_lane_write_i,
     input slot_lane_holding_t [    LaneCount-1:0]                slot_report_lane_holding_i,
-    input slot_open_change_t  [    LaneCount-1:0]                slot_report_change_s5_i,
+    input slot_open_parts_t   [    LaneCount-1:0]                slot_report_change_s5_i,
     input slot_write_t        [  2*LaneCount-1:0]                slot_report_restore_write_i,
     input logic               [InflightBeats-1:0][LaneCount-1:0] slot_report_touch_i,
     input slot_id_t           [InflightBeats-1:0][LaneCount-1:0] slot_report_touch_id_i,
@@ -111,19 +111,34 @@ module ptr_slot_report
 
   // Order reports take their quantity and notional out of the open ones, on
   // top of a lane's order change. Only the type, side and amounts are needed.
+  // The change comes in its two parts, so the replace and the report come
+  // off on one carry chain.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic slot_open_change_t report_step(input slot_open_change_t change,
+  function automatic slot_open_change_t report_step(input slot_open_parts_t change,
                                                     input slot_report_t item);
+    slot_open_change_t taken;
     slot_open_change_t step;
-    step = change;
+    taken = '0;
     if (item.order && item.rpt_type != RptAck) begin
-      step.open_notional = change.open_notional - item.notional;
+      taken.open_notional = item.notional;
       if (item.sell) begin
-        step.open_sell = change.open_sell - OpenWidth'(item.quantity);
+        taken.open_sell = OpenWidth'(item.quantity);
       end else begin
-        step.open_buy = change.open_buy - OpenWidth'(item.quantity);
+        taken.open_buy = OpenWidth'(item.quantity);
       end
     end
+    step.open_buy = OpenWidth'(difference3(
+        NotionalWidth'(change.added.open_buy),
+        NotionalWidth'(change.taken.open_buy),
+        NotionalWidth'(taken.open_buy)
+    ));
+    step.open_sell = OpenWidth'(difference3(
+        NotionalWidth'(change.added.open_sell),
+        NotionalWidth'(change.taken.open_sell),
+        NotionalWidth'(taken.open_sell)
+    ));
+    step.open_notional =
+        difference3(change.added.open_notional, change.taken.open_notional, taken.open_notional);
     return step;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

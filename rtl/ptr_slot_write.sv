@@ -23,7 +23,7 @@ module ptr_slot_write
 
     output slot_write_t        [     LaneCount-1:0]                write_slot_lane_write_o,
     output slot_lane_holding_t [     LaneCount-1:0]                write_slot_lane_holding_o,
-    output slot_open_change_t  [     LaneCount-1:0]                write_slot_change_s5_o,
+    output slot_open_parts_t   [     LaneCount-1:0]                write_slot_change_s5_o,
     output slot_write_t        [SlotWriteCount-1:0]                write_slot_now_o,
     output slot_write_t        [SlotWriteCount-1:0]                write_slot_prev1_o,
     output logic                                                   write_slot_valid_s6_o,
@@ -63,14 +63,17 @@ module ptr_slot_write
     end
   end
 
-  // Order change of each lane, a cycle ahead. The report takes it in that
-  // cycle too, so neither side has a sum ahead of the one after the overlay.
-  slot_open_change_t [LaneCount-1:0] change_s5;
+  // Order change of each lane, a cycle ahead, kept in its two parts. The
+  // report takes them in that cycle too and subtracts its own step on the
+  // same carry chain, so neither side has a sum ahead of the one after the
+  // overlay.
+  slot_open_parts_t  [LaneCount-1:0] change_s5;
   slot_open_change_t [LaneCount-1:0] change_s6;
 
   always_comb begin
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-      change_s5[lane] = '{
+      change_s5[lane] = '0;
+      change_s5[lane].added = '{
           open_buy: OpenWidth'(write_info_s5[lane].quantity.bid),
           open_sell: OpenWidth'(write_info_s5[lane].quantity.ask),
           open_notional: notional_s5[lane]
@@ -79,21 +82,20 @@ module ptr_slot_write
       // replace that writes here always takes its order out of this slot
       if (write_info_s5[lane].replace.valid) begin
         if (write_info_s5[lane].replace.sell) begin
-          change_s5[lane].open_sell =
-              change_s5[lane].open_sell - OpenWidth'(write_info_s5[lane].replace.quantity);
+          change_s5[lane].taken.open_sell = OpenWidth'(write_info_s5[lane].replace.quantity);
         end else begin
-          change_s5[lane].open_buy =
-              change_s5[lane].open_buy - OpenWidth'(write_info_s5[lane].replace.quantity);
+          change_s5[lane].taken.open_buy = OpenWidth'(write_info_s5[lane].replace.quantity);
         end
-        change_s5[lane].open_notional =
-            change_s5[lane].open_notional - write_info_s5[lane].replace.notional;
+        change_s5[lane].taken.open_notional = write_info_s5[lane].replace.notional;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (valid_s5) begin
-      change_s6 <= change_s5;
+      for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+        change_s6[lane] <= open_change(change_s5[lane]);
+      end
     end
   end
 

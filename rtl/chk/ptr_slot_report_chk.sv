@@ -15,7 +15,7 @@ module ptr_slot_report_chk
     input slot_write_t        [  LaneCount-1:0] slot_report_lane_write_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input slot_lane_holding_t [  LaneCount-1:0] slot_report_lane_holding_i,
-    input slot_open_change_t  [  LaneCount-1:0] slot_report_change_s5_i,
+    input slot_open_parts_t   [  LaneCount-1:0] slot_report_change_s5_i,
     input logic                                 report_store_read_r9_o,
     input logic                                 report_stat_unknown_o,
     input logic                                 report_csr_saturated_o,
@@ -60,8 +60,8 @@ module ptr_slot_report_chk
 
   // The pieces of a lane write's holding part add up to what it writes, with
   // the order change given in the cycle before
-  slot_open_change_t [LaneCount-1:0] change_q;
-  logic              [LaneCount-1:0] lane_pieces_differ;
+  slot_open_parts_t [LaneCount-1:0] change_q;
+  logic             [LaneCount-1:0] lane_pieces_differ;
 
   always_ff @(posedge clk_i) begin
     change_q <= slot_report_change_s5_i;
@@ -72,9 +72,9 @@ module ptr_slot_report_chk
       slot_holding_t sum;
       sum = '0;
       if (slot_report_lane_holding_i[lane].order) begin
-        sum.open_buy = change_q[lane].open_buy;
-        sum.open_sell = change_q[lane].open_sell;
-        sum.open_notional = change_q[lane].open_notional;
+        sum.open_buy = change_q[lane].added.open_buy - change_q[lane].taken.open_buy;
+        sum.open_sell = change_q[lane].added.open_sell - change_q[lane].taken.open_sell;
+        sum.open_notional = change_q[lane].added.open_notional - change_q[lane].taken.open_notional;
       end
       if (slot_report_lane_holding_i[lane].kept) begin
         sum.position = slot_report_lane_holding_i[lane].laid.position;

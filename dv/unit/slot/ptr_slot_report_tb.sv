@@ -19,7 +19,7 @@ module ptr_slot_report_tb;
   slot_record_t [SlotWayCount-1:0] read_row;
   slot_write_t [LaneCount-1:0] lane_write;
   slot_lane_holding_t [LaneCount-1:0] lane_pieces;
-  slot_open_change_t [LaneCount-1:0] change_s5;
+  slot_open_parts_t [LaneCount-1:0] change_s5;
   slot_open_change_t [LaneCount-1:0] change_before;
   slot_write_t [2*LaneCount-1:0] restore_write;
   slot_message_t [ReplayDepth:0] undecided;
@@ -418,7 +418,14 @@ module ptr_slot_report_tb;
       @(negedge clk);
 
       // Inputs of this cycle
-      change_before = change_s5;
+      for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+        change_before[lane] = '{
+            open_buy: change_s5[lane].added.open_buy - change_s5[lane].taken.open_buy,
+            open_sell: change_s5[lane].added.open_sell - change_s5[lane].taken.open_sell,
+            open_notional:
+            change_s5[lane].added.open_notional - change_s5[lane].taken.open_notional
+        };
+      end
       report = '0;
       if (cycle > last_report + 1 && cycle < CycleCount - 20 && ($urandom % 3 != 0)) begin
         int hot;
@@ -477,11 +484,19 @@ module ptr_slot_report_tb;
       for (int unsigned lane = 0; lane < LaneCount; lane++) begin
         lane_write[lane] = random_write(25);
         split_holding(lane_write[lane].record.holding, change_before[lane], lane_pieces[lane]);
-        change_s5[lane] = '{
+        change_s5[lane].added = '{
             open_buy: $urandom,
             open_sell: $urandom,
             open_notional: {$urandom, $urandom}
         };
+        change_s5[lane].taken = '0;
+        if ($urandom % 2) begin
+          change_s5[lane].taken = '{
+              open_buy: $urandom,
+              open_sell: $urandom,
+              open_notional: {$urandom, $urandom}
+          };
+        end
         for (int unsigned beat = 0; beat < InflightBeats; beat++) begin
           int hot;
           hot = $urandom % HotSets;

@@ -1090,9 +1090,10 @@ group. Otherwise it is an account group. So when both kinds
 wait the groups alternate. After reset the last group counts as a session
 group. Accounts take their turns round-robin, from the account after the last
 one served (account 0 is served first after reset) up, wrapping at the
-account count. Every waiting account is dropped at the edge of the write that
-clears ``SESSION_ENABLE``, and sends nothing. An account group that starts at
-that edge still takes its account, over the sessions enabled before it.
+account count. At every edge after which ``SESSION_ENABLE`` holds no session,
+every waiting account is dropped and sends nothing, also one whose cancels
+join at that edge. An account group that starts at such an edge still takes
+its account, over the sessions enabled before it.
 
 A session cancel that is still waiting in the session group being injected is
 not added again by a new kill. An account kill that comes while its own account

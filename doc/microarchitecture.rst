@@ -274,20 +274,24 @@ they will be.
 =================================== ======================================
 figure (``make synth BUILD=small``) value
 =================================== ======================================
-cells                               569,205
-registers                           92,532
-macros                              260 (166 of 256x256, 94 of 128x64)
-area                                0.573 mm2
-of it macros                        0.489 mm2
-worst slack, layout estimate        +87.8 ps
-worst slack, netlist as written     −421.1 ps
+cells                               588,708
+registers                           94,376
+macros                              292 (166 of 256x256, 94 of 128x64, 32
+                                    register files of 128x64)
+area                                0.584 mm2
+of it macros                        0.498 mm2
+worst slack, layout estimate        −12.1 ps
+worst slack, netlist as written     −358.6 ps
 =================================== ======================================
 
-The worst path by the estimate is the open-order notional's last add
-(``u_ord.notional_s4``), a ripple of full adders after the multiply's carry
-register. The worst path of the netlist as written runs from the framer's beat
-register into the addresses of the slot macros, a net that fans out to every
-copy and bank.
+The worst path by the estimate is the gross-limit credit of an account
+update (``u_slot.u_account.credit_s3``), the gross array's read select and a
+70-bit subtraction that synthesis maps as a ripple of full adders. The worst
+path of the netlist as written runs from the open-order report's write into
+its settle register (``u_ord.u_report.settle_s4_q``). In the large build
+(``make synth BUILD=large``) the estimate gives +11.6 ps, on a lane's notional
+multiply into its account result, and the netlist as written −1,306.9 ps, on
+the framer's beat register into the slot macros' addresses.
 
 Layout
 ~~~~~~
@@ -308,72 +312,37 @@ virtual clock. Timing repair after the clock tree fixes the worst path and
 repair after global routing runs again. After detailed routing, setup and
 hold are repaired once more on extracted wires to a 5 ps margin, and the
 changed nets are routed again. The large build is placed by wire
-length alone, because its timing-driven global placement ran out of the
-machine's memory. The checks after layout (``syn/layout/check_layout.py``)
+length alone, because timing-driven global placement does not fit it into
+the machine's memory. The checks after layout (``syn/layout/check_layout.py``)
 fail unless every net is routed, the router leaves no DRC violation, and
 setup and hold slack are 0 or more at both corners (WC and BC). They also
 give the hold slack between registers alone.
 
-The second attempt on the small build below ran with the port delays on a
-virtual clock that the router lined up with the tree. That clock took one
-latency for both corners, 526 ps early and 1,038 ps late, so each corner
-timed the ports against the other corner's tree, and hold was repaired to a
-40 ps margin. On ``ptr_ing`` laid out alone (a one-off run of the flow
-with these settings, not a make target), the reference pins and
-a 10 ps margin took the port hold slack from −38.8 ps (WC) and −4.6 ps (BC)
-to +34.8 ps and +13.9 ps, with 1,542 hold buffers instead of 2,211.
+On the present design ``make pnr BUILD=small PNR_CORES=8`` does not close
+routing. It gave these figures:
 
-The attempts of ``make pnr BUILD=small`` gave these figures (slack in ps,
-run time on eight cores, the first on a shared machine):
+==================================== ==========================================
+figure                               value
+==================================== ==========================================
+die                                  1,155.6 um square (1.335 mm2)
+utilization                          47 %
+router violations left               5,586, of them 4,819 on M4
+setup slack after the routed repair  +8.4 ps, by the router's own extraction
+hold slack after the routed repair   +5.4 ps, by the router's own extraction
+corner reports                       none, extraction refuses the shorts
+run time                             34 min on eight cores, 19.6 GB at most
+==================================== ==========================================
 
-================================= ============ ============ ============ ============ ============
-figure                            first        second       third        fourth       fifth
-================================= ============ ============ ============ ============ ============
-cells                             874,855      954,444      856,999      858,361      874,903
-die area                          1.308 mm2    1.310 mm2    1.311 mm2    1.311 mm2    1.311 mm2
-utilization                       47.1 %       47.6 %       46.9 %       46.9 %       47.0 %
-worst setup slack, WC             −733.6       −25.4        −30.3        +16.6        +153.7
-worst setup slack, BC             +531.0       +663.1       +831.8       +831.8       +797.6
-worst hold slack, WC              −43.2        −118.4       +15.6        +43.0        +41.1
-worst hold slack, BC              −67.9        −151.1       −16.3        +6.8         +5.5
-hold between registers, WC        not measured +8.3         +52.2        +67.9        +68.5
-hold between registers, BC        not measured −28.7        −16.3        +6.8         +5.5
-DRC violations, unrouted nets     0, 0         0, 0         0, 0         0, 0         0, 0
-run time                          151 min      65 min       34 min       12 min       28 min
-================================= ============ ============ ============ ============ ============
-
-The first attempt ran on the design before the port registers and the loop
-restructure, with the port delays on the clock itself. Its worst setup path
-ran from ``ing_tdata_i`` through the framer's sequence subtract. The second
-attempt's worst setup path ran from the write queue's hit register into the
-report path's fill multiply, and its worst hold paths were ports. The third
-ran with the port delays on each interface's register and a 10 ps hold
-margin. After its repair on global routes the worst setup
-path ran from the open-order report's settle register into its write
-(−80.6 ps), and the routed wires took the fast corner's hold between
-registers from +10.0 ps to −16.3 ps. The fourth went on from the third's
-global routing with the router's repair of routed timing after detailed routing,
-which met both in one round (+17.9 ps setup and +6.7 ps hold by its own
-extraction), and passes the checks. The fifth ran on the present design, with
-the revealing beat of a kill abort touching its slots, in one call from the
-synthesized netlist with every setting above, and passes the checks.
-
-The sixth and seventh attempts ran on the design with the market-data port,
-whose 32 register files (128x64) bring the macro count to 292, and with the
-minimum output delay at −50 ps. Neither closed routing. The sixth, with every
-setting above, left 2,528 violations after 29 min (setup +91.0 ps and hold
-+5.4 ps by the router's own extraction after its repair). The seventh kept
-10 um beside each macro's sides and left 4,402 after 26 min, so the 2 um halo
-stays. Nearly every violation lies on M4 and M5 inside the cluster of
-register files, which have all their pins on M4 along one long side, one on
-every track, and which the macro placer set in all four orientations. The
-seventh's routed netlist proves equal to the netlist that layout read, and
-both gate-level checks pass on it. Placing the register files by hand in
-columns of R0 and MY, so that no pin column is mirrored across the M4 track
-grid, is the next thing to try.
+Nearly nine in ten of the violations that the router's report lists lie
+within 5 um of the market-data port's 32 register files (128x64), which the
+macro placer packs into one cluster in all four orientations. These macros
+have all their pins on M4 along one long side, one on every track. The
+routed netlist is proved equal to the netlist that layout read (``make
+equiv-layout BUILD=small``), and both gate-level checks pass on it (``make
+gate BUILD=small NETLIST=routed``).
 
 The large build is laid out at reduced table sizes, because at full size it
-holds 2.67 million cells and its synthesis alone peaks near 22 GiB. ``make pnr
+holds 2.70 million cells and its synthesis alone peaks near 21 GB. ``make pnr
 BUILD=large`` synthesizes and lays out the configuration ``large_layout``
 with the same RTL, layout settings and constraints. It keeps the 512-bit
 stream, the four lanes and the eight sessions, and takes the small build's 64
@@ -769,11 +738,15 @@ order's sum in one cycle. The write stage hands it over in pieces
 * whether the lane writes an order, so that its change to the open quantities
   and notional is added.
 
-The order's change, with the replaced order taken out, is worked out in cycle
-5. The write stage registers it and adds it to the holding part it keeps. The
-report takes the same change in that cycle, which is ``r + 10`` for the beat
-that writes at ``r + 11``, and registers its own step on top of it for every
-lane, and its step alone. At ``r + 11`` the order flag picks one of the two
+The order's change is handed over in cycle 5 in two parts, what the entry
+adds and what the replaced order leaves behind. The write stage registers
+their difference and adds it to the holding part it keeps. The report takes
+both parts in that cycle, which is ``r + 10`` for the beat that writes at
+``r + 11``, and registers its own step on top of them for every lane, and its
+step alone. It forms the three-term difference as ``~(~added + taken +
+report)``, one row of full adders and one carry chain, because the replace's
+subtraction followed by the report's is too deep for one cycle in the large
+build. At ``r + 11`` the order flag picks one of the two
 steps, and the report applies it to the laid-over part and to an empty holding
 part for a slot that the lane takes over. The key check then picks one of the
 two outcomes in the same select as the lane. Each side thus has one adder
@@ -782,35 +755,16 @@ pieces add up to the lane's write.
 
 For example, a single-order fill of 3 for slot (set 5, way 2) is at ``r + 11``
 when lane 1 writes a buy order of 10 to the same slot that replaces an open buy
-of 4. In cycle 5 the change is +6 open buys, and the report registers the step
-6 − 3 = +3. Lane 1's overlay leaves 20 open buys and the slot keeps the key, so
+of 4. In cycle 5 the parts are 10 added and 4 taken, and the report registers
+the step 10 − 4 − 3 = +3. Lane 1's overlay leaves 20 open buys and the slot keeps the key, so
 the report's outcome for the lane holds 23 open buys, as if the order had come
 first and the report after. The select takes it because lane 1 is the last
 lane to write the slot's holding part.
 
-The unit alone (``make synth BUILD=large TOP=ptr_slot_report``) gives these
-figures by the layout estimate:
-
-================================== ========== ======================================
-design                             worst      worst path
-================================== ========== ======================================
-before, with the slot free rules   −44.0 ps   lane write into ``report_slot_pending_o``
-after                              −4.2 ps    fill product into ``report_loop_credit_o``
-================================== ========== ======================================
-
-After the change the worst path from the write stage's pieces into
-``report_slot_pending_o`` has +19.6 ps, and the credit path does not involve
-the lanes. The unit constraints place every input 1 ns into the cycle, which
-is not where the pieces arrive in ptr_top, so these figures compare the two
-structures and do not stand for the whole build. Before the change, ``make
-synth BUILD=large`` gave −44.3 ps, and each of its twelve failing paths ran
-from ``u_slot.u_write.write_info_s6`` into ``report_slot_pending_o`` or
-``holding_next_r12`` through the write stage's slot compare, overlay and key
-check, the order's sum and the report's sum. After it, ``make synth
-BUILD=large`` gives +29.8 ps, and the worst path runs from the report's own
-``entry_r11`` into ``report_slot_pending_o`` (+45.7 ps into
-``holding_next_r12``). No path from the write stage is among the twelve that
-its estimate report lists.
+In the large build (``make synth BUILD=large``) no path into the report's
+steps is among those that the estimate report lists, and the report path's
+worst runs from its own ``entry_r11`` into ``report_slot_pending_o`` with
++39.1 ps.
 
 Quote-slot storage
 ------------------

@@ -188,30 +188,30 @@ counters back to back while traffic moves them. Mutants, line
 and branch coverage and the bounded proofs are described in `doc/testplan.rst`
 and `doc/microarchitecture.rst`.
 
-## Release 1.0
+## Status
 
-This is release 1.0. Every feature of the requirements is in the RTL and
-tested at the top level, no data corruption or hang is known, and CI passes.
-The sign-off checks pass, with two misses that are recorded with their best
-figures after two attempts each (see Known issues):
+Every feature of the requirements is in the RTL and tested at the top level,
+and so is the first item of the later work, collars fed from the market-data
+port. No data corruption or hang is known, and CI passes (lint, test, elab,
+coverage, formal and mutants).
 
-- The large build's layout does not fit this machine's 24 GB, so its timing
-  is known from synthesis only (+19.5 ps by the layout estimate).
-- The flat synthesized netlist gave no answer against the RTL. The routed
-  small netlist is proved equal to the netlist that layout read, and every
-  unit is proved against its own RTL, so an error of the flat synthesis
-  alone would not be caught.
+These sign-off checks pass on the present design:
 
-Since release 1.0 the first item of the later work, collars fed from the
-market-data port, is in the RTL and tested at the top level. Faults found
-since in the slot lookup (a key that took another key's empty slot lost it
-to the old key), in the return of a taken-back message's charge, in the kill
-checker and in the audit response ready are mended, the first three each
-with a top-level test that failed before. With the port the small build's layout does not
-close routing among the port's register files, and the large build misses
-320 MHz by 163.4 ps by the layout estimate on a path that none of these
-changes touched (see Known issues). The small build's last passing layout is
-of the design before the port.
+- The large build meets 320 MHz by the layout estimate, by 11.6 ps.
+- Every unit synthesized alone is proved equal to its RTL in the small build.
+- The routed small netlist is proved equal to the netlist that layout read.
+- The synthesized and the routed small netlists leave reset with every
+  control output known and pass a top-level test.
+
+These miss (see Known issues):
+
+- The small build's layout leaves 5,586 router violations, so neither
+  corner is timed on a finished layout. By synthesis's layout estimate the
+  small build misses 320 MHz by 12.1 ps.
+- The large build's layout does not fit this machine's 24 GB, so the large
+  build is timed by synthesis only.
+- The flat synthesized netlist gave no answer against the RTL, so the
+  proof from the routed netlist back to the RTL has a gap.
 
 ## Measured results
 
@@ -221,13 +221,13 @@ of the design before the port.
 | M, reject-message mode | at most 6, fixed | 6 in every message, both builds | `make test TEST=latency_full_load` |
 | ingress stall at full load, egress ready | 0 cycles | 0, both builds, also with reports at full rate, fills on a hot slot and every message rejected, except under fills at the full report rate on a bank that a 256-entry message reads, which hold the ingress most of the time (see Known issues) | `make test TEST=latency_full_load`, `TEST=mq_hot_instrument`, `TEST=reports_full_rate`, `TEST=mq_hot_instrument_fills`, `TEST=notices_keep_pace`, `TEST=restore_bank_reports` |
 | mass cancel after a kill, egress ready | a fixed bound | within k + 30 (session scope) and k + 282 (account scope) small, k + 48 and k + 16,416 large, as the specification's section "Kill" gives | `make test TEST=kill_all_scopes_full_load` |
-| worst setup slack at 320 MHz, slow corner, small | 0 or more | +65.4 ps by the layout estimate (the open-order report's settle register into its write), −394.2 ps on the netlist as written (the throttle's refill product) | `make synth BUILD=small SYNTH_THREADS=8`, 98 s, 280 s of processor time, peak 5.1 GB |
-| layout, small, 320 MHz | every net routed, no DRC violation, setup and hold slack 0 or more at both corners | misses on the present design after two attempts: the best left 2,528 router violations among the market-data port's register files (setup +91.0 ps and hold +5.4 ps by the router's own extraction, 29 min 19 s on eight cores), the other 4,402 (see Known issues and the microarchitecture description, Layout). The design before the market-data port passed: all 927,663 nets routed, 0 DRC violations, setup +153.7 ps slow and +797.6 ps fast, hold +41.1 ps slow and +5.5 ps fast, 28 min 15 s | `make pnr BUILD=small PNR_CORES=8` |
+| worst setup slack at 320 MHz, slow corner, small | 0 or more | −12.1 ps by the layout estimate (an account update's gross-limit credit, `u_slot.u_account.credit_s3`), −358.6 ps on the netlist as written (the open-order report's write into its settle register) | `make synth BUILD=small SYNTH_THREADS=8`, 96 s, 273 s of processor time, peak 5.2 GB |
+| layout, small, 320 MHz | every net routed, no DRC violation, setup and hold slack 0 or more at both corners | misses: 5,586 router violations left, nearly all among the market-data port's register files; setup +8.4 ps and hold +5.4 ps by the router's own extraction after its repair, no corner report because extraction refuses the shorts; 34 min 12 s on eight cores (see Known issues and the microarchitecture description, Layout) | `make pnr BUILD=small PNR_CORES=8` |
 | layout, large at layout size, 320 MHz | as for the small build | both attempts ran out of memory: in timing-driven global placement (24.1 GB), then, placed by wire length alone, in the repair after the clock tree (24.3 GB), 53 min into the run (see Known issues) | `make pnr BUILD=large PNR_CORES=8` |
-| worst setup slack at 320 MHz, slow corner, large | 0 or more | −163.4 ps by the layout estimate (the slot report path's fill arithmetic, `u_slot.u_write.notional_s5` into `u_slot.u_report.step_lane_r11`, a ripple of full adders whose RTL no recent change touched; −60.6 ps in the run before), −1,426.8 ps on the netlist as written (the framer's beat valid into the slot macros' addresses); +19.5 ps and −756.1 ps before the market-data port (see Known issues) | `make synth BUILD=large SYNTH_THREADS=4`, run alone: 709 s, 1,629 s of processor time, peak 21.9 GB (21,927 MB) |
-| registers, large | at most 300,000 | 219,977 (218,100 before the market-data port) | `make synth BUILD=large` |
-| size, small | | 582,857 cells (94,395 registers, 292 macros, 32 of them the market-data port's register files), 0.584 mm², 0.498 mm² of it macros | `make synth BUILD=small` |
-| size, large | | 2,723,109 cells (219,977 registers, 3,454 macros, 512 of them the market-data port's register files), 8.62 mm², 8.25 mm² of it macros | `make synth BUILD=large` |
+| worst setup slack at 320 MHz, slow corner, large | 0 or more | +11.6 ps by the layout estimate (a lane's notional multiply, `g_lane[3].u_lane.g_side_mul[1].u_mul.product_carry_q` into `lane_acct_result_s4_o`), −1,306.9 ps on the netlist as written (the framer's beat register into the slot macros' addresses) | `make synth BUILD=large SYNTH_THREADS=4`, run alone: 603 s, 1,337 s of processor time, peak 20.7 GB (20,669 MB) |
+| registers, large | at most 300,000 | 219,978 | `make synth BUILD=large` |
+| size, small | | 588,708 cells (94,376 registers, 292 macros, 32 of them the market-data port's register files), 0.584 mm², 0.498 mm² of it macros | `make synth BUILD=small` |
+| size, large | | 2,704,655 cells (219,978 registers, 3,454 macros, 512 of them the market-data port's register files), 8.62 mm², 8.25 mm² of it macros | `make synth BUILD=large` |
 | size and timing, large at layout size | | 1,900,121 cells (148,809 registers, 860 macros), 2.35 mm², 2.09 mm² of it macros; +8.6 ps by the layout estimate, −624.4 ps on the netlist as written, on the design before the slot store's split into modules | `make synth BUILD=large_layout`: 8 min 35 s |
 | line and branch coverage of `rtl/`, small | 90% each | 99.21% lines (4,512 of 4,548), 98.43% branches (3,127 of 3,177), 146 of 147 cover bins (the saturated market-data peek is left to the short-counter build, see the exclusion list), 163 tests | `make coverage BUILD=small` |
 | line and branch coverage of `rtl/`, large | 90% each | 99.20% lines, 98.63% branches, 125 of 125 cover bins, outside CI, last run on an earlier design | `make coverage BUILD=large` |
@@ -237,15 +237,11 @@ of the design before the port.
 | CI on two cores | within 60 minutes | 2,713 s and 5,375 processor-seconds under `taskset -c 0,1` on a clean clone with an empty HOME, all stages passed side by side on two job tokens: test large 2,082 s (163 passed), coverage small 2,017 s, test small 506 s (164 passed), formal 307 s, mutants 219 s (88 killed, 1 waived), lint 74 s, elab 4 s | `bash .ci/run` |
 | CI on eight cores | about half an hour | 848 s and 5,632 processor-seconds on a clean clone with an empty HOME, alone on the machine; all stages passed: coverage small 848 s (2,161 CPU s), test large 596 s (163 passed, 2,260 CPU s), test small 367 s (164 passed), mutants 274 s (88 killed, 1 waived), formal 185 s, lint 78 s, elab 8 s. The run before, with other runs on the machine for its first 17 minutes: 2,276 s and 14,389 processor-seconds | `bash .ci/run` |
 | bounded proofs | pass | headroom selection at depth 4 (four lanes, and two lanes with values up to 7) and 6 (two lanes), slot table forwarding at depth 6 (one lane), slot path records against serial evaluation at depth 9 (one lane) and 8 (two lanes) | `make formal` |
-| equivalence, small | every unit proved | the rows that the mends of the slot lookup, write and return and of the audit response ready changed were proved on the present design, `ptr_top` (1 s of proof), `ptr_slot` (18 s), `ptr_slot_lookup` (1 s), `ptr_slot_resolve` (8 s) and `ptr_slot_write` (2 s), 30 s in all; with the market-data port `ptr_mdp`, `ptr_lane`, `ptr_csr`, `ptr_aud` and `ptr_dec` were proved, and all 25 rows in one run of 644 s before it | `make equiv BUILD=small EQ_JOBS=2 EQ_THREADS=4 EQ_ONLY=...` |
-| equivalence of the routed netlist, small | equal to the RTL | the routed netlist of the second layout attempt on the present design (which did not close routing) equal to the netlist that layout read, in 91 s; the flat synthesized netlist against the RTL gave no answer twice on older designs (see Known issues) | `make equiv-layout BUILD=small`, `make equiv-netlist BUILD=small NETLIST=synth` |
+| equivalence, small | every unit proved | all 26 rows proved on the present design in 198 s, `ptr_ref` the longest (87 s of proof), `ptr_slot` 21 s and `ptr_slot_write` 3 s | `make equiv BUILD=small EQ_JOBS=2 EQ_THREADS=4` |
+| equivalence of the routed netlist, small | equal to the RTL | the routed netlist of the present layout (which did not close routing) equal to the netlist that layout read, in 87 s of proof; the flat synthesized netlist against the RTL gave no answer (see Known issues) | `make equiv-layout BUILD=small`, `make equiv-netlist BUILD=small NETLIST=synth` |
 | equivalence, large at layout size | every unit proved | 24 of 25 rows proved on the present design (`ptr_ref` the longest, 117 s of proof; `ptr_acct_loop` after the outcome sums' restructure). The `ptr_slot_store` row was stopped by hand after 1,860 s without an answer to free the machine for synthesis; it proved in 584 s earlier the same day, with its split rows, on the design before the revealing-beat change, and the store's files and the types it uses have not changed since | `make equiv BUILD=large EQ_JOBS=2 EQ_THREADS=3`, `EQ_THREADS=4` for the store's earlier run |
-| gate level, small | control outputs known after reset from unknown values; one test with both account modes passes | both pass with the market-data port driven and `md_tready_o` among the 20 control bits checked, on the netlist that was laid out (reset check 11 s, `squashed_beat_long_short` 14 s) and on the routed netlist of the second attempt (11 s, 17 s) | `make gate BUILD=small`, `NETLIST=routed` |
+| gate level, small | control outputs known after reset from unknown values; one test with both account modes passes | both pass with the market-data port driven and `md_tready_o` among the 20 control bits checked, on the synthesized netlist (reset check 7 s, `squashed_beat_long_short` 16 s) and on the routed netlist (12 s, 23 s) | `make gate BUILD=small`, `NETLIST=routed` |
 
-Before the valid-gated last outputs, the reset check found `egr_tlast_o`,
-`ntc_tlast_o` and `aud_wlast_o` unknown after reset, and it found
-`aud_wlast_o` and `egr_tlast_o` unknown again once they came from port
-registers, until their last flags were loaded only with a beat.
 Synthesis reads the whole design at full size with the RAMs as ASAP7 macros.
 Its layout estimate counts wires, the clock tree and port buffers, and the
 netlist figure times the unbuffered netlist with an ideal clock, so wide
@@ -258,37 +254,23 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
 
 ## Known issues
 
-- The large build misses 320 MHz by the layout estimate by 163.4 ps (`make
-  synth BUILD=large`, on four threads, alone), on the slot report path's
-  fill arithmetic (`u_slot.u_write.notional_s5` into
-  `u_slot.u_report.step_lane_r11`, a ripple of some 40 full adders), whose
-  RTL neither the market-data port nor the mends of the slot lookup, write
-  and return changed. The run before, with the port, missed by 60.6 ps on
-  the same path. Before the port it met by 19.5 ps, after four rounds on its paths: the throttle's refill
-  product split over two cycles (−637.2 ps before), the headroom loop
-  restructured so that everything outside its own result is summed ahead of
-  it (−107.5 ps before), the report path's fill arithmetic run for each way
-  and lane write ahead of its overlay (−44.3 ps before), and the loop's
-  outcome sums given lane terms formed beside the relation flags (−55.1 ps
-  before). Runs on nearly the same design differ by tens of picoseconds, so
-  the margin is small, and the last run fell 80 ps below the one before on an
-  unchanged path. On the netlist as written it misses by 1,426.8 ps
-  (756.1 ps before the port, 1,067.0 ps in the run before), on
-  unbuffered wide nets from the framer's beat register into the slot
-  store's macro addresses, with the throttle's `elapsed_s3` (−404.4 ps) and
-  the open-order notional multiply (−286.2 ps) next. Only a layout can tell
-  whether those close, and the large build's layout does not fit this
-  machine.
-- `make pnr BUILD=small` does not close routing on the present design.
-  Two attempts with the market-data port left 2,528 router violations (with
-  the 2 um macro halo, setup +91.0 ps and hold +5.4 ps by the router's own
-  extraction) and 4,402 (with 10 um beside each macro's sides), nearly all on
-  M4 and M5 among the port's 32 register files, whose pins sit on every M4
-  track of one long side and which the macro placer set in all four
-  orientations. So neither corner has been timed on a finished layout, and
-  the small build's last passing layout is of the design before the port.
-  Placing the register files by hand in R0 and MY columns is the next thing
-  to try.
+- The large build meets 320 MHz by the layout estimate by only 11.6 ps
+  (`make synth BUILD=large`, on four threads, alone), on a lane's notional
+  multiply into its account result. The estimate moves by tens of
+  picoseconds between runs on nearly the same design, so the margin is
+  small. On the netlist as written it misses by 1,306.9 ps, on unbuffered
+  wide nets from the framer's beat register into the slot store's macro
+  addresses, with the throttle's `last_s3` (−437.1 ps) and the kill unit's
+  account walk (−230.2 ps) next. Only a layout can tell whether those
+  close, and the large build's layout does not fit this machine.
+- `make pnr BUILD=small` does not close routing on the present design. It
+  leaves 5,586 router violations, nearly all on M4 and M5 among the
+  market-data port's 32 register files, whose pins sit on every M4 track of
+  one long side and which the macro placer sets in all four orientations.
+  So neither corner has been timed on a finished layout. A layout with
+  10 um beside each macro's sides left more violations than one with 2 um,
+  so the 2 um halo is kept. Placing the register files by hand in columns
+  of one orientation and its mirror is untried.
 - `make pnr BUILD=large` does not fit this machine. Its netlist at the
   layout size (`make synth BUILD=large_layout`, 1,900,121 cells) ran out of
   the machine's 24 GB twice. The first attempt stopped in timing-driven
@@ -298,9 +280,7 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   repair after the clock tree (24.3 GB), 53 minutes into the run, before
   any slack was reported. The layout size keeps the four lanes, which set
   most of the cell count, so smaller tables alone would not bring it down
-  much. It needs a machine with more memory or a layout in parts. A run
-  between the two, placed by wire length, was stopped by hand in placement
-  to take the port constraints that time each corner against its own tree.
+  much. It needs a machine with more memory or a layout in parts.
 - `egr_tvalid_o` is now picked from eight registers by the cycle-6
   verdict's flops (one register for each outcome of that verdict, worked out
   in cycle 5). Its output path has been timed only in layouts that did not
@@ -318,19 +298,24 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
 - The routed netlist is not proved equal to the RTL in one chain. `make
   equiv-layout BUILD=small` proves it equal to the flat netlist that layout
   read, and `make equiv` proves each unit synthesized alone against its RTL
-  (all 25 rows in the small build), but the flat synthesized netlist against
+  (all 26 rows in the small build), but the flat synthesized netlist against
   the RTL (`make equiv-netlist BUILD=small NETLIST=synth`) gave no answer
   twice: within 3,600 s on an older design, and after 2,173 s on the design
   before the revealing-beat change, when the checker found no relation
-  between the registers and stopped. A third run, with the reset named as
-  the checker asked, was stopped by hand after 576 s to free the machine for
-  the layout. An error of the flat synthesis alone would not be caught. The unit rows compare macros at their pins.
-  At the large build's layout size the store's row was last proved on the
-  design before the revealing-beat change (see Measured results).
-- The small build meets 320 MHz by the layout estimate (+65.4 ps) but its
-  netlist as written misses by 394.2 ps on the throttle's refill product
-  (`make synth BUILD=small`). Runs on nearly the same design gave from
-  +3.0 ps to +108.9 ps by the estimate, so the estimate's margin is small.
+  between the registers and stopped. An error of the flat synthesis alone
+  would not be caught. The unit rows compare macros at their pins. At the
+  large build's layout size the store's row was last proved on the design
+  before the revealing-beat change (see Measured results).
+- The small build misses 320 MHz by the layout estimate by 12.1 ps (`make
+  synth BUILD=small`), on an account update's gross-limit credit, the gross
+  array's read select and a 70-bit subtraction that synthesis maps as a
+  ripple of full adders. Synthesis reports the miss as within the 3 % by
+  which layouts part from its estimate. A second attempt registered the old
+  limit ahead of the subtraction, and the worst path moved to the headroom
+  loop's message charge with −30.0 ps, so that change was not kept. The
+  netlist as written misses by 358.6 ps, on the open-order report's write
+  into its settle register. The estimate moves by tens of picoseconds
+  between runs on nearly the same design.
 - The slot path proof's one-lane task runs at depth 9: since the resolve
   stage takes the whole row, depth 10 did not end within its 1,800 s limit.
   The checks that it is not vacuous were made at depth 10 before that change

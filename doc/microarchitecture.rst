@@ -376,42 +376,28 @@ The budgets of the list are wall time, and a row that runs out of its budget
 fails like a difference, however small a share of the machine it had. The
 summary of the step therefore gives each row's processor seconds and peak
 memory next to its wall time, so that a row starved by the load can be told
-from one that has no answer, and run again alone. A whole run with three
-rows at a time on two threads each (``make equiv BUILD=small EQ_JOBS=3
-EQ_THREADS=2``) proved all 22 rows in 501 s. The three largest rows were:
+from one that has no answer, and run again alone. A whole run with two
+rows at a time on four threads each (``make equiv BUILD=small EQ_JOBS=2
+EQ_THREADS=4``) proves all 26 rows in 198 s. The three longest proofs are:
 
 ================== ======= ========== ==========
 row                cells   proof      processor
 ================== ======= ========== ==========
-``ptr_ref``        44,017  192 s      403 s
-``ptr_ord``        133,340 118 s      204 s
-``ptr_slot_store`` 156,828 196 s      341 s
+``ptr_ref``        44,406  87 s       318 s
+``ptr_ord``        133,308 41 s       96 s
+``ptr_slot``       54,810  21 s       51 s
 ================== ======= ========== ==========
 
-An earlier run of the ``ptr_ref`` row had only 272 s of processor time
-within a budget of 900 s on a loaded machine and gave no answer.
-
-At the large build's layout size the store's row, 1,134,377 cells, gave no
-answer within its hour. The store is now built from a module per pool entry
+The slot store is built from a module per pool entry
 (``ptr_slot_queue_entry``), per bank drain (``ptr_slot_queue_drain``) and per
 copy read (``ptr_slot_store_read``), each with a row of its own, and the
-store's row boxes them. It then has 28,396 cells in the small build and
-233,899 at the layout size. One row at a time on one thread (``make equiv
-BUILD=small EQ_JOBS=1 EQ_THREADS=1``) all 25 rows proved in 970 s, the
-store's own row in 36 s. At the layout size the four rows of the split
-store proved in 638 s with two rows at a time on four threads (``make equiv
-BUILD=large EQ_ONLY=... EQ_JOBS=2 EQ_THREADS=4``), the store's own row in
-584 s and 7.8 GB. On the present design every other row proved at that size
-(24 of 25, ``ptr_ref`` the longest, 117 s), while a second run of the store's
-own row, on three threads beside other work, was stopped by hand after 1,860 s
-without an answer. The store's files and the types it uses did not change between the
-two runs.
+store's row boxes them, because the whole store at the large build's layout
+size (1,134,377 cells) gave no answer within its hour. Its row then has
+28,396 cells in the small build and 233,899 at the layout size.
 
-The small build's layout ran before the headroom loop's outcome sums were
-restructured. The loop's unit netlist of that design proves equal to the
-present RTL of ``ptr_acct_loop`` (17 s, with ``tools/eq.sh`` run on that
-netlist by hand), so the change keeps the loop's behaviour, and the layout
-stands for the present design as far as the unit rows can tell.
+At the layout size (``make equiv BUILD=large EQ_JOBS=2 EQ_THREADS=4``) all 26
+rows prove in 745 s. ``ptr_ref`` takes longest (77,814 cells, 717 s of proof),
+and the store's row proves in 107 s at 8.1 GB.
 
 Each proof claims that the netlist, from any state at power-up, acts as the
 RTL does from some state at power-up, with registers free to be merged or

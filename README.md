@@ -198,7 +198,8 @@ coverage, formal and mutants).
 These sign-off checks pass on the present design:
 
 - The large build meets 320 MHz by the layout estimate, by 11.6 ps.
-- Every unit synthesized alone is proved equal to its RTL in the small build.
+- Every unit synthesized alone is proved equal to its RTL, in the small
+  build and in the large build at its layout size.
 - The routed small netlist is proved equal to the netlist that layout read.
 - The synthesized and the routed small netlists leave reset with every
   control output known and pass a top-level test.
@@ -239,7 +240,7 @@ These miss (see Known issues):
 | bounded proofs | pass | headroom selection at depth 4 (four lanes, and two lanes with values up to 7) and 6 (two lanes), slot table forwarding at depth 6 (one lane), slot path records against serial evaluation at depth 9 (one lane) and 8 (two lanes) | `make formal` |
 | equivalence, small | every unit proved | all 26 rows proved on the present design in 198 s, `ptr_ref` the longest (87 s of proof), `ptr_slot` 21 s and `ptr_slot_write` 3 s | `make equiv BUILD=small EQ_JOBS=2 EQ_THREADS=4` |
 | equivalence of the routed netlist, small | equal to the RTL | the routed netlist of the present layout (which did not close routing) equal to the netlist that layout read, in 87 s of proof; the flat synthesized netlist against the RTL gave no answer (see Known issues) | `make equiv-layout BUILD=small`, `make equiv-netlist BUILD=small NETLIST=synth` |
-| equivalence, large at layout size | every unit proved | 24 of 25 rows proved on the present design (`ptr_ref` the longest, 117 s of proof; `ptr_acct_loop` after the outcome sums' restructure). The `ptr_slot_store` row was stopped by hand after 1,860 s without an answer to free the machine for synthesis; it proved in 584 s earlier the same day, with its split rows, on the design before the revealing-beat change, and the store's files and the types it uses have not changed since | `make equiv BUILD=large EQ_JOBS=2 EQ_THREADS=3`, `EQ_THREADS=4` for the store's earlier run |
+| equivalence, large at layout size | every unit proved | all 26 rows proved on the present design in 745 s, `ptr_ref` the longest (717 s of proof), the store's row 107 s at 8.1 GB | `make equiv BUILD=large EQ_JOBS=2 EQ_THREADS=4` |
 | gate level, small | control outputs known after reset from unknown values; one test with both account modes passes | both pass with the market-data port driven and `md_tready_o` among the 20 control bits checked, on the synthesized netlist (reset check 7 s, `squashed_beat_long_short` 16 s) and on the routed netlist (12 s, 23 s) | `make gate BUILD=small`, `NETLIST=routed` |
 
 Synthesis reads the whole design at full size with the RAMs as ASAP7 macros.
@@ -303,9 +304,7 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   twice: within 3,600 s on an older design, and after 2,173 s on the design
   before the revealing-beat change, when the checker found no relation
   between the registers and stopped. An error of the flat synthesis alone
-  would not be caught. The unit rows compare macros at their pins. At the
-  large build's layout size the store's row was last proved on the design
-  before the revealing-beat change (see Measured results).
+  would not be caught. The unit rows compare macros at their pins.
 - The small build misses 320 MHz by the layout estimate by 12.1 ps (`make
   synth BUILD=small`), on an account update's gross-limit credit, the gross
   array's read select and a 70-bit subtraction that synthesis maps as a

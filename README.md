@@ -230,13 +230,13 @@ These miss (see Known issues):
 | size, small | | 588,708 cells (94,376 registers, 292 macros, 32 of them the market-data port's register files), 0.584 mm², 0.498 mm² of it macros | `make synth BUILD=small` |
 | size, large | | 2,704,655 cells (219,978 registers, 3,454 macros, 512 of them the market-data port's register files), 8.62 mm², 8.25 mm² of it macros | `make synth BUILD=large` |
 | size and timing, large at layout size | | 1,900,121 cells (148,809 registers, 860 macros), 2.35 mm², 2.09 mm² of it macros; +8.6 ps by the layout estimate, −624.4 ps on the netlist as written, on the design before the slot store's split into modules | `make synth BUILD=large_layout`: 8 min 35 s |
-| line and branch coverage of `rtl/`, small | 90% each | 99.21% lines (4,512 of 4,548), 98.43% branches (3,127 of 3,177), 146 of 147 cover bins (the saturated market-data peek is left to the short-counter build, see the exclusion list), 163 tests | `make coverage BUILD=small` |
+| line and branch coverage of `rtl/`, small | 90% each | 99.21% lines (4,522 of 4,558), 98.43% branches (3,128 of 3,178), 146 of 147 cover bins (the saturated market-data peek is left to the short-counter build, see the exclusion list), 163 tests | `make coverage BUILD=small` |
 | line and branch coverage of `rtl/`, large | 90% each | 99.20% lines, 98.63% branches, 125 of 125 cover bins, outside CI, last run on an earlier design | `make coverage BUILD=large` |
 | Verilator coverage testbench, small, processor time on a loaded machine | | built at -O1 in 862 s, `restore_fill_window` in 64 s (at -O0 with one dispatch function: 384 s and 528 s) | `make coverage BUILD=small` |
-| top-level tests from one build, processor time | | in CI on eight cores: small, 164 unit and top-level runs in 367 s and 491 processor-seconds; large, 163 runs in 596 s and 2,260 processor-seconds | `make test` |
+| top-level tests from one build, processor time | | in CI on eight cores: small, 164 unit and top-level runs in 423 s and 587 processor-seconds; large, 163 runs in 624 s and 2,131 processor-seconds | `make test` |
 | mutants | every row killed, at most two waived | 88 killed (82 rows in the small build, 6 in the large; six rows of `ptr_mdp`; M0108 drawn in place of M0055, whose line the return queue's mend removed), 1 waived (M0049) | `make mutants` |
-| CI on two cores | within 60 minutes | 2,713 s and 5,375 processor-seconds under `taskset -c 0,1` on a clean clone with an empty HOME, all stages passed side by side on two job tokens: test large 2,082 s (163 passed), coverage small 2,017 s, test small 506 s (164 passed), formal 307 s, mutants 219 s (88 killed, 1 waived), lint 74 s, elab 4 s | `bash .ci/run` |
-| CI on eight cores | about half an hour | 848 s and 5,632 processor-seconds on a clean clone with an empty HOME, alone on the machine; all stages passed: coverage small 848 s (2,161 CPU s), test large 596 s (163 passed, 2,260 CPU s), test small 367 s (164 passed), mutants 274 s (88 killed, 1 waived), formal 185 s, lint 78 s, elab 8 s. The run before, with other runs on the machine for its first 17 minutes: 2,276 s and 14,389 processor-seconds | `bash .ci/run` |
+| CI on two cores | within 60 minutes | 2,782 s and 5,510 processor-seconds under `taskset -c 0,1` on a clean clone with an empty HOME, all stages passed side by side on two job tokens: test large 2,156 s (163 passed), coverage small 1,980 s, test small 567 s (164 passed), formal 287 s, mutants 238 s (88 killed, 1 waived), lint 86 s, elab 4 s | `bash .ci/run` |
+| CI on eight cores | about half an hour | 828 s and 5,718 processor-seconds on a clean clone with an empty HOME, alone on the machine; all stages passed: coverage small 828 s (2,148 CPU s), test large 624 s (163 passed, 2,131 CPU s), test small 423 s (164 passed, 587 CPU s), mutants 363 s (88 killed, 1 waived), formal 211 s, lint 94 s, elab 8 s | `bash .ci/run` |
 | bounded proofs | pass | headroom selection at depth 4 (four lanes, and two lanes with values up to 7) and 6 (two lanes), slot table forwarding at depth 6 (one lane), slot path records against serial evaluation at depth 9 (one lane) and 8 (two lanes) | `make formal` |
 | equivalence, small | every unit proved | all 26 rows proved on the present design in 198 s, `ptr_ref` the longest (87 s of proof), `ptr_slot` 21 s and `ptr_slot_write` 3 s | `make equiv BUILD=small EQ_JOBS=2 EQ_THREADS=4` |
 | equivalence of the routed netlist, small | equal to the RTL | the routed netlist of the present layout (which did not close routing) equal to the netlist that layout read, in 87 s of proof; the flat synthesized netlist against the RTL gave no answer (see Known issues) | `make equiv-layout BUILD=small`, `make equiv-netlist BUILD=small NETLIST=synth` |
@@ -292,7 +292,7 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
 - The register-file model writes a data bit where `wmask_in` is 1 and the
   wrapper drives all ones. The kit's Liberty and LEF views do not give the
   mask's polarity, so a layout must confirm it.
-- CI takes more processor time than before the market-data port: 5,632
+- CI takes more processor time than before the market-data port: 5,718
   processor-seconds alone on eight cores against 4,624. The cause has not
   been measured (the testbench's per-edge market-data work or the
   register-file models).

@@ -24,7 +24,7 @@ eq_units_command = $(call eq_settings,$(1)) EQ_WORK=$(abspath $(2)) EQ_UNIT_LIST
   SYN_CELL_LIBS='$(SYN_CELL_LIBS)' SYN_MACROS='$(SYN_MACROS)' SYN_MACRO_LIBS='$(SYN_MACRO_LIBS)' \
   SYN_LEFS='$(SYN_LEFS)' SYN_WIRE_RC='$(SYN_WIRE_RC)' SYN_DONT_USE='$(SYN_DONT_USE)' \
   SYN_TIE_HIGH='$(SYN_TIE_HIGH)' SYN_TIE_LOW='$(SYN_TIE_LOW)' \
-  SYN_THREADS=$(EQ_THREADS) SYN_EFFORT=$(SYNTH_EFFORT) EQ_JOBS=$(EQ_JOBS) sh tools/eq_units.sh
+  SYN_THREADS=$(EQ_THREADS) SYN_EFFORT=$(SYNTH_EFFORT) SYN_AIM=$(SYNTH_AIM) EQ_JOBS=$(EQ_JOBS) sh tools/eq_units.sh
 
 # $(call eq_layout_command,build,netlist layout read,routed netlist,folder)
 # proves the routed netlist equal to the one layout read

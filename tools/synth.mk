@@ -28,6 +28,15 @@ else
 endif
 SYNTH_EFFORT ?= medium
 
+# Share of the clock period that synthesis builds for. gatesyn makes each
+# path as small as the clock lets it, so at the full period any path that a
+# smaller form fits ends with almost no slack by its estimate, and layouts
+# part from that estimate by up to 3 % of the period.
+# An aim of 0.97 keeps those 3 % on every path. It holds for every build,
+# for a unit synthesized alone and for the units of the equivalence check,
+# and a build is still judged against the full period.
+SYNTH_AIM := 0.97
+
 # Scripts and settings behind a netlist, so that make pnr synthesizes again
 # after a change to them
 SYNTH_SCRIPTS := tools/synth.sh tools/synth.tcl tools/synth.mk syn/asap7.mk
@@ -38,5 +47,5 @@ synth_command = SYN_BUILD=$(1) SYN_OUT=$(call synth_folder,$(2)) SYN_TOP=$(TOP) 
   SYN_CELL_LIBS='$(SYN_CELL_LIBS)' SYN_MACROS='$(SYN_MACROS)' SYN_MACRO_LIBS='$(SYN_MACRO_LIBS)' \
   SYN_LEFS='$(SYN_LEFS)' SYN_WIRE_RC='$(SYN_WIRE_RC)' SYN_DONT_USE='$(SYN_DONT_USE)' \
   SYN_TIE_HIGH='$(SYN_TIE_HIGH)' SYN_TIE_LOW='$(SYN_TIE_LOW)' \
-  SYN_THREADS=$(SYNTH_THREADS) SYN_EFFORT=$(SYNTH_EFFORT) SYN_MEMORY_GIB=$(call synth_memory,$(1)) \
+  SYN_THREADS=$(SYNTH_THREADS) SYN_EFFORT=$(SYNTH_EFFORT) SYN_AIM=$(SYNTH_AIM) SYN_MEMORY_GIB=$(call synth_memory,$(1)) \
   sh tools/synth.sh

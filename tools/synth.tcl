@@ -114,6 +114,11 @@ if {[info exists env(SYN_BOXES)]} {
 read_rtl -top $top {*}$box_options {*}$sources
 read_sdc [setting SYN_SDC]
 
+# Synthesis builds for a share of the period, which its estimate counts in
+# the time at which each path is needed
+set aim [setting SYN_AIM]
+set_layout_estimate -figures [list aim $aim]
+
 # The inner stages are kept as hints for the equivalence check
 synthesize -effort [setting SYN_EFFORT] -stages $out/stages
 
@@ -205,6 +210,10 @@ foreach line [split [read_text $out/estimate.rpt] "\n"] {
 if {$estimate_slack eq ""} {
   error "report_estimate gave no path of $top"
 }
+# The estimate's paths are needed by the aim. Against the clock itself each
+# has the rest of the period more.
+set aim_slack $estimate_slack
+set estimate_slack [expr {$aim_slack + (1.0 - $aim) * $period}]
 
 set lines {}
 lappend lines "synthesis of $top, build $build, slow corner (SS, RVT)"
@@ -218,6 +227,8 @@ lappend lines [format "%-22s %.0f ps" "clock period" $period]
 lappend lines ""
 lappend lines [format "worst setup slack, layout estimate:     %8.1f ps (%s)" $estimate_slack \
   [verdict $estimate_slack]]
+lappend lines [format "  against the aim of %.0f %% of the period: %8.1f ps" [expr {$aim * 100}] \
+  $aim_slack]
 lappend lines "  from [short_name [lindex $estimate_path 0]]"
 lappend lines "  to   [short_name [lindex $estimate_path 1]]"
 set first [lindex $paths 0]

@@ -265,33 +265,35 @@ Physical design
 We synthesize the whole build flat at the slow corner (SS, RVT cells) with
 ``make synth``, and the layout starts from that netlist. The RAM macros are
 timed black boxes there, so their access and setup times count, while their
-contents do not. Synthesis gives two slacks. The layout estimate counts
-placed wires, the clock tree and the buffers that layout adds, and is the
-figure to watch. The netlist as written has an ideal clock and no buffers,
+contents do not. Synthesis builds every path for 97 % of the clock period.
+It makes each path only as fast as it is asked to, and its estimate can be
+3 % of the period off a layout, so the rest of the period is kept on every
+path. Synthesis gives two slacks, both against the full period. The layout
+estimate counts placed wires, the clock tree and the buffers that layout
+adds, and is the figure to watch. The netlist as written has an ideal clock and no buffers,
 so wide nets such as the macro address and data buses look far slower than
 they will be.
 
 =================================== ======================================
 figure (``make synth BUILD=small``) value
 =================================== ======================================
-cells                               588,708
+cells                               587,030
 registers                           94,376
 macros                              292 (166 of 256x256, 94 of 128x64, 32
                                     register files of 128x64)
 area                                0.584 mm2
 of it macros                        0.498 mm2
-worst slack, layout estimate        −12.1 ps
-worst slack, netlist as written     −358.6 ps
+worst slack, layout estimate        +152.6 ps
+worst slack, netlist as written     −359.1 ps
 =================================== ======================================
 
-The worst path by the estimate is the gross-limit credit of an account
-update (``u_slot.u_account.credit_s3``), the gross array's read select and a
-70-bit subtraction that synthesis maps as a ripple of full adders. The worst
-path of the netlist as written runs from the open-order report's write into
-its settle register (``u_ord.u_report.settle_s4_q``). In the large build
-(``make synth BUILD=large``) the estimate gives +11.6 ps, on a lane's notional
-multiply into its account result, and the netlist as written −1,306.9 ps, on
-the framer's beat register into the slot macros' addresses.
+The worst path by the estimate is the order path's notional multiply
+(``u_ord.notional_s4``). The worst path of the netlist as written runs from
+the slot path's return queue into the headroom loop's start values
+(``u_slot.u_acct_loop.sel_plain_start_s5``). In the large build (``make synth
+BUILD=large``) the estimate gives +108.2 ps, on a slot write's order change
+(``u_slot.u_write.change_s6``), and the netlist as written −1,043.6 ps, on the
+framer's beat-valid register into the slot macros' addresses.
 
 Layout
 ~~~~~~
@@ -324,25 +326,27 @@ routing. It gave these figures:
 ==================================== ==========================================
 figure                               value
 ==================================== ==========================================
-die                                  1,155.6 um square (1.335 mm2)
+die                                  1,155.5 um square (1.335 mm2)
 utilization                          47 %
-router violations left               5,586, of them 4,819 on M4
-setup slack after the routed repair  +8.4 ps, by the router's own extraction
-hold slack after the routed repair   +5.4 ps, by the router's own extraction
+router violations left               2,477, of them 1,796 on M4
+setup slack after the routed repair  +93.9 ps, by the router's own extraction
+hold slack after the routed repair   +5.7 ps, by the router's own extraction
 corner reports                       none, extraction refuses the shorts
-run time                             34 min on eight cores, 19.6 GB at most
+run time                             70 min on eight cores with synthesis,
+                                     18.9 GB at most
 ==================================== ==========================================
 
-Nearly nine in ten of the violations that the router's report lists lie
+About two thirds of the violations that the router's report lists lie
 within 5 um of the market-data port's 32 register files (128x64), which the
-macro placer packs into one cluster in all four orientations. These macros
+macro placer packs into one cluster in three orientations (23 N, 7 FS,
+2 FN). These macros
 have all their pins on M4 along one long side, one on every track. The
 routed netlist is proved equal to the netlist that layout read (``make
 equiv-layout BUILD=small``), and both gate-level checks pass on it (``make
 gate BUILD=small NETLIST=routed``).
 
 The large build is laid out at reduced table sizes, because at full size it
-holds 2.70 million cells and its synthesis alone peaks near 21 GB. ``make pnr
+holds 2.73 million cells and its synthesis alone peaks near 21 GB. ``make pnr
 BUILD=large`` synthesizes and lays out the configuration ``large_layout``
 with the same RTL, layout settings and constraints. It keeps the 512-bit
 stream, the four lanes and the eight sessions, and takes the small build's 64
@@ -378,14 +382,14 @@ summary of the step therefore gives each row's processor seconds and peak
 memory next to its wall time, so that a row starved by the load can be told
 from one that has no answer, and run again alone. A whole run with two
 rows at a time on four threads each (``make equiv BUILD=small EQ_JOBS=2
-EQ_THREADS=4``) proves all 26 rows in 198 s. The three longest proofs are:
+EQ_THREADS=4``) proves all 26 rows in 388 s. The three longest proofs are:
 
 ================== ======= ========== ==========
 row                cells   proof      processor
 ================== ======= ========== ==========
-``ptr_ref``        44,406  87 s       318 s
-``ptr_ord``        133,308 41 s       96 s
-``ptr_slot``       54,810  21 s       51 s
+``ptr_ref``        45,008  186 s      683 s
+``ptr_ord``        133,034 88 s       212 s
+``ptr_slot``       54,536  39 s       103 s
 ================== ======= ========== ==========
 
 The slot store is built from a module per pool entry
@@ -393,11 +397,12 @@ The slot store is built from a module per pool entry
 copy read (``ptr_slot_store_read``), each with a row of its own, and the
 store's row boxes them, because the whole store at the large build's layout
 size (1,134,377 cells) gave no answer within its hour. Its row then has
-28,396 cells in the small build and 233,899 at the layout size.
+27,982 cells in the small build and 232,609 at the layout size.
 
 At the layout size (``make equiv BUILD=large EQ_JOBS=2 EQ_THREADS=4``) all 26
-rows prove in 745 s. ``ptr_ref`` takes longest (77,814 cells, 717 s of proof),
-and the store's row proves in 107 s at 8.1 GB.
+rows prove in 1,391 s. ``ptr_ref`` takes longest (77,568 cells, 1,224 s of
+proof within its budget of 3,600 s), and the store's row proves in 167 s at
+7.8 GB.
 
 Each proof claims that the netlist, from any state at power-up, acts as the
 RTL does from some state at power-up, with registers free to be merged or
@@ -413,9 +418,9 @@ read data nothing uses (the account records' unread columns in the small
 build) are taken out of the reference with their data as x.
 
 ``make equiv-layout`` proves the routed netlist equal to the flat netlist
-that layout read, gate level against gate level, which takes about a minute
-for the small build. Layout deletes the registers whose output feeds only
-their own next value (32 in the small build), and the proof lets it. The
+that layout read, gate level against gate level, which takes about three
+minutes for the small build. Layout deletes the registers whose output feeds
+only their own next value (31 in the small build), and the proof lets it. The
 remaining link, the flat synthesized netlist against the RTL (``make
 equiv-netlist NETLIST=synth``), gave no answer twice: within 3,600 s on an
 older design, and after 2,173 s on the design before the revealing-beat
@@ -748,9 +753,9 @@ first and the report after. The select takes it because lane 1 is the last
 lane to write the slot's holding part.
 
 In the large build (``make synth BUILD=large``) no path into the report's
-steps is among those that the estimate report lists, and the report path's
-worst runs from its own ``entry_r11`` into ``report_slot_pending_o`` with
-+39.1 ps.
+steps is among those that the estimate report lists, and on the netlist as
+written the report path's worst runs from the write stage's
+``write_info_s6`` into ``report_slot_pending_o`` with −24.5 ps.
 
 Quote-slot storage
 ------------------

@@ -197,7 +197,8 @@ coverage, formal and mutants).
 
 These sign-off checks pass on the present design:
 
-- The large build meets 320 MHz by the layout estimate, by 11.6 ps.
+- Both builds meet 320 MHz by synthesis's layout estimate, the small build
+  by 152.6 ps and the large build by 108.2 ps.
 - Every unit synthesized alone is proved equal to its RTL, in the small
   build and in the large build at its layout size.
 - The routed small netlist is proved equal to the netlist that layout read.
@@ -206,9 +207,8 @@ These sign-off checks pass on the present design:
 
 These miss (see Known issues):
 
-- The small build's layout leaves 5,586 router violations, so neither
-  corner is timed on a finished layout. By synthesis's layout estimate the
-  small build misses 320 MHz by 12.1 ps.
+- The small build's layout leaves 2,477 router violations, so neither
+  corner is timed on a finished layout.
 - The large build's layout does not fit this machine's 24 GB, so the large
   build is timed by synthesis only.
 - The flat synthesized netlist gave no answer against the RTL, so the
@@ -222,13 +222,13 @@ These miss (see Known issues):
 | M, reject-message mode | at most 6, fixed | 6 in every message, both builds | `make test TEST=latency_full_load` |
 | ingress stall at full load, egress ready | 0 cycles | 0, both builds, also with reports at full rate, fills on a hot slot and every message rejected, except under fills at the full report rate on a bank that a 256-entry message reads, which hold the ingress most of the time (see Known issues) | `make test TEST=latency_full_load`, `TEST=mq_hot_instrument`, `TEST=reports_full_rate`, `TEST=mq_hot_instrument_fills`, `TEST=notices_keep_pace`, `TEST=restore_bank_reports` |
 | mass cancel after a kill, egress ready | a fixed bound | within k + 30 (session scope) and k + 282 (account scope) small, k + 48 and k + 16,416 large, as the specification's section "Kill" gives | `make test TEST=kill_all_scopes_full_load` |
-| worst setup slack at 320 MHz, slow corner, small | 0 or more | −12.1 ps by the layout estimate (an account update's gross-limit credit, `u_slot.u_account.credit_s3`), −358.6 ps on the netlist as written (the open-order report's write into its settle register) | `make synth BUILD=small SYNTH_THREADS=8`, 96 s, 273 s of processor time, peak 5.2 GB |
-| layout, small, 320 MHz | every net routed, no DRC violation, setup and hold slack 0 or more at both corners | misses: 5,586 router violations left, nearly all among the market-data port's register files; setup +8.4 ps and hold +5.4 ps by the router's own extraction after its repair, no corner report because extraction refuses the shorts; 34 min 12 s on eight cores (see Known issues and the microarchitecture description, Layout) | `make pnr BUILD=small PNR_CORES=8` |
+| worst setup slack at 320 MHz, slow corner, small | 0 or more | +152.6 ps by the layout estimate (+58.9 ps against the 97 % of the period that synthesis builds for; the order path's notional multiply into `u_ord.notional_s4`), −359.1 ps on the netlist as written (the slot path's return queue into the headroom loop's start values) | `make synth BUILD=small SYNTH_THREADS=8`, 171 s, 497 s of processor time, peak 5.3 GB |
+| layout, small, 320 MHz | every net routed, no DRC violation, setup and hold slack 0 or more at both corners | misses: 2,477 router violations left, 1,796 of them on M4, about two thirds of the DRC report's entries within 5 µm of the market-data port's register files; setup +93.9 ps and hold +5.7 ps by the router's own extraction after its repair, no corner report because extraction refuses the shorts; 1 h 10 min on eight cores with synthesis, peak 18.9 GB (see Known issues and the microarchitecture description, Layout) | `make pnr BUILD=small PNR_CORES=8` |
 | layout, large at layout size, 320 MHz | as for the small build | both attempts ran out of memory: in timing-driven global placement (24.1 GB), then, placed by wire length alone, in the repair after the clock tree (24.3 GB), 53 min into the run (see Known issues) | `make pnr BUILD=large PNR_CORES=8` |
-| worst setup slack at 320 MHz, slow corner, large | 0 or more | +11.6 ps by the layout estimate (a lane's notional multiply, `g_lane[3].u_lane.g_side_mul[1].u_mul.product_carry_q` into `lane_acct_result_s4_o`), −1,306.9 ps on the netlist as written (the framer's beat register into the slot macros' addresses) | `make synth BUILD=large SYNTH_THREADS=4`, run alone: 603 s, 1,337 s of processor time, peak 20.7 GB (20,669 MB) |
+| worst setup slack at 320 MHz, slow corner, large | 0 or more | +108.2 ps by the layout estimate (+14.5 ps against the 97 % of the period that synthesis builds for; a slot write's order change, `u_slot.u_write.write_info_s5` into `change_s6`), −1,043.6 ps on the netlist as written (the framer's beat-valid register into the slot macros' addresses) | `make synth BUILD=large SYNTH_THREADS=4`, run alone: 19 min 39 s, 2,512 s of processor time, peak 20.8 GB (20,793 MB) |
 | registers, large | at most 300,000 | 219,978 | `make synth BUILD=large` |
-| size, small | | 588,708 cells (94,376 registers, 292 macros, 32 of them the market-data port's register files), 0.584 mm², 0.498 mm² of it macros | `make synth BUILD=small` |
-| size, large | | 2,704,655 cells (219,978 registers, 3,454 macros, 512 of them the market-data port's register files), 8.62 mm², 8.25 mm² of it macros | `make synth BUILD=large` |
+| size, small | | 587,030 cells (94,376 registers, 292 macros, 32 of them the market-data port's register files), 0.584 mm², 0.498 mm² of it macros | `make synth BUILD=small` |
+| size, large | | 2,732,188 cells (219,978 registers, 3,454 macros, 512 of them the market-data port's register files), 8.62 mm², 8.25 mm² of it macros | `make synth BUILD=large` |
 | size and timing, large at layout size | | 1,900,121 cells (148,809 registers, 860 macros), 2.35 mm², 2.09 mm² of it macros; +8.6 ps by the layout estimate, −624.4 ps on the netlist as written, on the design before the slot store's split into modules | `make synth BUILD=large_layout`: 8 min 35 s |
 | line and branch coverage of `rtl/`, small | 90% each | 99.21% lines (4,522 of 4,558), 98.43% branches (3,128 of 3,178), 146 of 147 cover bins (the saturated market-data peek is left to the short-counter build, see the exclusion list), 163 tests | `make coverage BUILD=small` |
 | line and branch coverage of `rtl/`, large | 90% each | 99.20% lines, 98.63% branches, 125 of 125 cover bins, outside CI, last run on an earlier design | `make coverage BUILD=large` |
@@ -238,12 +238,15 @@ These miss (see Known issues):
 | CI on two cores | within 60 minutes | 2,782 s and 5,510 processor-seconds under `taskset -c 0,1` on a clean clone with an empty HOME, all stages passed side by side on two job tokens: test large 2,156 s (163 passed), coverage small 1,980 s, test small 567 s (164 passed), formal 287 s, mutants 238 s (88 killed, 1 waived), lint 86 s, elab 4 s | `bash .ci/run` |
 | CI on eight cores | about half an hour | 828 s and 5,718 processor-seconds on a clean clone with an empty HOME, alone on the machine; all stages passed: coverage small 828 s (2,148 CPU s), test large 624 s (163 passed, 2,131 CPU s), test small 423 s (164 passed, 587 CPU s), mutants 363 s (88 killed, 1 waived), formal 211 s, lint 94 s, elab 8 s | `bash .ci/run` |
 | bounded proofs | pass | headroom selection at depth 4 (four lanes, and two lanes with values up to 7) and 6 (two lanes), slot table forwarding at depth 6 (one lane), slot path records against serial evaluation at depth 9 (one lane) and 8 (two lanes) | `make formal` |
-| equivalence, small | every unit proved | all 26 rows proved on the present design in 198 s, `ptr_ref` the longest (87 s of proof), `ptr_slot` 21 s and `ptr_slot_write` 3 s | `make equiv BUILD=small EQ_JOBS=2 EQ_THREADS=4` |
-| equivalence of the routed netlist, small | equal to the RTL | the routed netlist of the present layout (which did not close routing) equal to the netlist that layout read, in 87 s of proof; the flat synthesized netlist against the RTL gave no answer (see Known issues) | `make equiv-layout BUILD=small`, `make equiv-netlist BUILD=small NETLIST=synth` |
-| equivalence, large at layout size | every unit proved | all 26 rows proved on the present design in 745 s, `ptr_ref` the longest (717 s of proof), the store's row 107 s at 8.1 GB | `make equiv BUILD=large EQ_JOBS=2 EQ_THREADS=4` |
-| gate level, small | control outputs known after reset from unknown values; one test with both account modes passes | both pass with the market-data port driven and `md_tready_o` among the 20 control bits checked, on the synthesized netlist (reset check 7 s, `squashed_beat_long_short` 16 s) and on the routed netlist (12 s, 23 s) | `make gate BUILD=small`, `NETLIST=routed` |
+| equivalence, small | every unit proved | all 26 rows proved on the present design in 388 s, `ptr_ref` the longest (186 s of proof), `ptr_slot` 39 s and `ptr_slot_write` 5 s | `make equiv BUILD=small EQ_JOBS=2 EQ_THREADS=4` |
+| equivalence of the routed netlist, small | equal to the RTL | the routed netlist of the present layout (which did not close routing) equal to the netlist that layout read, in 198 s of proof; the flat synthesized netlist against the RTL gave no answer (see Known issues) | `make equiv-layout BUILD=small`, `make equiv-netlist BUILD=small NETLIST=synth` |
+| equivalence, large at layout size | every unit proved | all 26 rows proved on the present design in 1,391 s, `ptr_ref` the longest (1,224 s of proof against its budget of 3,600 s), the store's row 167 s at 7.8 GB | `make equiv BUILD=large EQ_JOBS=2 EQ_THREADS=4` |
+| gate level, small | control outputs known after reset from unknown values; one test with both account modes passes | both pass with the market-data port driven and `md_tready_o` among the 20 control bits checked, on the synthesized netlist (reset check 19 s, `squashed_beat_long_short` 27 s) and on the routed netlist (20 s, 31 s) | `make gate BUILD=small`, `NETLIST=routed` |
 
 Synthesis reads the whole design at full size with the RAMs as ASAP7 macros.
+It builds every path for 97 % of the clock period, so that the 3 % by which
+layouts may part from its estimate stay free on every path (`tools/README.rst`
+gives the setting), and both slacks above are against the full period.
 Its layout estimate counts wires, the clock tree and port buffers, and the
 netlist figure times the unbuffered netlist with an ideal clock, so wide
 address nets into the macros look slow there.
@@ -255,19 +258,17 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
 
 ## Known issues
 
-- The large build meets 320 MHz by the layout estimate by only 11.6 ps
-  (`make synth BUILD=large`, on four threads, alone), on a lane's notional
-  multiply into its account result. The estimate moves by tens of
-  picoseconds between runs on nearly the same design, so the margin is
-  small. On the netlist as written it misses by 1,306.9 ps, on unbuffered
-  wide nets from the framer's beat register into the slot store's macro
-  addresses, with the throttle's `last_s3` (−437.1 ps) and the kill unit's
-  account walk (−230.2 ps) next. Only a layout can tell whether those
+- The large build is timed by synthesis alone. On the netlist as written
+  (`make synth BUILD=large`) it misses 320 MHz by 1,043.6 ps, on unbuffered
+  wide nets from the framer's beat-valid register into the slot store's
+  macro addresses, with the fence's slot register (−211.3 ps) and the kill
+  unit's account walk (−148.3 ps) next. Only a layout can tell whether those
   close, and the large build's layout does not fit this machine.
 - `make pnr BUILD=small` does not close routing on the present design. It
-  leaves 5,586 router violations, nearly all on M4 and M5 among the
-  market-data port's 32 register files, whose pins sit on every M4 track of
-  one long side and which the macro placer sets in all four orientations.
+  leaves 2,477 router violations, 1,796 of them on M4, and about two thirds
+  of the DRC report's entries lie within 5 µm of the market-data port's 32
+  register files, whose pins sit on every M4 track of one long side and
+  which the macro placer sets in three orientations.
   So neither corner has been timed on a finished layout. A layout with
   10 um beside each macro's sides left more violations than one with 2 um,
   so the 2 um halo is kept. Placing the register files by hand in columns
@@ -305,16 +306,6 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   before the revealing-beat change, when the checker found no relation
   between the registers and stopped. An error of the flat synthesis alone
   would not be caught. The unit rows compare macros at their pins.
-- The small build misses 320 MHz by the layout estimate by 12.1 ps (`make
-  synth BUILD=small`), on an account update's gross-limit credit, the gross
-  array's read select and a 70-bit subtraction that synthesis maps as a
-  ripple of full adders. Synthesis reports the miss as within the 3 % by
-  which layouts part from its estimate. A second attempt registered the old
-  limit ahead of the subtraction, and the worst path moved to the headroom
-  loop's message charge with −30.0 ps, so that change was not kept. The
-  netlist as written misses by 358.6 ps, on the open-order report's write
-  into its settle register. The estimate moves by tens of picoseconds
-  between runs on nearly the same design.
 - The slot path proof's one-lane task runs at depth 9: since the resolve
   stage takes the whole row, depth 10 did not end within its 1,800 s limit.
   The checks that it is not vacuous were made at depth 10 before that change

@@ -270,9 +270,9 @@ It makes each path only as fast as it is asked to, and its estimate can be
 3 % of the period off a layout, so the rest of the period is kept on every
 path. Synthesis gives two slacks, both against the full period. The layout
 estimate counts placed wires, the clock tree and the buffers that layout
-adds, and is the figure to watch. The netlist as written has an ideal clock and no buffers,
-so wide nets such as the macro address and data buses look far slower than
-they will be.
+adds, and is the figure to watch. The netlist as written has an ideal clock
+and no buffers, so wide nets such as the macro address and data buses look
+far slower than they will be.
 
 =================================== ======================================
 figure (``make synth BUILD=small``) value
@@ -339,11 +339,10 @@ run time                             70 min on eight cores with synthesis,
 About two thirds of the violations that the router's report lists lie
 within 5 um of the market-data port's 32 register files (128x64), which the
 macro placer packs into one cluster in three orientations (23 N, 7 FS,
-2 FN). These macros
-have all their pins on M4 along one long side, one on every track. The
-routed netlist is proved equal to the netlist that layout read (``make
-equiv-layout BUILD=small``), and both gate-level checks pass on it (``make
-gate BUILD=small NETLIST=routed``).
+2 FN). These macros have all their pins on M4 along one long side, one on
+every track. The routed netlist is proved equal to the netlist that layout
+read (``make equiv-layout BUILD=small``), and both gate-level checks pass on
+it (``make gate BUILD=small NETLIST=routed``).
 
 The large build is laid out at reduced table sizes, because at full size it
 holds 2.73 million cells and its synthesis alone peaks near 21 GB. ``make pnr
@@ -753,9 +752,9 @@ first and the report after. The select takes it because lane 1 is the last
 lane to write the slot's holding part.
 
 In the large build (``make synth BUILD=large``) no path into the report's
-steps is among those that the estimate report lists, and on the netlist as
-written the report path's worst runs from the write stage's
-``write_info_s6`` into ``report_slot_pending_o`` with −24.5 ps.
+steps is among those that the estimate report lists. On the netlist as
+written the report path's worst endpoint is its ``record_r12``, with
+−87.9 ps from the write stage's ``write_info_s6``.
 
 Quote-slot storage
 ------------------

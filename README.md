@@ -235,7 +235,7 @@ These miss (see Known issues):
 | Verilator coverage testbench, small, processor time on a loaded machine | | built at -O1 in 862 s, `restore_fill_window` in 64 s (at -O0 with one dispatch function: 384 s and 528 s) | `make coverage BUILD=small` |
 | top-level tests from one build, processor time | | in CI on eight cores: small, 164 unit and top-level runs in 862 s and 1,153 processor-seconds; large, 163 runs in 1,758 s and 4,153 processor-seconds, on the slower machine of the CI row below | `make test` |
 | mutants | every row killed, at most two waived | 88 killed (82 rows in the small build, 6 in the large; six rows of `ptr_mdp`; M0108 drawn in place of M0055, whose line the return queue's mend removed), 1 waived (M0049) | `make mutants` |
-| CI on two cores | within 60 minutes | 2,782 s and 5,510 processor-seconds under `taskset -c 0,1` on a clean clone with an empty HOME, all stages passed side by side on two job tokens: test large 2,156 s (163 passed), coverage small 1,980 s, test small 567 s (164 passed), formal 287 s, mutants 238 s (88 killed, 1 waived), lint 86 s, elab 4 s | `bash .ci/run` |
+| CI on two cores | within 60 minutes | 5,311 s and 10,544 processor-seconds under `taskset -c 0,1` on a clean clone with an empty HOME, all stages passed side by side on two job tokens: test large 4,212 s (163 passed), coverage small 3,525 s, test small 1,159 s (164 passed), formal 650 s, mutants 612 s (88 killed, 1 waived), lint 145 s, elab 9 s. This misses the hour, on the slower machine of the eight-core row; the same tests took 2,782 s on the earlier machine. It stays within CI's limit of 120 minutes | `bash .ci/run` |
 | CI on eight cores | about half an hour | 2,544 s and 10,951 processor-seconds on a clean clone with an empty HOME, alone on the machine; all stages passed: coverage small 2,544 s (3,956 CPU s), test large 1,758 s (163 passed, 4,153 CPU s), test small 862 s (164 passed, 1,153 CPU s), mutants 645 s (88 killed, 1 waived), formal 386 s, lint 169 s, elab 18 s. This misses the half hour. The machine of this run took 469 processor-seconds for a small synthesis that had taken 273 on the machine of the earlier runs in this table, so most of the rise over the earlier 828 s and 5,718 processor-seconds is the machine's (see Known issues) | `bash .ci/run` |
 | bounded proofs | pass | headroom selection at depth 4 (four lanes, and two lanes with values up to 7) and 6 (two lanes), slot table forwarding at depth 6 (one lane), slot path records against serial evaluation at depth 9 (one lane) and 8 (two lanes) | `make formal` |
 | equivalence, small | every unit proved | all 26 rows proved on the present design in 388 s, `ptr_ref` the longest (186 s of proof), `ptr_slot` 39 s and `ptr_slot_write` 5 s | `make equiv BUILD=small EQ_JOBS=2 EQ_THREADS=4` |

@@ -294,10 +294,11 @@ three entries 164 Gb/s, so only mass quotes of two or more entries fill a
   wrapper drives all ones. The kit's Liberty and LEF views do not give the
   mask's polarity, so a layout must confirm it.
 - CI took 42 minutes alone on eight cores (10,951 processor-seconds), past
-  its half hour. The same RTL and tests had taken 828 s and 5,718
-  processor-seconds on the machine of the earlier runs, and this machine
-  took 1.7 times the processor time of that machine for an unchanged
-  synthesis, so its speed explains most of it. Before the market-data port
+  its half hour, and 88 minutes on two cores, past its hour and within CI's
+  limit of 120 minutes. The same RTL and tests had taken 828 s and 5,718
+  processor-seconds on eight cores on the machine of the earlier runs, and
+  this machine took 1.7 times the processor time of that machine for an
+  unchanged synthesis, so its speed explains most of it. Before the market-data port
   CI took 4,624 processor-seconds on that earlier machine against 5,718
   after it. The cause of that rise has not been measured (the testbench's
   per-edge market-data work or the register-file models).
